@@ -1,0 +1,322 @@
+// Naiad-ROC shared types, widths and constants
+
+package nd_pkg;
+
+  // Matrix geometry
+  localparam int unsigned MatrixRows = 384;
+  localparam int unsigned MatrixCols = 400;
+  localparam int unsigned CoreSize = 8;
+  localparam int unsigned RegionSize = 2;
+  localparam int unsigned QuarterSize = 4;
+  localparam int unsigned RegionPixels = RegionSize * RegionSize;
+  localparam int unsigned CoreRegions = (CoreSize / RegionSize) * (CoreSize / RegionSize);
+  localparam int unsigned CoreRowsMax = 64;
+  localparam int unsigned CoreColsMax = 64;
+  localparam int unsigned CoreRowWidth = 6;
+  localparam int unsigned CoreColWidth = 6;
+  localparam int unsigned RegionIndexWidth = 4;
+  localparam int unsigned PixelRowWidth = 9;
+  localparam int unsigned PairColWidth = 8;
+  localparam int unsigned QuarterRowWidth = 7;
+
+  // Time
+  localparam int unsigned CyclesPerCrossing = 12;
+  localparam int unsigned CrossingsPerSymbol = 4;
+  localparam int unsigned CyclesPerSymbol = CyclesPerCrossing * CrossingsPerSymbol;
+  localparam int unsigned PhaseWidth = 4;
+  localparam int unsigned StampWidth = 10;
+  localparam int unsigned BcidWidth = 12;
+  localparam int unsigned L1idWidth = 8;
+
+  // Trigger
+  localparam int unsigned LatencyMin = 16;
+  localparam int unsigned LatencyMax = 1000;
+  localparam int unsigned LatencyWidth = 10;
+  localparam int unsigned WindowMax = 4;
+  localparam int unsigned WindowWidth = 2;
+  localparam int unsigned DecideDelay = 6;
+  localparam int unsigned SettleCrossings = 1024;
+  localparam int unsigned NumTags = 32;
+  localparam int unsigned TagWidth = 5;
+  localparam int unsigned TagCountWidth = 3;
+  localparam int unsigned SymbolTagWidth = 5;
+  localparam int unsigned ExtTagWidth = SymbolTagWidth + 2;
+  localparam int unsigned RejectCountWidth = 16;
+  localparam int unsigned FlagWidth = 2;
+  localparam int unsigned HitOrDelay = 8;
+
+  // Region buffer
+  localparam int unsigned RegionSlots = 8;
+  localparam int unsigned SlotIndexWidth = 3;
+  localparam int unsigned TotWidth = 4;
+  localparam int unsigned TotMax = 15;
+  localparam int unsigned TrimWidth = 4;
+  localparam int unsigned PixelConfigWidth = 8;
+  localparam int unsigned InjectWidthWidth = 4;
+  localparam int unsigned InjectMaskWidth = 8;
+
+  // Output
+  localparam int unsigned PayloadWidth = 64;
+  localparam int unsigned FrameWidth = 66;
+  localparam int unsigned NumLanes = 4;
+  localparam int unsigned StreamNumberWidth = 4;
+  localparam int unsigned FieldLengthWidth = 7;
+  localparam int unsigned PayloadBufferDepth = 1024;
+  localparam int unsigned ScramblerWidth = 58;
+  localparam logic [1:0] SyncData = 2'b01;
+  localparam logic [1:0] SyncControl = 2'b10;
+  localparam logic [7:0] BlockIdle = 8'h1E;
+  localparam logic [7:0] BlockReadback = 8'h4B;
+  localparam logic [7:0] BlockMonitor = 8'h2D;
+
+  // Registers
+  localparam int unsigned RegAddrWidth = 7;
+  localparam int unsigned RegDataWidth = 16;
+  localparam int unsigned ChipIdWidth = 3;
+  localparam int unsigned ReadbackAddrWidth = 20;
+  localparam int unsigned NumMonitorCounters = 20;
+  localparam int unsigned MonitorWidth = 32;
+
+  // Command symbols
+  localparam int unsigned SymbolWidth = 16;
+  localparam int unsigned SymbolDataWidth = 9;
+  localparam int unsigned SymbolCheckWidth = 4;
+
+  typedef enum logic [2:0] {
+    SymData    = 3'd0,
+    SymTrigger = 3'd1,
+    SymBcr     = 3'd2,
+    SymEcr     = 3'd3,
+    SymSync    = 3'd4,
+    SymWrite   = 3'd5,
+    SymRead    = 3'd6,
+    SymCal     = 3'd7
+  } nd_symbol_code_e;
+
+  typedef struct packed {
+    nd_symbol_code_e code;
+    logic [SymbolDataWidth-1:0] data;
+    logic [SymbolCheckWidth-1:0] check;
+  } nd_symbol_t;
+
+  // Check field: CRC-4, x^4 + x + 1, zero initial value, over bits 15:4, bit 15 first
+  function automatic logic [SymbolCheckWidth-1:0] nd_symbol_crc(input logic [11:0] bits);
+    logic [SymbolCheckWidth-1:0] crc;
+    logic feedback;
+    crc = '0;
+    for (int i = 11; i >= 0; i--) begin
+      feedback = crc[3] ^ bits[i];
+      crc = {crc[2:0], 1'b0} ^ (feedback ? 4'b0011 : 4'b0000);
+    end
+    return crc;
+  endfunction
+
+  // Pixel configuration byte
+  typedef struct packed {
+    logic reserved;
+    logic hitor_enable;
+    logic inject_enable;
+    logic mask;
+    logic [TrimWidth-1:0] trim;
+  } nd_pixel_config_t;
+
+  // Output modes, sampled per event at the encoder input
+  typedef enum logic [1:0] {
+    Lanes1 = 2'd0,
+    Lanes2 = 2'd1,
+    Lanes4 = 2'd2
+  } nd_lane_code_e;
+
+  typedef struct packed {
+    nd_lane_code_e lanes;
+    logic l1id_enable;
+    logic bcid_enable;
+    logic [2:0] prefix_table;
+    logic tot_off;
+    logic raw_map;
+  } nd_out_mode_t;
+
+  // Broadcast word, one per crossing, down every column
+  typedef enum logic [2:0] {
+    BcastNone      = 3'd0,
+    BcastPixWrite  = 3'd1,
+    BcastPixRead   = 3'd2,
+    BcastCountRead = 3'd3,
+    BcastInject    = 3'd4,
+    BcastResync    = 3'd5
+  } nd_bcast_op_e;
+
+  // Operation fields by op:
+  //   PixWrite  column (core column), row (pixel row), pair (pair in core, 0..3), all_rows, data
+  //   PixRead   column, row, pair, data ignored
+  //   CountRead column, row[5:0] (core row), data[0] (0 stored, 1 lost)
+  //   Inject    data {column mask, row mask}, digital, width
+  //   Resync    column, data[4:0] (restart tag)
+  typedef struct packed {
+    nd_bcast_op_e op;
+    logic [CoreColWidth-1:0] column;
+    logic [PixelRowWidth-1:0] row;
+    logic [1:0] pair;
+    logic all_rows;
+    logic digital;
+    logic [InjectWidthWidth-1:0] width;
+    logic [RegDataWidth-1:0] data;
+  } nd_bcast_op_t;
+
+  typedef struct packed {
+    logic [StampWidth-1:0] stamp;
+    logic decide_valid;
+    logic [StampWidth-1:0] decide_stamp;
+    logic [TagWidth-1:0] first_tag;
+    logic [TagCountWidth-1:0] tag_count;
+    logic close_valid;
+    logic [TagWidth-1:0] close_tag;
+    logic flush;
+    nd_bcast_op_t op;
+  } nd_bcast_t;
+
+  // Region slot as seen by the core controller
+  typedef enum logic [1:0] {
+    SlotFree    = 2'd0,
+    SlotWaiting = 2'd1,
+    SlotMatched = 2'd2
+  } nd_slot_state_e;
+
+  typedef struct packed {
+    nd_slot_state_e state;
+    logic [TagWidth-1:0] first_tag;
+    logic [TagCountWidth-1:0] count;
+    logic [RegionPixels-1:0][TotWidth-1:0] tot;
+  } nd_slot_view_t;
+
+  // Column chain item
+  typedef enum logic [1:0] {
+    ItemRecord   = 2'd0,
+    ItemDone     = 2'd1,
+    ItemReadback = 2'd2
+  } nd_item_kind_e;
+
+  typedef enum logic [1:0] {
+    ReadbackPixel  = 2'd0,
+    ReadbackStored = 2'd1,
+    ReadbackLost   = 2'd2
+  } nd_readback_kind_e;
+
+  // Field use by kind:
+  //   Record    tag, core_row, region, tot (pixel p of the region at tot[p], 0 for no hit)
+  //   Done      tag
+  //   Readback  core_row, tag[1:0] readback kind, tag[2] pixel row in region,
+  //             region (pixel reads), tot as 16 data bits
+  typedef struct packed {
+    nd_item_kind_e kind;
+    logic [TagWidth-1:0] tag;
+    logic [CoreRowWidth-1:0] core_row;
+    logic [RegionIndexWidth-1:0] region;
+    logic [RegionPixels-1:0][TotWidth-1:0] tot;
+  } nd_chain_item_t;
+
+  // Trigger table entry
+  typedef struct packed {
+    logic [ExtTagWidth-1:0] ext_tag;
+    logic [BcidWidth-1:0] bcid;
+    logic [L1idWidth-1:0] l1id;
+    logic self_trigger;
+    logic [RejectCountWidth-1:0] reject_count;
+  } nd_trig_entry_t;
+
+  // Pending rejection marker
+  typedef struct packed {
+    logic [L1idWidth-1:0] first_l1id;
+    logic [RejectCountWidth-1:0] count;
+  } nd_marker_t;
+
+  // Event builder to encoder
+  typedef enum logic [2:0] {
+    BuildHeader  = 3'd0,
+    BuildRecord  = 3'd1,
+    BuildTimeout = 3'd2,
+    BuildEnd     = 3'd3,
+    BuildMarker  = 3'd4
+  } nd_build_kind_e;
+
+  // Field use by kind:
+  //   Header   entry (ext_tag, bcid, l1id, self_trigger)
+  //   Record   column, record (core_row, region, tot)
+  //   Timeout  column
+  //   End      nothing
+  //   Marker   marker
+  typedef struct packed {
+    nd_build_kind_e kind;
+    nd_trig_entry_t entry;
+    logic [CoreColWidth-1:0] column;
+    logic [CoreRowWidth-1:0] core_row;
+    logic [RegionIndexWidth-1:0] region;
+    logic [RegionPixels-1:0][TotWidth-1:0] tot;
+    nd_marker_t marker;
+  } nd_build_item_t;
+
+  // Encoder to packer: a variable-length field, first bit at bits[63]
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic is_event;
+    nd_out_mode_t mode;
+    logic [FieldLengthWidth-1:0] length;
+    logic [PayloadWidth-1:0] bits;
+  } nd_field_t;
+
+  // Packer to payload buffer and lane framer
+  typedef struct packed {
+    logic stream_start;
+    nd_lane_code_e lanes;
+    logic [PayloadWidth-1:0] data;
+  } nd_payload_t;
+
+  // Readback entry queued for service frames
+  typedef enum logic [3:0] {
+    SourceRegister = 4'd0,
+    SourcePixel    = 4'd1,
+    SourceStored   = 4'd2,
+    SourceLost     = 4'd3
+  } nd_readback_source_e;
+
+  typedef struct packed {
+    nd_readback_source_e source;
+    logic [ReadbackAddrWidth-1:0] address;
+    logic [RegDataWidth-1:0] data;
+  } nd_readback_t;
+
+  // Monitor counter indices
+  typedef enum logic [4:0] {
+    MonHitsOut          = 5'd0,
+    MonTriggersReceived = 5'd1,
+    MonTriggersAccepted = 5'd2,
+    MonRejectedFull     = 5'd3,
+    MonRejectedSettling = 5'd4,
+    MonHitsLost         = 5'd5,
+    MonColumnTimeouts   = 5'd6,
+    MonColumnResyncs    = 5'd7,
+    MonBuilderStalls    = 5'd8,
+    MonLaneStalls       = 5'd9,
+    MonBadCheck         = 5'd10,
+    MonBrokenCommand    = 5'd11,
+    MonUnexpectedData   = 5'd12,
+    MonLockLoss         = 5'd13,
+    MonTmrCorrections   = 5'd14,
+    MonSelfTriggers     = 5'd15,
+    MonIgnoredTriggers  = 5'd16,
+    MonLateDiscards     = 5'd17,
+    MonHitsStored       = 5'd18,
+    MonReadbackDropped  = 5'd19
+  } nd_monitor_index_e;
+
+  // Lane count decode
+  function automatic logic [2:0] nd_lane_count(input nd_lane_code_e code);
+    case (code)
+      Lanes2:  return 3'd2;
+      Lanes4:  return 3'd4;
+      default: return 3'd1;
+    endcase
+  endfunction
+
+endpackage
