@@ -1,0 +1,612 @@
+Naiad-ROC interface specification
+=================================
+
+Naiad-ROC stores the hits of a 384 x 400 pixel matrix for the trigger latency,
+selects the hits of each accepted trigger, and sends them out as events on one
+to four scrambled 64b/66b lanes. This document fixes what is seen at the ports
+of ``nd_top`` and in its registers, so that a reference model and a testbench
+can be written from it alone. Names in ``code`` are port, register or package
+names. The package ``nd_pkg`` holds every width given here.
+
+Everything runs on one clock (``clk_i``, 480 MHz). A bunch crossing is 12
+cycles and a command symbol period is four crossings (48 cycles).
+
+
+Ports
+-----
+
+``nd_top`` has the parameters ``ROWS`` (default 384) and ``COLS`` (default
+400). Both must be multiples of 8, with ``COLS/8`` at most 50 and ``ROWS/8``
+at most 48. Pixel (row ``r``, column ``c``) has index ``p = r*COLS + c``.
+Row 0 is the row nearest the top of the column, farthest from the periphery.
+
+============== ===== ================ ==========================================
+Port           Dir   Width            Meaning
+============== ===== ================ ==========================================
+clk_i          in    1                480 MHz clock
+rst_ni         in    1                asynchronous reset, active low
+chip_id_i      in    3                chip ID for register and calibration
+                                      commands, static
+cmd_symbol_i   in    16               command symbol
+cmd_valid_i    in    1                symbol strobe, one cycle every 48 cycles
+cmd_lock_i     in    1                deserializer lock, asynchronous
+disc_i         in    ROWS*COLS        discriminator of pixel ``p`` at bit ``p``
+trim_o         out   4*ROWS*COLS      trim of pixel ``p`` at bits ``4p+3:4p``
+inject_o       out   ROWS*COLS        analog injection pulse of pixel ``p``
+lane_frame_o   out   4 x 66           frame offered on each lane
+lane_valid_o   out   4                a frame is offered on the lane
+lane_ready_i   in    4                the serializer takes the frame
+============== ===== ================ ==========================================
+
+Every input except ``rst_ni`` and ``cmd_lock_i`` is sampled on the rising
+edge of ``clk_i``. ``cmd_lock_i`` passes through a two-flop synchronizer.
+Outputs change only after a rising edge.
+
+Crossings and symbols
+~~~~~~~~~~~~~~~~~~~~~
+
+The cycle in which ``cmd_valid_i`` is high is phase 0 of a crossing. The chip
+aligns its 12-cycle phase counter to every strobe, so the strobe must come
+every 48 cycles. Crossing ``n`` is the 12 cycles from one phase 0 to the next.
+The testbench drives ``disc_i`` for crossing ``n`` at the start of its phase 0
+and holds it for the 12 cycles of the crossing. The chip samples it once per
+crossing. Crossings before the first strobe after reset or after lock is
+regained are not aligned, and hits in them are not defined.
+
+A symbol whose strobe is at phase 0 of crossing ``s`` belongs to the symbol
+period ``s`` to ``s+3``. Its trigger bits name the four crossings before it,
+bit 3 naming ``s-4`` and bit 0 naming ``s-1``.
+
+Lanes
+~~~~~
+
+A lane offers a frame whenever ``lane_valid_o`` is high. The frame is taken in
+a cycle with both ``lane_valid_o`` and ``lane_ready_i`` high, and the next
+frame is offered from the following cycle. The frame is held while it is not
+taken. The choice of the next frame is made when a frame is taken (see
+`Frames`_), so a payload that arrives after a pull waits for the next pull.
+``lane_ready_i`` may be high in any pattern, including every cycle.
+
+Reset
+~~~~~
+
+``rst_ni`` is the only reset of the chip's single clock domain. It clears all
+state: trigger table, counters, queues, slots, pixel configuration (every
+byte to 0, so no pixel is masked), registers (to the reset values in the
+register map), scramblers and the phase alignment. The internal reset is
+released at the second rising edge of ``clk_i`` after ``rst_ni`` rises. Until
+then ``lane_valid_o`` is low, ``inject_o`` is low, and ``cmd_valid_i`` is
+ignored. From the cycle after the release the chip takes every strobe, so a
+symbol in the first cycle after reset is decoded. The first frame is offered in
+that cycle too. After reset the stamp counter, BCID and L1ID are 0, the stream
+number is 0 and every scrambler holds all ones.
+
+
+Command symbols
+---------------
+
+A symbol is 16 bits: a 3-bit code (bits 15:13), 9 data bits (12:4) and a
+4-bit check field (3:0). The check field is the CRC of bits 15:4 with
+polynomial x^4 + x + 1, initial value 0, bit 15 first (``nd_symbol_crc`` in
+the package). A symbol with a bad check field is dropped.
+
+===== ======== ================================================= ===========
+Code  Name     Data bits 12:4                                    Symbols
+===== ======== ================================================= ===========
+0     DATA     continuation of a multi-symbol command            \-
+1     TRIGGER  pattern[3:0] (12:9), tag[4:0] (8:4)               1
+2     BCR      ignored                                           1
+3     ECR      ignored                                           1
+4     SYNC     ignored                                           1
+5     WRITE    chip[2:0], broadcast, addr[6:2]                   3
+6     READ     chip[2:0], broadcast, addr[6:2]                   2
+7     CAL      chip[2:0], broadcast, digital, 0000               2
+===== ======== ================================================= ===========
+
+Multi-symbol commands continue with DATA symbols:
+
+* WRITE: DATA ``{addr[1:0], wdata[15:9]}``, then DATA ``{wdata[8:0]}``.
+* READ: DATA ``{addr[1:0], 0000000}``.
+* CAL: DATA ``{delay[8:0]}``, the injection delay in crossings.
+
+A register or calibration command is carried out when its last symbol arrives,
+if ``chip`` equals ``chip_id_i`` or the broadcast bit is set. Otherwise it is
+ignored without counting.
+
+TRIGGER, BCR, ECR and SYNC may stand between the symbols of a multi-symbol
+command and do not break it. Errors are dropped and counted as follows.
+
+============================================== ============================
+Case                                           Counter
+============================================== ============================
+bad check field                                ``BAD_CHECK``; a multi-symbol
+                                               command in progress is also
+                                               dropped and counts
+                                               ``BROKEN_COMMAND``
+DATA with no multi-symbol command in progress  ``UNEXPECTED_DATA``
+WRITE, READ or CAL while another is in         ``BROKEN_COMMAND``, and the
+progress                                       new command starts
+lock lost (synchronized lock falls)            ``LOCK_LOSS``, and a command in
+                                               progress counts
+                                               ``BROKEN_COMMAND``
+============================================== ============================
+
+While the synchronized lock is low no symbol is taken. A pattern of 0000 is a
+valid trigger symbol with no trigger in it.
+
+BCR and ECR
+~~~~~~~~~~~
+
+The bunch counter (BCID, 12 bits) counts crossings. A BCR whose strobe is in
+crossing ``s`` makes the BCID of crossing ``s`` zero, so crossing ``t >= s``
+has BCID ``(t - s) mod 4096``. The event counter (L1ID, 8 bits) counts every
+trigger, accepted or rejected, in crossing order. After an ECR the next
+trigger gets L1ID 0. Both values are stored with a trigger when it is taken,
+so a BCR or ECR never changes an event already triggered, whatever is still in
+flight. Each trigger gets the BCID of the crossing it names. The 10-bit stamp
+counter that times the stored hits is cleared only by ``rst_ni``.
+
+
+Triggers and hit selection
+--------------------------
+
+A pixel has a leading edge in crossing ``k`` when its discriminator, as
+sampled and after masking and digital injection, is high in ``k`` and low in
+``k-1``. Its ToT is the number of consecutive crossings from ``k`` in which it
+is high, saturating at 15, so every hit has a ToT of 1 to 15.
+
+The latency ``L`` (16 to 1,000) and window ``W`` (1 to 4) are set by
+``TRIG_LATENCY`` and ``TRIG_WINDOW``. An accepted trigger for crossing ``t``
+selects every stored hit whose leading edge is in crossings ``t-L-W+1`` to
+``t-L``. A hit appears, with its address and ToT, in the event of every
+accepted trigger that selects it, unless it was lost and counted, and in no
+other event.
+
+Each trigger bit of a symbol is one trigger. Triggers of one symbol are taken
+in crossing order (bit 3 first). A trigger's extended tag is
+``{tag[4:0], i[1:0]}`` where ``i`` is the bit position, so two triggers of one
+symbol differ.
+
+Decision and region slots
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each 2x2-pixel region has eight slots. All leading edges of one region in one
+crossing share one slot. A leading edge that finds no free slot is lost, and
+each of its pixels counts one lost hit. The slot of stamp ``k`` is decided in
+crossing ``k + L + W - 1 + D_DEC``, where ``D_DEC = 6``. If no accepted trigger
+selects it, it is free again in that same crossing and can take a leading edge
+of that crossing. Otherwise it stays occupied until the core has read it out
+for its last trigger. This gives the rule the reference model uses for loss:
+with no trigger, a slot is occupied for ``L + W - 1 + D_DEC`` crossings after
+its own crossing. With a trigger, it is occupied at least that long and then
+until readout, which is not timed by this document.
+
+A trigger's tag closes in crossing ``t + W - 1 + D_DEC`` after the decision
+for its last stamp. Data for a tag starts to flow only after the close.
+
+Trigger table and rejection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The trigger table has 32 entries. An accepted trigger takes the next internal
+tag (0 to 31, round robin) and holds its entry until its event has been handed
+from the event builder to the encoder, or longer when a column timed out on it
+(see `Column timeout and resync`_). A trigger is rejected when:
+
+* the entry for the next tag is still held (table full, ``REJECTED_FULL``), or
+* settling is in progress (``REJECTED_SETTLING``), or
+* the trigger is external and self-trigger mode is on (counted in
+  ``IGNORED_TRIGGERS`` only, no marker, no L1ID).
+
+A rejected trigger takes no tag, so the tags of accepted triggers stay
+consecutive, and it still takes an L1ID. It leaves a marker in the output. A
+marker stands for a run of consecutive rejected triggers and gives the L1ID of
+the first and their count. Markers stand in trigger order among the events:
+the triggers of a marker are those that came after the event before it and
+before the event after it.
+
+Settling
+~~~~~~~~
+
+A write to ``TRIG_LATENCY`` or ``TRIG_WINDOW`` goes to a shadow register and
+starts settling. From the write on, every trigger is rejected. When the
+trigger table is empty, the new latency and window are applied, every slot
+not yet decided is freed (its hits are neither read out nor counted lost),
+and the rejection goes on for 1,024 more crossings. Hits with leading edges
+after the apply are stored and selected with the new values.
+
+Self trigger
+~~~~~~~~~~~~
+
+With ``TRIG_CONTROL.self_trigger`` set, the chip makes its own triggers.
+The global hit-OR of crossing ``h`` is the OR of the discriminators (after
+masking) of all pixels with ``hitor_enable`` set in enabled columns. For each
+crossing ``h`` in which it is high and was low in ``h-1``, a trigger is made
+for crossing ``t = h + L + W - 1``, so its window is ``h`` to ``h+W-1``.
+It reaches the trigger table ``HitOrDelay`` (8) crossings after ``h``, so the
+minimum latency of 16 holds in this mode too. A self trigger's extended tag is
+the low 7 bits of the count of self triggers since reset, and the event
+header's self-trigger flag is set.
+
+
+Calibration
+-----------
+
+A CAL command whose last symbol's strobe is in crossing ``e`` fires an
+injection in crossing ``f = e + delay`` (a delay below 2 is taken as 2). A
+later CAL command replaces one not yet fired. The injected pixels are those
+with ``inject_enable`` set whose row ``r`` and column ``c`` satisfy
+``row_mask[r mod 8]`` and ``col_mask[c mod 8]``, where the masks start from
+``INJECT_ROW_MASK`` and ``INJECT_COL_MASK``. With ``CAL_CONTROL.step`` set the
+row mask rotates left by one place after each injection. A write to either
+mask register reloads it.
+
+* Analog (digital bit 0): ``inject_o`` of the injected pixels is high during
+  the 12 cycles of crossing ``f``. The front end may answer with a hit.
+* Digital (digital bit 1): the discriminator of each injected pixel is forced
+  high inside the chip for ``CAL_CONTROL.width`` crossings (0 is taken as 1)
+  from ``f``, ORed with ``disc_i``.
+
+
+Register map
+------------
+
+Registers are 16 bits. Global read-write registers are triplicated with a
+voter, and the voted value is written back to all three copies every cycle. A
+corrected disagreement counts ``TMR_CORRECTIONS``. A write in the same cycle as
+a refresh wins. Unlisted addresses read as 0 and ignore writes. Write-only
+registers read as 0. Reads return their value through the readback queue (see
+`Service frames`_).
+
+===== ================== ====== ========== ======================================
+Addr  Name               Access Reset      Fields
+===== ================== ====== ========== ======================================
+0x00  CHIP_INFO          RO     0x0100 |   [15:8] revision, [2:0] ``chip_id_i``
+                                chip
+0x01  TRIG_LATENCY       RW     500        [9:0] latency L (16 to 1,000); write
+                                           starts settling
+0x02  TRIG_WINDOW        RW     0          [1:0] W-1; write starts settling
+0x03  TRIG_CONTROL       RW     0          [0] self_trigger
+0x04  OUTPUT_MODE        RW     0x0060     [0] raw_map, [1] tot_off,
+                                           [4:2] prefix_table, [5] bcid_enable,
+                                           [6] l1id_enable, [8:7] lanes
+                                           (0: 1, 1: 2, 2: 4, 3 taken as 4)
+0x05  STREAM_EVENTS      RW     16         [7:0] events per stream (0 taken as 1)
+0x06  SERVICE_RATIO      RW     50         [7:0] N, every N-th frame of a lane is
+                                           a service frame (0: none, 1 taken as 2)
+0x07  BUILD_TIMEOUT      RW     4095       [15:0] starved cycles before a column
+                                           timeout
+0x08  RESYNC_BOUND       RW     1024       [15:0] units of 64 cycles a column may
+                                           owe a done marker before a resync
+0x09  COL_ENABLE_0       RW     0xFFFF     columns 15:0
+0x0A  COL_ENABLE_1       RW     0xFFFF     columns 31:16
+0x0B  COL_ENABLE_2       RW     0xFFFF     columns 47:32
+0x0C  COL_ENABLE_3       RW     0x0003     [1:0] columns 49:48
+0x0D  CAL_CONTROL        RW     0x0001     [3:0] digital width, [4] step
+0x0E  INJECT_ROW_MASK    RW     0x00FF     [7:0]
+0x0F  INJECT_COL_MASK    RW     0x00FF     [7:0]
+0x10  PIX_ROW            RW     0          [8:0] pixel row
+0x11  PIX_PAIR           RW     0          [7:0] pair column (pixels 2j, 2j+1),
+                                           [15] all rows
+0x12  PIX_WRITE          WO     \-         write D: pixel 2j gets D[7:0], pixel
+                                           2j+1 gets D[15:8]
+0x13  PIX_READ           WO     \-         write: read the addressed pair
+0x14  CORE_SELECT        RW     0          [5:0] core column, [11:6] core row
+0x15  CORE_READ          WO     \-         write D: read the selected core's
+                                           counter, D[0] = 0 stored, 1 lost
+0x16  MON_CONTROL        WO     \-         write with [0] set clears every
+                                           monitor counter
+0x17  STATUS             RO     \-         [5:0] table entries held, [6]
+                                           settling, [7] aligned, [9:8] active
+                                           lane code
+0x40+ monitor counters   RO     0          32-bit counter k: low half at
+                                           0x40+2k, high half at 0x41+2k
+===== ================== ====== ========== ======================================
+
+Reading the low half of a monitor counter also copies its high half into a
+holding register, and reading the high half returns that copy, so the two
+reads form one value. A counter that counts in the same cycle as it is read
+returns the value before the count. A clear in the same cycle as a count
+wins. Monitor counters wrap.
+
+The pixel configuration byte (``nd_pixel_config_t``) holds trim [3:0], mask
+[4], inject_enable [5], hitor_enable [6] and a reserved bit [7] that reads 0.
+A masked pixel gives no hits and no hit-OR. Writes reach the matrix within two
+symbol periods, in command order.
+
+Monitor counters
+~~~~~~~~~~~~~~~~
+
+===== ====================== ==================================================
+k     Name                   Counts
+===== ====================== ==================================================
+0     HITS_OUT               pixel hits handed to the encoder
+1     TRIGGERS_RECEIVED      triggers offered to the table
+2     TRIGGERS_ACCEPTED      accepted triggers
+3     REJECTED_FULL          triggers rejected with the table full
+4     REJECTED_SETTLING      triggers rejected while settling
+5     HITS_LOST              pixel hits lost to region overflow, all columns
+6     COLUMN_TIMEOUTS        column timeouts
+7     COLUMN_RESYNCS         column resyncs
+8     BUILDER_STALLS         cycles the event builder was stalled from
+                             downstream
+9     LANE_STALLS            cycles the payload buffer was full
+10    BAD_CHECK              symbols with a bad check field
+11    BROKEN_COMMAND         dropped multi-symbol commands
+12    UNEXPECTED_DATA        DATA symbols outside a command
+13    LOCK_LOSS              falls of the synchronized lock
+14    TMR_CORRECTIONS        corrected register disagreements
+15    SELF_TRIGGERS          self triggers made
+16    IGNORED_TRIGGERS       external triggers ignored in self-trigger mode
+17    LATE_DISCARDS          pixel hits discarded after a column timeout or
+                             resync
+18    HITS_STORED            pixel hits stored in region slots, all columns
+19    READBACK_DROPPED       readback entries dropped with the queue full
+===== ====================== ==================================================
+
+Per-core counters
+~~~~~~~~~~~~~~~~~
+
+Every core has two 16-bit wrapping counters, pixel hits stored and pixel hits
+lost, read through ``CORE_SELECT`` and ``CORE_READ``. For every core the
+pixel leading edges seen equal hits stored plus hits lost. Cores of a disabled
+column take no hits and count none.
+
+
+Data format
+-----------
+
+Payloads
+~~~~~~~~
+
+The output is a sequence of 64-bit payloads. Bit 63 of a payload is the
+new-stream bit. The other 63 bits carry the stream's bit string, first bit at
+bit 62. A stream with lane count ``N`` (1, 2 or 4) fills a whole multiple of
+``N`` payloads, and its payloads are dealt to lanes 0, 1, ..., N-1, 0, 1 and so
+on, so every stream starts on lane 0. The first payload of a stream on each
+lane has the new-stream bit set and starts with the 4-bit stream number, which
+counts streams from 0 after reset and wraps. On lane 0 the stream header
+follows. The stream's bit string runs through its payloads in dealing order.
+
+Stream
+~~~~~~
+
+The stream header is 9 bits: lanes (2, the code of ``OUTPUT_MODE``), raw_map,
+tot_off, prefix_table (3), bcid_enable, l1id_enable. It is followed by items,
+each starting with a prefix:
+
+======= ================ ======================================================
+Prefix  Item             Fields after the prefix
+======= ================ ======================================================
+1       event            header, then event body
+01      rejection marker first L1ID (8), count (16)
+00      end of stream    none; the rest of the stream's payloads is zero
+======= ================ ======================================================
+
+The event header is the extended tag (7), the flags (2: self trigger, then a
+reserved 0), BCID (12) if bcid_enable and L1ID (8) if l1id_enable. A stream
+holds at most ``STREAM_EVENTS`` events. It ends after that many, when the next
+event was encoded with other output modes, or as soon as no event is waiting
+and the payload buffer has run empty. A stream may hold only markers.
+
+Event body
+~~~~~~~~~~
+
+The body is a sequence of tokens, and a current column that starts before
+column 0:
+
+======= ========================================================================
+Token   Meaning
+======= ========================================================================
+1       record in the current column, with a row code
+010     next column (current + 1), then a record with an absolute row
+011     column (6 bits), then a record with an absolute row
+001     column timeout: column (6 bits) becomes current, and that column's
+        remaining hits for this event are missing
+000     end of event
+======= ========================================================================
+
+A record is one quarter-core (4x4 pixels) map. Its address is the core
+column, the quarter-core row in the column (pixel row / 4, 7 bits) and the
+half (0 for pixel columns 8c to 8c+3, 1 for 8c+4 to 8c+7). The row is given
+absolute (7 bits) after a column token, and after a ``1`` token as a code
+relative to the previous record: ``0`` same row, ``10`` next row, ``11`` then
+7 bits absolute. The half bit follows the row. Then comes the map and the ToT.
+
+Records of one event come in column order, and within a column in row order
+(a row may repeat). Records of one region for one event may be split over two
+records with the same address when the same pixel fired twice inside the
+window. The order of hits inside an event is free and a decoder must not
+rely on it beyond the address rules above.
+
+Maps
+~~~~
+
+Pixel (i, j) of a quarter-core is row i (0 at the top) and column j (0 at the
+left). A raw map is 16 bits, pixel (0,0) first, row by row. A tree map codes
+the occupancy of the 4x4 map as a binary tree: the map splits into halves
+(rows 0-1, rows 2-3), each half into rows, each row into pairs (columns 0-1,
+2-3) and each pair into pixels. For every occupied node, in depth-first
+pre-order (node, then its first child's subtree, then its second's), its
+child pattern is sent as one codeword. The pattern is ``10`` for first child
+only, ``01`` for second child only and ``11`` for both. ``prefix_table``
+assigns the three codewords:
+
+=========== ========= ========= =========
+prefix_table  ``0``    ``10``    ``11``
+=========== ========= ========= =========
+0           01        10        11
+1           01        11        10
+2           10        01        11
+3           10        11        01
+4           11        01        10
+5           11        10        01
+6, 7        as 0
+=========== ========= ========= =========
+
+With ToT on, the ToT of every hit pixel follows the map, 4 bits each, in the
+raw map's pixel order.
+
+Example
+~~~~~~~
+
+One event, one lane, tree maps with table 0, ToT on, BCID and L1ID on,
+stream number 0. The trigger has tag 4 in bit position 3 (extended tag
+0b0010011), BCID 0x123, L1ID 7, and selects one hit at row 5, column 10, ToT
+3. The hit is in core column 1, quarter-core row 1, half 0, pixel (1, 2).
+
+================================= ==============================================
+Bits                              Meaning
+================================= ==============================================
+1                                 new-stream bit
+0000                              stream number
+00 0 0 000 1 1                    stream header
+1                                 event
+0010011 00 000100100011 00000111  extended tag, flags, BCID, L1ID
+011 000001                        column 1
+0000001 0                         row 1, half 0
+10 0 0 10                         root 10, top half 01, row 1 01, pair 10
+0011                              ToT 3
+000                               end of event
+00                                end of stream
+================================= ==============================================
+
+The two payloads are ``0x800E4C1230760814`` and ``0x2300000000000000``.
+
+
+Frames
+------
+
+A frame is a 2-bit sync header (``lane_frame_o[l][65:64]``) and a 64-bit
+scrambled payload (bits 63:0). Data frames have sync header ``01`` and carry
+one stream payload. Control frames have ``10`` and a block type in payload
+bits 63:56:
+
+=========== ====== ===========================================================
+Frame       Type   Payload bits 55:0
+=========== ====== ===========================================================
+idle        0x1E   zero
+readback    0x4B   [55:52] source, [51:32] address, [31:16] zero, [15:0] data
+monitor     0x2D   [55:51] counter index k, [50:32] zero, [31:0] value
+=========== ====== ===========================================================
+
+Each lane scrambles every payload, control frames too, with its own
+self-synchronizing scrambler x^58 + x^39 + 1. Bit 0 of the payload is
+scrambled first and bit 63 last: ``out = in ^ S[38] ^ S[57]``, then the
+register shifts with ``out`` entering ``S[0]``. The state is all ones after
+reset. The sync header is not scrambled.
+
+When a frame is taken, the lane chooses the next one: a service frame if it
+is due, otherwise the head of the lane's payload FIFO, otherwise an idle
+frame. Lanes not active in the current lane count send idle and service
+frames.
+
+Service frames
+~~~~~~~~~~~~~~
+
+Frames of each lane are counted from reset, and frame ``n`` is a service frame
+when ``n mod N = N-1`` for ``SERVICE_RATIO`` N. A service frame carries the
+oldest readback entry if one is queued, otherwise the next monitor counter in
+a rotation over counters 0 to 19 shared by all lanes. The readback queue holds
+16 entries. An entry that finds it full is dropped and counts
+``READBACK_DROPPED``.
+
+============= ========================================= =========================
+Source        Address                                   Data
+============= ========================================= =========================
+0 register    register address                          register value
+1 pixel       ``{row[8:0], pair[7:0]}``                 pixel 2j+1 byte, pixel 2j
+                                                        byte
+2 stored      ``{core column[5:0], core row[5:0]}``     core counter
+3 lost        ``{core column[5:0], core row[5:0]}``     core counter
+============= ========================================= =========================
+
+Lane count
+~~~~~~~~~~
+
+The lane count is an output mode. A stream with a new lane count is dealt only
+after every payload of earlier streams has left, and it starts on lane 0.
+
+
+Output modes
+------------
+
+``OUTPUT_MODE`` is sampled at the encoder input once per event, at the event
+header, and the event carries the sampled modes with it. A stream holds only
+events of one set of modes, so a stream header always describes its events.
+``STREAM_EVENTS`` is sampled when a stream starts. A mode change therefore
+never corrupts an event in flight.
+
+
+Column timeout and resync
+-------------------------
+
+The event builder takes events in trigger order and reads the columns of an
+event in order 0 to 49, skipping disabled columns. It waits for each column's
+done marker for the tag. If it waits on a column that has nothing for it for
+``BUILD_TIMEOUT`` cycles, counting only cycles after the tag has closed in
+which the builder is not stalled from downstream, it gives up on that column:
+it writes a column-timeout token into the event at that point, counts
+``COLUMN_TIMEOUTS`` and goes on with the next column. The column's records
+for that tag that arrive later are discarded and counted in
+``LATE_DISCARDS``. The table entry of the tag is held until the late done
+marker has been discarded.
+
+A column that owes a late done marker for longer than ``RESYNC_BOUND`` x 64
+cycles is resynchronized, and so is a column that is disabled or enabled. The
+column's queued data, token state and matched slots are dropped (the slots'
+hits count as late discards), and it restarts at the next tag the builder
+expects from it. Table entries held for it are released. A resync counts
+``COLUMN_RESYNCS``. A disabled column takes no hits.
+
+
+Ordering and collision rules
+----------------------------
+
+=================================================== ===========================
+Case                                                Outcome
+=================================================== ===========================
+A slot is freed and a leading edge arrives in the   The edge may take that
+same crossing                                       slot.
+A trigger at minimum latency selects a hit that     The hit is stored and read
+took the region's last slot in the crossing it was  out.
+freed
+The core reads a slot out while a decision for the  Never meet: a slot is
+same slot is made                                   decided once, before any
+                                                    readout of its tags.
+Two slots of one region hold the same tag           Both are read out, in a
+                                                    free order, possibly as two
+                                                    records with one address.
+BCR or ECR and a trigger in adjacent symbols        Triggers named in symbols
+                                                    before the BCR or ECR keep
+                                                    the old count, later ones
+                                                    get the new.
+A rejection and the hand-over of the last accepted  The hand-over wins, the
+event in one cycle                                  rejection goes to the next
+                                                    marker.
+A column disable meets a resync of that column      The column stays disabled.
+                                                    It is resynced again when
+                                                    enabled.
+A timeout meets a resync of the same column         The resync restarts the
+                                                    column at the tag the
+                                                    builder expects next, so
+                                                    none is skipped twice.
+A register write and a refresh in one cycle         The write wins.
+A counter count and its clear in one cycle          The clear wins.
+A CAL command before the previous injection fired   The new one replaces it.
+Two readback entries in one cycle                   Register reads go first.
+=================================================== ===========================
+
+
+Timing figures
+--------------
+
+================================================================ ============
+Quantity                                                         Value
+================================================================ ============
+``D_DEC``, crossings from the last window crossing to decision   6
+close of a tag to its done marker at the builder, empty column   under 100
+                                                                 cycles
+hit-OR delay, crossings                                          8
+payload buffer                                                   1,024 x 64
+readback queue                                                   16 entries
+================================================================ ============
