@@ -553,9 +553,9 @@ marker has been discarded.
 
 A column that owes a late done marker for longer than ``RESYNC_BOUND`` x 64
 cycles is resynchronized, and so is a column that is disabled or enabled. The
-column's queued data, token state and matched slots are dropped (the slots'
-hits count as late discards), and it restarts at the next tag the builder
-expects from it. Table entries held for it are released. A resync counts
+column's queued data, token state and matched slots are dropped without
+being counted (the resync itself is counted), and it restarts at the next tag
+the builder expects from it. Table entries held for it are released. A resync counts
 ``COLUMN_RESYNCS``. A disabled column takes no hits.
 
 
