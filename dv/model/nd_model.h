@@ -1,0 +1,59 @@
+/* Naiad-ROC reference model, stream decoder and scoreboard */
+
+#ifndef ND_MODEL_H
+#define ND_MODEL_H
+
+#include <stdio.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/*
+ * Times are crossing numbers as the testbench counts them: crossing n is the
+ * 12 cycles from a phase-0 cycle. Every call may come in any order within one
+ * crossing, but crossings must not go backwards. A pixel is numbered
+ * r * cols + c.
+ */
+
+/* Run setup, at time 0 before the reset is released */
+void nd_model_init(int rows, int cols, unsigned chip_id);
+
+/* rst_ni asserted in this crossing */
+void nd_model_reset(long crossing);
+
+/* Lock level seen by the chip from this crossing on */
+void nd_model_lock(long crossing, int lock);
+
+/* Symbol whose strobe is at phase 0 of this crossing */
+void nd_model_symbol(long crossing, unsigned symbol);
+
+/* disc_i of one pixel holds this value from this crossing on */
+void nd_model_disc(long crossing, int pixel, int value);
+
+/* inject_o of one pixel rose in this crossing */
+void nd_model_inject_seen(long crossing, int pixel);
+
+/* Frame taken from a lane, payload as sent (still scrambled) */
+void nd_model_frame(int lane, unsigned sync, unsigned long long payload, long crossing);
+
+/* Comparison and summary, returns the number of errors */
+int nd_model_finish(void);
+
+/* Individual checks made by nd_model_finish */
+long nd_model_checks(void);
+
+/* Measured figures */
+void nd_model_stats(FILE *out);
+
+/* Same as nd_model_stats(stdout), for DPI callers */
+void nd_model_report(void);
+
+/* Symbol with its check field, code in bits 2:0 and data in bits 8:0 */
+unsigned nd_model_make_symbol(unsigned code, unsigned data);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
