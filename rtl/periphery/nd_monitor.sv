@@ -1,0 +1,48 @@
+`include "nd_assert.svh"
+
+// Monitor counters
+//
+// Every counter is 32 bits and wraps. Units hand us per-cycle increments, and
+// a clear from the MON_CONTROL register wins over an increment in the same
+// cycle. All values are visible at once, for register reads and for the
+// monitor service frames.
+
+module nd_monitor
+  import nd_pkg::*;
+#(
+    parameter int unsigned IncrementWidth = 18
+) (
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              clear_i,
+    input  logic [NumMonitorCounters-1:0][IncrementWidth-1:0] increment_i,
+    output logic [NumMonitorCounters-1:0][  MonitorWidth-1:0] value_o
+);
+
+  logic [NumMonitorCounters-1:0][MonitorWidth-1:0] count_d;
+  logic [NumMonitorCounters-1:0][MonitorWidth-1:0] count_q;
+
+  // Counters
+  always_comb begin
+    for (int k = 0; k < NumMonitorCounters; k++) begin
+      if (clear_i) begin
+        count_d[k] = '0;
+      end else begin
+        count_d[k] = count_q[k] + MonitorWidth'(increment_i[k]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_d;
+    end
+  end
+
+  assign value_o = count_q;
+
+  `ND_ASSERT(ClearWins, clear_i |=> (count_q == '0), clk_i, rst_ni)
+
+endmodule
