@@ -1,0 +1,26 @@
+# Simulator, synthesis, router and equivalence checker of the team's flow.
+# The Makefile and dv/mk only use the variables and functions below.
+
+SIM := poppy
+SYNTH := gatesyn
+PNR := laypnr
+EQUIV := eqcheck
+
+# One simulation run, started from the repository root
+# $(call sim_command,TOP,FILE_LIST,C_SOURCES,SEED,TWO_STATE_MODULE,PLUSARGS)
+sim_command = $(SIM) sim --timescale 1ns/1ps -f $(2) $(3) --top $(1) --seed $(4) \
+  $(if $(strip $(5)),--two-state=random:$(4) --two-state-module $(strip $(5))) $(6)
+
+# Read one top for synthesis and refuse latches, loops and bad drivers
+# $(call synth_elab_command,TOP,FILE_LISTS)
+SYNTH_CLOCK_GATE := nd_clock_gate
+SYNTH_CELL_PORTS := syn/elab/asap7_cells.sv
+synth_elab_command = tools/elab.sh $(1) $(SYNTH_CLOCK_GATE) $(SYNTH_CELL_PORTS) $(2)
+
+SIM_VERSION = $(SIM) --version
+SYNTH_VERSION = $(SYNTH) --version
+PNR_VERSION = $(PNR) --version
+EQUIV_VERSION = $(EQUIV) --version
+
+# Modules that synthesis must keep whole, so the three copies of a TMR register stay apart
+SYNTH_KEEP_MODULES := nd_tmr_copy
