@@ -1,0 +1,29 @@
+// Reset synchronizer, asserted asynchronously and released on the second clock edge.
+
+`include "nd_assert.svh"
+
+module nd_reset_sync (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic first_q;
+  logic second_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q  <= 1'b0;
+      second_q <= 1'b0;
+    end else begin
+      first_q  <= 1'b1;
+      second_q <= first_q;
+    end
+  end
+
+  assign rst_no = second_q;
+
+  `ND_ASSERT(held_after_release_a, $rose(rst_ni) |-> !rst_no, clk_i, 1'b1)
+  `ND_ASSERT_KNOWN(output_known_a, rst_no, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,1 @@
+# Lint waivers for slang, each with its reason
