@@ -1,0 +1,93 @@
+# Naiad-ROC build and check targets.
+#
+# Every file list (*.f) names its paths from the repository root and is passed
+# with -f, so every tool runs with the root as its working folder. Make always
+# runs from here; a file list that needs another one includes it with -f and
+# the root-relative path.
+
+SHELL := bash
+.DEFAULT_GOAL := help
+
+BUILD_DIR ?= build
+NPROC := $(shell nproc 2> /dev/null || echo 2)
+
+include tools/tools.mk
+
+# Lint and elaboration tops with their file lists
+LINT_TOPS ?= nd_fifo nd_ram_1r1w nd_ram_1rw nd_clock_gate nd_sync nd_reset_sync nd_tmr_reg
+LINT_FILES ?= rtl/pkg.f rtl/common.f
+ELAB_TOPS ?= $(LINT_TOPS)
+VERILATOR_WAIVERS := rtl/lint/verilator.vlt
+SLANG_WAIVERS := rtl/lint/slang.f
+
+# Protocol models
+MODELS := $(sort $(wildcard dv/protocol/*.m))
+MODEL_TIMEOUT ?= 300
+
+include dv/mk/test.mk
+
+.PHONY: help ci lint elab model format tool-versions clean
+
+help:
+	@echo "make ci              lint, test and elab, as CI runs them"
+	@echo "make lint            Verilator -Wall and slang on every lint top"
+	@echo "make elab            synthesis elaboration with the chip rules"
+	@echo "make test [T=NAME]   every registered test (or one) in the simulator"
+	@echo "make test-verilator  the same tests built with Verilator"
+	@echo "make test-list       the registered tests"
+	@echo "make model           the protocol models with Rumur"
+	@echo "make format          Verible formatting of rtl/ and dv/"
+
+# Sequential, so that the test summary is the last line of a run
+ci:
+	@$(MAKE) --no-print-directory lint
+	@$(MAKE) --no-print-directory elab
+	@$(MAKE) --no-print-directory test
+
+# Lint
+LINT_VERILATOR_TARGETS := $(addprefix lint-verilator/,$(LINT_TOPS))
+LINT_SLANG_TARGETS := $(addprefix lint-slang/,$(LINT_TOPS))
+.PHONY: $(LINT_VERILATOR_TARGETS) $(LINT_SLANG_TARGETS)
+
+lint: $(LINT_VERILATOR_TARGETS) $(LINT_SLANG_TARGETS)
+	@echo "lint: $(words $(LINT_TOPS)) tops clean"
+
+$(LINT_VERILATOR_TARGETS): lint-verilator/%:
+	@verilator --lint-only --quiet -Wall $(VERILATOR_WAIVERS) $(addprefix -f ,$(LINT_FILES)) --top-module $*
+	@echo "verilator lint $*: clean"
+
+$(LINT_SLANG_TARGETS): lint-slang/%:
+	@slang --quiet -Wextra -Werror -f $(SLANG_WAIVERS) $(addprefix -f ,$(LINT_FILES)) --top $*
+	@echo "slang lint $*: clean"
+
+# Synthesis elaboration
+ELAB_TARGETS := $(addprefix elab/,$(ELAB_TOPS))
+.PHONY: $(ELAB_TARGETS)
+
+elab: $(ELAB_TARGETS)
+	@echo "elab: $(words $(ELAB_TOPS)) tops clean"
+
+$(ELAB_TARGETS): elab/%:
+	@$(call synth_elab_command,$*,$(LINT_FILES))
+
+# Protocol models
+model:
+	@dv/mk/run_models.sh $(BUILD_DIR)/model $(MODEL_TIMEOUT) $(MODELS)
+
+# Formatting
+FORMAT_FILES := $(sort $(wildcard rtl/*/*.sv rtl/*/*.svh dv/*/*/*.sv dv/*/*/*.svh))
+
+format:
+	@verible-verilog-format --inplace $(FORMAT_FILES)
+
+tool-versions:
+	@$(SIM_VERSION)
+	@$(SYNTH_VERSION)
+	@$(PNR_VERSION)
+	@$(EQUIV_VERSION)
+	@verilator --version
+	@slang --version
+	@verible-verilog-format --version | head -n 1
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,68 @@
+# Test registry and runners, included by the top Makefile.
+#
+# Each test registers itself in dv/<area>/<name>/test.mk:
+#   TESTS += NAME
+#   NAME_TOP := testbench top module
+#   NAME_FILES := file list, paths from the repository root
+#   NAME_C := C sources for DPI (may be empty)
+#   NAME_SEEDS := fixed seeds, one run each
+#   NAME_ARGS := plusargs
+#   NAME_TWOSTATE_DUT := module started from a random two-state value (optional)
+#   NAME_TIMEOUT := wall-clock limit of one run in seconds (optional)
+# A run passes when the simulator exits 0 and the log holds "TEST PASSED".
+# Runs start in the repository root and get +run_dir=DIR for files they write.
+
+TESTS :=
+TEST_FRAGMENTS := $(sort $(wildcard dv/*/*/test.mk))
+include $(TEST_FRAGMENTS)
+
+T ?=
+TEST_TIMEOUT ?= 600
+SELECTED_TESTS := $(if $(strip $(T)),$(T),$(TESTS))
+UNKNOWN_TESTS := $(filter-out $(TESTS),$(SELECTED_TESTS))
+TEST_RUNS := $(foreach test,$(SELECTED_TESTS),$(foreach seed,$($(test)_SEEDS),$(test)/$(seed)))
+
+SIM_RESULTS := $(BUILD_DIR)/sim
+VERILATOR_RESULTS := $(BUILD_DIR)/verilator
+
+run_test = $(patsubst %/,%,$(dir $(1)))
+run_seed = $(notdir $(1))
+run_timeout = $(or $($(call run_test,$(1))_TIMEOUT),$(TEST_TIMEOUT))
+
+.PHONY: test test-verilator test-list test-check-names
+
+test-check-names:
+	@if [ -n "$(strip $(UNKNOWN_TESTS))" ]; then \
+	  echo "unknown test: $(UNKNOWN_TESTS)"; echo "0 passed, 1 failed"; exit 1; fi
+
+test-list:
+	@for test in $(TESTS); do echo $$test; done
+
+# Main simulator
+SIM_RUN_TARGETS := $(addprefix sim-run/,$(TEST_RUNS))
+.PHONY: $(SIM_RUN_TARGETS)
+
+test: test-check-names $(SIM_RUN_TARGETS)
+	@dv/mk/summary.sh $(SIM_RESULTS) $(TEST_RUNS)
+
+$(SIM_RUN_TARGETS): sim-run/%: test-check-names
+	@dv/mk/run_one.sh $(SIM_RESULTS)/$* $(call run_timeout,$*) "$(call run_test,$*) seed $(call run_seed,$*)" -- \
+	  $(call sim_command,$($(call run_test,$*)_TOP),$($(call run_test,$*)_FILES),$($(call run_test,$*)_C),$(call run_seed,$*),$($(call run_test,$*)_TWOSTATE_DUT),$($(call run_test,$*)_ARGS) +run_dir=$(SIM_RESULTS)/$*)
+
+# Verilator, built once a test, then run for each seed
+VERILATOR_BUILD_TARGETS := $(addprefix verilator-build/,$(SELECTED_TESTS))
+VERILATOR_RUN_TARGETS := $(addprefix verilator-run/,$(TEST_RUNS))
+.PHONY: $(VERILATOR_BUILD_TARGETS) $(VERILATOR_RUN_TARGETS)
+
+test-verilator: test-check-names $(VERILATOR_RUN_TARGETS)
+	@dv/mk/summary.sh $(VERILATOR_RESULTS) $(TEST_RUNS)
+
+$(VERILATOR_BUILD_TARGETS): verilator-build/%: test-check-names
+	@dv/mk/verilator_build.sh $(VERILATOR_RESULTS)/$*/build $($*_TOP) $($*_FILES) $($*_C)
+
+define verilator_run_rule
+verilator-run/$(1): verilator-build/$(call run_test,$(1))
+	@dv/mk/run_one.sh $(VERILATOR_RESULTS)/$(1) $(call run_timeout,$(1)) "$(call run_test,$(1)) seed $(call run_seed,$(1))" -- \
+	  $(VERILATOR_RESULTS)/$(call run_test,$(1))/build/Vtb +verilator+rand+reset+2 +verilator+seed+$(call run_seed,$(1)) $($(call run_test,$(1))_ARGS) +run_dir=$(VERILATOR_RESULTS)/$(1)
+endef
+$(foreach run,$(TEST_RUNS),$(eval $(call verilator_run_rule,$(run))))
