@@ -2,8 +2,11 @@
 #
 # Every file list (*.f) names its paths from the repository root and is passed
 # with -f, so every tool runs with the root as its working folder. Make always
-# runs from here; a file list that needs another one includes it with -f and
-# the root-relative path.
+# runs from here. Unit lists hold only their own files, and the top list or a
+# testbench list gathers rtl/pkg.f, rtl/common.f and the unit lists with -f,
+# so no file is read twice.
+#
+# LINT_TOPS and LINT_FILES name the shipped builds that lint and elab check.
 
 SHELL := bash
 .DEFAULT_GOAL := help
