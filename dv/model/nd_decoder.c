@@ -1,0 +1,461 @@
+/* Lane frames to payloads, payloads to streams, streams to events and markers */
+
+#include <stdio.h>
+#include <string.h>
+
+#include "nd_model_priv.h"
+
+#define SCRAMBLER_MASK ((1ULL << 58) - 1)
+
+/* Scrambler x^58 + x^39 + 1 */
+
+unsigned long long nd_scramble(unsigned long long *state, unsigned long long payload) {
+  unsigned long long s = *state;
+  unsigned long long result = 0;
+  for (int i = 0; i < 64; i++) {
+    unsigned long long bit = ((payload >> i) ^ (s >> 38) ^ (s >> 57)) & 1;
+    result |= bit << i;
+    s = ((s << 1) | bit) & SCRAMBLER_MASK;
+  }
+  *state = s;
+  return result;
+}
+
+unsigned long long nd_descramble(unsigned long long *state, unsigned long long payload) {
+  unsigned long long s = *state;
+  unsigned long long result = 0;
+  for (int i = 0; i < 64; i++) {
+    unsigned long long line = (payload >> i) & 1;
+    result |= ((line ^ (s >> 38) ^ (s >> 57)) & 1) << i;
+    s = ((s << 1) | line) & SCRAMBLER_MASK;
+  }
+  *state = s;
+  return result;
+}
+
+/* Decoder state */
+
+static void start_epoch(nd_decoder_t *decoder) {
+  for (int lane = 0; lane < ND_LANES; lane++) {
+    decoder->scrambler[lane] = SCRAMBLER_MASK;
+    decoder->frames[lane] = 0;
+    decoder->words[lane].size = 0;
+    decoder->next_word[lane] = 0;
+  }
+  decoder->next_stream_number = 0;
+  decoder->synchronized = 1;
+}
+
+void nd_decoder_init(nd_decoder_t *decoder) {
+  memset(decoder, 0, sizeof(*decoder));
+  start_epoch(decoder);
+}
+
+void nd_decoder_free(nd_decoder_t *decoder) {
+  for (long i = 0; i < decoder->items.size; i++) {
+    ND_FREE(decoder->items.data[i].hits);
+    ND_FREE(decoder->items.data[i].timeouts);
+  }
+  ND_FREE(decoder->items);
+  ND_FREE(decoder->services);
+  for (int lane = 0; lane < ND_LANES; lane++) ND_FREE(decoder->words[lane]);
+}
+
+void nd_decoder_reset(nd_decoder_t *decoder) {
+  nd_decoder_parse(decoder, 0);
+  decoder->epoch++;
+  start_epoch(decoder);
+}
+
+void nd_decoder_frame(nd_decoder_t *decoder, int lane, unsigned sync, unsigned long long payload,
+                      long crossing) {
+  nd_lane_word_t word;
+  nd_service_t service;
+  unsigned long long plain;
+
+  if (lane < 0 || lane >= ND_LANES) {
+    nd_error("frame on lane %d, which does not exist", lane);
+    return;
+  }
+  plain = nd_descramble(&decoder->scrambler[lane], payload);
+  decoder->frames[lane]++;
+  nd_check();
+
+  if (sync == ND_SYNC_DATA) {
+    word.payload = plain;
+    word.crossing = crossing;
+    ND_PUSH(decoder->words[lane], word);
+    return;
+  }
+  if (sync != ND_SYNC_CONTROL) {
+    decoder->bad_frames++;
+    nd_error("lane %d crossing %ld: sync header %u%u is neither data nor control", lane, crossing,
+             (sync >> 1) & 1, sync & 1);
+    return;
+  }
+
+  service.lane = lane;
+  service.type = (unsigned)(plain >> 56);
+  service.payload = plain;
+  service.crossing = crossing;
+  switch (service.type) {
+    case ND_BLOCK_IDLE:
+      if (plain & ((1ULL << 56) - 1)) {
+        decoder->bad_frames++;
+        nd_error("lane %d crossing %ld: idle frame with payload 0x%016llx", lane, crossing, plain);
+      }
+      break;
+    case ND_BLOCK_READBACK:
+    case ND_BLOCK_MONITOR:
+      ND_PUSH(decoder->services, service);
+      break;
+    default:
+      decoder->bad_frames++;
+      nd_error("lane %d crossing %ld: control frame with block type 0x%02x", lane, crossing,
+               service.type);
+      break;
+  }
+}
+
+/* Stream bit reader over the payloads dealt to the lanes */
+
+typedef struct {
+  nd_decoder_t *decoder;
+  unsigned lanes;
+  unsigned number;
+  long payload_index;
+  unsigned long long word;
+  int bits_left;
+  long crossing;
+  long position;
+  int cut;
+  int bad;
+} reader_t;
+
+/* Payload k of the stream, or NULL when it has not arrived */
+static nd_lane_word_t *stream_word(reader_t *reader, long k) {
+  int lane = (int)(k % reader->lanes);
+  long index = reader->decoder->next_word[lane] + k / reader->lanes;
+  if (index >= reader->decoder->words[lane].size) return NULL;
+  return &reader->decoder->words[lane].data[index];
+}
+
+static int next_payload(reader_t *reader) {
+  nd_lane_word_t *word;
+  long k = reader->payload_index + 1;
+  word = stream_word(reader, k);
+  if (word == NULL) {
+    reader->cut = 1;
+    return 0;
+  }
+  reader->payload_index = k;
+  reader->crossing = word->crossing;
+  reader->word = word->payload;
+  if (k < reader->lanes) {
+    if (!(word->payload >> 63) || ((word->payload >> 59) & 0xF) != reader->number) {
+      nd_error("stream %u: first payload on lane %ld is 0x%016llx, expected new-stream bit and "
+               "stream number %u",
+               reader->number, k, word->payload, reader->number);
+      reader->bad = 1;
+      return 0;
+    }
+    reader->bits_left = 59;
+  } else {
+    if (word->payload >> 63) {
+      nd_error("stream %u: payload %ld on lane %ld has the new-stream bit inside the stream",
+               reader->number, k, k % reader->lanes);
+      reader->bad = 1;
+      return 0;
+    }
+    reader->bits_left = 63;
+  }
+  return 1;
+}
+
+static unsigned read_bits(reader_t *reader, int count) {
+  unsigned value = 0;
+  for (int i = 0; i < count; i++) {
+    if (reader->cut || reader->bad) return 0;
+    if (reader->bits_left == 0 && !next_payload(reader)) return 0;
+    reader->bits_left--;
+    reader->position++;
+    value = (value << 1) | (unsigned)((reader->word >> reader->bits_left) & 1);
+  }
+  return value;
+}
+
+#define READER_OK(reader) (!(reader)->cut && !(reader)->bad)
+
+/* Maps */
+
+static unsigned read_pattern(reader_t *reader, const unsigned pattern_of[4]) {
+  if (read_bits(reader, 1) == 0) return pattern_of[0];
+  return pattern_of[2 + read_bits(reader, 1)];
+}
+
+/* Node levels: 0 whole map, 1 half, 2 row, 3 pair; pixels are leaves */
+static void read_tree(reader_t *reader, const unsigned pattern_of[4], int level, int row, int col,
+                      unsigned *map) {
+  unsigned pattern = read_pattern(reader, pattern_of);
+  for (int child = 0; child < 2; child++) {
+    if (!READER_OK(reader)) return;
+    if (!(pattern & (2u >> child))) continue;
+    switch (level) {
+      case 0:
+        read_tree(reader, pattern_of, 1, 2 * child, 0, map);
+        break;
+      case 1:
+        read_tree(reader, pattern_of, 2, row + child, 0, map);
+        break;
+      case 2:
+        read_tree(reader, pattern_of, 3, row, 2 * child, map);
+        break;
+      default:
+        *map |= 1u << (row * 4 + col + child);
+        break;
+    }
+  }
+}
+
+static int read_record(reader_t *reader, nd_item_t *item, int column, int quarter_row,
+                       long address_start) {
+  unsigned codes[4], lengths[4], pattern_of[4];
+  unsigned half, map = 0;
+  long map_start;
+
+  half = read_bits(reader, 1);
+  item->address_bits += reader->position - address_start;
+  map_start = reader->position;
+  if (item->mode.raw_map) {
+    map = read_bits(reader, 16);
+  } else {
+    nd_prefix_codes(item->mode.prefix_table, codes, lengths);
+    for (unsigned pattern = 1; pattern < 4; pattern++) {
+      unsigned index = lengths[pattern] == 1 ? 0 : codes[pattern];
+      pattern_of[index] = pattern;
+    }
+    read_tree(reader, pattern_of, 0, 0, 0, &map);
+  }
+  item->map_bits += reader->position - map_start;
+  item->records++;
+  if (!READER_OK(reader)) return 0;
+  if (map == 0) {
+    nd_error("stream %u event tag 0x%02x: record at column %d row %d with an empty map",
+             reader->number, item->ext_tag, column, quarter_row);
+    reader->bad = 1;
+    return 0;
+  }
+  for (int pixel = 0; pixel < 16; pixel++) {
+    nd_hit_t hit;
+    if (!(map & (1u << pixel))) continue;
+    hit.row = quarter_row * 4 + pixel / 4;
+    hit.col = column * 8 + (int)half * 4 + pixel % 4;
+    hit.tot = item->mode.tot_off ? -1 : (int)read_bits(reader, 4);
+    ND_PUSH(item->hits, hit);
+  }
+  return READER_OK(reader);
+}
+
+static void read_event(reader_t *reader, nd_item_t *item) {
+  int column = -1;
+  int quarter_row = -1;
+
+  item->ext_tag = read_bits(reader, 7);
+  item->flags = read_bits(reader, 2);
+  item->bcid = item->mode.bcid_enable ? read_bits(reader, 12) : 0;
+  item->l1id = item->mode.l1id_enable ? read_bits(reader, 8) : 0;
+
+  while (READER_OK(reader)) {
+    long start = reader->position;
+    unsigned token = read_bits(reader, 1);
+    if (token == 1) {
+      unsigned code;
+      if (quarter_row < 0) {
+        nd_error("stream %u event tag 0x%02x: relative row with no record before it in column %d",
+                 reader->number, item->ext_tag, column);
+        reader->bad = 1;
+        return;
+      }
+      code = read_bits(reader, 1);
+      if (code == 1) code = 2 + read_bits(reader, 1);
+      if (code == 2) {
+        quarter_row++;
+      } else if (code == 3) {
+        int row = (int)read_bits(reader, 7);
+        if (row < quarter_row) {
+          nd_error("stream %u event tag 0x%02x: column %d row %d after row %d", reader->number,
+                   item->ext_tag, column, row, quarter_row);
+          reader->bad = 1;
+          return;
+        }
+        quarter_row = row;
+      }
+      read_record(reader, item, column, quarter_row, start);
+      continue;
+    }
+    token = read_bits(reader, 2);
+    if (token == 0) {
+      item->last_crossing = reader->crossing;
+      return;
+    }
+    if (token == 1) {
+      int timeout_column = (int)read_bits(reader, 6);
+      if (timeout_column < column) {
+        nd_error("stream %u event tag 0x%02x: timeout of column %d after column %d",
+                 reader->number, item->ext_tag, timeout_column, column);
+        reader->bad = 1;
+        return;
+      }
+      column = timeout_column;
+      quarter_row = -1;
+      ND_PUSH(item->timeouts, column);
+      continue;
+    }
+    {
+      int next = token == 2 ? column + 1 : (int)read_bits(reader, 6);
+      if (next <= column) {
+        nd_error("stream %u event tag 0x%02x: column %d after column %d", reader->number,
+                 item->ext_tag, next, column);
+        reader->bad = 1;
+        return;
+      }
+      column = next;
+      quarter_row = (int)read_bits(reader, 7);
+      read_record(reader, item, column, quarter_row, start);
+    }
+  }
+}
+
+/* One stream from lane 0's next payload; returns 0 when it has not fully arrived */
+static int parse_stream(nd_decoder_t *decoder, int final) {
+  reader_t reader;
+  nd_lane_word_t *first;
+  nd_mode_t mode;
+  long item_start = decoder->items.size;
+  long payloads;
+
+  memset(&reader, 0, sizeof(reader));
+  reader.decoder = decoder;
+  reader.lanes = 1;
+  first = stream_word(&reader, 0);
+  if (first == NULL) return 0;
+
+  if (!(first->payload >> 63)) {
+    nd_error("lane 0 crossing %ld: payload 0x%016llx where a stream must start has no "
+             "new-stream bit",
+             first->crossing, first->payload);
+    decoder->next_word[0]++;
+    decoder->synchronized = 0;
+    return 1;
+  }
+  reader.number = (unsigned)(first->payload >> 59) & 0xF;
+  if (decoder->synchronized && reader.number != decoder->next_stream_number) {
+    nd_error("lane 0 crossing %ld: stream number %u, expected %u", first->crossing, reader.number,
+             decoder->next_stream_number);
+  }
+  nd_check();
+  reader.word = first->payload;
+  reader.crossing = first->crossing;
+  reader.bits_left = 59;
+
+  mode.lanes = read_bits(&reader, 2);
+  mode.raw_map = read_bits(&reader, 1);
+  mode.tot_off = read_bits(&reader, 1);
+  mode.prefix_table = read_bits(&reader, 3);
+  mode.bcid_enable = read_bits(&reader, 1);
+  mode.l1id_enable = read_bits(&reader, 1);
+  reader.lanes = nd_mode_lane_count(mode.lanes);
+
+  while (READER_OK(&reader)) {
+    nd_item_t item;
+    unsigned prefix = read_bits(&reader, 1);
+    memset(&item, 0, sizeof(item));
+    item.stream = decoder->streams;
+    item.epoch = decoder->epoch;
+    item.mode = mode;
+    if (prefix == 1) {
+      item.kind = ND_ITEM_EVENT;
+      read_event(&reader, &item);
+    } else if (read_bits(&reader, 1) == 1) {
+      item.kind = ND_ITEM_MARKER;
+      item.first_l1id = read_bits(&reader, 8);
+      item.count = read_bits(&reader, 16);
+      item.last_crossing = reader.crossing;
+      if (READER_OK(&reader) && item.count == 0) {
+        nd_error("stream %u: marker with a count of 0", reader.number);
+      }
+    } else {
+      break;
+    }
+    if (!READER_OK(&reader)) {
+      ND_FREE(item.hits);
+      ND_FREE(item.timeouts);
+      break;
+    }
+    ND_PUSH(decoder->items, item);
+  }
+
+  /* Padding to the end of the round */
+  if (READER_OK(&reader)) {
+    if (reader.bits_left > 0 && (reader.word & ((1ULL << reader.bits_left) - 1)) != 0) {
+      nd_error("stream %u: nonzero bits after the end of stream (payload 0x%016llx)",
+               reader.number, reader.word);
+      reader.bad = 1;
+    }
+    while (READER_OK(&reader) && (reader.payload_index + 1) % reader.lanes != 0) {
+      if (!next_payload(&reader)) break;
+      if ((reader.word & ((1ULL << reader.bits_left) - 1)) != 0) {
+        nd_error("stream %u: padding payload 0x%016llx is not zero", reader.number, reader.word);
+        reader.bad = 1;
+      }
+    }
+  }
+
+  if (reader.cut) {
+    /* Drop the partial items and wait for the rest */
+    for (long i = item_start; i < decoder->items.size; i++) {
+      ND_FREE(decoder->items.data[i].hits);
+      ND_FREE(decoder->items.data[i].timeouts);
+    }
+    decoder->items.size = item_start;
+    if (final) {
+      nd_error("stream %u starting at crossing %ld on lane 0 is cut off at the end of the run",
+               reader.number, first->crossing);
+    }
+    return 0;
+  }
+
+  payloads = reader.payload_index + 1;
+  if (reader.bad) {
+    /* Skip to the next new-stream bit on every lane the stream used */
+    for (unsigned lane = 0; lane < reader.lanes; lane++) {
+      long index = decoder->next_word[lane] + 1;
+      while (index < decoder->words[lane].size && !(decoder->words[lane].data[index].payload >> 63))
+        index++;
+      decoder->next_word[lane] = index;
+    }
+    decoder->synchronized = 0;
+    decoder->streams++;
+    return 1;
+  }
+  for (unsigned lane = 0; lane < reader.lanes; lane++) {
+    decoder->next_word[lane] += payloads / reader.lanes;
+  }
+  decoder->next_stream_number = (reader.number + 1) & 0xF;
+  decoder->synchronized = 1;
+  decoder->streams++;
+  return 1;
+}
+
+void nd_decoder_parse(nd_decoder_t *decoder, int final) {
+  while (parse_stream(decoder, final)) {
+  }
+  if (final) {
+    for (int lane = 1; lane < ND_LANES; lane++) {
+      long left = decoder->words[lane].size - decoder->next_word[lane];
+      if (left > 0 && decoder->next_word[0] >= decoder->words[0].size) {
+        nd_error("lane %d: %ld data payloads belong to no stream", lane, left);
+      }
+    }
+  }
+}

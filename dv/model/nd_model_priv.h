@@ -1,0 +1,151 @@
+/* Shared types of the reference model, decoder and scoreboard */
+
+#ifndef ND_MODEL_PRIV_H
+#define ND_MODEL_PRIV_H
+
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+
+/* Growable arrays */
+#define ND_VEC(type) \
+  struct {           \
+    type *data;      \
+    long size;       \
+    long capacity;   \
+  }
+
+#define ND_PUSH(vec, value)                                                          \
+  do {                                                                               \
+    if ((vec).size == (vec).capacity) {                                              \
+      (vec).capacity = (vec).capacity ? 2 * (vec).capacity : 16;                     \
+      (vec).data = nd_realloc((vec).data, (size_t)(vec).capacity * sizeof(*(vec).data)); \
+    }                                                                                \
+    (vec).data[(vec).size++] = (value);                                              \
+  } while (0)
+
+#define ND_FREE(vec)     \
+  do {                   \
+    free((vec).data);    \
+    (vec).data = NULL;   \
+    (vec).size = 0;      \
+    (vec).capacity = 0;  \
+  } while (0)
+
+void *nd_realloc(void *pointer, size_t bytes);
+
+/* Format constants */
+enum {
+  ND_LANES = 4,
+  ND_SYNC_DATA = 1,
+  ND_SYNC_CONTROL = 2,
+  ND_BLOCK_IDLE = 0x1E,
+  ND_BLOCK_READBACK = 0x4B,
+  ND_BLOCK_MONITOR = 0x2D,
+  ND_MONITORS = 20,
+  ND_MAX_REPORTS = 20
+};
+
+/* Stream header fields, in the order they are sent */
+typedef struct {
+  unsigned lanes;  /* code: 0 one, 1 two, 2 or 3 four */
+  unsigned raw_map;
+  unsigned tot_off;
+  unsigned prefix_table;
+  unsigned bcid_enable;
+  unsigned l1id_enable;
+} nd_mode_t;
+
+unsigned nd_mode_lane_count(unsigned code);
+
+/* One pixel hit; tot is -1 when the event was sent without ToT */
+typedef struct {
+  int row;
+  int col;
+  int tot;
+} nd_hit_t;
+
+enum { ND_ITEM_EVENT = 1, ND_ITEM_MARKER = 2 };
+
+typedef struct {
+  int kind;
+  long stream;
+  int epoch;
+  nd_mode_t mode;
+
+  /* Event */
+  unsigned ext_tag;
+  unsigned flags;
+  unsigned bcid;
+  unsigned l1id;
+  ND_VEC(nd_hit_t) hits;
+  ND_VEC(int) timeouts;
+  long records;
+  long address_bits;
+  long map_bits;
+  long last_crossing;
+
+  /* Marker */
+  unsigned first_l1id;
+  unsigned count;
+} nd_item_t;
+
+typedef struct {
+  int lane;
+  unsigned type;
+  unsigned long long payload;
+  long crossing;
+} nd_service_t;
+
+typedef struct {
+  unsigned long long payload;
+  long crossing;
+} nd_lane_word_t;
+
+typedef struct {
+  /* Descramblers and frame counts, per lane */
+  unsigned long long scrambler[ND_LANES];
+  long frames[ND_LANES];
+  int epoch;
+
+  /* Data payloads waiting to be parsed, per lane */
+  ND_VEC(nd_lane_word_t) words[ND_LANES];
+  long next_word[ND_LANES];
+  unsigned next_stream_number;
+  int synchronized;
+
+  /* Results */
+  ND_VEC(nd_item_t) items;
+  ND_VEC(nd_service_t) services;
+  long streams;
+  long bad_frames;
+} nd_decoder_t;
+
+/* Descrambles one payload, bit 0 first, with a 58-bit state */
+unsigned long long nd_descramble(unsigned long long *state, unsigned long long payload);
+unsigned long long nd_scramble(unsigned long long *state, unsigned long long payload);
+
+void nd_decoder_init(nd_decoder_t *decoder);
+void nd_decoder_free(nd_decoder_t *decoder);
+void nd_decoder_frame(nd_decoder_t *decoder, int lane, unsigned sync, unsigned long long payload,
+                      long crossing);
+/* Parse every complete stream; with final set, a cut stream is reported */
+void nd_decoder_parse(nd_decoder_t *decoder, int final);
+/* Chip reset: parse what came before, then start over */
+void nd_decoder_reset(nd_decoder_t *decoder);
+
+/* Tree map codewords of a prefix table, index by pattern 1 (01), 2 (10), 3 (11) */
+void nd_prefix_codes(unsigned table, unsigned code[4], unsigned length[4]);
+
+/* Error reports, shared by all parts */
+void nd_error(const char *format, ...) __attribute__((format(printf, 1, 2)));
+void nd_note(const char *format, ...) __attribute__((format(printf, 1, 2)));
+long nd_error_count(void);
+void nd_error_clear(void);
+void nd_check(void);
+long nd_check_count(void);
+
+/* Command symbol check field */
+unsigned nd_symbol_crc(unsigned bits12);
+
+#endif

@@ -1,0 +1,522 @@
+/* Unit tests of the scrambler, symbol check field and stream decoder */
+
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "../nd_model_priv.h"
+
+static long failures;
+
+#define EXPECT(condition, ...)          \
+  do {                                  \
+    nd_check();                         \
+    if (!(condition)) {                 \
+      failures++;                       \
+      if (failures <= 20) {             \
+        printf("FAIL %s:%d: ", __FILE__, __LINE__); \
+        printf(__VA_ARGS__);            \
+        printf("\n");                   \
+      }                                 \
+    }                                   \
+  } while (0)
+
+/* Small generator so that runs repeat on every host */
+static uint64_t random_state = 0x9E3779B97F4A7C15ULL;
+
+static uint64_t next_random(void) {
+  random_state ^= random_state << 13;
+  random_state ^= random_state >> 7;
+  random_state ^= random_state << 17;
+  return random_state;
+}
+
+static unsigned random_below(unsigned limit) { return (unsigned)(next_random() % limit); }
+
+/* Bit-serial scrambler, one flop per array element */
+
+static unsigned long long serial_scramble(unsigned char flops[58], unsigned long long payload) {
+  unsigned long long result = 0;
+  for (int i = 0; i < 64; i++) {
+    unsigned bit = (unsigned)((payload >> i) & 1) ^ flops[38] ^ flops[57];
+    result |= (unsigned long long)bit << i;
+    memmove(&flops[1], &flops[0], 57);
+    flops[0] = (unsigned char)bit;
+  }
+  return result;
+}
+
+static void test_scrambler(void) {
+  unsigned char flops[58];
+  unsigned long long state = (1ULL << 58) - 1;
+  unsigned long long back = (1ULL << 58) - 1;
+  unsigned long long late = 0x123456789ULL;
+  memset(flops, 1, sizeof(flops));
+  for (int i = 0; i < 2000; i++) {
+    unsigned long long payload = i % 7 == 0 ? 0 : next_random();
+    unsigned long long expected = serial_scramble(flops, payload);
+    unsigned long long line = nd_scramble(&state, payload);
+    unsigned long long plain = nd_descramble(&back, line);
+    unsigned long long late_plain = nd_descramble(&late, line);
+    EXPECT(line == expected, "scrambler word %d: 0x%016llx, serial form 0x%016llx", i, line,
+           expected);
+    EXPECT(plain == payload, "round trip word %d: 0x%016llx back as 0x%016llx", i, payload, plain);
+    /* A descrambler with a wrong start locks after 58 bits */
+    if (i > 0) {
+      EXPECT(late_plain == payload, "self-synchronization word %d", i);
+    }
+  }
+}
+
+/* Check field: the symbol as a polynomial is a multiple of x^4 + x + 1 */
+
+static void test_symbol_check(void) {
+  for (unsigned bits = 0; bits < 4096; bits++) {
+    unsigned symbol = (bits << 4) | nd_symbol_crc(bits);
+    unsigned remainder = symbol;
+    for (int i = 15; i >= 4; i--) {
+      if (remainder & (1u << i)) remainder ^= 0x13u << (i - 4);
+    }
+    EXPECT(remainder == 0, "symbol 0x%04x leaves remainder 0x%x", symbol, remainder);
+  }
+}
+
+/* Independent stream encoder */
+
+typedef struct {
+  unsigned char *bits;
+  long size;
+  long capacity;
+} bit_string_t;
+
+static void put_bits(bit_string_t *string, unsigned value, int count) {
+  for (int i = count - 1; i >= 0; i--) {
+    if (string->size == string->capacity) {
+      string->capacity = string->capacity ? 2 * string->capacity : 1024;
+      string->bits = realloc(string->bits, (size_t)string->capacity);
+    }
+    string->bits[string->size++] = (unsigned char)((value >> i) & 1);
+  }
+}
+
+static void put_code(bit_string_t *string, const char *code) {
+  for (; *code; code++) put_bits(string, (unsigned)(*code - '0'), 1);
+}
+
+/* Codeword strings of the spec's table, per prefix_table, for patterns 01, 10, 11 */
+static const char *const tree_codes[8][3] = {
+    {"0", "10", "11"}, {"0", "11", "10"}, {"10", "0", "11"}, {"11", "0", "10"},
+    {"10", "11", "0"}, {"11", "10", "0"}, {"0", "10", "11"}, {"0", "10", "11"},
+};
+
+typedef struct {
+  int column;
+  int quarter_row;
+  int half;
+  unsigned map;
+  unsigned tot[16];
+} record_t;
+
+typedef struct {
+  int is_marker;
+  nd_mode_t mode;
+  unsigned ext_tag, flags, bcid, l1id;
+  record_t records[64];
+  int record_count;
+  int timeout_column[4];
+  int timeout_after[4];
+  int timeout_count;
+  unsigned first_l1id, count;
+} test_item_t;
+
+/* Children of a node as a list of pixel bit sets */
+static void put_tree(bit_string_t *string, unsigned table, unsigned map, const unsigned *pixels,
+                     int width) {
+  unsigned first = 0, second = 0;
+  int half = width / 2;
+  for (int i = 0; i < half; i++) first |= map & (1u << pixels[i]);
+  for (int i = half; i < width; i++) second |= map & (1u << pixels[i]);
+  put_code(string, tree_codes[table][(first ? 2 : 0) + (second ? 1 : 0) - 1]);
+  if (half == 1) return;
+  if (first) put_tree(string, table, map, pixels, half);
+  if (second) put_tree(string, table, map, pixels + half, half);
+}
+
+static void put_map(bit_string_t *string, const nd_mode_t *mode, unsigned map) {
+  /* Pixels in tree order: halves, rows, pairs, pixels is plain raster order */
+  static const unsigned raster[16] = {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15};
+  if (mode->raw_map) {
+    put_bits(string, map, 16);
+  } else {
+    put_tree(string, mode->prefix_table, map, raster, 16);
+  }
+}
+
+static void put_event(bit_string_t *string, const test_item_t *event) {
+  const nd_mode_t *mode = &event->mode;
+  int column = -1, row = -1, next_timeout = 0;
+  put_bits(string, 1, 1);
+  put_bits(string, event->ext_tag, 7);
+  put_bits(string, event->flags, 2);
+  if (mode->bcid_enable) put_bits(string, event->bcid, 12);
+  if (mode->l1id_enable) put_bits(string, event->l1id, 8);
+  for (int r = 0; r <= event->record_count; r++) {
+    while (next_timeout < event->timeout_count && event->timeout_after[next_timeout] == r) {
+      put_code(string, "001");
+      put_bits(string, (unsigned)event->timeout_column[next_timeout], 6);
+      column = event->timeout_column[next_timeout];
+      row = -1;
+      next_timeout++;
+    }
+    if (r == event->record_count) break;
+    const record_t *record = &event->records[r];
+    if (record->column == column && row >= 0) {
+      put_bits(string, 1, 1);
+      if (record->quarter_row == row) {
+        put_code(string, "0");
+      } else if (record->quarter_row == row + 1) {
+        put_code(string, "10");
+      } else {
+        put_code(string, "11");
+        put_bits(string, (unsigned)record->quarter_row, 7);
+      }
+    } else {
+      if (record->column == column + 1) {
+        put_code(string, "010");
+      } else {
+        put_code(string, "011");
+        put_bits(string, (unsigned)record->column, 6);
+      }
+      put_bits(string, (unsigned)record->quarter_row, 7);
+    }
+    column = record->column;
+    row = record->quarter_row;
+    put_bits(string, (unsigned)record->half, 1);
+    put_map(string, mode, record->map);
+    if (!mode->tot_off) {
+      for (int pixel = 0; pixel < 16; pixel++) {
+        if (record->map & (1u << pixel)) put_bits(string, record->tot[pixel], 4);
+      }
+    }
+  }
+  put_code(string, "000");
+}
+
+/* Payloads of one stream in dealing order */
+static long stream_payloads(const nd_mode_t *mode, unsigned number, const test_item_t *items,
+                            int count, unsigned long long *payloads) {
+  bit_string_t string = {0};
+  unsigned lanes = nd_mode_lane_count(mode->lanes);
+  long position = 0, total = 0;
+  put_bits(&string, mode->lanes, 2);
+  put_bits(&string, mode->raw_map, 1);
+  put_bits(&string, mode->tot_off, 1);
+  put_bits(&string, mode->prefix_table, 3);
+  put_bits(&string, mode->bcid_enable, 1);
+  put_bits(&string, mode->l1id_enable, 1);
+  for (int i = 0; i < count; i++) {
+    if (items[i].is_marker) {
+      put_code(&string, "01");
+      put_bits(&string, items[i].first_l1id, 8);
+      put_bits(&string, items[i].count, 16);
+    } else {
+      put_event(&string, &items[i]);
+    }
+  }
+  put_code(&string, "00");
+  while (position < string.size || total % lanes != 0) {
+    unsigned long long word = 0;
+    int room = 63;
+    if (total < lanes) {
+      word = 1ULL << 63 | (unsigned long long)number << 59;
+      room = 59;
+    }
+    for (int bit = room - 1; bit >= 0; bit--) {
+      if (position < string.size && string.bits[position]) word |= 1ULL << bit;
+      position++;
+    }
+    payloads[total++] = word;
+  }
+  free(string.bits);
+  return total;
+}
+
+/* Worked example of the specification */
+
+static void test_worked_example(void) {
+  nd_decoder_t decoder;
+  unsigned long long state = (1ULL << 58) - 1;
+  nd_item_t *event;
+  long errors = nd_error_count();
+  nd_decoder_init(&decoder);
+  nd_decoder_frame(&decoder, 0, ND_SYNC_DATA, nd_scramble(&state, 0x800E4C1230760814ULL), 10);
+  nd_decoder_frame(&decoder, 0, ND_SYNC_DATA, nd_scramble(&state, 0x2300000000000000ULL), 11);
+  nd_decoder_parse(&decoder, 1);
+  EXPECT(nd_error_count() == errors, "worked example reported decode errors");
+  EXPECT(decoder.items.size == 1, "worked example gave %ld items", decoder.items.size);
+  if (decoder.items.size != 1) return;
+  event = &decoder.items.data[0];
+  EXPECT(event->kind == ND_ITEM_EVENT, "worked example item is not an event");
+  EXPECT(event->ext_tag == 0x13, "extended tag 0x%02x", event->ext_tag);
+  EXPECT(event->flags == 0, "flags %u", event->flags);
+  EXPECT(event->bcid == 0x123, "BCID 0x%03x", event->bcid);
+  EXPECT(event->l1id == 7, "L1ID %u", event->l1id);
+  EXPECT(event->hits.size == 1, "%ld hits", event->hits.size);
+  if (event->hits.size == 1) {
+    nd_hit_t hit = event->hits.data[0];
+    EXPECT(hit.row == 5 && hit.col == 10 && hit.tot == 3, "hit row %d col %d ToT %d", hit.row,
+           hit.col, hit.tot);
+  }
+  EXPECT(event->mode.lanes == 0 && event->mode.raw_map == 0 && event->mode.tot_off == 0 &&
+             event->mode.prefix_table == 0 && event->mode.bcid_enable && event->mode.l1id_enable,
+         "stream header fields");
+  EXPECT(event->last_crossing == 11, "last crossing %ld", event->last_crossing);
+  nd_decoder_free(&decoder);
+
+  /* The encoder of this test builds the same two payloads */
+  {
+    test_item_t item;
+    unsigned long long payloads[4];
+    long count;
+    memset(&item, 0, sizeof(item));
+    item.mode.bcid_enable = 1;
+    item.mode.l1id_enable = 1;
+    item.ext_tag = 0x13;
+    item.bcid = 0x123;
+    item.l1id = 7;
+    item.record_count = 1;
+    item.records[0].column = 1;
+    item.records[0].quarter_row = 1;
+    item.records[0].half = 0;
+    item.records[0].map = 1u << 6;
+    item.records[0].tot[6] = 3;
+    count = stream_payloads(&item.mode, 0, &item, 1, payloads);
+    EXPECT(count == 2 && payloads[0] == 0x800E4C1230760814ULL &&
+               payloads[1] == 0x2300000000000000ULL,
+           "test encoder gives %ld payloads 0x%016llx 0x%016llx", count, payloads[0], payloads[1]);
+  }
+}
+
+/* Random events through the encoder, lanes and decoder */
+
+static int compare_hits(const void *a, const void *b) {
+  const nd_hit_t *x = a, *y = b;
+  if (x->row != y->row) return x->row - y->row;
+  if (x->col != y->col) return x->col - y->col;
+  return x->tot - y->tot;
+}
+
+static void random_event(test_item_t *item, const nd_mode_t *mode) {
+  int column = (int)random_below(3);
+  memset(item, 0, sizeof(*item));
+  item->mode = *mode;
+  item->ext_tag = random_below(128);
+  item->flags = random_below(2) << 1;
+  item->bcid = random_below(4096);
+  item->l1id = random_below(256);
+  item->record_count = (int)random_below(random_below(4) == 0 ? 1 : 40);
+  for (int r = 0; r < item->record_count; r++) {
+    record_t *record = &item->records[r];
+    int step = (int)random_below(8);
+    if (r == 0 || step >= 5) {
+      column += r == 0 ? 0 : (step == 7 ? 1 + (int)random_below(5) : 1);
+      if (column > 49) column = 49;
+      record->quarter_row = (int)random_below(96);
+    } else {
+      int previous = item->records[r - 1].quarter_row;
+      record->quarter_row = step < 2 ? previous : step < 4 ? previous + 1 : previous + 1 + (int)random_below(20);
+      if (record->quarter_row > 95) record->quarter_row = previous;
+    }
+    record->column = column;
+    record->half = (int)random_below(2);
+    do {
+      record->map = (unsigned)next_random() & (unsigned)next_random() & 0xFFFF;
+    } while (record->map == 0);
+    for (int pixel = 0; pixel < 16; pixel++) record->tot[pixel] = 1 + random_below(15);
+  }
+  if (random_below(5) == 0) {
+    int after = item->record_count ? (int)random_below((unsigned)item->record_count + 1) : 0;
+    int last = after > 0 ? item->records[after - 1].column : 0;
+    int next = after < item->record_count ? item->records[after].column : 49;
+    if (last <= next && (after == item->record_count || next > last)) {
+      int timeout_column = after < item->record_count ? next - 1 : last + (int)random_below(2);
+      if (timeout_column >= last && timeout_column >= 0 && timeout_column <= 49 &&
+          (after == 0 || timeout_column >= last)) {
+        item->timeout_column[0] = timeout_column;
+        item->timeout_after[0] = after;
+        item->timeout_count = 1;
+      }
+    }
+  }
+}
+
+static void check_item(const test_item_t *sent, const nd_item_t *seen, long index) {
+  if (sent->is_marker) {
+    EXPECT(seen->kind == ND_ITEM_MARKER && seen->first_l1id == sent->first_l1id &&
+               seen->count == sent->count,
+           "item %ld: marker %u/%u seen as kind %d %u/%u", index, sent->first_l1id, sent->count,
+           seen->kind, seen->first_l1id, seen->count);
+    return;
+  }
+  EXPECT(seen->kind == ND_ITEM_EVENT, "item %ld: event seen as kind %d", index, seen->kind);
+  EXPECT(seen->ext_tag == sent->ext_tag && seen->flags == sent->flags, "item %ld: header", index);
+  EXPECT(!sent->mode.bcid_enable || seen->bcid == sent->bcid, "item %ld: BCID", index);
+  EXPECT(!sent->mode.l1id_enable || seen->l1id == sent->l1id, "item %ld: L1ID", index);
+  EXPECT(memcmp(&seen->mode, &sent->mode, sizeof(nd_mode_t)) == 0, "item %ld: modes", index);
+  EXPECT(seen->timeouts.size == sent->timeout_count &&
+             (sent->timeout_count == 0 || seen->timeouts.data[0] == sent->timeout_column[0]),
+         "item %ld: timeout tokens", index);
+  {
+    nd_hit_t expected[1024];
+    long count = 0;
+    for (int r = 0; r < sent->record_count; r++) {
+      const record_t *record = &sent->records[r];
+      for (int pixel = 0; pixel < 16; pixel++) {
+        if (!(record->map & (1u << pixel))) continue;
+        expected[count].row = record->quarter_row * 4 + pixel / 4;
+        expected[count].col = record->column * 8 + record->half * 4 + pixel % 4;
+        expected[count].tot = sent->mode.tot_off ? -1 : (int)record->tot[pixel];
+        count++;
+      }
+    }
+    EXPECT(seen->hits.size == count, "item %ld: %ld hits, sent %ld", index, seen->hits.size, count);
+    if (seen->hits.size == count) {
+      nd_hit_t *got = malloc((size_t)(count + 1) * sizeof(nd_hit_t));
+      memcpy(got, seen->hits.data, (size_t)count * sizeof(nd_hit_t));
+      qsort(got, (size_t)count, sizeof(nd_hit_t), compare_hits);
+      qsort(expected, (size_t)count, sizeof(nd_hit_t), compare_hits);
+      EXPECT(memcmp(got, expected, (size_t)count * sizeof(nd_hit_t)) == 0, "item %ld: hit lists",
+             index);
+      free(got);
+    }
+  }
+}
+
+static void test_random_streams(void) {
+  static test_item_t items[4096];
+  static unsigned long long payloads[1 << 16];
+  long item_count = 0, errors = nd_error_count();
+  nd_decoder_t decoder;
+  unsigned long long scrambler[ND_LANES];
+  unsigned number = 0;
+  long crossing = 0;
+  ND_VEC(unsigned long long) pending[ND_LANES] = {{0}};
+  long pending_next[ND_LANES] = {0};
+
+  nd_decoder_init(&decoder);
+  for (int lane = 0; lane < ND_LANES; lane++) scrambler[lane] = (1ULL << 58) - 1;
+
+  /* Every mode combination, each with a stream or two of random items */
+  for (unsigned combination = 0; combination < 4 * 2 * 2 * 8 * 2 * 2; combination++) {
+    nd_mode_t mode;
+    unsigned c = combination;
+    mode.lanes = c % 4, c /= 4;
+    mode.raw_map = c % 2, c /= 2;
+    mode.tot_off = c % 2, c /= 2;
+    mode.prefix_table = c % 8, c /= 8;
+    mode.bcid_enable = c % 2, c /= 2;
+    mode.l1id_enable = c % 2;
+    for (int stream = 0; stream < 2; stream++) {
+      int count = (int)random_below(6);
+      long payload_count;
+      unsigned lanes = nd_mode_lane_count(mode.lanes);
+      for (int i = 0; i < count; i++) {
+        test_item_t *item = &items[item_count + i];
+        if (random_below(6) == 0) {
+          memset(item, 0, sizeof(*item));
+          item->is_marker = 1;
+          item->mode = mode;
+          item->first_l1id = random_below(256);
+          item->count = 1 + random_below(65535);
+        } else {
+          random_event(item, &mode);
+        }
+      }
+      payload_count = stream_payloads(&mode, number, &items[item_count], count, payloads);
+      item_count += count;
+      number = (number + 1) & 0xF;
+      for (long k = 0; k < payload_count; k++) ND_PUSH(pending[k % lanes], payloads[k]);
+
+      /* Lanes pull at random, with idle and service frames between */
+      for (;;) {
+        int busy = 0;
+        for (int lane = 0; lane < ND_LANES; lane++) {
+          if (pending_next[lane] < pending[lane].size) busy = 1;
+        }
+        if (!busy) break;
+        crossing++;
+        for (int lane = 0; lane < ND_LANES; lane++) {
+          unsigned choice = random_below(4);
+          if (choice == 0) continue;
+          if (choice == 1) {
+            unsigned long long monitor = (unsigned long long)ND_BLOCK_MONITOR << 56 | 5ULL << 51 | 77;
+            nd_decoder_frame(&decoder, lane, ND_SYNC_CONTROL, nd_scramble(&scrambler[lane], monitor),
+                             crossing);
+          } else if (pending_next[lane] < pending[lane].size) {
+            nd_decoder_frame(&decoder, lane, ND_SYNC_DATA,
+                             nd_scramble(&scrambler[lane], pending[lane].data[pending_next[lane]++]),
+                             crossing);
+          } else {
+            nd_decoder_frame(&decoder, lane, ND_SYNC_CONTROL,
+                             nd_scramble(&scrambler[lane], (unsigned long long)ND_BLOCK_IDLE << 56),
+                             crossing);
+          }
+        }
+      }
+    }
+  }
+  nd_decoder_parse(&decoder, 1);
+  EXPECT(nd_error_count() == errors, "random streams gave %ld decode errors",
+         nd_error_count() - errors);
+  EXPECT(decoder.items.size == item_count, "%ld items decoded, %ld sent", decoder.items.size,
+         item_count);
+  for (long i = 0; i < item_count && i < decoder.items.size; i++) {
+    check_item(&items[i], &decoder.items.data[i], i);
+  }
+  EXPECT(decoder.services.size > 0, "no service frames kept");
+  printf("random streams: %ld items in %ld streams\n", item_count, decoder.streams);
+  for (int lane = 0; lane < ND_LANES; lane++) ND_FREE(pending[lane]);
+  nd_decoder_free(&decoder);
+}
+
+/* Broken input must be reported, never decoded silently */
+
+static void test_faults(void) {
+  nd_decoder_t decoder;
+  unsigned long long state = (1ULL << 58) - 1;
+  long errors = nd_error_count();
+  nd_decoder_init(&decoder);
+  /* Worked example with one ToT bit flipped in the second payload's end-of-stream padding */
+  nd_decoder_frame(&decoder, 0, ND_SYNC_DATA, nd_scramble(&state, 0x800E4C1230760814ULL), 1);
+  nd_decoder_frame(&decoder, 0, ND_SYNC_DATA, nd_scramble(&state, 0x2300000000000001ULL), 2);
+  nd_decoder_parse(&decoder, 1);
+  EXPECT(nd_error_count() > errors, "nonzero padding was not reported");
+  errors = nd_error_count();
+  /* Cut stream */
+  nd_decoder_frame(&decoder, 0, ND_SYNC_DATA, nd_scramble(&state, 0x880E4C1230760814ULL), 3);
+  nd_decoder_parse(&decoder, 1);
+  EXPECT(nd_error_count() > errors, "cut stream was not reported");
+  errors = nd_error_count();
+  nd_decoder_frame(&decoder, 1, 3, 0, 4);
+  EXPECT(nd_error_count() > errors, "bad sync header was not reported");
+  nd_decoder_free(&decoder);
+}
+
+int main(void) {
+  long expected_errors;
+  test_scrambler();
+  test_symbol_check();
+  test_worked_example();
+  test_random_streams();
+  expected_errors = nd_error_count();
+  test_faults();
+  printf("%ld checks, %ld failures, %ld decoder reports (%ld from the fault cases)\n",
+         nd_check_count(), failures, nd_error_count(), nd_error_count() - expected_errors);
+  if (failures == 0 && expected_errors == 0 && nd_check_count() > 0) {
+    printf("TEST PASSED\n");
+    return 0;
+  }
+  printf("TEST FAILED\n");
+  return 1;
+}
