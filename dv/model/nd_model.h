@@ -22,6 +22,10 @@ void nd_model_init(int rows, int cols, unsigned chip_id);
 /* rst_ni asserted in this crossing */
 void nd_model_reset(long crossing);
 
+/* rst_ni released in this crossing (optional; without it the chip is taken
+   to be out of reset from the crossing of nd_model_reset on) */
+void nd_model_reset_release(long crossing);
+
 /* Lock level seen by the chip from this crossing on */
 void nd_model_lock(long crossing, int lock);
 
