@@ -267,11 +267,11 @@ module nd_cmd_decoder
   assign command_pulses = {trig_valid_o, bcr_o, ecr_o, reg_write_o, reg_read_o, cal_o};
 
   `ND_ASSERT(one_command_per_symbol_a, $onehot0(command_pulses), clk_i, rst_ni)
-  `ND_ASSERT(command_from_symbol_a, (|command_pulses) |-> $past(taken_q, 2), clk_i, rst_ni)
+  `ND_ASSERT(command_from_symbol_a, (|command_pulses) |-> $past(taken_q), clk_i, rst_ni)
   `ND_ASSERT(lock_fall_not_with_symbol_a, !(lock_fall_q && taken_q), clk_i, rst_ni)
   `ND_ASSERT(no_symbol_while_unlocked_a, (valid_i && !lock_sync) |=> !taken_q, clk_i, rst_ni)
   `ND_ASSERT(broken_only_with_cause_a, err_broken_o |-> (err_bad_check_o || err_lock_loss_o || $past
-                                       (taken_q, 2)), clk_i, rst_ni)
+                                       (taken_q)), clk_i, rst_ni)
   `ND_ASSERT_KNOWN(state_known_a, state_q, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(pulses_known_a, command_pulses, clk_i, rst_ni)
 
