@@ -1,0 +1,125 @@
+// Column resync requests of the event builder.
+// A column is marked for resync when its enable changes or when it has owed a
+// late done marker past the bound, and the marked columns are requested one at
+// a time, lowest first. A marked or requested column is blocked: the builder
+// neither passes it nor pops it, so the tag it expects from the column cannot
+// move between the request and the ack.
+
+`include "nd_assert.svh"
+
+module nd_builder_resync
+  import nd_pkg::*;
+#(
+    parameter int unsigned NUM_COLUMNS = 50
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic [NUM_COLUMNS-1:0] column_enable_i,
+    input  logic [NUM_COLUMNS-1:0] bound_hit_i,
+    output logic [NUM_COLUMNS-1:0] enable_o,
+    output logic [NUM_COLUMNS-1:0] blocked_o,
+
+    // Builder position, for the restart tag
+    input logic [    TagWidth-1:0] build_tag_i,
+    input logic                    scanning_i,
+    input logic [CoreColWidth-1:0] scan_column_i,
+    input logic                    finishing_i,
+
+    output logic                    resync_req_o,
+    output logic [CoreColWidth-1:0] resync_column_o,
+    output logic [    TagWidth-1:0] resync_tag_o,
+    input  logic                    resync_ack_i,
+
+    output logic                    apply_o,
+    output logic [CoreColWidth-1:0] apply_column_o,
+    output logic                    resync_o
+);
+
+  logic [NUM_COLUMNS-1:0] enable_q;
+  logic [NUM_COLUMNS-1:0] marked_d, marked_q;
+  logic [NUM_COLUMNS-1:0] chosen;
+  logic [CoreColWidth-1:0] chosen_column;
+  logic [NUM_COLUMNS-1:0] requested;
+  logic pick;
+  logic passed;
+  logic request_d, request_q;
+  logic [CoreColWidth-1:0] column_d, column_q;
+  logic [TagWidth-1:0] tag_d, tag_q;
+  logic resync_q;
+
+  // Lowest marked column
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    chosen_column = '0;
+    for (int column = 0; column < NUM_COLUMNS; column++) begin
+      chosen[column] = marked_q[column] && !seen;
+      seen = seen || marked_q[column];
+      if (chosen[column]) begin
+        chosen_column = CoreColWidth'(column);
+      end
+    end
+  end
+
+  assign pick   = !request_q && (marked_q != '0);
+
+  // Restart tag: the builder has passed the column for build_tag_i or not
+  assign passed = scanning_i ? (chosen_column < scan_column_i) : finishing_i;
+
+  always_comb begin
+    request_d = request_q;
+    column_d  = column_q;
+    tag_d     = tag_q;
+    if (pick) begin
+      request_d = 1'b1;
+      column_d  = chosen_column;
+      tag_d     = build_tag_i + TagWidth'(passed);
+    end else if (resync_ack_i) begin
+      request_d = 1'b0;
+    end
+  end
+
+  for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_requested
+    assign requested[column] = request_q && (column_q == CoreColWidth'(column));
+  end
+
+  // A second change while requested marks the column again
+  assign marked_d = (marked_q & ~(pick ? chosen : '0)) | (column_enable_i ^ enable_q)
+      | (bound_hit_i & ~marked_q & ~requested);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= '1;
+      marked_q <= '0;
+      request_q <= 1'b0;
+      column_q <= '0;
+      tag_q <= '0;
+      resync_q <= 1'b0;
+    end else begin
+      enable_q <= column_enable_i;
+      marked_q <= marked_d;
+      request_q <= request_d;
+      column_q <= column_d;
+      tag_q <= tag_d;
+      resync_q <= apply_o;
+    end
+  end
+
+  assign enable_o = enable_q;
+  assign blocked_o = marked_q | requested;
+  assign resync_req_o = request_q;
+  assign resync_column_o = column_q;
+  assign resync_tag_o = tag_q;
+  assign apply_o = request_q && resync_ack_i;
+  assign apply_column_o = column_q;
+  assign resync_o = resync_q;
+
+  // Assertions
+  `ND_ASSERT(ack_only_when_requested_a, resync_ack_i |-> request_q, clk_i, rst_ni)
+  `ND_ASSERT(request_stable_a, (request_q && !resync_ack_i) |=> (request_q && $stable(column_q)
+                               && $stable(tag_q)), clk_i, rst_ni)
+  `ND_ASSERT(column_in_range_a, request_q |-> (column_q < CoreColWidth'(NUM_COLUMNS)), clk_i,
+             rst_ni)
+
+endmodule
