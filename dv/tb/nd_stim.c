@@ -1,0 +1,1034 @@
+/*
+ * Stimulus generator of the chip testbench.
+ *
+ * A scenario is a text file of "key = value" lines. A '#' starts a comment.
+ * Keys marked (list) may be given many times. Crossings in timed lines count
+ * from the start of traffic, which follows the configuration writes and, when
+ * TRIG_LATENCY or TRIG_WINDOW is written, the settling time (1,024 crossings
+ * plus a margin).
+ *
+ *   rows, cols            matrix size, must match the build
+ *   chip_id               chip_id_i (default 3)
+ *   seed                  generator seed, added to the run seed (default 1)
+ *   crossings             length of the hit traffic (default 2000)
+ *
+ * Configuration, written at the start and again after a reset when given:
+ *   latency, window       TRIG_LATENCY, TRIG_WINDOW (window 1 to 4)
+ *   self_trigger          TRIG_CONTROL
+ *   lanes, raw, tot, prefix, bcid, l1id
+ *                         OUTPUT_MODE fields (lanes 1, 2 or 4; tot 1 is on)
+ *   stream_events, service_ratio, build_timeout, resync_bound
+ *   col_enable            column enable mask, hexadecimal, column 0 at bit 0
+ *   cal_width, cal_step, inject_row_mask, inject_col_mask
+ *   pixel_all = BYTE      configuration byte of every pixel
+ *   pixel = ROW COL BYTE  configuration byte of one pixel (list)
+ *
+ * Hits:
+ *   hit_rate              pixel hits per cm2 and second, in GHz (default 0)
+ *   cluster               square, random or line (default random)
+ *   cluster_size          mean pixels per cluster (default 4)
+ *   tot_max               largest random ToT (default 15)
+ *   long_fraction         share of random hits longer than 15 (default 0.05)
+ *   hit = X ROW COL TOT   one hit, TOT in crossings, may exceed 15 (list)
+ *   hit_all = X TOT       every pixel fires in crossing X (list)
+ *   inject_tot            ToT of the answer to an analog injection (default 5)
+ *
+ * Triggers:
+ *   trigger_mode          none, periodic, poisson, burst or pattern
+ *   trigger_period        crossings between periodic triggers (default 40)
+ *   trigger_rate          Poisson rate in MHz (default 1)
+ *   burst_size, burst_gap triggers in a burst, crossings from burst to burst
+ *   trigger_pattern       4-bit patterns in hexadecimal, used in turn (list)
+ *   trigger_every         symbols from pattern to pattern (default 1)
+ *   trigger_start         first trigger crossing (default latency + window)
+ *   trigger_end           end of triggers (default crossings + latency + window)
+ *   trigger = X           one trigger for crossing X (list)
+ *
+ * Commands, each sent in the first free symbol from crossing X (list):
+ *   write = X ADDR VALUE [CHIP|b]     register write, b for broadcast
+ *   read = X ADDR [CHIP|b]            register read
+ *   cal = X DELAY analog|digital [CHIP|b]
+ *   bcr = X, ecr = X                  counter resets
+ *   symbol = X CODE DATA              any symbol with a good check field
+ *   bad_symbol = X CODE DATA          the same with a bad check field
+ *   read_counters = X                 read every monitor counter
+ *   read_registers = X                read registers 0x00 to 0x17
+ *
+ * Line and reset:
+ *   lock = X 0|1          deserializer lock (list)
+ *   reset = X             rst_ni pulse before crossing X (list)
+ *   pace                  cycles per frame taken on a lane (default 24.75)
+ *   jitter                spread of the pace, fraction (default 0.25)
+ *   stall                 chance per cycle and lane of a stall, per mille
+ *   stall_max             longest stall in cycles (default 64)
+ *   hold = X Y            no frame is taken in crossings X to Y-1 (list)
+ *   quiet                 cycles without data frames that end the drain
+ *   max_cycles            watchdog limit
+ */
+
+#include "nd_stim.h"
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define MAX_LINE 512
+#define SETTLE_CROSSINGS 1024
+#define SETTLE_MARGIN 64
+#define BLACKOUT_MARGIN 64
+#define LONG_TOT_MAX 30
+
+/* Registers */
+enum {
+  REG_TRIG_LATENCY = 0x01,
+  REG_TRIG_WINDOW = 0x02,
+  REG_TRIG_CONTROL = 0x03,
+  REG_OUTPUT_MODE = 0x04,
+  REG_STREAM_EVENTS = 0x05,
+  REG_SERVICE_RATIO = 0x06,
+  REG_BUILD_TIMEOUT = 0x07,
+  REG_RESYNC_BOUND = 0x08,
+  REG_COL_ENABLE_0 = 0x09,
+  REG_CAL_CONTROL = 0x0D,
+  REG_INJECT_ROW_MASK = 0x0E,
+  REG_INJECT_COL_MASK = 0x0F,
+  REG_PIX_ROW = 0x10,
+  REG_PIX_PAIR = 0x11,
+  REG_PIX_WRITE = 0x12,
+  REG_STATUS = 0x17,
+  REG_MONITOR_BASE = 0x40
+};
+
+enum { CODE_DATA, CODE_TRIGGER, CODE_BCR, CODE_ECR, CODE_SYNC, CODE_WRITE, CODE_READ, CODE_CAL };
+
+enum { SHAPE_RANDOM, SHAPE_SQUARE, SHAPE_LINE };
+enum { TRIG_NONE, TRIG_PERIODIC, TRIG_POISSON, TRIG_BURST, TRIG_PATTERN };
+
+typedef struct {
+  long crossing;
+  long order;
+  unsigned symbol;
+} command_t;
+
+typedef struct {
+  int *item;
+  int count;
+  int size;
+} bucket_t;
+
+typedef struct {
+  long start;
+  long end;
+} span_t;
+
+typedef struct {
+  long start;
+  long end;
+  int next;
+} reservation_t;
+
+typedef struct {
+  long crossing;
+  int row;
+  int col;
+  int tot;
+} hit_t;
+
+/* Growable arrays */
+#define PUSH(array, count, size, value)                                    \
+  do {                                                                     \
+    if ((count) == (size)) {                                               \
+      (size) = (size) ? 2 * (size) : 16;                                   \
+      (array) = realloc((array), (size_t)(size) * sizeof(*(array)));       \
+      if (!(array)) {                                                      \
+        fprintf(stderr, "nd_stim: out of memory\n");                       \
+        exit(2);                                                           \
+      }                                                                    \
+    }                                                                      \
+    (array)[(count)++] = (value);                                          \
+  } while (0)
+
+static struct {
+  int rows;
+  int cols;
+  int chip_id;
+  unsigned seed;
+  long crossings;
+
+  int has_latency, latency;
+  int has_window, window;
+  int has_self_trigger, self_trigger;
+  int has_mode, lanes, raw, tot, prefix, bcid, l1id;
+  int has_stream_events, stream_events;
+  int has_service_ratio, service_ratio;
+  int has_build_timeout, build_timeout;
+  int has_resync_bound, resync_bound;
+  int has_col_enable;
+  unsigned long long col_enable;
+  int has_cal, cal_width, cal_step;
+  int has_row_mask, row_mask;
+  int has_col_mask, col_mask;
+  int has_pixel_all, pixel_all;
+
+  double hit_rate;
+  int shape;
+  double cluster_size;
+  int tot_max;
+  double long_fraction;
+  int inject_tot;
+
+  int trigger_mode;
+  int trigger_period;
+  double trigger_rate;
+  int burst_size, burst_gap;
+  int trigger_every;
+  long trigger_start, trigger_end;
+  int has_trigger_start, has_trigger_end;
+
+  double pace;
+  double jitter;
+  int stall;
+  int stall_max;
+  long quiet;
+  long max_cycles;
+} cfg;
+
+/* Lists from the scenario */
+static hit_t *hits;
+static int hit_count, hit_size;
+static long *hit_all_at;
+static int *hit_all_tot;
+static int hit_all_count, hit_all_size, hit_all_tot_size;
+static int *patterns;
+static int pattern_count, pattern_size;
+static long *trigger_at;
+static int trigger_count, trigger_size;
+static long *reset_at;
+static int reset_count, reset_size;
+static span_t *lock_drops;
+static int lock_count, lock_size;
+static span_t *holds;
+static int hold_count, hold_size;
+static span_t *blackouts;
+static int blackout_count, blackout_size;
+static int *pixel_entries; /* row, col, byte */
+static int pixel_entry_count, pixel_entry_size;
+
+/* Timed command lines, kept until the timeline is known */
+typedef struct {
+  char key[32];
+  char text[MAX_LINE];
+} timed_line_t;
+static timed_line_t *timed;
+static int timed_count, timed_size;
+
+/* Timeline */
+static command_t *commands;
+static int command_count, command_size, command_head;
+static long command_order;
+static unsigned char *triggered;
+static bucket_t *buckets;
+static long horizon;
+static long traffic_start;
+static long end_crossing;
+static unsigned char *pixel_config;
+static long *busy_until;
+static int *reservation_head;
+static reservation_t *reservations;
+static int reservation_count, reservation_size;
+static int trigger_tag;
+static int config_symbols;
+static long settle_crossings;
+
+/* Totals */
+static long total_pulses, total_clusters, total_triggers, total_injections, skipped_injections;
+static long skipped_pulses;
+
+static int current_change_crossing = -1;
+
+/* Random numbers, xorshift64* */
+static uint64_t rng_state;
+
+static uint64_t rng_next(void) {
+  rng_state ^= rng_state >> 12;
+  rng_state ^= rng_state << 25;
+  rng_state ^= rng_state >> 27;
+  return rng_state * 2685821657736338717ULL;
+}
+
+static double rng_unit(void) { return (double)(rng_next() >> 11) / 9007199254740992.0; }
+
+static int rng_below(int limit) { return (int)(rng_next() % (uint64_t)limit); }
+
+static long rng_poisson(double mean) {
+  if (mean <= 0.0) return 0;
+  if (mean > 30.0) {
+    double u1 = rng_unit() + 1e-12;
+    double u2 = rng_unit();
+    double normal = sqrt(-2.0 * log(u1)) * cos(6.283185307179586 * u2);
+    long value = lround(mean + sqrt(mean) * normal);
+    return value < 0 ? 0 : value;
+  }
+  double limit = exp(-mean);
+  double product = rng_unit();
+  long count = 0;
+  while (product > limit) {
+    product *= rng_unit();
+    count++;
+  }
+  return count;
+}
+
+/* Symbols */
+unsigned nd_stim_crc(unsigned bits) {
+  unsigned crc = 0;
+  for (int i = 11; i >= 0; i--) {
+    unsigned feedback = ((crc >> 3) ^ (bits >> i)) & 1u;
+    crc = (crc << 1) & 0xFu;
+    if (feedback) crc ^= 0x3u;
+  }
+  return crc;
+}
+
+static unsigned make_symbol(unsigned code, unsigned data) {
+  unsigned bits = ((code & 7u) << 9) | (data & 0x1FFu);
+  return (bits << 4) | nd_stim_crc(bits);
+}
+
+static void queue_symbol(long crossing, long order, unsigned symbol) {
+  command_t command = {crossing, order, symbol};
+  PUSH(commands, command_count, command_size, command);
+}
+
+static unsigned target_bits(int chip, int broadcast) {
+  return ((unsigned)(chip & 7) << 6) | ((unsigned)(broadcast & 1) << 5);
+}
+
+static void queue_write(long crossing, long *order, int chip, int broadcast, unsigned addr,
+                        unsigned value) {
+  queue_symbol(crossing, (*order)++,
+               make_symbol(CODE_WRITE, target_bits(chip, broadcast) | ((addr >> 2) & 0x1F)));
+  queue_symbol(crossing, (*order)++,
+               make_symbol(CODE_DATA, ((addr & 3u) << 7) | ((value >> 9) & 0x7F)));
+  queue_symbol(crossing, (*order)++, make_symbol(CODE_DATA, value & 0x1FF));
+}
+
+static void queue_read(long crossing, long *order, int chip, int broadcast, unsigned addr) {
+  queue_symbol(crossing, (*order)++,
+               make_symbol(CODE_READ, target_bits(chip, broadcast) | ((addr >> 2) & 0x1F)));
+  queue_symbol(crossing, (*order)++, make_symbol(CODE_DATA, (addr & 3u) << 7));
+}
+
+static void queue_cal(long crossing, long *order, int chip, int broadcast, int digital,
+                      unsigned delay) {
+  queue_symbol(crossing, (*order)++,
+               make_symbol(CODE_CAL, target_bits(chip, broadcast) | ((unsigned)digital << 4)));
+  queue_symbol(crossing, (*order)++, make_symbol(CODE_DATA, delay & 0x1FF));
+}
+
+/* Configuration sequence, returns the number of symbols */
+static int queue_config(long crossing, long order) {
+  long start = order;
+  int chip = cfg.chip_id;
+
+  if (cfg.has_latency) queue_write(crossing, &order, chip, 0, REG_TRIG_LATENCY, cfg.latency);
+  if (cfg.has_window) queue_write(crossing, &order, chip, 0, REG_TRIG_WINDOW, cfg.window - 1);
+  if (cfg.has_self_trigger)
+    queue_write(crossing, &order, chip, 0, REG_TRIG_CONTROL, cfg.self_trigger);
+  if (cfg.has_mode) {
+    unsigned lane_code = cfg.lanes == 4 ? 2 : cfg.lanes == 2 ? 1 : 0;
+    unsigned mode = (unsigned)cfg.raw | ((unsigned)!cfg.tot << 1) | ((unsigned)cfg.prefix << 2) |
+                    ((unsigned)cfg.bcid << 5) | ((unsigned)cfg.l1id << 6) | (lane_code << 7);
+    queue_write(crossing, &order, chip, 0, REG_OUTPUT_MODE, mode);
+  }
+  if (cfg.has_stream_events)
+    queue_write(crossing, &order, chip, 0, REG_STREAM_EVENTS, cfg.stream_events);
+  if (cfg.has_service_ratio)
+    queue_write(crossing, &order, chip, 0, REG_SERVICE_RATIO, cfg.service_ratio);
+  if (cfg.has_build_timeout)
+    queue_write(crossing, &order, chip, 0, REG_BUILD_TIMEOUT, cfg.build_timeout);
+  if (cfg.has_resync_bound)
+    queue_write(crossing, &order, chip, 0, REG_RESYNC_BOUND, cfg.resync_bound);
+  if (cfg.has_col_enable)
+    for (int i = 0; i < 4; i++)
+      queue_write(crossing, &order, chip, 0, REG_COL_ENABLE_0 + i,
+                  (unsigned)(cfg.col_enable >> (16 * i)) & (i == 3 ? 0x3u : 0xFFFFu));
+  if (cfg.has_cal)
+    queue_write(crossing, &order, chip, 0, REG_CAL_CONTROL,
+                (unsigned)(cfg.cal_width & 0xF) | ((unsigned)cfg.cal_step << 4));
+  if (cfg.has_row_mask) queue_write(crossing, &order, chip, 0, REG_INJECT_ROW_MASK, cfg.row_mask);
+  if (cfg.has_col_mask) queue_write(crossing, &order, chip, 0, REG_INJECT_COL_MASK, cfg.col_mask);
+
+  if (cfg.has_pixel_all) {
+    for (int pair = 0; pair < cfg.cols / 2; pair++) {
+      queue_write(crossing, &order, chip, 0, REG_PIX_PAIR, 0x8000u | (unsigned)pair);
+      queue_write(crossing, &order, chip, 0, REG_PIX_WRITE,
+                  (unsigned)cfg.pixel_all | ((unsigned)cfg.pixel_all << 8));
+    }
+  }
+  for (int i = 0; i < pixel_entry_count; i += 3) {
+    int row = pixel_entries[i];
+    int pair = pixel_entries[i + 1] / 2;
+    unsigned low = pixel_config[row * cfg.cols + 2 * pair];
+    unsigned high = pixel_config[row * cfg.cols + 2 * pair + 1];
+    queue_write(crossing, &order, chip, 0, REG_PIX_ROW, (unsigned)row);
+    queue_write(crossing, &order, chip, 0, REG_PIX_PAIR, (unsigned)pair);
+    queue_write(crossing, &order, chip, 0, REG_PIX_WRITE, low | (high << 8));
+  }
+  return (int)(order - start);
+}
+
+/* Parsing */
+static char *trim(char *text) {
+  while (*text == ' ' || *text == '\t') text++;
+  char *end = text + strlen(text);
+  while (end > text && (end[-1] == ' ' || end[-1] == '\t' || end[-1] == '\n' || end[-1] == '\r'))
+    *--end = '\0';
+  return text;
+}
+
+static int parse_target(const char *token, int *chip, int *broadcast) {
+  *chip = cfg.chip_id;
+  *broadcast = 0;
+  if (!token || !*token) return 0;
+  if (strcmp(token, "b") == 0) {
+    *broadcast = 1;
+    return 0;
+  }
+  char *end;
+  long value = strtol(token, &end, 0);
+  if (*end || value < 0 || value > 7) return -1;
+  *chip = (int)value;
+  return 0;
+}
+
+static int set_key(const char *key, char *value, const char *path, int line) {
+  char *end = NULL;
+  double number = strtod(value, &end);
+  int numeric = end != value && *trim(end) == '\0';
+  long whole = (long)number;
+
+#define NUMBER(name, field)                                                              \
+  if (strcmp(key, name) == 0) {                                                          \
+    if (!numeric) goto bad;                                                              \
+    field = whole;                                                                       \
+    return 0;                                                                            \
+  }
+#define SETTING(name, flag, field)                                                       \
+  if (strcmp(key, name) == 0) {                                                          \
+    if (!numeric) goto bad;                                                              \
+    flag = 1;                                                                            \
+    field = whole;                                                                       \
+    return 0;                                                                            \
+  }
+
+  NUMBER("rows", cfg.rows)
+  NUMBER("cols", cfg.cols)
+  NUMBER("chip_id", cfg.chip_id)
+  NUMBER("seed", cfg.seed)
+  NUMBER("crossings", cfg.crossings)
+  SETTING("latency", cfg.has_latency, cfg.latency)
+  SETTING("window", cfg.has_window, cfg.window)
+  SETTING("self_trigger", cfg.has_self_trigger, cfg.self_trigger)
+  SETTING("lanes", cfg.has_mode, cfg.lanes)
+  SETTING("raw", cfg.has_mode, cfg.raw)
+  SETTING("tot", cfg.has_mode, cfg.tot)
+  SETTING("prefix", cfg.has_mode, cfg.prefix)
+  SETTING("bcid", cfg.has_mode, cfg.bcid)
+  SETTING("l1id", cfg.has_mode, cfg.l1id)
+  SETTING("stream_events", cfg.has_stream_events, cfg.stream_events)
+  SETTING("service_ratio", cfg.has_service_ratio, cfg.service_ratio)
+  SETTING("build_timeout", cfg.has_build_timeout, cfg.build_timeout)
+  SETTING("resync_bound", cfg.has_resync_bound, cfg.resync_bound)
+  SETTING("cal_width", cfg.has_cal, cfg.cal_width)
+  SETTING("cal_step", cfg.has_cal, cfg.cal_step)
+  SETTING("inject_row_mask", cfg.has_row_mask, cfg.row_mask)
+  SETTING("inject_col_mask", cfg.has_col_mask, cfg.col_mask)
+  SETTING("pixel_all", cfg.has_pixel_all, cfg.pixel_all)
+  NUMBER("tot_max", cfg.tot_max)
+  NUMBER("inject_tot", cfg.inject_tot)
+  NUMBER("trigger_period", cfg.trigger_period)
+  NUMBER("burst_size", cfg.burst_size)
+  NUMBER("burst_gap", cfg.burst_gap)
+  NUMBER("trigger_every", cfg.trigger_every)
+  SETTING("trigger_start", cfg.has_trigger_start, cfg.trigger_start)
+  SETTING("trigger_end", cfg.has_trigger_end, cfg.trigger_end)
+  NUMBER("stall", cfg.stall)
+  NUMBER("stall_max", cfg.stall_max)
+  NUMBER("quiet", cfg.quiet)
+  NUMBER("max_cycles", cfg.max_cycles)
+#undef NUMBER
+#undef SETTING
+
+  if (strcmp(key, "hit_rate") == 0 && numeric) {
+    cfg.hit_rate = number;
+    return 0;
+  }
+  if (strcmp(key, "cluster_size") == 0 && numeric) {
+    cfg.cluster_size = number;
+    return 0;
+  }
+  if (strcmp(key, "long_fraction") == 0 && numeric) {
+    cfg.long_fraction = number;
+    return 0;
+  }
+  if (strcmp(key, "trigger_rate") == 0 && numeric) {
+    cfg.trigger_rate = number;
+    return 0;
+  }
+  if (strcmp(key, "pace") == 0 && numeric) {
+    cfg.pace = number;
+    return 0;
+  }
+  if (strcmp(key, "jitter") == 0 && numeric) {
+    cfg.jitter = number;
+    return 0;
+  }
+  if (strcmp(key, "col_enable") == 0) {
+    cfg.has_col_enable = 1;
+    cfg.col_enable = strtoull(value, &end, 16);
+    if (*end) goto bad;
+    return 0;
+  }
+  if (strcmp(key, "cluster") == 0) {
+    if (strcmp(value, "random") == 0) cfg.shape = SHAPE_RANDOM;
+    else if (strcmp(value, "square") == 0) cfg.shape = SHAPE_SQUARE;
+    else if (strcmp(value, "line") == 0) cfg.shape = SHAPE_LINE;
+    else goto bad;
+    return 0;
+  }
+  if (strcmp(key, "trigger_mode") == 0) {
+    if (strcmp(value, "none") == 0) cfg.trigger_mode = TRIG_NONE;
+    else if (strcmp(value, "periodic") == 0) cfg.trigger_mode = TRIG_PERIODIC;
+    else if (strcmp(value, "poisson") == 0) cfg.trigger_mode = TRIG_POISSON;
+    else if (strcmp(value, "burst") == 0) cfg.trigger_mode = TRIG_BURST;
+    else if (strcmp(value, "pattern") == 0) cfg.trigger_mode = TRIG_PATTERN;
+    else goto bad;
+    return 0;
+  }
+  if (strcmp(key, "trigger_pattern") == 0) {
+    char *token = strtok(value, " \t");
+    while (token) {
+      long pattern = strtol(token, &end, 16);
+      if (*end || pattern < 0 || pattern > 15) goto bad;
+      PUSH(patterns, pattern_count, pattern_size, (int)pattern);
+      token = strtok(NULL, " \t");
+    }
+    return 0;
+  }
+  if (strcmp(key, "hit") == 0) {
+    hit_t hit;
+    if (sscanf(value, "%ld %d %d %d", &hit.crossing, &hit.row, &hit.col, &hit.tot) != 4) goto bad;
+    PUSH(hits, hit_count, hit_size, hit);
+    return 0;
+  }
+  if (strcmp(key, "hit_all") == 0) {
+    long at;
+    int tot;
+    if (sscanf(value, "%ld %d", &at, &tot) != 2) goto bad;
+    int count = hit_all_count;
+    PUSH(hit_all_at, hit_all_count, hit_all_size, at);
+    PUSH(hit_all_tot, count, hit_all_tot_size, tot);
+    return 0;
+  }
+  if (strcmp(key, "pixel") == 0) {
+    int row, col, byte;
+    if (sscanf(value, "%d %d %i", &row, &col, &byte) != 3) goto bad;
+    PUSH(pixel_entries, pixel_entry_count, pixel_entry_size, row);
+    PUSH(pixel_entries, pixel_entry_count, pixel_entry_size, col);
+    PUSH(pixel_entries, pixel_entry_count, pixel_entry_size, byte);
+    return 0;
+  }
+  if (strcmp(key, "trigger") == 0 || strcmp(key, "reset") == 0) {
+    long at;
+    if (sscanf(value, "%ld", &at) != 1) goto bad;
+    if (key[0] == 't') PUSH(trigger_at, trigger_count, trigger_size, at);
+    else PUSH(reset_at, reset_count, reset_size, at);
+    return 0;
+  }
+  if (strcmp(key, "lock") == 0 || strcmp(key, "hold") == 0) {
+    span_t span;
+    if (sscanf(value, "%ld %ld", &span.start, &span.end) != 2) goto bad;
+    if (key[0] == 'l') PUSH(lock_drops, lock_count, lock_size, span);
+    else PUSH(holds, hold_count, hold_size, span);
+    return 0;
+  }
+  if (strcmp(key, "write") == 0 || strcmp(key, "read") == 0 || strcmp(key, "cal") == 0 ||
+      strcmp(key, "bcr") == 0 || strcmp(key, "ecr") == 0 || strcmp(key, "symbol") == 0 ||
+      strcmp(key, "bad_symbol") == 0 || strcmp(key, "read_counters") == 0 ||
+      strcmp(key, "read_registers") == 0) {
+    timed_line_t entry;
+    snprintf(entry.key, sizeof(entry.key), "%s", key);
+    snprintf(entry.text, sizeof(entry.text), "%s", value);
+    PUSH(timed, timed_count, timed_size, entry);
+    return 0;
+  }
+  fprintf(stderr, "%s:%d: unknown key '%s'\n", path, line, key);
+  return -1;
+bad:
+  fprintf(stderr, "%s:%d: bad value '%s' for '%s'\n", path, line, value, key);
+  return -1;
+}
+
+/* Timed commands, once the start of traffic is known */
+static int queue_timed(void) {
+  for (int i = 0; i < timed_count; i++) {
+    const char *key = timed[i].key;
+    char text[MAX_LINE];
+    snprintf(text, sizeof(text), "%s", timed[i].text);
+    char *token[6] = {0};
+    int count = 0;
+    for (char *t = strtok(text, " \t"); t && count < 6; t = strtok(NULL, " \t")) token[count++] = t;
+    if (count < 1) goto bad;
+    long at = traffic_start + strtol(token[0], NULL, 0);
+    long order = command_order;
+    int chip, broadcast;
+
+    if (strcmp(key, "write") == 0) {
+      if (count < 3 || parse_target(token[3], &chip, &broadcast)) goto bad;
+      queue_write(at, &order, chip, broadcast, (unsigned)strtoul(token[1], NULL, 0),
+                  (unsigned)strtoul(token[2], NULL, 0));
+    } else if (strcmp(key, "read") == 0) {
+      if (count < 2 || parse_target(token[2], &chip, &broadcast)) goto bad;
+      queue_read(at, &order, chip, broadcast, (unsigned)strtoul(token[1], NULL, 0));
+    } else if (strcmp(key, "cal") == 0) {
+      if (count < 3 || parse_target(token[3], &chip, &broadcast)) goto bad;
+      int digital = strcmp(token[2], "digital") == 0;
+      if (!digital && strcmp(token[2], "analog") != 0) goto bad;
+      queue_cal(at, &order, chip, broadcast, digital, (unsigned)strtoul(token[1], NULL, 0));
+    } else if (strcmp(key, "bcr") == 0) {
+      queue_symbol(at, order++, make_symbol(CODE_BCR, 0));
+    } else if (strcmp(key, "ecr") == 0) {
+      queue_symbol(at, order++, make_symbol(CODE_ECR, 0));
+    } else if (strcmp(key, "symbol") == 0 || strcmp(key, "bad_symbol") == 0) {
+      if (count < 3) goto bad;
+      unsigned symbol =
+          make_symbol((unsigned)strtoul(token[1], NULL, 0), (unsigned)strtoul(token[2], NULL, 0));
+      if (key[0] == 'b') symbol ^= 0x5u;
+      queue_symbol(at, order++, symbol);
+    } else if (strcmp(key, "read_counters") == 0) {
+      for (unsigned k = 0; k < 40; k++) queue_read(at, &order, cfg.chip_id, 0, REG_MONITOR_BASE + k);
+    } else if (strcmp(key, "read_registers") == 0) {
+      for (unsigned addr = 0; addr <= REG_STATUS; addr++) queue_read(at, &order, cfg.chip_id, 0, addr);
+    }
+    command_order = order;
+    continue;
+  bad:
+    fprintf(stderr, "nd_stim: bad '%s = %s'\n", key, timed[i].text);
+    return -1;
+  }
+  return 0;
+}
+
+static int compare_commands(const void *a, const void *b) {
+  const command_t *x = a;
+  const command_t *y = b;
+  if (x->crossing != y->crossing) return x->crossing < y->crossing ? -1 : 1;
+  return x->order < y->order ? -1 : x->order > y->order;
+}
+
+/* Hits */
+static int in_blackout(long start, long end) {
+  for (int i = 0; i < blackout_count; i++)
+    if (start < blackouts[i].end && end >= blackouts[i].start) return 1;
+  return 0;
+}
+
+static int reserved(int pixel, long start, long end) {
+  for (int r = reservation_head[pixel]; r >= 0; r = reservations[r].next)
+    if (start <= reservations[r].end + 1 && end + 1 >= reservations[r].start) return 1;
+  return 0;
+}
+
+static void add_change(long crossing, int pixel, int level) {
+  if (crossing < 0 || crossing >= horizon) return;
+  bucket_t *bucket = &buckets[crossing];
+  PUSH(bucket->item, bucket->count, bucket->size, pixel * 2 + level);
+}
+
+/* A pulse is high from start for length crossings, then low for at least one */
+static int add_pulse(int pixel, long start, int length, int forced) {
+  long end = start + length;
+  if (end + 1 >= horizon) return 0;
+  if (!forced) {
+    if (start < busy_until[pixel] || reserved(pixel, start, end)) {
+      skipped_pulses++;
+      return 0;
+    }
+    busy_until[pixel] = end + 1;
+  }
+  add_change(start, pixel, 1);
+  add_change(end, pixel, 0);
+  total_pulses++;
+  return 1;
+}
+
+static int random_tot(void) {
+  if (cfg.long_fraction > 0.0 && rng_unit() < cfg.long_fraction)
+    return 16 + rng_below(LONG_TOT_MAX - 15);
+  return 1 + rng_below(cfg.tot_max < 1 ? 1 : cfg.tot_max);
+}
+
+static void add_cluster(long crossing) {
+  int rows = cfg.rows;
+  int cols = cfg.cols;
+  int size = 1 + (int)rng_poisson(cfg.cluster_size - 1.0);
+  int pixel_row[64];
+  int pixel_col[64];
+  int count = 0;
+  int row = rng_below(rows);
+  int col = rng_below(cols);
+
+  if (size > 64) size = 64;
+  if (cfg.shape == SHAPE_SQUARE) {
+    int side = (int)lround(sqrt(cfg.cluster_size));
+    if (side < 1) side = 1;
+    for (int i = 0; i < side; i++)
+      for (int j = 0; j < side; j++)
+        if (row + i < rows && col + j < cols && count < 64) {
+          pixel_row[count] = row + i;
+          pixel_col[count++] = col + j;
+        }
+  } else if (cfg.shape == SHAPE_LINE) {
+    int vertical = rng_below(2);
+    for (int i = 0; i < size; i++) {
+      int r = row + (vertical ? i : 0);
+      int c = col + (vertical ? 0 : i);
+      if (r < rows && c < cols) {
+        pixel_row[count] = r;
+        pixel_col[count++] = c;
+      }
+    }
+  } else {
+    pixel_row[count] = row;
+    pixel_col[count++] = col;
+    for (int tries = 0; count < size && tries < 8 * size; tries++) {
+      int base = rng_below(count);
+      int direction = rng_below(4);
+      int r = pixel_row[base] + (direction == 0) - (direction == 1);
+      int c = pixel_col[base] + (direction == 2) - (direction == 3);
+      int seen = r < 0 || c < 0 || r >= rows || c >= cols;
+      for (int i = 0; i < count && !seen; i++) seen = pixel_row[i] == r && pixel_col[i] == c;
+      if (seen) continue;
+      pixel_row[count] = r;
+      pixel_col[count++] = c;
+    }
+  }
+  for (int i = 0; i < count; i++) {
+    int tot = random_tot();
+    if (in_blackout(crossing, crossing + tot)) continue;
+    add_pulse(pixel_row[i] * cols + pixel_col[i], crossing, tot, 0);
+  }
+  total_clusters++;
+}
+
+static void reserve(int pixel, long start, int length) {
+  reservation_t entry = {start, start + length, reservation_head[pixel]};
+  PUSH(reservations, reservation_count, reservation_size, entry);
+  reservation_head[pixel] = reservation_count - 1;
+}
+
+static void build_hits(void) {
+  for (int i = 0; i < hit_count; i++) {
+    int pixel = hits[i].row * cfg.cols + hits[i].col;
+    long at = traffic_start + hits[i].crossing;
+    add_pulse(pixel, at, hits[i].tot, 1);
+    reserve(pixel, at, hits[i].tot);
+  }
+  for (int i = 0; i < hit_all_count; i++) {
+    long at = traffic_start + hit_all_at[i];
+    for (int pixel = 0; pixel < cfg.rows * cfg.cols; pixel++) {
+      add_pulse(pixel, at, hit_all_tot[i], 1);
+      reserve(pixel, at, hit_all_tot[i]);
+    }
+  }
+
+  if (cfg.hit_rate <= 0.0) return;
+  double area = (double)cfg.rows * cfg.cols * 2.5e-5;
+  double clusters = cfg.hit_rate * 1e9 * area * 25e-9 / (cfg.cluster_size < 1 ? 1 : cfg.cluster_size);
+  for (long crossing = traffic_start; crossing < traffic_start + cfg.crossings; crossing++) {
+    long count = rng_poisson(clusters);
+    for (long i = 0; i < count; i++) add_cluster(crossing);
+  }
+}
+
+/* Triggers */
+static void set_trigger(long crossing) {
+  if (crossing < traffic_start || crossing + 4 >= horizon) return;
+  if (!triggered[crossing]) total_triggers++;
+  triggered[crossing] = 1;
+}
+
+static void build_triggers(void) {
+  long start = traffic_start + cfg.trigger_start;
+  long end = traffic_start + cfg.trigger_end;
+
+  for (int i = 0; i < trigger_count; i++) set_trigger(traffic_start + trigger_at[i]);
+  switch (cfg.trigger_mode) {
+    case TRIG_PERIODIC:
+      for (long t = start; t < end; t += cfg.trigger_period > 0 ? cfg.trigger_period : 1)
+        if (!in_blackout(t, t)) set_trigger(t);
+      break;
+    case TRIG_POISSON: {
+      double chance = cfg.trigger_rate * 0.025;
+      for (long t = start; t < end; t++)
+        if (rng_unit() < chance && !in_blackout(t, t)) set_trigger(t);
+      break;
+    }
+    case TRIG_BURST:
+      for (long t = start; t < end; t += cfg.burst_gap > 0 ? cfg.burst_gap : 1)
+        for (int i = 0; i < cfg.burst_size; i++)
+          if (!in_blackout(t + i, t + i)) set_trigger(t + i);
+      break;
+    case TRIG_PATTERN: {
+      int index = 0;
+      long first = (start + 3) / 4 * 4;
+      for (long s = first; s + 4 <= end; s += 4L * (cfg.trigger_every > 0 ? cfg.trigger_every : 1)) {
+        int pattern = pattern_count ? patterns[index++ % pattern_count] : 0xF;
+        for (int bit = 3; bit >= 0; bit--)
+          if ((pattern >> bit) & 1) {
+            long t = s + (3 - bit);
+            if (!in_blackout(t, t)) set_trigger(t);
+          }
+      }
+      break;
+    }
+    default:
+      break;
+  }
+}
+
+static void defaults(void) {
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.chip_id = 3;
+  cfg.seed = 1;
+  cfg.crossings = 2000;
+  cfg.latency = 500;
+  cfg.window = 1;
+  cfg.lanes = 1;
+  cfg.tot = 1;
+  cfg.bcid = 1;
+  cfg.l1id = 1;
+  cfg.build_timeout = 4095;
+  cfg.shape = SHAPE_RANDOM;
+  cfg.cluster_size = 4.0;
+  cfg.tot_max = 15;
+  cfg.long_fraction = 0.05;
+  cfg.inject_tot = 5;
+  cfg.trigger_period = 40;
+  cfg.trigger_rate = 1.0;
+  cfg.burst_size = 8;
+  cfg.burst_gap = 200;
+  cfg.trigger_every = 1;
+  cfg.pace = 24.75;
+  cfg.jitter = 0.25;
+  cfg.stall_max = 64;
+}
+
+int nd_stim_open(const char *path, int rows, int cols, int run_seed) {
+  FILE *file = fopen(path, "r");
+  char line[MAX_LINE];
+  int number = 0;
+  int status = 0;
+
+  defaults();
+  if (!file) {
+    fprintf(stderr, "nd_stim: cannot open scenario '%s'\n", path);
+    return -1;
+  }
+  while (fgets(line, sizeof(line), file)) {
+    number++;
+    char *hash = strchr(line, '#');
+    if (hash) *hash = '\0';
+    char *text = trim(line);
+    if (!*text) continue;
+    char *equal = strchr(text, '=');
+    if (!equal) {
+      fprintf(stderr, "%s:%d: no '=' in line\n", path, number);
+      status = -1;
+      continue;
+    }
+    *equal = '\0';
+    if (set_key(trim(text), trim(equal + 1), path, number)) status = -1;
+  }
+  fclose(file);
+  if (status) return -1;
+
+  if (cfg.rows != rows || cfg.cols != cols) {
+    fprintf(stderr, "nd_stim: scenario is %dx%d, build is %dx%d\n", cfg.rows, cfg.cols, rows, cols);
+    return -1;
+  }
+  if (cfg.latency < 16 || cfg.latency > 1000 || cfg.window < 1 || cfg.window > 4 ||
+      (cfg.lanes != 1 && cfg.lanes != 2 && cfg.lanes != 4)) {
+    fprintf(stderr, "nd_stim: latency, window or lanes out of range\n");
+    return -1;
+  }
+  for (int i = 0; i < hit_count; i++)
+    if (hits[i].row < 0 || hits[i].row >= rows || hits[i].col < 0 || hits[i].col >= cols ||
+        hits[i].tot < 1) {
+      fprintf(stderr, "nd_stim: hit %d outside the matrix\n", i);
+      return -1;
+    }
+
+  cfg.seed += (unsigned)run_seed;
+  rng_state = 0x9E3779B97F4A7C15ULL ^ ((uint64_t)cfg.seed * 0xD1B54A32D192ED03ULL);
+  if (!rng_state) rng_state = 1;
+
+  /* Pixel configuration shadow */
+  pixel_config = calloc((size_t)rows * cols, 1);
+  busy_until = calloc((size_t)rows * cols, sizeof(long));
+  reservation_head = malloc((size_t)rows * cols * sizeof(int));
+  for (int p = 0; p < rows * cols; p++) {
+    reservation_head[p] = -1;
+    if (cfg.has_pixel_all) pixel_config[p] = (unsigned char)cfg.pixel_all;
+  }
+  for (int i = 0; i < pixel_entry_count; i += 3) {
+    int row = pixel_entries[i], col = pixel_entries[i + 1];
+    if (row < 0 || row >= rows || col < 0 || col >= cols) {
+      fprintf(stderr, "nd_stim: pixel line outside the matrix\n");
+      return -1;
+    }
+    pixel_config[row * cols + col] = (unsigned char)pixel_entries[i + 2];
+  }
+
+  /* Timeline */
+  config_symbols = queue_config(0, -1000000);
+  int settle = cfg.has_latency || cfg.has_window;
+  settle_crossings = settle ? SETTLE_CROSSINGS + SETTLE_MARGIN : 16;
+  traffic_start = ((4L * config_symbols + settle_crossings) + 3) / 4 * 4;
+  if (!cfg.has_trigger_start) cfg.trigger_start = cfg.latency + cfg.window - 1;
+  if (!cfg.has_trigger_end) cfg.trigger_end = cfg.crossings + cfg.latency + cfg.window;
+  end_crossing = traffic_start + cfg.crossings;
+  if (traffic_start + cfg.trigger_end > end_crossing) end_crossing = traffic_start + cfg.trigger_end;
+  for (int i = 0; i < timed_count; i++) {
+    long at = traffic_start + strtol(timed[i].text, NULL, 0) + 256;
+    if (at > end_crossing) end_crossing = at;
+  }
+  end_crossing = (end_crossing + 64 + 3) / 4 * 4;
+  horizon = end_crossing + 4096;
+
+  /* Reset and lock gaps, with the configuration again after each reset */
+  for (int i = 0; i < reset_count; i++) {
+    long at = (traffic_start + reset_at[i] + 3) / 4 * 4;
+    reset_at[i] = at;
+    int symbols = queue_config(at, -500000 + i * 10000);
+    span_t gap = {at - BLACKOUT_MARGIN, at + 4L * symbols + settle_crossings + 8};
+    PUSH(blackouts, blackout_count, blackout_size, gap);
+  }
+  for (int i = 0; i < lock_count; i++) {
+    lock_drops[i].start = (traffic_start + lock_drops[i].start) / 4 * 4 + 2;
+    lock_drops[i].end = (traffic_start + lock_drops[i].end) / 4 * 4 + 2;
+    span_t gap = {lock_drops[i].start - BLACKOUT_MARGIN, lock_drops[i].end + BLACKOUT_MARGIN};
+    PUSH(blackouts, blackout_count, blackout_size, gap);
+  }
+  for (int i = 0; i < hold_count; i++) {
+    holds[i].start += traffic_start;
+    holds[i].end += traffic_start;
+  }
+  command_order = 0;
+  if (queue_timed()) return -1;
+  qsort(commands, (size_t)command_count, sizeof(command_t), compare_commands);
+
+  buckets = calloc((size_t)horizon, sizeof(bucket_t));
+  triggered = calloc((size_t)horizon, 1);
+  build_hits();
+  build_triggers();
+
+  if (!cfg.quiet) {
+    cfg.quiet = 6000;
+    if (cfg.pace * 40 > cfg.quiet) cfg.quiet = (long)(cfg.pace * 40);
+    if (cfg.build_timeout + 3000 > cfg.quiet) cfg.quiet = cfg.build_timeout + 3000;
+  }
+  if (!cfg.max_cycles) cfg.max_cycles = 24 * horizon + 4 * cfg.quiet + 200000;
+
+  printf("nd_stim: scenario %s, %dx%d, seed %u, traffic from crossing %ld, end %ld\n", path, rows,
+         cols, cfg.seed, traffic_start, end_crossing);
+  printf("nd_stim: %d configuration symbols, %d queued symbols, %ld pulses, %ld triggers\n",
+         config_symbols, command_count, total_pulses, total_triggers);
+  return 0;
+}
+
+int nd_stim_value(const char *name) {
+  if (strcmp(name, "chip_id") == 0) return cfg.chip_id;
+  if (strcmp(name, "seed") == 0) return (int)cfg.seed;
+  if (strcmp(name, "pace_x100") == 0) return (int)lround(cfg.pace * 100.0);
+  if (strcmp(name, "jitter_pct") == 0) return (int)lround(cfg.jitter * 100.0);
+  if (strcmp(name, "stall_permille") == 0) return cfg.stall;
+  if (strcmp(name, "stall_max") == 0) return cfg.stall_max < 1 ? 1 : cfg.stall_max;
+  if (strcmp(name, "end_crossing") == 0) return (int)end_crossing;
+  if (strcmp(name, "traffic_start") == 0) return (int)traffic_start;
+  if (strcmp(name, "quiet") == 0) return (int)cfg.quiet;
+  if (strcmp(name, "max_cycles") == 0) return (int)cfg.max_cycles;
+  if (strcmp(name, "inject_tot") == 0) return cfg.inject_tot;
+  fprintf(stderr, "nd_stim: unknown value '%s'\n", name);
+  return -1;
+}
+
+int nd_stim_symbol(int64_t crossing) {
+  int pattern = 0;
+  for (int bit = 3; bit >= 0; bit--) {
+    long t = (long)crossing - 4 + (3 - bit);
+    if (t >= 0 && t < horizon && triggered[t]) pattern |= 1 << bit;
+  }
+  if (pattern) {
+    unsigned tag = (unsigned)(trigger_tag++ & 0x1F);
+    return (int)make_symbol(CODE_TRIGGER, ((unsigned)pattern << 5) | tag);
+  }
+  if (command_head < command_count && commands[command_head].crossing <= crossing)
+    return (int)commands[command_head++].symbol;
+  return (int)make_symbol(CODE_SYNC, 0);
+}
+
+int nd_stim_lock(int64_t crossing) {
+  for (int i = 0; i < lock_count; i++)
+    if (crossing >= lock_drops[i].start && crossing < lock_drops[i].end) return 0;
+  return 1;
+}
+
+int nd_stim_reset(int64_t crossing) {
+  for (int i = 0; i < reset_count; i++)
+    if (reset_at[i] == crossing) return 1;
+  return 0;
+}
+
+int nd_stim_hold(int64_t crossing) {
+  for (int i = 0; i < hold_count; i++)
+    if (crossing >= holds[i].start && crossing < holds[i].end) return 1;
+  return 0;
+}
+
+int nd_stim_changes(int64_t crossing) {
+  if (crossing < 0 || crossing >= horizon) {
+    current_change_crossing = -1;
+    return 0;
+  }
+  current_change_crossing = (int)crossing;
+  return buckets[crossing].count;
+}
+
+int nd_stim_change(int index) {
+  if (current_change_crossing < 0) return -1;
+  bucket_t *bucket = &buckets[current_change_crossing];
+  return index < bucket->count ? bucket->item[index] : -1;
+}
+
+void nd_stim_inject(int64_t crossing, int pixel) {
+  long start = (long)crossing + 2;
+  int tot = cfg.inject_tot;
+  total_injections++;
+  if (pixel < 0 || pixel >= cfg.rows * cfg.cols || start < busy_until[pixel] ||
+      reserved(pixel, start, start + tot)) {
+    skipped_injections++;
+    return;
+  }
+  busy_until[pixel] = start + tot + 1;
+  add_pulse(pixel, start, tot, 1);
+}
+
+void nd_stim_summary(void) {
+  printf("nd_stim: %ld pulses (%ld clusters, %ld skipped on busy pixels), %ld trigger crossings, "
+         "%d tags used, %d of %d commands sent, %ld injections answered of %ld\n",
+         total_pulses, total_clusters, skipped_pulses, total_triggers, trigger_tag, command_head,
+         command_count, total_injections - skipped_injections, total_injections);
+}

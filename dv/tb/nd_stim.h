@@ -1,0 +1,47 @@
+/* Stimulus generator of the chip testbench */
+
+#ifndef ND_STIM_H
+#define ND_STIM_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Scenario setup, returns 0 or -1 on a bad scenario */
+int nd_stim_open(const char *path, int rows, int cols, int run_seed);
+
+/* Named figures of the scenario for the testbench (see nd_stim.c) */
+int nd_stim_value(const char *name);
+
+/* Symbol for the strobe at phase 0 of a crossing (a multiple of 4) */
+int nd_stim_symbol(int64_t crossing);
+
+/* Lock level from this crossing on */
+int nd_stim_lock(int64_t crossing);
+
+/* 1 when rst_ni is to be pulsed just before this crossing starts */
+int nd_stim_reset(int64_t crossing);
+
+/* 1 when the serializers hold off in this crossing */
+int nd_stim_hold(int64_t crossing);
+
+/* Discriminator changes at phase 0 of a crossing: count, then pixel * 2 + level */
+int nd_stim_changes(int64_t crossing);
+int nd_stim_change(int index);
+
+/* inject_o of a pixel rose in this crossing, so answer with a hit */
+void nd_stim_inject(int64_t crossing, int pixel);
+
+/* Totals of what was generated */
+void nd_stim_summary(void);
+
+/* Check field of bits 15:4 of a symbol */
+unsigned nd_stim_crc(unsigned bits);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,39 @@
+/* DPI glue between the chip testbench and the reference model */
+
+#include <stdint.h>
+#include <stdio.h>
+
+#include "../model/nd_model.h"
+
+void tb_model_init(int rows, int cols, int chip_id) { nd_model_init(rows, cols, (unsigned)chip_id); }
+
+void tb_model_reset(int64_t crossing) { nd_model_reset((long)crossing); }
+
+void tb_model_lock(int64_t crossing, int lock) { nd_model_lock((long)crossing, lock); }
+
+void tb_model_symbol(int64_t crossing, int symbol) {
+  nd_model_symbol((long)crossing, (unsigned)symbol & 0xFFFFu);
+}
+
+void tb_model_disc(int64_t crossing, int pixel, int value) {
+  nd_model_disc((long)crossing, pixel, value);
+}
+
+void tb_model_inject_seen(int64_t crossing, int pixel) {
+  nd_model_inject_seen((long)crossing, pixel);
+}
+
+void tb_model_frame(int lane, int sync, uint64_t payload, int64_t crossing) {
+  nd_model_frame(lane, (unsigned)sync & 3u, (unsigned long long)payload, (long)crossing);
+}
+
+int tb_model_finish(void) { return nd_model_finish(); }
+
+int64_t tb_model_checks(void) { return (int64_t)nd_model_checks(); }
+
+void tb_model_stats(void) {
+  nd_model_stats(stdout);
+  fflush(stdout);
+}
+
+void tb_model_reset_release(int64_t crossing) { nd_model_reset_release((long)crossing); }

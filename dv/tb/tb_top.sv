@@ -1,0 +1,372 @@
+// Chip testbench: the scenario drives nd_top and the reference model judges every frame.
+// The command, front-end and serializer models below follow the chip's port rules,
+// and every symbol, discriminator change, lock change, injection and taken frame
+// is reported to the model over DPI.
+
+`include "nd_assert.svh"
+
+`ifndef TB_ROWS
+`define TB_ROWS 16
+`endif
+`ifndef TB_COLS
+`define TB_COLS 16
+`endif
+
+module tb_top;
+
+  import nd_pkg::*;
+
+  localparam int unsigned Rows = `TB_ROWS;
+  localparam int unsigned Cols = `TB_COLS;
+  localparam int unsigned Pixels = Rows * Cols;
+  localparam int unsigned ResetCycles = 4;
+  localparam int unsigned TakeLimit = 2000;
+
+  // Generator
+  import "DPI-C" function int nd_stim_open(
+    input string path,
+    input int rows,
+    input int cols,
+    input int run_seed
+  );
+  import "DPI-C" function int nd_stim_value(input string name);
+  import "DPI-C" function int nd_stim_symbol(input longint crossing);
+  import "DPI-C" function int nd_stim_lock(input longint crossing);
+  import "DPI-C" function int nd_stim_reset(input longint crossing);
+  import "DPI-C" function int nd_stim_hold(input longint crossing);
+  import "DPI-C" function int nd_stim_changes(input longint crossing);
+  import "DPI-C" function int nd_stim_change(input int index);
+  import "DPI-C" function void nd_stim_inject(
+    input longint crossing,
+    input int pixel
+  );
+  import "DPI-C" function void nd_stim_summary();
+
+  // Reference model
+  import "DPI-C" function void tb_model_init(
+    input int rows,
+    input int cols,
+    input int chip_id
+  );
+  import "DPI-C" function void tb_model_reset(input longint crossing);
+  import "DPI-C" function void tb_model_reset_release(input longint crossing);
+  import "DPI-C" function void tb_model_lock(
+    input longint crossing,
+    input int lock
+  );
+  import "DPI-C" function void tb_model_symbol(
+    input longint crossing,
+    input int symbol
+  );
+  import "DPI-C" function void tb_model_disc(
+    input longint crossing,
+    input int pixel,
+    input int value
+  );
+  import "DPI-C" function void tb_model_inject_seen(
+    input longint crossing,
+    input int pixel
+  );
+  import "DPI-C" function void tb_model_frame(
+    input int lane,
+    input int sync,
+    input longint unsigned payload,
+    input longint crossing
+  );
+  import "DPI-C" function int tb_model_finish();
+  import "DPI-C" function longint tb_model_checks();
+  import "DPI-C" function void tb_model_stats();
+
+  // Chip ports
+  logic clk;
+  logic rst_n;
+  logic [ChipIdWidth-1:0] chip_id;
+  logic [SymbolWidth-1:0] cmd_symbol;
+  logic cmd_valid;
+  logic cmd_lock;
+  logic [Pixels-1:0] disc;
+  logic [TrimWidth*Pixels-1:0] trim;
+  logic [Pixels-1:0] inject;
+  logic [NumLanes-1:0][FrameWidth-1:0] lane_frame;
+  logic [NumLanes-1:0] lane_valid;
+  logic [NumLanes-1:0] lane_ready;
+
+`ifdef TB_STANDIN
+  tb_loopback #(
+`else
+  nd_top #(
+`endif
+      .ROWS(Rows),
+      .COLS(Cols)
+  ) u_dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .chip_id_i   (chip_id),
+      .cmd_symbol_i(cmd_symbol),
+      .cmd_valid_i (cmd_valid),
+      .cmd_lock_i  (cmd_lock),
+      .disc_i      (disc),
+      .trim_o      (trim),
+      .inject_o    (inject),
+      .lane_frame_o(lane_frame),
+      .lane_valid_o(lane_valid),
+      .lane_ready_i(lane_ready)
+  );
+
+  // Clock, 480 MHz
+  initial begin
+    clk = 1'b0;
+    forever #1.042 clk = !clk;
+  end
+
+  // Run state shared by the processes below
+  longint crossing;
+  longint cycle;
+  longint last_data_cycle;
+  longint last_take_cycle;
+  longint frames[NumLanes];
+  longint data_frames[NumLanes];
+  longint injections;
+  int errors;
+  int pace_x100;
+  int jitter_pct;
+  int stall_permille;
+  int stall_max;
+  int max_cycles;
+  int quiet;
+  int end_crossing;
+  bit started;
+  bit hold;
+  int cycles_since_release;
+
+  // Serializer models
+  int credit[NumLanes];
+  int threshold[NumLanes];
+  int stall_left[NumLanes];
+  logic [NumLanes-1:0] want;
+  logic [Pixels-1:0] inject_seen;
+
+  function automatic int next_threshold();
+    int spread;
+    spread = pace_x100 * jitter_pct / 100;
+    if (spread == 0) return pace_x100;
+    return pace_x100 - spread + int'($urandom_range(2 * spread, 0));
+  endfunction
+
+  assign lane_ready = lane_valid & want;
+
+  always @(posedge clk) begin
+    if (started) begin
+      cycle <= cycle + 1;
+
+      // Frames taken in the cycle that ends here
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (lane_valid[lane] && lane_ready[lane]) begin
+          tb_model_frame(lane, int'(lane_frame[lane][FrameWidth-1:PayloadWidth]),
+                         lane_frame[lane][PayloadWidth-1:0], crossing);
+          frames[lane]++;
+          last_take_cycle = cycle;
+          if (lane_frame[lane][FrameWidth-1:PayloadWidth] == SyncData) begin
+            data_frames[lane]++;
+            last_data_cycle = cycle;
+          end
+          credit[lane] -= threshold[lane];
+          threshold[lane] = next_threshold();
+        end
+      end
+
+      // Pull pace, stalls and holds
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (credit[lane] < threshold[lane]) credit[lane] += 100;
+        if (stall_left[lane] > 0) begin
+          stall_left[lane]--;
+        end else if (stall_permille > 0 && $urandom_range(999, 0) < stall_permille) begin
+          stall_left[lane] = 1 + $urandom_range(stall_max - 1, 0);
+        end
+        want[lane] <= !hold && stall_left[lane] == 0 &&
+            (pace_x100 == 0 || credit[lane] + 100 >= threshold[lane]);
+      end
+
+      // Analog injection, answered by the front end two crossings later
+      if ((inject & ~inject_seen) != '0) begin
+        for (int pixel = 0; pixel < Pixels; pixel++) begin
+          if (inject[pixel] && !inject_seen[pixel]) begin
+            tb_model_inject_seen(crossing, pixel);
+            nd_stim_inject(crossing, pixel);
+            injections++;
+          end
+        end
+      end
+      inject_seen <= inject;
+
+      // Reset behaviour at the lanes
+      if (!rst_n || cycles_since_release < 2) begin
+        if (lane_valid != '0) begin
+          $error("lane_valid_o is %b in reset, %0d cycles after rst_ni rose", lane_valid,
+                 cycles_since_release);
+          errors++;
+        end
+      end else if (cycles_since_release == 2 && lane_valid != '1) begin
+        $error("lane_valid_o is %b in the first cycle after reset", lane_valid);
+        errors++;
+      end
+      cycles_since_release <= rst_n ? cycles_since_release + 1 : 0;
+      if (rst_n && $isunknown(lane_valid)) begin
+        $error("lane_valid_o is unknown: %b", lane_valid);
+        errors++;
+      end
+
+      // Watchdog
+      if (cycle > longint'(max_cycles)) begin
+        $error("watchdog: %0d cycles run, the limit of the scenario", cycle);
+        errors++;
+        finish_run();
+      end
+      if (!rst_n || hold) last_take_cycle = cycle;
+      if (cycle - last_take_cycle > longint'(TakeLimit + pace_x100 / 2 + 20 * stall_max)) begin
+        $error("watchdog: no frame taken for %0d cycles", cycle - last_take_cycle);
+        errors++;
+        finish_run();
+      end
+    end
+  end
+
+  // Handshake and reset rules of the lanes
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_check
+    `ND_ASSERT_HANDSHAKE(frame_held, lane_valid[lane], lane_ready[lane], lane_frame[lane], clk,
+                         rst_n)
+  end
+  `ND_ASSERT_KNOWN(inject_known, inject, clk, rst_n)
+  `ND_ASSERT(inject_low_in_reset, !rst_n |-> inject == '0, clk, 1'b1)
+
+  // Command and front-end models, one crossing at a time
+  task automatic run_crossing(input longint number);
+    int symbol;
+    int count;
+    int change;
+    int lock;
+
+    if (number % CrossingsPerSymbol == 0 && number > 0 && nd_stim_reset(number) != 0) begin
+      $display("tb: rst_ni pulsed before crossing %0d (cycle %0d)", number, cycle);
+      tb_model_reset(number - 1);
+      rst_n <= 1'b0;
+      repeat (ResetCycles) @(posedge clk);
+      rst_n <= 1'b1;
+      tb_model_reset_release(number - 1);
+      repeat (2) @(posedge clk);
+    end
+
+    crossing <= number;
+    hold <= nd_stim_hold(number) != 0;
+
+    if (number % CrossingsPerSymbol == 0) begin
+      symbol = nd_stim_symbol(number);
+      cmd_symbol <= SymbolWidth'(symbol);
+      cmd_valid <= 1'b1;
+      tb_model_symbol(number, symbol);
+    end
+
+    count = nd_stim_changes(number);
+    for (int index = 0; index < count; index++) begin
+      change = nd_stim_change(index);
+      disc[change/2] <= change[0];
+      tb_model_disc(number, change / 2, change % 2);
+    end
+
+    if (number % CrossingsPerSymbol == 2) begin
+      lock = nd_stim_lock(number);
+      if (lock != int'(cmd_lock)) begin
+        $display("tb: lock %0d from crossing %0d", lock, number);
+        cmd_lock <= lock[0];
+        tb_model_lock(number, lock);
+      end
+    end
+
+    @(posedge clk);
+    cmd_valid <= 1'b0;
+    repeat (CyclesPerCrossing - 1) @(posedge clk);
+  endtask
+
+  task automatic finish_run();
+    int model_errors;
+    longint checks;
+
+    nd_stim_summary();
+    $display("tb: %0d cycles, %0d crossings, %0d injections seen", cycle, crossing, injections);
+    for (int lane = 0; lane < NumLanes; lane++)
+      $display("tb: lane %0d took %0d frames, %0d data", lane, frames[lane], data_frames[lane]);
+    model_errors = tb_model_finish();
+    checks = tb_model_checks();
+    tb_model_stats();
+    if (model_errors == 0 && checks > 0 && errors == 0) begin
+      $display("TEST PASSED (%0d checks)", checks);
+    end else begin
+      $error("TEST FAILED: %0d model errors, %0d checks, %0d testbench errors", model_errors,
+             checks, errors);
+    end
+    $finish;
+  endtask
+
+  // Main sequence
+  initial begin
+    string scenario;
+    int run_seed;
+    longint number;
+
+    started = 1'b0;
+    rst_n = 1'b0;
+    cmd_valid = 1'b0;
+    cmd_symbol = '0;
+    cmd_lock = 1'b1;
+    disc = '0;
+    want = '0;
+    hold = 1'b0;
+    inject_seen = '0;
+    crossing = 0;
+    cycle = 0;
+    errors = 0;
+    injections = 0;
+    cycles_since_release = 0;
+    last_data_cycle = 0;
+    last_take_cycle = 0;
+
+    if (!$value$plusargs("scenario=%s", scenario)) $fatal(1, "tb: no +scenario=FILE given");
+    if (!$value$plusargs("stim_seed=%d", run_seed)) run_seed = int'($urandom & 32'h7fff_ffff);
+    $display("tb: %0dx%0d pixels, scenario %s, run seed %0d", Rows, Cols, scenario, run_seed);
+    if (nd_stim_open(scenario, Rows, Cols, run_seed) != 0) $fatal(1, "tb: bad scenario %s", scenario);
+
+    chip_id = ChipIdWidth'(nd_stim_value("chip_id"));
+    pace_x100 = nd_stim_value("pace_x100");
+    jitter_pct = nd_stim_value("jitter_pct");
+    stall_permille = nd_stim_value("stall_permille");
+    stall_max = nd_stim_value("stall_max");
+    max_cycles = nd_stim_value("max_cycles");
+    quiet = nd_stim_value("quiet");
+    end_crossing = nd_stim_value("end_crossing");
+    $display("tb: chip %0d, pace %0d.%02d cycles a frame, stall %0d per mille, end crossing %0d",
+             chip_id, pace_x100 / 100, pace_x100 % 100, stall_permille, end_crossing);
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      frames[lane] = 0;
+      data_frames[lane] = 0;
+      stall_left[lane] = 0;
+      threshold[lane] = next_threshold();
+      credit[lane] = threshold[lane];
+    end
+    tb_model_init(Rows, Cols, int'(chip_id));
+    tb_model_lock(0, 1);
+
+    // Reset, then the first strobe in the first cycle after its release
+    repeat (ResetCycles) @(posedge clk);
+    started = 1'b1;
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    number = 0;
+    while (number < longint'(end_crossing) || cycle - last_data_cycle < longint'(quiet)) begin
+      run_crossing(number);
+      number++;
+    end
+    finish_run();
+  end
+
+endmodule
