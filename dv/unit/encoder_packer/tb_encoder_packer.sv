@@ -1,0 +1,897 @@
+// Encoder, packer and payload buffer against a decoder written from the data format
+
+module tb_encoder_packer;
+
+  import nd_pkg::*;
+  import nd_reg_pkg::*;
+
+  localparam int unsigned NumEvents = 400;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned StallPhaseCycles = 30000;
+  localparam int unsigned ColumnsUsed = 50;
+  localparam int unsigned RowsUsed = 384;
+  localparam logic [63:0] ExamplePayload0 = 64'h800E4C1230760814;
+  localparam logic [63:0] ExamplePayload1 = 64'h2300000000000000;
+
+  // Hit key: pixel row, pixel column, ToT
+  typedef logic [21:0] hit_key_t;
+
+  class expected_item;
+    bit is_event;
+    nd_out_mode_t mode;
+    logic [ExtTagWidth-1:0] ext_tag;
+    logic self_trigger;
+    logic [BcidWidth-1:0] bcid;
+    logic [L1idWidth-1:0] l1id;
+    hit_key_t hits[$];
+    logic [CoreColWidth-1:0] timeouts[$];
+    logic [L1idWidth-1:0] first_l1id;
+    logic [RejectCountWidth-1:0] count;
+  endclass
+
+  logic clk;
+  logic rst_n;
+  int unsigned errors;
+  int unsigned checks;
+  longint unsigned cycle;
+
+  task automatic fail(input string message);
+    errors++;
+    $error("%s", message);
+  endtask
+
+  task automatic check(input bit condition, input string message);
+    checks++;
+    if (!condition) begin
+      fail(message);
+    end
+  endtask
+
+  // Clock, reset and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #1.0 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $error("watchdog: %0d cycles", cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // Units under test
+  logic encoder_valid;
+  logic encoder_ready;
+  nd_build_item_t encoder_item;
+  nd_out_mode_t mode;
+  logic field_valid;
+  logic field_ready;
+  nd_field_t field;
+  logic [7:0] stream_events;
+  logic packer_valid;
+  logic packer_ready;
+  nd_payload_t packer_payload;
+  logic buffer_empty;
+  logic buffer_full;
+  logic out_valid;
+  logic out_ready;
+  nd_payload_t out_payload;
+
+  nd_hitmap_encoder u_encoder (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .in_valid_i (encoder_valid),
+      .in_ready_o (encoder_ready),
+      .in_item_i  (encoder_item),
+      .mode_i     (mode),
+      .out_valid_o(field_valid),
+      .out_ready_i(field_ready),
+      .out_field_o(field)
+  );
+
+  nd_stream_packer u_packer (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .in_valid_i     (field_valid),
+      .in_ready_o     (field_ready),
+      .in_field_i     (field),
+      .stream_events_i(stream_events),
+      .buffer_empty_i (buffer_empty),
+      .out_valid_o    (packer_valid),
+      .out_ready_i    (packer_ready),
+      .out_payload_o  (packer_payload)
+  );
+
+  nd_payload_buffer u_buffer (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .in_valid_i   (packer_valid),
+      .in_ready_o   (packer_ready),
+      .in_payload_i (packer_payload),
+      .out_valid_o  (out_valid),
+      .out_ready_i  (out_ready),
+      .out_payload_o(out_payload),
+      .empty_o      (buffer_empty),
+      .full_o       (buffer_full)
+  );
+
+  // Stimulus queues
+  nd_build_item_t drive_q[$];
+  nd_out_mode_t drive_mode_q[$];
+  expected_item expected_q[$];
+  int unsigned input_gap_percent;
+  int unsigned ready_percent;
+  bit hold_output;
+
+  // Region of a pixel, as the builder delivers it
+  function automatic logic [RegionIndexWidth-1:0] region_of(input int unsigned row,
+                                                            input int unsigned col);
+    return RegionIndexWidth'((((row % 8) / 2) * 4) + ((col % 8) / 2));
+  endfunction
+
+  function automatic nd_out_mode_t random_mode();
+    nd_out_mode_t result;
+    int unsigned  lanes;
+    lanes = $urandom_range(2);
+    result.lanes = nd_lane_code_e'(lanes);
+    result.raw_map = ($urandom_range(99) < 30);
+    result.tot_off = ($urandom_range(99) < 25);
+    result.prefix_table = 3'($urandom_range(7));
+    result.bcid_enable = $urandom_range(1);
+    result.l1id_enable = $urandom_range(1);
+    return result;
+  endfunction
+
+  function automatic nd_build_item_t blank_item(input nd_build_kind_e kind);
+    nd_build_item_t item;
+    item = '0;
+    item.kind = kind;
+    return item;
+  endfunction
+
+  // One event in builder order: columns ascending, then core rows, quarter-cores
+  // TL, TR, BL, BR, regions (0,0), (0,1), (1,0), (1,1), then slots
+  task automatic add_event(input nd_out_mode_t event_mode);
+    expected_item expected;
+    nd_build_item_t item;
+    int unsigned columns[$];
+    int unsigned column_count;
+    expected = new();
+    expected.is_event = 1'b1;
+    expected.mode = event_mode;
+    expected.ext_tag = ExtTagWidth'($urandom);
+    expected.self_trigger = $urandom_range(1);
+    expected.bcid = BcidWidth'($urandom);
+    expected.l1id = L1idWidth'($urandom);
+
+    item = blank_item(BuildHeader);
+    item.entry.ext_tag = expected.ext_tag;
+    item.entry.self_trigger = expected.self_trigger;
+    item.entry.bcid = expected.bcid;
+    item.entry.l1id = expected.l1id;
+    item.entry.reject_count = 16'($urandom);
+    drive_q.push_back(item);
+    drive_mode_q.push_back(event_mode);
+
+    column_count = ($urandom_range(99) < 10) ? 0 : $urandom_range(6, 1);
+    for (int unsigned index = 0; index < column_count; index++) begin
+      int unsigned column;
+      column = $urandom_range(ColumnsUsed - 1);
+      if (!(column inside {columns})) begin
+        columns.push_back(column);
+      end
+    end
+    columns.sort();
+
+    foreach (columns[index]) begin
+      logic [TotWidth-1:0] tots[int unsigned];
+      nd_build_item_t records[$];
+      int unsigned clusters;
+      int unsigned column;
+      int unsigned kept;
+      column   = columns[index];
+
+      // Clusters grown from a seed pixel, kept inside the column
+      clusters = $urandom_range(4, 1);
+      for (int unsigned cluster = 0; cluster < clusters; cluster++) begin
+        int unsigned row;
+        int unsigned col;
+        int unsigned size;
+        bit line;
+        row  = $urandom_range(RowsUsed - 1);
+        col  = column * 8 + $urandom_range(7);
+        size = $urandom_range(6, 1);
+        line = ($urandom_range(99) < 15);
+        for (int unsigned step = 0; step < size; step++) begin
+          tots[row*1024+col] = TotWidth'($urandom_range(TotMax, 1));
+          if (line) begin
+            row = (row + 1 < RowsUsed) ? row + 1 : row;
+          end else begin
+            case ($urandom_range(
+                3
+            ))
+              0: row = (row + 1 < RowsUsed) ? row + 1 : row;
+              1: row = (row > 0) ? row - 1 : row;
+              2: col = (col % 8 != 7) ? col + 1 : col;
+              default: col = (col % 8 != 0) ? col - 1 : col;
+            endcase
+          end
+        end
+      end
+
+      // Records in scan order, some regions twice
+      for (int unsigned core_row = 0; core_row < RowsUsed / 8; core_row++) begin
+        for (int unsigned quarter = 0; quarter < 4; quarter++) begin
+          for (int unsigned local_region = 0; local_region < 4; local_region++) begin
+            int unsigned region_row;
+            int unsigned region_col;
+            logic [RegionPixels-1:0][TotWidth-1:0] region_tot;
+            region_row = (quarter / 2) * 2 + local_region / 2;
+            region_col = (quarter % 2) * 2 + local_region % 2;
+            region_tot = '0;
+            for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
+              int unsigned row;
+              int unsigned col;
+              row = core_row * 8 + region_row * 2 + pixel / 2;
+              col = column * 8 + region_col * 2 + pixel % 2;
+              if (tots.exists(row * 1024 + col)) begin
+                region_tot[pixel] = tots[row*1024+col];
+              end
+            end
+            if (region_tot != '0) begin
+              item = blank_item(BuildRecord);
+              item.column = CoreColWidth'(column);
+              item.core_row = CoreRowWidth'(core_row);
+              item.region = RegionIndexWidth'(region_row * 4 + region_col);
+              item.tot = region_tot;
+              records.push_back(item);
+              if ($urandom_range(99) < 15) begin
+                for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
+                  item.tot[pixel] = ($urandom_range(1) == 1) ?
+                      TotWidth'($urandom_range(TotMax, 1)) : '0;
+                end
+                if (item.tot == '0) begin
+                  item.tot[$urandom_range(3)] = TotWidth'($urandom_range(TotMax, 1));
+                end
+                records.push_back(item);
+              end
+            end
+          end
+        end
+      end
+
+      // A timed-out column keeps the records before the timeout
+      kept = records.size();
+      if ($urandom_range(99) < 8) begin
+        kept = $urandom_range(records.size());
+      end
+      for (int unsigned record = 0; record < kept; record++) begin
+        drive_q.push_back(records[record]);
+        drive_mode_q.push_back(event_mode);
+        for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
+          if (records[record].tot[pixel] != '0) begin
+            int unsigned row;
+            int unsigned col;
+            row = records[record].core_row * 8 + (records[record].region / 4) * 2 + pixel / 2;
+            col = records[record].column * 8 + (records[record].region % 4) * 2 + pixel % 2;
+            expected.hits.push_back(
+                {9'(row), 9'(col), (event_mode.tot_off ? 4'd0 : records[record].tot[pixel])});
+          end
+        end
+      end
+      if (kept != records.size()) begin
+        item = blank_item(BuildTimeout);
+        item.column = CoreColWidth'(column);
+        drive_q.push_back(item);
+        drive_mode_q.push_back(event_mode);
+        expected.timeouts.push_back(CoreColWidth'(column));
+      end
+    end
+
+    drive_q.push_back(blank_item(BuildEnd));
+    drive_mode_q.push_back(event_mode);
+    expected_q.push_back(expected);
+  endtask
+
+  task automatic add_marker();
+    expected_item   expected;
+    nd_build_item_t item;
+    expected = new();
+    expected.is_event = 1'b0;
+    expected.first_l1id = L1idWidth'($urandom);
+    expected.count = RejectCountWidth'($urandom_range(65535, 1));
+    item = blank_item(BuildMarker);
+    item.marker.first_l1id = expected.first_l1id;
+    item.marker.count = expected.count;
+    drive_q.push_back(item);
+    drive_mode_q.push_back(random_mode());
+    expected_q.push_back(expected);
+  endtask
+
+  // The worked example of the data format
+  task automatic add_example();
+    expected_item   expected;
+    nd_build_item_t item;
+    expected = new();
+    expected.is_event = 1'b1;
+    expected.mode = ResetOutputMode;
+    expected.ext_tag = 7'b0010011;
+    expected.self_trigger = 1'b0;
+    expected.bcid = 12'h123;
+    expected.l1id = 8'd7;
+    expected.hits.push_back({9'd5, 9'd10, 4'd3});
+    item = blank_item(BuildHeader);
+    item.entry.ext_tag = expected.ext_tag;
+    item.entry.bcid = expected.bcid;
+    item.entry.l1id = expected.l1id;
+    drive_q.push_back(item);
+    drive_mode_q.push_back(ResetOutputMode);
+    item = blank_item(BuildRecord);
+    item.column = 6'd1;
+    item.core_row = 6'd0;
+    item.region = region_of(5, 10);
+    item.tot[(5%2)*2+(10%2)] = 4'd3;
+    drive_q.push_back(item);
+    drive_mode_q.push_back(ResetOutputMode);
+    drive_q.push_back(blank_item(BuildEnd));
+    drive_mode_q.push_back(ResetOutputMode);
+    expected_q.push_back(expected);
+  endtask
+
+  // Input driver: holds an item until taken, modes are junk except at headers
+  logic input_taken;
+  bit stall_record_count;
+  int unsigned record_stalls;
+  int unsigned records_taken;
+
+  always @(posedge clk) begin
+    input_taken <= rst_n && encoder_valid && encoder_ready;
+    if (rst_n && stall_record_count && encoder_valid && (encoder_item.kind == BuildRecord)) begin
+      if (encoder_ready) begin
+        records_taken++;
+      end else begin
+        record_stalls++;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    bit present;
+    if (input_taken) begin
+      void'(drive_q.pop_front());
+      void'(drive_mode_q.pop_front());
+    end
+    if (encoder_valid && !input_taken) begin
+      present = 1'b1;
+    end else begin
+      present = rst_n && (drive_q.size() > 0) && ($urandom_range(99) >= input_gap_percent);
+    end
+    if (present) begin
+      encoder_valid <= 1'b1;
+      encoder_item <= drive_q[0];
+      mode <= (drive_q[0].kind == BuildHeader) ? drive_mode_q[0] : nd_out_mode_t'($urandom);
+    end else begin
+      encoder_valid <= 1'b0;
+      encoder_item <= nd_build_item_t'({$urandom, $urandom, $urandom, $urandom});
+      mode <= nd_out_mode_t'($urandom);
+    end
+  end
+
+  // Output side
+  nd_payload_t payload_q[$];
+  nd_payload_t first_payloads[$];
+  bit saw_full;
+
+  always @(negedge clk) begin
+    out_ready <= !hold_output && ($urandom_range(99) < ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_ready) begin
+      payload_q.push_back(out_payload);
+      if (first_payloads.size() < 2) begin
+        first_payloads.push_back(out_payload);
+      end
+    end
+    if (rst_n && buffer_full) begin
+      saw_full <= 1'b1;
+    end
+  end
+
+  // Decoder
+  bit bit_q[$];
+  nd_out_mode_t stream_mode;
+  int unsigned stream_lanes;
+  int unsigned stream_payloads;
+  logic [StreamNumberWidth-1:0] next_stream_number;
+  bit stream_open;
+  int unsigned streams_seen;
+  int unsigned items_decoded;
+  int unsigned tree_records;
+  longint unsigned tree_bits_total;
+  int unsigned records_decoded;
+  longint unsigned address_bits_total;
+
+  task automatic next_payload(output nd_payload_t payload);
+    while (payload_q.size() == 0) begin
+      @(posedge clk);
+    end
+    payload = payload_q.pop_front();
+  endtask
+
+  task automatic open_stream();
+    nd_payload_t payload;
+    logic [8:0] header;
+    next_payload(payload);
+    check(payload.data[63] == 1'b1, "first payload of a stream without the new-stream bit");
+    check(payload.stream_start == 1'b1, "stream_start low on the first payload of a stream");
+    check(payload.data[62:59] == next_stream_number, $sformatf(
+          "stream number %0d, expected %0d", payload.data[62:59], next_stream_number));
+    header = payload.data[58:50];
+    stream_mode.lanes = nd_lane_code_e'(header[8:7]);
+    stream_mode.raw_map = header[6];
+    stream_mode.tot_off = header[5];
+    stream_mode.prefix_table = header[4:2];
+    stream_mode.bcid_enable = header[1];
+    stream_mode.l1id_enable = header[0];
+    check(header[8:7] != 2'd3, "stream header with lane code 3");
+    check(payload.lanes == stream_mode.lanes, "payload lanes differ from the stream header");
+    stream_lanes = (header[8:7] == 2'd2) ? 4 : (header[8:7] == 2'd1) ? 2 : 1;
+    for (int bit_index = 49; bit_index >= 0; bit_index--) begin
+      bit_q.push_back(payload.data[bit_index]);
+    end
+    stream_payloads = 1;
+    next_stream_number = next_stream_number + 1'b1;
+    stream_open = 1'b1;
+    streams_seen++;
+  endtask
+
+  task automatic continue_stream();
+    nd_payload_t payload;
+    next_payload(payload);
+    check(payload.stream_start == 1'b0, "stream_start inside a stream");
+    check(payload.lanes == stream_mode.lanes, "payload lanes differ from the stream header");
+    if (stream_payloads < stream_lanes) begin
+      check(payload.data[63] == 1'b1, "first payload on a lane without the new-stream bit");
+      check(payload.data[62:59] == next_stream_number - 1'b1,
+            "stream number differs on a later lane");
+      for (int bit_index = 58; bit_index >= 0; bit_index--) begin
+        bit_q.push_back(payload.data[bit_index]);
+      end
+    end else begin
+      check(payload.data[63] == 1'b0, "new-stream bit inside a stream");
+      for (int bit_index = 62; bit_index >= 0; bit_index--) begin
+        bit_q.push_back(payload.data[bit_index]);
+      end
+    end
+    stream_payloads++;
+  endtask
+
+  task automatic get_bits(input int unsigned count, output logic [63:0] value);
+    value = '0;
+    for (int unsigned index = 0; index < count; index++) begin
+      if (bit_q.size() == 0) begin
+        continue_stream();
+      end
+      value = {value[62:0], 1'(bit_q.pop_front())};
+    end
+  endtask
+
+  // Child pattern of a tree node from its codeword ([1] is the first child)
+  task automatic get_pattern(input logic [2:0] table_select, output logic [1:0] pattern,
+                             inout int unsigned bits_used);
+    logic [63:0] value;
+    logic [ 1:0] patterns[3];
+    case (table_select)
+      3'd1: patterns = '{2'b01, 2'b11, 2'b10};
+      3'd2: patterns = '{2'b10, 2'b01, 2'b11};
+      3'd3: patterns = '{2'b10, 2'b11, 2'b01};
+      3'd4: patterns = '{2'b11, 2'b01, 2'b10};
+      3'd5: patterns = '{2'b11, 2'b10, 2'b01};
+      default: patterns = '{2'b01, 2'b10, 2'b11};
+    endcase
+    get_bits(1, value);
+    bits_used++;
+    if (value[0] == 1'b0) begin
+      pattern = patterns[0];
+    end else begin
+      get_bits(1, value);
+      bits_used++;
+      pattern = value[0] ? patterns[2] : patterns[1];
+    end
+  endtask
+
+  task automatic get_tree(input logic [2:0] table_select, output logic [15:0] map,
+                          output int unsigned bits_used);
+    logic [1:0] root;
+    logic [1:0] half_pattern;
+    logic [1:0] row_pattern;
+    logic [1:0] pair_pattern;
+    map = '0;
+    bits_used = 0;
+    get_pattern(table_select, root, bits_used);
+    for (int half = 0; half < 2; half++) begin
+      if (root[1-half]) begin
+        get_pattern(table_select, half_pattern, bits_used);
+        for (int row_in_half = 0; row_in_half < 2; row_in_half++) begin
+          if (half_pattern[1-row_in_half]) begin
+            get_pattern(table_select, row_pattern, bits_used);
+            for (int pair = 0; pair < 2; pair++) begin
+              if (row_pattern[1-pair]) begin
+                get_pattern(table_select, pair_pattern, bits_used);
+                for (int pixel = 0; pixel < 2; pixel++) begin
+                  if (pair_pattern[1-pixel]) begin
+                    map[4*(2*half+row_in_half)+2*pair+pixel] = 1'b1;
+                  end
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic decode_event(input expected_item expected);
+    logic [63:0] value;
+    logic [ExtTagWidth-1:0] ext_tag;
+    logic [1:0] flags;
+    logic [BcidWidth-1:0] bcid;
+    logic [L1idWidth-1:0] l1id;
+    hit_key_t hits[$];
+    logic [CoreColWidth-1:0] timeouts[$];
+    int current_column;
+    int previous_row;
+    bit row_known;
+    bit done;
+
+    get_bits(ExtTagWidth, value);
+    ext_tag = value[ExtTagWidth-1:0];
+    get_bits(2, value);
+    flags = value[1:0];
+    bcid  = '0;
+    l1id  = '0;
+    if (stream_mode.bcid_enable) begin
+      get_bits(BcidWidth, value);
+      bcid = value[BcidWidth-1:0];
+    end
+    if (stream_mode.l1id_enable) begin
+      get_bits(L1idWidth, value);
+      l1id = value[L1idWidth-1:0];
+    end
+
+    current_column = -1;
+    previous_row = 0;
+    row_known = 1'b0;
+    done = 1'b0;
+    while (!done) begin
+      int column;
+      int row;
+      int unsigned address_bits;
+      logic half;
+      logic [15:0] map;
+      bit is_record;
+      is_record = 1'b0;
+      get_bits(1, value);
+      address_bits = 1;
+      if (value[0]) begin
+        check(row_known, "row code without a record before it in the column");
+        column = current_column;
+        get_bits(1, value);
+        address_bits++;
+        if (!value[0]) begin
+          row = previous_row;
+        end else begin
+          get_bits(1, value);
+          address_bits++;
+          if (!value[0]) begin
+            row = previous_row + 1;
+          end else begin
+            get_bits(QuarterRowWidth, value);
+            address_bits += QuarterRowWidth;
+            row = int'(value[QuarterRowWidth-1:0]);
+          end
+        end
+        is_record = 1'b1;
+      end else begin
+        get_bits(2, value);
+        address_bits += 2;
+        case (value[1:0])
+          2'b10: begin
+            column = current_column + 1;
+            get_bits(QuarterRowWidth, value);
+            address_bits += QuarterRowWidth;
+            row = int'(value[QuarterRowWidth-1:0]);
+            is_record = 1'b1;
+          end
+          2'b11: begin
+            get_bits(CoreColWidth, value);
+            column = int'(value[CoreColWidth-1:0]);
+            get_bits(QuarterRowWidth, value);
+            address_bits += CoreColWidth + QuarterRowWidth;
+            row = int'(value[QuarterRowWidth-1:0]);
+            is_record = 1'b1;
+          end
+          2'b01: begin
+            get_bits(CoreColWidth, value);
+            timeouts.push_back(value[CoreColWidth-1:0]);
+            current_column = int'(value[CoreColWidth-1:0]);
+            row_known = 1'b0;
+          end
+          default: done = 1'b1;
+        endcase
+      end
+      if (is_record) begin
+        int unsigned tree_bits;
+        get_bits(1, value);
+        half = value[0];
+        address_bits++;
+        if (stream_mode.raw_map) begin
+          get_bits(16, value);
+          for (int pixel = 0; pixel < 16; pixel++) begin
+            map[pixel] = value[15-pixel];
+          end
+        end else begin
+          get_tree(stream_mode.prefix_table, map, tree_bits);
+          tree_records++;
+          tree_bits_total += tree_bits;
+        end
+        check(map != '0, "record with an empty map");
+        check((column >= 0) && (column < 64) && (row >= 0) && (row < 128),
+              "record address out of range");
+        records_decoded++;
+        address_bits_total += address_bits;
+        for (int pixel = 0; pixel < 16; pixel++) begin
+          if (map[pixel]) begin
+            logic [TotWidth-1:0] tot;
+            tot = '0;
+            if (!stream_mode.tot_off) begin
+              get_bits(TotWidth, value);
+              tot = value[TotWidth-1:0];
+              check(tot != '0, "hit with ToT 0");
+            end
+            hits.push_back({9'(row * 4 + pixel / 4), 9'(column * 8 + half * 4 + pixel % 4), tot});
+          end
+        end
+        current_column = column;
+        previous_row = row;
+        row_known = 1'b1;
+      end
+    end
+
+    check(expected.is_event, "event decoded where a marker was sent");
+    if (!expected.is_event) begin
+      return;
+    end
+    check(stream_mode == expected.mode, $sformatf(
+          "event in a stream with modes %h, sent with %h", stream_mode, expected.mode));
+    check(ext_tag == expected.ext_tag, $sformatf(
+          "extended tag %h, expected %h", ext_tag, expected.ext_tag));
+    check(flags == {expected.self_trigger, 1'b0}, $sformatf(
+          "flags %b, expected %b", flags, {expected.self_trigger, 1'b0}));
+    if (expected.mode.bcid_enable) begin
+      check(bcid == expected.bcid, $sformatf("BCID %h, expected %h", bcid, expected.bcid));
+    end
+    if (expected.mode.l1id_enable) begin
+      check(l1id == expected.l1id, $sformatf("L1ID %h, expected %h", l1id, expected.l1id));
+    end
+    check(timeouts == expected.timeouts, "timeout columns differ");
+    hits.sort();
+    expected.hits.sort();
+    check(hits.size() == expected.hits.size(), $sformatf(
+          "%0d hits decoded, %0d sent (event %0d)", hits.size(), expected.hits.size(), items_decoded
+          ));
+    if (hits.size() == expected.hits.size()) begin
+      for (int index = 0; index < hits.size(); index++) begin
+        if (hits[index] != expected.hits[index]) begin
+          fail($sformatf(
+               "hit %0d: row %0d col %0d tot %0d, expected row %0d col %0d tot %0d",
+               index,
+               hits[index][21:13],
+               hits[index][12:4],
+               hits[index][3:0],
+               expected.hits[index][21:13],
+               expected.hits[index][12:4],
+               expected.hits[index][3:0]
+               ));
+          break;
+        end
+      end
+      checks++;
+    end
+  endtask
+
+  task automatic decode_marker(input expected_item expected);
+    logic [63:0] value;
+    get_bits(L1idWidth, value);
+    check(!expected.is_event, "marker decoded where an event was sent");
+    check(value[L1idWidth-1:0] == expected.first_l1id, "marker first L1ID differs");
+    get_bits(RejectCountWidth, value);
+    check(value[RejectCountWidth-1:0] == expected.count, "marker count differs");
+  endtask
+
+  task automatic close_stream(input int unsigned events_in_stream);
+    int unsigned limit;
+    while (bit_q.size() > 0) begin
+      check(bit_q.pop_front() == 1'b0, "bits after the end of stream are not zero");
+    end
+    while ((stream_payloads % stream_lanes) != 0) begin
+      continue_stream();
+      while (bit_q.size() > 0) begin
+        check(bit_q.pop_front() == 1'b0, "padding payload is not zero");
+      end
+    end
+    limit = (stream_events == 0) ? 1 : stream_events;
+    check(events_in_stream <= limit, $sformatf(
+          "%0d events in a stream, limit %0d", events_in_stream, limit));
+    stream_open = 1'b0;
+  endtask
+
+  initial begin : decoder
+    logic [63:0] value;
+    int unsigned events_in_stream;
+    next_stream_number = '0;
+    @(posedge rst_n);
+    forever begin
+      open_stream();
+      events_in_stream = 0;
+      forever begin
+        expected_item expected;
+        get_bits(1, value);
+        if (value[0]) begin
+          check(expected_q.size() > 0, "event decoded after every sent item");
+          if (expected_q.size() == 0) begin
+            break;
+          end
+          expected = expected_q.pop_front();
+          decode_event(expected);
+          events_in_stream++;
+          items_decoded++;
+        end else begin
+          get_bits(1, value);
+          if (value[0]) begin
+            check(expected_q.size() > 0, "marker decoded after every sent item");
+            if (expected_q.size() == 0) begin
+              break;
+            end
+            expected = expected_q.pop_front();
+            decode_marker(expected);
+            items_decoded++;
+          end else begin
+            close_stream(events_in_stream);
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // Test sequence
+  int unsigned items_sent;
+
+  task automatic wait_drained(input int unsigned limit_cycles);
+    int unsigned waited;
+    waited = 0;
+    while (((drive_q.size() != 0) || (items_decoded != items_sent) || stream_open)
+           && (waited < limit_cycles)) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  task automatic add_traffic(input int unsigned events);
+    nd_out_mode_t event_mode;
+    event_mode = random_mode();
+    for (int unsigned index = 0; index < events; index++) begin
+      if ($urandom_range(99) < 30) begin
+        event_mode = random_mode();
+      end
+      if ($urandom_range(99) < 15) begin
+        add_marker();
+        items_sent++;
+      end
+      add_event(event_mode);
+      items_sent++;
+    end
+  endtask
+
+  initial begin : sequence_block
+    int unsigned seed_choice;
+    rst_n = 1'b0;
+    cycle = 0;
+    encoder_valid = 1'b0;
+    encoder_item = '0;
+    mode = ResetOutputMode;
+    out_ready = 1'b0;
+    hold_output = 1'b0;
+    input_gap_percent = 0;
+    ready_percent = 100;
+    stall_record_count = 1'b0;
+    seed_choice = $urandom_range(5);
+    stream_events = (seed_choice == 0) ? 8'd0 : (seed_choice == 1) ? 8'd1 :
+        (seed_choice == 2) ? 8'd3 : (seed_choice == 3) ? 8'd16 : 8'(5 + $urandom_range(20));
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Worked example alone on an idle output
+    add_example();
+    items_sent++;
+    wait_drained(2000);
+    check(first_payloads.size() == 2, "worked example did not give two payloads");
+    if (first_payloads.size() == 2) begin
+      check(first_payloads[0].data == ExamplePayload0, $sformatf(
+            "worked example payload 0 is %h, expected %h", first_payloads[0].data, ExamplePayload0
+            ));
+      check(first_payloads[1].data == ExamplePayload1, $sformatf(
+            "worked example payload 1 is %h, expected %h", first_payloads[1].data, ExamplePayload1
+            ));
+      check(first_payloads[0].stream_start && !first_payloads[1].stream_start,
+            "worked example stream_start flags");
+    end
+
+    // Random traffic with gaps and backpressure
+    input_gap_percent = 30;
+    ready_percent = 60;
+    add_traffic(NumEvents / 4);
+    wait_drained(100000);
+
+    // Full speed in and out, record stalls counted
+    input_gap_percent = 0;
+    ready_percent = 100;
+    stall_record_count = 1'b1;
+    add_traffic(NumEvents / 4);
+    wait_drained(100000);
+    stall_record_count = 1'b0;
+
+    // Output held until the payload buffer is full
+    hold_output = 1'b1;
+    add_traffic(NumEvents / 2);
+    for (int unsigned waited = 0; (waited < StallPhaseCycles) && !saw_full; waited++) begin
+      @(posedge clk);
+    end
+    check(saw_full, "payload buffer never filled while the output was held");
+    hold_output   = 1'b0;
+    ready_percent = 30;
+    wait_drained(200000);
+
+    // Sparse events, each stream closed by the empty buffer
+    input_gap_percent = 90;
+    ready_percent = 100;
+    add_traffic(NumEvents / 4);
+    wait_drained(200000);
+
+    repeat (20) @(posedge clk);
+    check(drive_q.size() == 0, "items left in the driver");
+    check(items_decoded == items_sent, $sformatf(
+          "%0d items decoded, %0d sent", items_decoded, items_sent));
+    check(!stream_open, "last stream was not closed");
+    check(expected_q.size() == 0, "expected items left over");
+    check(buffer_empty, "payload buffer not empty at the end");
+
+    $display("streams %0d, items %0d, records %0d, stream events %0d", streams_seen, items_decoded,
+             records_decoded, stream_events);
+    if (tree_records > 0) begin
+      $display("tree map bits per record %0.2f versus raw 16 (%0.1f %%) over %0d records",
+               real'(tree_bits_total) / tree_records,
+               100.0 * real'(tree_bits_total) / tree_records / 16.0, tree_records);
+    end
+    if (records_decoded > 0) begin
+      $display("address bits per record %0.2f (token, column, row, half)",
+               real'(address_bits_total) / records_decoded);
+    end
+    $display("full-speed phase: %0d records taken, %0d cycles a record waited", records_taken,
+             record_stalls);
+    $display("%0d checks, %0d errors", checks, errors);
+    if ((errors == 0) && (checks > 0)) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
