@@ -1,0 +1,239 @@
+// Lane framer: deals stream payloads round robin over the active lanes and
+// turns them into scrambled 64b/66b frames. Payloads pass a two-entry input
+// FIFO and are dealt one a cycle into small per-lane FIFOs, each lane pulling
+// from its own FIFO when the serializer takes a frame. A stream with a new lane
+// count waits at the input until every earlier payload has been sent, and
+// service frames share one readback queue and one monitor rotation.
+
+`include "nd_assert.svh"
+
+module nd_lane_framer
+  import nd_pkg::*;
+(
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         in_valid_i,
+    output logic                                         in_ready_o,
+    input  nd_payload_t                                  in_payload_i,
+    input  logic          [                   7:0]       service_ratio_i,
+    input  logic                                         readback_valid_i,
+    input  nd_readback_t                                 readback_i,
+    output logic                                         readback_pop_o,
+    input  logic          [NumMonitorCounters-1:0][31:0] monitor_values_i,
+    output logic          [          NumLanes-1:0][65:0] lane_frame_o,
+    output logic          [          NumLanes-1:0]       lane_valid_o,
+    input  logic          [          NumLanes-1:0]       lane_ready_i,
+    output nd_lane_code_e                                active_lanes_o
+);
+
+  localparam int unsigned InputDepth = 2;
+  localparam int unsigned LaneDepth = 4;
+  localparam int unsigned LaneIndexWidth = $clog2(NumLanes);
+  localparam int unsigned InputCountWidth = $clog2(InputDepth + 1);
+  localparam int unsigned LaneCountWidth = $clog2(LaneDepth + 1);
+  localparam int unsigned MonitorIndexWidth = $bits(nd_monitor_index_e);
+  localparam logic [MonitorIndexWidth-1:0] LastMonitor = MonitorIndexWidth'(NumMonitorCounters - 1);
+
+  // Input stage
+  logic head_valid;
+  logic head_pop;
+  nd_payload_t head;
+  logic [InputCountWidth-1:0] input_count;
+
+  nd_fifo #(
+      .WIDTH($bits(nd_payload_t)),
+      .DEPTH(InputDepth)
+  ) u_input_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (in_valid_i),
+      .in_ready_o (in_ready_o),
+      .in_data_i  (in_payload_i),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_pop),
+      .out_data_o (head),
+      .count_o    (input_count)
+  );
+
+  // Dealing
+  // A lane code change waits until the lane FIFOs are empty and no lane still
+  // offers a data frame, then the new stream starts on lane 0.
+  nd_lane_code_e active_lanes_d, active_lanes_q;
+  logic [LaneIndexWidth-1:0] deal_lane_d, deal_lane_q;
+  logic [LaneIndexWidth-1:0] last_lane;
+  logic [NumLanes-1:0] lane_room;
+  logic [NumLanes-1:0] lane_push;
+  logic [NumLanes-1:0] data_valid;
+  logic [NumLanes-1:0] data_pop;
+  logic [NumLanes-1:0] data_offered;
+  logic [NumLanes-1:0][PayloadWidth-1:0] data;
+  logic [NumLanes-1:0][LaneCountWidth-1:0] lane_count;
+  logic lanes_drained;
+  logic code_change;
+
+  assign lanes_drained = (data_valid == '0) && (data_offered == '0);
+  assign code_change = head.stream_start && (head.lanes != active_lanes_q);
+  assign head_pop = head_valid && (!code_change || lanes_drained) && lane_room[deal_lane_q];
+  assign last_lane = LaneIndexWidth'(nd_lane_count(head.lanes) - 1'b1);
+
+  always_comb begin
+    active_lanes_d = active_lanes_q;
+    deal_lane_d = deal_lane_q;
+    lane_push = '0;
+    if (head_pop) begin
+      active_lanes_d = head.lanes;
+      deal_lane_d = (deal_lane_q == last_lane) ? '0 : deal_lane_q + 1'b1;
+      lane_push[deal_lane_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_lanes_q <= Lanes1;
+      deal_lane_q <= '0;
+    end else begin
+      active_lanes_q <= active_lanes_d;
+      deal_lane_q <= deal_lane_d;
+    end
+  end
+
+  assign active_lanes_o = active_lanes_q;
+
+  // Lane FIFOs
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane_fifo
+    nd_fifo #(
+        .WIDTH(PayloadWidth),
+        .DEPTH(LaneDepth)
+    ) u_lane_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (lane_push[lane]),
+        .in_ready_o (lane_room[lane]),
+        .in_data_i  (head.data),
+        .out_valid_o(data_valid[lane]),
+        .out_ready_i(data_pop[lane]),
+        .out_data_o (data[lane]),
+        .count_o    (lane_count[lane])
+    );
+  end
+
+  // Service arbitration
+  // Among the lanes choosing a service frame in one cycle, the lowest lane
+  // gets the readback entry and the others take monitor counters in lane
+  // order, so the rotation may advance by up to four a cycle.
+  logic [NumLanes-1:0] service_due;
+  logic [NumLanes-1:0] service_take;
+  logic [NumLanes-1:0] readback_grant;
+  logic [NumLanes-1:0] monitor_take;
+  logic [NumLanes:0][MonitorIndexWidth-1:0] rotation;
+  logic [NumLanes-1:0][LaneIndexWidth:0] monitor_offset;
+  logic [LaneIndexWidth:0] monitor_total;
+  nd_monitor_index_e [NumLanes-1:0] monitor_index;
+  logic [NumLanes-1:0][MonitorWidth-1:0] monitor_value;
+  logic [MonitorIndexWidth-1:0] monitor_next_d, monitor_next_q;
+
+  assign service_take = lane_ready_i & service_due;
+
+  always_comb begin
+    readback_grant = '0;
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      if (service_take[lane] && readback_valid_i && (readback_grant == '0)) begin
+        readback_grant[lane] = 1'b1;
+      end
+    end
+  end
+
+  assign monitor_take = service_take & ~readback_grant;
+  assign readback_pop_o = (readback_grant != '0);
+
+  assign rotation[0] = monitor_next_q;
+
+  for (genvar step = 1; step <= NumLanes; step++) begin : gen_rotation
+    assign rotation[step] = (rotation[step-1] == LastMonitor) ? '0 : rotation[step-1] + 1'b1;
+  end
+
+  always_comb begin
+    monitor_total = '0;
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      monitor_offset[lane] = monitor_total;
+      monitor_total = monitor_total + (LaneIndexWidth + 1)'(monitor_take[lane]);
+    end
+  end
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_monitor_select
+    assign monitor_index[lane] = nd_monitor_index_e'(rotation[monitor_offset[lane]]);
+    assign monitor_value[lane] = monitor_values_i[monitor_index[lane]];
+  end
+
+  assign monitor_next_d = rotation[monitor_total];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      monitor_next_q <= '0;
+    end else begin
+      monitor_next_q <= monitor_next_d;
+    end
+  end
+
+  // Lanes
+  // Frames are always offered outside reset. rst_ni is the synchronized chip
+  // reset, a flop output, and the first frame must be offered in the cycle
+  // after its release, before any lane register has seen a clock edge.
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane
+    nd_framer_lane u_lane (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .take_i          (lane_ready_i[lane]),
+        .service_ratio_i (service_ratio_i),
+        .service_due_o   (service_due[lane]),
+        .readback_grant_i(readback_grant[lane]),
+        .readback_i      (readback_i),
+        .monitor_index_i (monitor_index[lane]),
+        .monitor_value_i (monitor_value[lane]),
+        .data_valid_i    (data_valid[lane]),
+        .data_i          (data[lane]),
+        .data_pop_o      (data_pop[lane]),
+        .data_offered_o  (data_offered[lane]),
+        .frame_o         (lane_frame_o[lane])
+    );
+  end
+
+  assign lane_valid_o = {NumLanes{rst_ni}};
+
+  // Assertions
+  `ND_ASSERT_HANDSHAKE(input_held_a, in_valid_i, in_ready_o, in_payload_i, clk_i, rst_ni)
+  `ND_ASSERT(input_code_legal_a,
+             in_valid_i |-> (in_payload_i.lanes inside {Lanes1, Lanes2, Lanes4}), clk_i, rst_ni)
+  `ND_ASSERT(stream_starts_on_lane_zero_a, (head_pop && head.stream_start) |-> (deal_lane_q == '0),
+             clk_i, rst_ni)
+  `ND_ASSERT(code_fixed_in_stream_a,
+             (head_valid && !head.stream_start) |-> (head.lanes == active_lanes_q), clk_i, rst_ni)
+  `ND_ASSERT(code_change_after_drain_a, (head_pop && code_change) |-> lanes_drained, clk_i, rst_ni)
+  `ND_ASSERT(readback_pop_onehot_a, $onehot0(readback_grant), clk_i, rst_ni)
+  `ND_ASSERT(readback_pop_when_valid_a, readback_pop_o |-> readback_valid_i, clk_i, rst_ni)
+  `ND_ASSERT(input_count_in_range_a, input_count <= InputCountWidth'(InputDepth), clk_i, rst_ni)
+  `ND_ASSERT(monitor_in_range_a, monitor_next_q <= LastMonitor, clk_i, rst_ni)
+  `ND_ASSERT(no_valid_in_reset_a, !rst_ni |-> (lane_valid_o == '0), clk_i, 1'b1)
+  `ND_ASSERT_KNOWN(ready_known_a, lane_ready_i, clk_i, rst_ni)
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane_assert
+    `ND_ASSERT(lane_push_with_room_a, lane_push[lane] |-> lane_room[lane], clk_i, rst_ni)
+    `ND_ASSERT(lane_count_in_range_a, lane_count[lane] <= LaneCountWidth'(LaneDepth), clk_i, rst_ni)
+    `ND_ASSERT(inactive_lane_empty_a,
+               (LaneIndexWidth + 1)'($unsigned(
+                   lane
+               )) >= nd_lane_count(
+                   active_lanes_q
+               ) |-> !data_valid[lane],
+               clk_i, rst_ni)
+    `ND_ASSERT_HANDSHAKE(frame_held_a, lane_valid_o[lane], lane_ready_i[lane], lane_frame_o[lane],
+                         clk_i, rst_ni)
+  end
+
+  `ND_COVER(four_lane_pull_c, lane_ready_i == '1, clk_i, rst_ni)
+  `ND_COVER(code_change_c, head_pop && code_change, clk_i, rst_ni)
+  `ND_COVER(readback_and_monitor_c, readback_pop_o && (monitor_take != '0), clk_i, rst_ni)
+
+endmodule
