@@ -31,6 +31,8 @@
  *   long_fraction         share of random hits longer than 15 (default 0.05)
  *   hit = X ROW COL TOT   one hit, TOT in crossings, may exceed 15 (list)
  *   hit_all = X TOT       every pixel fires in crossing X (list)
+ *   hit_box = X ROW COL HEIGHT WIDTH TOT
+ *                         every pixel of a rectangle fires in crossing X (list)
  *   inject_tot            ToT of the answer to an analog injection (default 5)
  *
  * Triggers:
@@ -140,7 +142,7 @@ typedef struct {
   do {                                                                     \
     if ((count) == (size)) {                                               \
       (size) = (size) ? 2 * (size) : 16;                                   \
-      (array) = realloc((array), (size_t)(size) * sizeof(*(array)));       \
+      (array) = (__typeof__(array))realloc((array), (size_t)(size) * sizeof(*(array))); \
       if (!(array)) {                                                      \
         fprintf(stderr, "nd_stim: out of memory\n");                       \
         exit(2);                                                           \
@@ -523,6 +525,20 @@ static int set_key(const char *key, char *value, const char *path, int line) {
     PUSH(hits, hit_count, hit_size, hit);
     return 0;
   }
+  if (strcmp(key, "hit_box") == 0) {
+    hit_t hit;
+    int row, col, height, width, tot;
+    if (sscanf(value, "%ld %d %d %d %d %d", &hit.crossing, &row, &col, &height, &width, &tot) != 6)
+      goto bad;
+    for (int r = row; r < row + height; r++)
+      for (int c = col; c < col + width; c++) {
+        hit.row = r;
+        hit.col = c;
+        hit.tot = tot;
+        PUSH(hits, hit_count, hit_size, hit);
+      }
+    return 0;
+  }
   if (strcmp(key, "hit_all") == 0) {
     long at;
     int tot;
@@ -572,58 +588,61 @@ bad:
 }
 
 /* Timed commands, once the start of traffic is known */
+static int queue_timed_line(const char *key, char *text) {
+  char *token[6] = {0};
+  int count = 0;
+  for (char *t = strtok(text, " \t"); t && count < 6; t = strtok(NULL, " \t")) token[count++] = t;
+  if (count < 1) return -1;
+  long at = traffic_start + strtol(token[0], NULL, 0);
+  long order = command_order;
+  int chip, broadcast;
+
+  if (strcmp(key, "write") == 0) {
+    if (count < 3 || parse_target(token[3], &chip, &broadcast)) return -1;
+    queue_write(at, &order, chip, broadcast, (unsigned)strtoul(token[1], NULL, 0),
+                (unsigned)strtoul(token[2], NULL, 0));
+  } else if (strcmp(key, "read") == 0) {
+    if (count < 2 || parse_target(token[2], &chip, &broadcast)) return -1;
+    queue_read(at, &order, chip, broadcast, (unsigned)strtoul(token[1], NULL, 0));
+  } else if (strcmp(key, "cal") == 0) {
+    if (count < 3 || parse_target(token[3], &chip, &broadcast)) return -1;
+    int digital = strcmp(token[2], "digital") == 0;
+    if (!digital && strcmp(token[2], "analog") != 0) return -1;
+    queue_cal(at, &order, chip, broadcast, digital, (unsigned)strtoul(token[1], NULL, 0));
+  } else if (strcmp(key, "bcr") == 0) {
+    queue_symbol(at, order++, make_symbol(CODE_BCR, 0));
+  } else if (strcmp(key, "ecr") == 0) {
+    queue_symbol(at, order++, make_symbol(CODE_ECR, 0));
+  } else if (strcmp(key, "symbol") == 0 || strcmp(key, "bad_symbol") == 0) {
+    if (count < 3) return -1;
+    unsigned symbol =
+        make_symbol((unsigned)strtoul(token[1], NULL, 0), (unsigned)strtoul(token[2], NULL, 0));
+    if (key[0] == 'b') symbol ^= 0x5u;
+    queue_symbol(at, order++, symbol);
+  } else if (strcmp(key, "read_counters") == 0) {
+    for (unsigned k = 0; k < 40; k++) queue_read(at, &order, cfg.chip_id, 0, REG_MONITOR_BASE + k);
+  } else if (strcmp(key, "read_registers") == 0) {
+    for (unsigned addr = 0; addr <= REG_STATUS; addr++) queue_read(at, &order, cfg.chip_id, 0, addr);
+  }
+  command_order = order;
+  return 0;
+}
+
 static int queue_timed(void) {
   for (int i = 0; i < timed_count; i++) {
-    const char *key = timed[i].key;
     char text[MAX_LINE];
     snprintf(text, sizeof(text), "%s", timed[i].text);
-    char *token[6] = {0};
-    int count = 0;
-    for (char *t = strtok(text, " \t"); t && count < 6; t = strtok(NULL, " \t")) token[count++] = t;
-    if (count < 1) goto bad;
-    long at = traffic_start + strtol(token[0], NULL, 0);
-    long order = command_order;
-    int chip, broadcast;
-
-    if (strcmp(key, "write") == 0) {
-      if (count < 3 || parse_target(token[3], &chip, &broadcast)) goto bad;
-      queue_write(at, &order, chip, broadcast, (unsigned)strtoul(token[1], NULL, 0),
-                  (unsigned)strtoul(token[2], NULL, 0));
-    } else if (strcmp(key, "read") == 0) {
-      if (count < 2 || parse_target(token[2], &chip, &broadcast)) goto bad;
-      queue_read(at, &order, chip, broadcast, (unsigned)strtoul(token[1], NULL, 0));
-    } else if (strcmp(key, "cal") == 0) {
-      if (count < 3 || parse_target(token[3], &chip, &broadcast)) goto bad;
-      int digital = strcmp(token[2], "digital") == 0;
-      if (!digital && strcmp(token[2], "analog") != 0) goto bad;
-      queue_cal(at, &order, chip, broadcast, digital, (unsigned)strtoul(token[1], NULL, 0));
-    } else if (strcmp(key, "bcr") == 0) {
-      queue_symbol(at, order++, make_symbol(CODE_BCR, 0));
-    } else if (strcmp(key, "ecr") == 0) {
-      queue_symbol(at, order++, make_symbol(CODE_ECR, 0));
-    } else if (strcmp(key, "symbol") == 0 || strcmp(key, "bad_symbol") == 0) {
-      if (count < 3) goto bad;
-      unsigned symbol =
-          make_symbol((unsigned)strtoul(token[1], NULL, 0), (unsigned)strtoul(token[2], NULL, 0));
-      if (key[0] == 'b') symbol ^= 0x5u;
-      queue_symbol(at, order++, symbol);
-    } else if (strcmp(key, "read_counters") == 0) {
-      for (unsigned k = 0; k < 40; k++) queue_read(at, &order, cfg.chip_id, 0, REG_MONITOR_BASE + k);
-    } else if (strcmp(key, "read_registers") == 0) {
-      for (unsigned addr = 0; addr <= REG_STATUS; addr++) queue_read(at, &order, cfg.chip_id, 0, addr);
+    if (queue_timed_line(timed[i].key, text)) {
+      fprintf(stderr, "nd_stim: bad '%s = %s'\n", timed[i].key, timed[i].text);
+      return -1;
     }
-    command_order = order;
-    continue;
-  bad:
-    fprintf(stderr, "nd_stim: bad '%s = %s'\n", key, timed[i].text);
-    return -1;
   }
   return 0;
 }
 
 static int compare_commands(const void *a, const void *b) {
-  const command_t *x = a;
-  const command_t *y = b;
+  const command_t *x = (const command_t *)a;
+  const command_t *y = (const command_t *)b;
   if (x->crossing != y->crossing) return x->crossing < y->crossing ? -1 : 1;
   return x->order < y->order ? -1 : x->order > y->order;
 }
@@ -876,9 +895,9 @@ int nd_stim_open(const char *path, int rows, int cols, int run_seed) {
   if (!rng_state) rng_state = 1;
 
   /* Pixel configuration shadow */
-  pixel_config = calloc((size_t)rows * cols, 1);
-  busy_until = calloc((size_t)rows * cols, sizeof(long));
-  reservation_head = malloc((size_t)rows * cols * sizeof(int));
+  pixel_config = (unsigned char *)calloc((size_t)rows * cols, 1);
+  busy_until = (long *)calloc((size_t)rows * cols, sizeof(long));
+  reservation_head = (int *)malloc((size_t)rows * cols * sizeof(int));
   for (int p = 0; p < rows * cols; p++) {
     reservation_head[p] = -1;
     if (cfg.has_pixel_all) pixel_config[p] = (unsigned char)cfg.pixel_all;
@@ -906,7 +925,7 @@ int nd_stim_open(const char *path, int rows, int cols, int run_seed) {
     if (at > end_crossing) end_crossing = at;
   }
   end_crossing = (end_crossing + 64 + 3) / 4 * 4;
-  horizon = end_crossing + 4096;
+  horizon = end_crossing + 4096 + 4L * (3L * timed_count + 3L * config_symbols + 200L * timed_count);
 
   /* Reset and lock gaps, with the configuration again after each reset */
   for (int i = 0; i < reset_count; i++) {
@@ -930,10 +949,23 @@ int nd_stim_open(const char *path, int rows, int cols, int run_seed) {
   if (queue_timed()) return -1;
   qsort(commands, (size_t)command_count, sizeof(command_t), compare_commands);
 
-  buckets = calloc((size_t)horizon, sizeof(bucket_t));
-  triggered = calloc((size_t)horizon, 1);
+  buckets = (bucket_t *)calloc((size_t)horizon, sizeof(bucket_t));
+  triggered = (unsigned char *)calloc((size_t)horizon, 1);
   build_hits();
   build_triggers();
+
+  /* Run long enough to send every queued command */
+  long pending = 0;
+  for (long s = 0; pending < command_count && s + 4 < horizon; s += 4) {
+    int busy = 0;
+    for (long t = s - 4; t < s; t++) busy |= t >= 0 && triggered[t];
+    if (!busy && commands[pending].crossing <= s) pending++;
+    if (pending == command_count && s + 256 > end_crossing) end_crossing = (s + 256 + 3) / 4 * 4;
+  }
+  if (pending < command_count || end_crossing + 4096 > horizon) {
+    fprintf(stderr, "nd_stim: the commands do not fit in the run\n");
+    return -1;
+  }
 
   if (!cfg.quiet) {
     cfg.quiet = 6000;

@@ -5,6 +5,11 @@
 
 #include "../model/nd_model.h"
 
+/* Verilator builds this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 void tb_model_init(int rows, int cols, int chip_id) { nd_model_init(rows, cols, (unsigned)chip_id); }
 
 void tb_model_reset(int64_t crossing) { nd_model_reset((long)crossing); }
@@ -37,3 +42,7 @@ void tb_model_stats(void) {
 }
 
 void tb_model_reset_release(int64_t crossing) { nd_model_reset_release((long)crossing); }
+
+#ifdef __cplusplus
+}
+#endif

@@ -21,6 +21,7 @@ module tb_top;
   localparam int unsigned Pixels = Rows * Cols;
   localparam int unsigned ResetCycles = 4;
   localparam int unsigned TakeLimit = 2000;
+  localparam longint SymbolCrossings = longint'(CrossingsPerSymbol);
 
   // Generator
   import "DPI-C" function int nd_stim_open(
@@ -223,7 +224,7 @@ module tb_top;
         finish_run();
       end
       if (!rst_n || hold) last_take_cycle = cycle;
-      if (cycle - last_take_cycle > longint'(TakeLimit + pace_x100 / 2 + 20 * stall_max)) begin
+      if (cycle - last_take_cycle > longint'(TakeLimit) + longint'(pace_x100 / 2 + 20 * stall_max)) begin
         $error("watchdog: no frame taken for %0d cycles", cycle - last_take_cycle);
         errors++;
         finish_run();
@@ -246,7 +247,7 @@ module tb_top;
     int change;
     int lock;
 
-    if (number % CrossingsPerSymbol == 0 && number > 0 && nd_stim_reset(number) != 0) begin
+    if (number % SymbolCrossings == 0 && number > 0 && nd_stim_reset(number) != 0) begin
       $display("tb: rst_ni pulsed before crossing %0d (cycle %0d)", number, cycle);
       tb_model_reset(number - 1);
       rst_n <= 1'b0;
@@ -259,7 +260,7 @@ module tb_top;
     crossing <= number;
     hold <= nd_stim_hold(number) != 0;
 
-    if (number % CrossingsPerSymbol == 0) begin
+    if (number % SymbolCrossings == 0) begin
       symbol = nd_stim_symbol(number);
       cmd_symbol <= SymbolWidth'(symbol);
       cmd_valid <= 1'b1;
@@ -273,7 +274,7 @@ module tb_top;
       tb_model_disc(number, change / 2, change % 2);
     end
 
-    if (number % CrossingsPerSymbol == 2) begin
+    if (number % SymbolCrossings == 2) begin
       lock = nd_stim_lock(number);
       if (lock != int'(cmd_lock)) begin
         $display("tb: lock %0d from crossing %0d", lock, number);

@@ -1,0 +1,46 @@
+# Chip-level tests: one scenario of dv/tests/cases each, run on tb_top
+TOP_TEST_C = dv/tb/nd_stim.c dv/tb/tb_dpi.c $(sort $(wildcard dv/model/*.c))
+
+# $(call top_test,NAME,SIZE,SEEDS,TIMEOUT)
+define top_test
+TESTS += top_$(1)
+top_$(1)_TOP := tb_top
+top_$(1)_FILES := dv/top/chip/tb_$(2).f
+top_$(1)_C = $$(TOP_TEST_C)
+top_$(1)_SEEDS := $(3)
+top_$(1)_ARGS := +scenario=dv/tests/cases/$(1).cfg
+top_$(1)_TWOSTATE_DUT := nd_top
+top_$(1)_TIMEOUT := $(4)
+endef
+
+$(eval $(call top_test,single_hit,16x16,1,300))
+$(eval $(call top_test,one_cluster,16x16,1,300))
+$(eval $(call top_test,adjacent_cores,32x32,1,300))
+$(eval $(call top_test,window_1,16x16,1,300))
+$(eval $(call top_test,window_2,16x16,1,300))
+$(eval $(call top_test,window_3,16x16,1,300))
+$(eval $(call top_test,window_4,16x16,1,300))
+$(eval $(call top_test,trigger_patterns,16x16,1,300))
+$(eval $(call top_test,isolated_trigger,16x16,1,300))
+$(eval $(call top_test,min_latency_last_slot,16x16,1,300))
+$(eval $(call top_test,latency_1000_wrap,16x16,1,300))
+$(eval $(call top_test,hit_over_latency,16x16,1,300))
+$(eval $(call top_test,counter_resets,32x32,1,300))
+$(eval $(call top_test,table_full,32x32,1,300))
+$(eval $(call top_test,build_timeout,32x32,1,300))
+$(eval $(call top_test,every_pixel,16x16,1,300))
+$(eval $(call top_test,every_pixel_injected,16x16,1,300))
+$(eval $(call top_test,analog_injection,16x16,1,300))
+$(eval $(call top_test,reset_traffic,16x16,1 2,300))
+$(eval $(call top_test,backpressure,32x32,1 2,300))
+$(eval $(call top_test,command_errors,16x16,1,300))
+$(eval $(call top_test,lanes_1,32x32,1,300))
+$(eval $(call top_test,lanes_2,32x32,1,300))
+$(eval $(call top_test,lanes_4,32x32,1,300))
+$(eval $(call top_test,raw_tot_off,32x32,1,300))
+$(eval $(call top_test,tree_tot_off,32x32,1,300))
+$(eval $(call top_test,mode_change,32x32,1,300))
+$(eval $(call top_test,register_readback,16x16,1,300))
+$(eval $(call top_test,self_trigger,16x16,1,300))
+$(eval $(call top_test,random_mix,64x64,1 2 3 4,300))
+$(eval $(call top_test,full_matrix,384x400,1,600))
