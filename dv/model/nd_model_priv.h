@@ -148,4 +148,155 @@ long nd_check_count(void);
 /* Command symbol check field */
 unsigned nd_symbol_crc(unsigned bits12);
 
+/* Model state of one reset epoch */
+
+typedef struct {
+  long arrival;    /* crossing it reaches the trigger table */
+  long crossing;   /* crossing it names */
+  unsigned ext_tag;
+  int self;
+  unsigned l1id;
+  long bcr;        /* crossing of the BCR before it, or LONG_MIN */
+  int latency;
+  int window;
+  int accepted;
+  long item;       /* decoded item that holds it */
+  long window_low;
+  long window_high;
+  long first_expect;
+  long expect_count;
+} nd_trigger_t;
+
+typedef struct {
+  long crossing;
+  int pixel;
+  int value;
+} nd_disc_change_t;
+
+typedef struct {
+  long crossing;
+  int pixel;
+  int kind;  /* 0 disc, 1 force start, 2 force end, 3 config */
+  int value;
+} nd_pixel_event_t;
+
+typedef struct {
+  long crossing;
+  int column;
+  int enable;
+} nd_column_change_t;
+
+typedef struct {
+  long write;
+  long apply_low;
+  long apply_high;
+  int old_latency;
+  int old_window;
+  int latency;
+  int window;
+} nd_settle_t;
+
+typedef struct {
+  long crossing;
+  unsigned source;
+  unsigned address;
+  unsigned data;
+  unsigned mask;   /* data bits with a known value */
+} nd_readback_t;
+
+typedef struct {
+  long crossing;
+  int pixel;
+} nd_injection_t;
+
+typedef struct {
+  int pixel;
+  long crossing;
+  int tot;
+  int uncertain;
+  int region;
+} nd_edge_t;
+
+enum { ND_GROUP_STORED = 1, ND_GROUP_LOST = 2, ND_GROUP_UNKNOWN = 3 };
+
+typedef struct {
+  int region;
+  long crossing;
+  long first_edge;
+  int edge_count;
+  int status;
+  int forced;      /* decided by the slot rule, not by the output */
+  long min_end;
+  long max_end;
+  long first_select;
+  int select_count;
+} nd_group_t;
+
+typedef struct {
+  long trigger;
+  long edge;
+  int optional;
+} nd_expect_t;
+
+typedef struct {
+  int rows;
+  int cols;
+  unsigned chip_id;
+  int index;
+  long start;
+  long release;
+  long aligned_from;
+  long end;
+
+  /* Registers and command decoder */
+  unsigned registers[128];
+  unsigned char *config;
+  int command_code;
+  unsigned command_data[3];
+  int command_symbols;
+  int command_length;
+  unsigned row_mask;
+  unsigned col_mask;
+  int cal_pending;
+  long cal_fire;
+  int cal_digital;
+  long bcr;
+  unsigned l1id;
+  long lock_done;
+  int lock_level;
+  long unaligned_from;
+  int service_ratio_known;
+  int monitor_cleared;
+  long settle_check_until;
+
+  /* Inputs and derived lists */
+  ND_VEC(nd_pixel_event_t) pixel_events;
+  ND_VEC(nd_column_change_t) column_changes;
+  ND_VEC(nd_trigger_t) triggers;
+  ND_VEC(long) ecr;
+  ND_VEC(nd_settle_t) settles;
+  ND_VEC(long) self_mode_changes;
+  ND_VEC(nd_readback_t) reads;
+  ND_VEC(nd_injection_t) injections_expected;
+  ND_VEC(nd_injection_t) injections_seen;
+  ND_VEC(long) unaligned;  /* pairs: from, to */
+  ND_VEC(long) mask_writes;  /* pairs: crossing, pixel */
+  ND_VEC(long) counted[ND_MONITORS];
+  ND_VEC(nd_edge_t) edges;
+  ND_VEC(nd_group_t) groups;
+  ND_VEC(long) selects;
+  ND_VEC(nd_expect_t) expects;
+  long symbols_taken;
+} nd_epoch_t;
+
+/* Scoreboard over one finished epoch, with the decoder's items of it */
+void nd_scoreboard_epoch(nd_epoch_t *epoch, nd_decoder_t *decoder, int cut_by_reset);
+void nd_scoreboard_stats(FILE *out);
+
+/* Model steps used by the scoreboard */
+void nd_model_edges(nd_epoch_t *epoch);
+void nd_model_self_triggers(nd_epoch_t *epoch);
+void nd_model_groups(nd_epoch_t *epoch, nd_decoder_t *decoder);
+int nd_model_params_at(const nd_epoch_t *epoch, long crossing, int *latency, int *window);
+
 #endif

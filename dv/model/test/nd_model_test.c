@@ -1,0 +1,213 @@
+/* Unit tests of the reference model and scoreboard through the testbench interface */
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "../nd_model.h"
+#include "../nd_model_priv.h"
+#include "nd_test_encoder.h"
+
+enum { ROWS = 16, COLS = 16, CHIP = 2 };
+
+static long failures;
+
+static void expect(int condition, const char *what) {
+  if (!condition) {
+    failures++;
+    printf("FAIL: %s\n", what);
+  }
+}
+
+/* Frames of one lane, scrambled from reset */
+static unsigned long long lane_state;
+
+static void send_payload(unsigned sync, unsigned long long plain, long crossing) {
+  nd_model_frame(0, sync, nd_scramble(&lane_state, plain), crossing);
+}
+
+static int compare_record(const void *a, const void *b) {
+  const record_t *x = a, *y = b;
+  if (x->column != y->column) return x->column - y->column;
+  if (x->quarter_row != y->quarter_row) return x->quarter_row - y->quarter_row;
+  return x->half - y->half;
+}
+
+static void send_stream(unsigned number, test_item_t *items, int count, long crossing) {
+  unsigned long long payloads[256];
+  for (int i = 0; i < count; i++) {
+    qsort(items[i].records, (size_t)items[i].record_count, sizeof(record_t), compare_record);
+  }
+  long total = stream_payloads(&items[0].mode, number, items, count, payloads);
+  for (long k = 0; k < total; k++) send_payload(ND_SYNC_DATA, payloads[k], crossing + k);
+}
+
+static void symbol(long crossing, unsigned code, unsigned data) {
+  nd_model_symbol(crossing, nd_model_make_symbol(code, data));
+}
+
+static void hit(int row, int col, long from, long to) {
+  nd_model_disc(from, row * COLS + col, 1);
+  nd_model_disc(to, row * COLS + col, 0);
+}
+
+static void event_header(test_item_t *item, unsigned ext_tag, unsigned bcid, unsigned l1id) {
+  memset(item, 0, sizeof(*item));
+  item->mode.bcid_enable = 1;
+  item->mode.l1id_enable = 1;
+  item->ext_tag = ext_tag;
+  item->bcid = bcid;
+  item->l1id = l1id;
+}
+
+static void add_hit(test_item_t *item, int row, int col, unsigned tot) {
+  record_t *record = NULL;
+  int column = col / 8, quarter_row = row / 4, half = (col % 8) / 4;
+  for (int r = 0; r < item->record_count; r++) {
+    record_t *candidate = &item->records[r];
+    if (candidate->column == column && candidate->quarter_row == quarter_row &&
+        candidate->half == half)
+      record = candidate;
+  }
+  if (record == NULL) {
+    record = &item->records[item->record_count++];
+    record->column = column;
+    record->quarter_row = quarter_row;
+    record->half = half;
+  }
+  record->map |= 1u << ((row % 4) * 4 + col % 4);
+  record->tot[(row % 4) * 4 + col % 4] = tot;
+}
+
+/* Faults planted in what the chip is made to send */
+enum {
+  FAULT_NONE,
+  FAULT_TOT,
+  FAULT_MISSING_HIT,
+  FAULT_EXTRA_HIT,
+  FAULT_BCID,
+  FAULT_MISSING_EVENT,
+  FAULT_READBACK,
+  FAULT_LOST_HIT_SENT,
+  FAULT_STORED_HIT_DROPPED,
+  FAULT_BAD_REJECTION,
+  FAULT_MARKER_L1ID,
+  FAULT_COUNT
+};
+
+static const char *const fault_name[FAULT_COUNT] = {
+    "none", "wrong ToT", "missing hit", "extra hit", "wrong BCID", "missing event",
+    "wrong readback", "hit of a full region sent", "stored hit dropped", "rejection with the table empty",
+    "marker with a wrong L1ID"};
+
+/*
+ * Triggers at minimum settings: L = 500, W = 1, BCR at crossing 8.
+ * Region (0,0) gets leading edges in nine crossings in a row, so the ninth is lost.
+ */
+static int run_scenario(int fault) {
+  test_item_t items[8];
+  int errors;
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+
+  for (long s = 4; s < 1400; s += 4) {
+    if (s == 8) {
+      symbol(s, 2, 0);
+    } else if (s == 604) {
+      symbol(s, 1, 0x9 << 5 | 5);
+    } else if (s == 804) {
+      symbol(s, 1, 0x8 << 5 | 6);
+    } else if (s == 1004) {
+      symbol(s, 1, 0x8 << 5 | 7);
+    } else if (s == 1012) {
+      symbol(s, 1, 0x8 << 5 | 8);
+    } else if (s == 1200) {
+      symbol(s, 6, CHIP << 6 | 0);
+    } else if (s == 1204) {
+      symbol(s, 0, 1 << 7);
+    } else if (s == 1208) {
+      nd_model_symbol(s, nd_model_make_symbol(4, 0) ^ 1);
+    } else if (s == 1212) {
+      symbol(s, 6, 0 << 6 | 1 << 5 | (0x54 >> 2));
+    } else if (s == 1216) {
+      symbol(s, 0, (0x54 & 3) << 7);
+    } else {
+      symbol(s, 4, 0);
+    }
+  }
+
+  /* Hits */
+  hit(5, 10, 100, 103);
+  hit(6, 3, 100, 130);
+  hit(0, 0, 300, 301);
+  for (int k = 0; k < 9; k++) hit(8 + (k % 2), 8 + (k / 2) % 2, 500 + k, 501 + k);
+  hit(9, 9, 520, 522);
+
+  /* Events: t = 600 and 603, then 800, then 1000 and 1008 (region edges at 500 and 508) */
+  event_header(&items[0], 5 << 2 | 3, 600 - 8, 0);
+  add_hit(&items[0], 5, 10, fault == FAULT_TOT ? 4 : 3);
+  if (fault != FAULT_MISSING_HIT) add_hit(&items[0], 6, 3, 15);
+  if (fault == FAULT_EXTRA_HIT) add_hit(&items[0], 7, 3, 2);
+  event_header(&items[1], 5 << 2 | 0, fault == FAULT_BCID ? 0 : 603 - 8, 1);
+  send_stream(0, items, fault == FAULT_MISSING_EVENT ? 1 : 2, 700);
+
+  event_header(&items[0], 6 << 2 | 3, 800 - 8, 2);
+  add_hit(&items[0], 0, 0, 1);
+  send_stream(1, items, 1, 900);
+
+  event_header(&items[0], 7 << 2 | 3, 1000 - 8, 3);
+  if (fault != FAULT_STORED_HIT_DROPPED) add_hit(&items[0], 8, 8, 1);
+  if (fault == FAULT_BAD_REJECTION) {
+    memset(&items[0], 0, sizeof(items[0]));
+    items[0].is_marker = 1;
+    items[0].mode.bcid_enable = items[0].mode.l1id_enable = 1;
+    items[0].first_l1id = 3;
+    items[0].count = 1;
+  }
+  send_stream(2, items, 1, 1050);
+
+  /* Crossing 508 is the ninth edge of region (4,4), so it is lost */
+  event_header(&items[0], 8 << 2 | 3, 1008 - 8, 4);
+  if (fault == FAULT_LOST_HIT_SENT) add_hit(&items[0], 8, 8, 1);
+  send_stream(3, items, 1, 1150);
+  if (fault == FAULT_MARKER_L1ID) {
+    memset(&items[0], 0, sizeof(items[0]));
+    items[0].is_marker = 1;
+    items[0].mode.bcid_enable = items[0].mode.l1id_enable = 1;
+    items[0].first_l1id = 9;
+    items[0].count = 1;
+    send_stream(4, items, 1, 1190);
+  }
+
+  /* Readback of TRIG_LATENCY, then BAD_CHECK low half */
+  send_payload(ND_SYNC_CONTROL,
+               (unsigned long long)ND_BLOCK_READBACK << 56 | 0ULL << 52 | 1ULL << 32 |
+                   (fault == FAULT_READBACK ? 499 : 500),
+               1250);
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_READBACK << 56 | 0x54ULL << 32 | 1,
+               1260);
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 1261);
+
+  errors = nd_model_finish();
+  printf("scenario with fault '%s': %d errors, %ld checks\n", fault_name[fault], errors,
+         nd_model_checks());
+  return errors;
+}
+
+int main(void) {
+  int clean = run_scenario(FAULT_NONE);
+  expect(clean == 0, "the clean scenario must pass");
+  expect(nd_model_checks() > 20, "the clean scenario must make checks");
+  nd_model_report();
+  for (int fault = 1; fault < FAULT_COUNT; fault++) {
+    char what[96];
+    snprintf(what, sizeof(what), "fault '%s' must be reported", fault_name[fault]);
+    expect(run_scenario(fault) > 0, what);
+  }
+  if (failures == 0) {
+    printf("TEST PASSED\n");
+    return 0;
+  }
+  printf("TEST FAILED\n");
+  return 1;
+}
