@@ -546,9 +546,21 @@ static int edge_uncertain(const nd_epoch_t *state, int pixel, long crossing) {
   for (long i = 0; i + 1 < state->unaligned.size; i += 2) {
     if (crossing >= state->unaligned.data[i] && crossing <= state->unaligned.data[i + 1]) return 1;
   }
-  for (long i = 0; i + 1 < state->mask_writes.size; i += 2) {
-    if (state->mask_writes.data[i + 1] == pixel && crossing >= state->mask_writes.data[i] - 16 &&
-        crossing <= state->mask_writes.data[i] + CONFIG_DELAY)
+  {
+    /* Mask writes are sorted by pixel, then crossing */
+    long low = 0, high = state->mask_writes.size / 2;
+    const long *pairs = state->mask_writes.data;
+    while (low < high) {
+      long middle = (low + high) / 2;
+      if (pairs[2 * middle + 1] < pixel ||
+          (pairs[2 * middle + 1] == pixel && pairs[2 * middle] < crossing - CONFIG_DELAY)) {
+        low = middle + 1;
+      } else {
+        high = middle;
+      }
+    }
+    if (low < state->mask_writes.size / 2 && pairs[2 * low + 1] == pixel &&
+        pairs[2 * low] <= crossing + 16)
       return 1;
   }
   return 0;
@@ -575,11 +587,21 @@ static void add_edge(nd_epoch_t *state, int pixel, long start, long stop, int cu
 /* Hit-OR intervals, used for self triggers */
 static ND_VEC(long) hitor_intervals;
 
+static int compare_mask_write(const void *a, const void *b) {
+  const long *x = a, *y = b;
+  if (x[1] != y[1]) return x[1] < y[1] ? -1 : 1;
+  return x[0] < y[0] ? -1 : x[0] > y[0];
+}
+
 void nd_model_edges(nd_epoch_t *state) {
   long count = state->pixel_events.size;
   long *order = malloc((size_t)(count + 1) * sizeof(long));
   long i = 0;
   hitor_intervals.size = 0;
+  if (state->mask_writes.size > 2) {
+    qsort(state->mask_writes.data, (size_t)state->mask_writes.size / 2, 2 * sizeof(long),
+          compare_mask_write);
+  }
   for (long j = 0; j < count; j++) order[j] = j;
   sort_events = state->pixel_events.data;
   if (count > 1) qsort(order, (size_t)count, sizeof(long), compare_event_index);
