@@ -6,7 +6,7 @@ module tb_encoder_packer;
   import nd_reg_pkg::*;
 
   localparam int unsigned NumEvents = 400;
-  localparam int unsigned WatchdogCycles = 400000;
+  localparam longint unsigned WatchdogCycles = 400000;
   localparam int unsigned StallPhaseCycles = 30000;
   localparam int unsigned ColumnsUsed = 50;
   localparam int unsigned RowsUsed = 384;
@@ -140,8 +140,8 @@ module tb_encoder_packer;
     result.raw_map = ($urandom_range(99) < 30);
     result.tot_off = ($urandom_range(99) < 25);
     result.prefix_table = 3'($urandom_range(7));
-    result.bcid_enable = $urandom_range(1);
-    result.l1id_enable = $urandom_range(1);
+    result.bcid_enable = 1'($urandom_range(1));
+    result.l1id_enable = 1'($urandom_range(1));
     return result;
   endfunction
 
@@ -163,7 +163,7 @@ module tb_encoder_packer;
     expected.is_event = 1'b1;
     expected.mode = event_mode;
     expected.ext_tag = ExtTagWidth'($urandom);
-    expected.self_trigger = $urandom_range(1);
+    expected.self_trigger = 1'($urandom_range(1));
     expected.bcid = BcidWidth'($urandom);
     expected.l1id = L1idWidth'($urandom);
 
@@ -275,8 +275,8 @@ module tb_encoder_packer;
           if (records[record].tot[pixel] != '0) begin
             int unsigned row;
             int unsigned col;
-            row = records[record].core_row * 8 + (records[record].region / 4) * 2 + pixel / 2;
-            col = records[record].column * 8 + (records[record].region % 4) * 2 + pixel % 2;
+            row = int'(records[record].core_row) * 8 + (int'(records[record].region) / 4) * 2 + pixel / 2;
+            col = int'(records[record].column) * 8 + (int'(records[record].region) % 4) * 2 + pixel % 2;
             expected.hits.push_back(
                 {9'(row), 9'(col), (event_mode.tot_off ? 4'd0 : records[record].tot[pixel])});
           end
@@ -637,13 +637,13 @@ module tb_encoder_packer;
         end else begin
           get_tree(stream_mode.prefix_table, map, tree_bits);
           tree_records++;
-          tree_bits_total += tree_bits;
+          tree_bits_total += longint'(tree_bits);
         end
         check(map != '0, "record with an empty map");
         check((column >= 0) && (column < 64) && (row >= 0) && (row < 128),
               "record address out of range");
         records_decoded++;
-        address_bits_total += address_bits;
+        address_bits_total += longint'(address_bits);
         for (int pixel = 0; pixel < 16; pixel++) begin
           if (map[pixel]) begin
             logic [TotWidth-1:0] tot;
@@ -724,7 +724,7 @@ module tb_encoder_packer;
         check(bit_q.pop_front() == 1'b0, "padding payload is not zero");
       end
     end
-    limit = (stream_events == 0) ? 1 : stream_events;
+    limit = (stream_events == 0) ? 1 : int'(stream_events);
     check(events_in_stream <= limit, $sformatf(
           "%0d events in a stream, limit %0d", events_in_stream, limit));
     stream_open = 1'b0;
@@ -782,8 +782,24 @@ module tb_encoder_packer;
     end
   endtask
 
+  // STREAM_EVENTS changes only while no stream is open or in flight, so the
+  // next stream is sure to sample the new value
+  task automatic pick_stream_events();
+    case ($urandom_range(
+        5
+    ))
+      0: stream_events = 8'd0;
+      1: stream_events = 8'd1;
+      2: stream_events = 8'd2;
+      3: stream_events = 8'd3;
+      4: stream_events = 8'd255;
+      default: stream_events = 8'(4 + $urandom_range(20));
+    endcase
+  endtask
+
   task automatic add_traffic(input int unsigned events);
     nd_out_mode_t event_mode;
+    pick_stream_events();
     event_mode = random_mode();
     for (int unsigned index = 0; index < events; index++) begin
       if ($urandom_range(99) < 30) begin
@@ -799,7 +815,6 @@ module tb_encoder_packer;
   endtask
 
   initial begin : sequence_block
-    int unsigned seed_choice;
     rst_n = 1'b0;
     cycle = 0;
     encoder_valid = 1'b0;
@@ -810,9 +825,7 @@ module tb_encoder_packer;
     input_gap_percent = 0;
     ready_percent = 100;
     stall_record_count = 1'b0;
-    seed_choice = $urandom_range(5);
-    stream_events = (seed_choice == 0) ? 8'd0 : (seed_choice == 1) ? 8'd1 :
-        (seed_choice == 2) ? 8'd3 : (seed_choice == 3) ? 8'd16 : 8'(5 + $urandom_range(20));
+    stream_events = 8'd16;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
