@@ -94,9 +94,6 @@ module tb_top;
 
 `ifdef TB_STANDIN
   tb_loopback #(
-`else
-  nd_top #(
-`endif
       .ROWS(Rows),
       .COLS(Cols)
   ) u_dut (
@@ -113,6 +110,25 @@ module tb_top;
       .lane_valid_o(lane_valid),
       .lane_ready_i(lane_ready)
   );
+`else
+  nd_top #(
+      .ROWS(Rows),
+      .COLS(Cols)
+  ) u_dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .chip_id_i   (chip_id),
+      .cmd_symbol_i(cmd_symbol),
+      .cmd_valid_i (cmd_valid),
+      .cmd_lock_i  (cmd_lock),
+      .disc_i      (disc),
+      .trim_o      (trim),
+      .inject_o    (inject),
+      .lane_frame_o(lane_frame),
+      .lane_valid_o(lane_valid),
+      .lane_ready_i(lane_ready)
+  );
+`endif
 
   // Clock, 480 MHz
   initial begin
@@ -263,7 +279,7 @@ module tb_top;
     if (number % SymbolCrossings == 0) begin
       symbol = nd_stim_symbol(number);
       cmd_symbol <= SymbolWidth'(symbol);
-      cmd_valid <= 1'b1;
+      cmd_valid  <= 1'b1;
       tb_model_symbol(number, symbol);
     end
 
@@ -334,7 +350,8 @@ module tb_top;
     if (!$value$plusargs("scenario=%s", scenario)) $fatal(1, "tb: no +scenario=FILE given");
     if (!$value$plusargs("stim_seed=%d", run_seed)) run_seed = int'($urandom & 32'h7fff_ffff);
     $display("tb: %0dx%0d pixels, scenario %s, run seed %0d", Rows, Cols, scenario, run_seed);
-    if (nd_stim_open(scenario, Rows, Cols, run_seed) != 0) $fatal(1, "tb: bad scenario %s", scenario);
+    if (nd_stim_open(scenario, Rows, Cols, run_seed) != 0)
+      $fatal(1, "tb: bad scenario %s", scenario);
 
     chip_id = ChipIdWidth'(nd_stim_value("chip_id"));
     pace_x100 = nd_stim_value("pace_x100");
