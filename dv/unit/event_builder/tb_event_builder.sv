@@ -96,6 +96,8 @@ module tb_event_builder;
   int heavy_column;
   int heavy_count;
   int burst_left;
+  int stall_burst_per_mille;
+  int stall_left;
   bit triggers_on;
 
   localparam int ProfileSparse = 0;
@@ -673,7 +675,16 @@ module tb_event_builder;
         resync_ack <= 1'b1;
         ack_drive = 1'b1;
       end
-      out_ready <= ($urandom_range(99) < ready_percent);
+      // Long downstream stalls, so that some fall inside a starved wait
+      if (stall_left == 0 && $urandom_range(999) < stall_burst_per_mille) begin
+        stall_left = $urandom_range(20, 120);
+      end
+      if (stall_left > 0) begin
+        stall_left--;
+        out_ready <= 1'b0;
+      end else begin
+        out_ready <= ($urandom_range(99) < ready_percent);
+      end
     end
 
     for (int column = 0; column < NumColumns; column++) begin
@@ -703,6 +714,7 @@ module tb_event_builder;
     heavy_column = -1;
     heavy_count = 0;
     burst_left = 0;
+    stall_burst_per_mille = 0;
     build_timeout = 16'd4095;
     resync_bound = 16'd1024;
     case_timeouts = 0;
@@ -774,6 +786,7 @@ module tb_event_builder;
     last_was_end = 1'b0;
     last_header_cycle = -1;
     resync_state = 0;
+    stall_left = 0;
     for (int tag = 0; tag < Tags; tag++) begin
       table_valid[tag] = 1'b0;
       table_closed[tag] = 1'b0;
@@ -841,9 +854,11 @@ module tb_event_builder;
     build_timeout = 16'd50;
     trigger_per_mille = 12;
     heavy_column = 23;
+    stall_burst_per_mille = 30;
     heavy_count = 4;
     run_cycles(500);
-    withhold_until[23] = cycle + 700;
+    drain();
+    withhold_until[23] = cycle + 1500;
     run_cycles(3000);
     drain();
     check(case_timeouts > 0, "withheld column gave no timeout");
@@ -853,6 +868,7 @@ module tb_event_builder;
     start_case("stuck");
     build_timeout = 16'd50;
     resync_bound = 16'd6;
+    stall_burst_per_mille = 30;
     trigger_per_mille = 12;
     first_timeout_cycle[31] = -1;
     run_cycles(500);
