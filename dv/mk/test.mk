@@ -9,6 +9,8 @@
 #   NAME_ARGS := plusargs
 #   NAME_TWOSTATE_DUT := module started from a random two-state value (optional)
 #   NAME_TIMEOUT := wall-clock limit of one run in seconds (optional)
+#   NAME_KIND := c for a standalone C test: NAME_C holds its sources with
+#                main(), and it runs once a seed without the simulator
 # A run passes when the simulator exits 0 and the log holds "TEST PASSED".
 # Runs start in the repository root and get +run_dir=DIR for files they write.
 
@@ -21,6 +23,8 @@ TEST_TIMEOUT ?= 600
 SELECTED_TESTS := $(if $(strip $(T)),$(T),$(TESTS))
 UNKNOWN_TESTS := $(filter-out $(TESTS),$(SELECTED_TESTS))
 TEST_RUNS := $(foreach test,$(SELECTED_TESTS),$(foreach seed,$($(test)_SEEDS),$(test)/$(seed)))
+HDL_TESTS := $(foreach test,$(SELECTED_TESTS),$(if $(filter c,$($(test)_KIND)),,$(test)))
+HDL_RUNS := $(foreach test,$(HDL_TESTS),$(foreach seed,$($(test)_SEEDS),$(test)/$(seed)))
 
 SIM_RESULTS := $(BUILD_DIR)/sim
 VERILATOR_RESULTS := $(BUILD_DIR)/verilator
@@ -45,17 +49,19 @@ SIM_RUN_TARGETS := $(addprefix sim-run/,$(TEST_RUNS))
 test: test-check-names $(SIM_RUN_TARGETS)
 	@dv/mk/summary.sh $(SIM_RESULTS) $(TEST_RUNS)
 
+run_kind = $($(call run_test,$(1))_KIND)
+
 $(SIM_RUN_TARGETS): sim-run/%: test-check-names
 	@dv/mk/run_one.sh $(SIM_RESULTS)/$* $(call run_timeout,$*) "$(call run_test,$*) seed $(call run_seed,$*)" -- \
-	  $(call sim_command,$($(call run_test,$*)_TOP),$($(call run_test,$*)_FILES),$($(call run_test,$*)_C),$(call run_seed,$*),$($(call run_test,$*)_TWOSTATE_DUT),$($(call run_test,$*)_ARGS) +run_dir=$(SIM_RESULTS)/$*)
+	  $(if $(filter c,$(call run_kind,$*)),dv/mk/run_c.sh $(SIM_RESULTS)/$* $(call run_seed,$*) $($(call run_test,$*)_C),$(call sim_command,$($(call run_test,$*)_TOP),$($(call run_test,$*)_FILES),$($(call run_test,$*)_C),$(call run_seed,$*),$($(call run_test,$*)_TWOSTATE_DUT),$($(call run_test,$*)_ARGS) +run_dir=$(SIM_RESULTS)/$*))
 
 # Verilator, built once a test, then run for each seed
-VERILATOR_BUILD_TARGETS := $(addprefix verilator-build/,$(SELECTED_TESTS))
-VERILATOR_RUN_TARGETS := $(addprefix verilator-run/,$(TEST_RUNS))
+VERILATOR_BUILD_TARGETS := $(addprefix verilator-build/,$(HDL_TESTS))
+VERILATOR_RUN_TARGETS := $(addprefix verilator-run/,$(HDL_RUNS))
 .PHONY: $(VERILATOR_BUILD_TARGETS) $(VERILATOR_RUN_TARGETS)
 
 test-verilator: test-check-names $(VERILATOR_RUN_TARGETS)
-	@dv/mk/summary.sh $(VERILATOR_RESULTS) $(TEST_RUNS)
+	@dv/mk/summary.sh $(VERILATOR_RESULTS) $(HDL_RUNS)
 
 $(VERILATOR_BUILD_TARGETS): verilator-build/%: test-check-names
 	@dv/mk/verilator_build.sh $(VERILATOR_RESULTS)/$*/build $($*_TOP) $($*_FILES) $($*_C)
@@ -65,4 +71,4 @@ verilator-run/$(1): verilator-build/$(call run_test,$(1))
 	@dv/mk/run_one.sh $(VERILATOR_RESULTS)/$(1) $(call run_timeout,$(1)) "$(call run_test,$(1)) seed $(call run_seed,$(1))" -- \
 	  $(VERILATOR_RESULTS)/$(call run_test,$(1))/build/Vtb +verilator+rand+reset+2 +verilator+seed+$(call run_seed,$(1)) $($(call run_test,$(1))_ARGS) +run_dir=$(VERILATOR_RESULTS)/$(1)
 endef
-$(foreach run,$(TEST_RUNS),$(eval $(call verilator_run_rule,$(run))))
+$(foreach run,$(HDL_RUNS),$(eval $(call verilator_run_rule,$(run))))
