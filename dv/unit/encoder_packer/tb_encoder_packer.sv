@@ -5,8 +5,8 @@ module tb_encoder_packer;
   import nd_pkg::*;
   import nd_reg_pkg::*;
 
-  localparam int unsigned NumEvents = 400;
-  localparam longint unsigned WatchdogCycles = 400000;
+  localparam int unsigned NumEvents = 800;
+  localparam longint unsigned WatchdogCycles = 1000000;
   localparam int unsigned StallPhaseCycles = 30000;
   localparam int unsigned ColumnsUsed = 50;
   localparam int unsigned RowsUsed = 384;
@@ -797,21 +797,26 @@ module tb_encoder_packer;
     endcase
   endtask
 
-  task automatic add_traffic(input int unsigned events);
-    nd_out_mode_t event_mode;
-    pick_stream_events();
-    event_mode = random_mode();
+  nd_out_mode_t traffic_mode;
+
+  task automatic add_events(input int unsigned events);
     for (int unsigned index = 0; index < events; index++) begin
       if ($urandom_range(99) < 30) begin
-        event_mode = random_mode();
+        traffic_mode = random_mode();
       end
       if ($urandom_range(99) < 15) begin
         add_marker();
         items_sent++;
       end
-      add_event(event_mode);
+      add_event(traffic_mode);
       items_sent++;
     end
+  endtask
+
+  task automatic add_traffic(input int unsigned events);
+    pick_stream_events();
+    traffic_mode = random_mode();
+    add_events(events);
   endtask
 
   initial begin : sequence_block
@@ -862,8 +867,11 @@ module tb_encoder_packer;
 
     // Output held until the payload buffer is full
     hold_output = 1'b1;
-    add_traffic(NumEvents / 2);
+    add_traffic(NumEvents / 4);
     for (int unsigned waited = 0; (waited < StallPhaseCycles) && !saw_full; waited++) begin
+      if (drive_q.size() < 100) begin
+        add_events(10);
+      end
       @(posedge clk);
     end
     check(saw_full, "payload buffer never filled while the output was held");
