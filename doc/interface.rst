@@ -78,8 +78,11 @@ released at the second rising edge of ``clk_i`` after ``rst_ni`` rises. Until
 then ``lane_valid_o`` is low, ``inject_o`` is low, and ``cmd_valid_i`` is
 ignored. From the cycle after the release the chip takes every strobe, so a
 symbol in the first cycle after reset is decoded. The first frame is offered in
-that cycle too. After reset the stamp counter, BCID and L1ID are 0, the stream
-number is 0 and every scrambler holds all ones.
+that cycle too. After reset the stream number is 0, the L1ID is 0 and every
+scrambler holds all ones. The stamp counter and BCID hold at 0 until the
+first symbol strobe, and the crossing of that strobe has stamp 0 and BCID 0.
+The lock synchronizer leaves reset in the locked state, so a lock that is low
+when reset ends counts one ``LOCK_LOSS``.
 
 
 Command symbols
@@ -131,7 +134,9 @@ lock lost (synchronized lock falls)            ``LOCK_LOSS``, and a command in
                                                ``BROKEN_COMMAND``
 ============================================== ============================
 
-While the synchronized lock is low no symbol is taken. A pattern of 0000 is a
+While the synchronized lock is low no symbol is taken. The synchronizer
+delays the lock by two cycles, so a symbol is taken when ``cmd_lock_i`` was
+high at least three cycles before its strobe and stayed high. A pattern of 0000 is a
 valid trigger symbol with no trigger in it.
 
 BCR and ECR
@@ -151,12 +156,13 @@ Triggers and hit selection
 --------------------------
 
 A pixel has a leading edge in crossing ``k`` when its discriminator, as
-sampled and after masking and digital injection, is high in ``k`` and low in
-``k-1``. Its ToT is the number of consecutive crossings from ``k`` in which it
+sampled, ORed with digital injection and then masked, is high in ``k`` and
+low in ``k-1``. A masked pixel gives no hit even when it is injected. Its ToT is the number of consecutive crossings from ``k`` in which it
 is high, saturating at 15, so every hit has a ToT of 1 to 15.
 
 The latency ``L`` (16 to 1,000) and window ``W`` (1 to 4) are set by
-``TRIG_LATENCY`` and ``TRIG_WINDOW``. An accepted trigger for crossing ``t``
+``TRIG_LATENCY`` and ``TRIG_WINDOW``. A latency outside that range is clamped
+to it when applied. An accepted trigger for crossing ``t``
 selects every stored hit whose leading edge is in crossings ``t-L-W+1`` to
 ``t-L``. A hit appears, with its address and ToT, in the event of every
 accepted trigger that selects it, unless it was lost and counted, and in no
@@ -219,13 +225,17 @@ Self trigger
 
 With ``TRIG_CONTROL.self_trigger`` set, the chip makes its own triggers.
 The global hit-OR of crossing ``h`` is the OR of the discriminators (after
-masking) of all pixels with ``hitor_enable`` set in enabled columns. For each
+digital injection and masking) of all pixels with ``hitor_enable`` set in
+enabled columns. For each
 crossing ``h`` in which it is high and was low in ``h-1``, a trigger is made
 for crossing ``t = h + L + W - 1``, so its window is ``h`` to ``h+W-1``.
 It reaches the trigger table ``HitOrDelay`` (8) crossings after ``h``, so the
 minimum latency of 16 holds in this mode too. A self trigger's extended tag is
-the low 7 bits of the count of self triggers since reset, and the event
-header's self-trigger flag is set.
+the low 7 bits of the number of self triggers made before it since reset (the
+first is 0), and the event header's self-trigger flag is set. Its BCID is
+that of crossing ``t`` as counted when the trigger is made. After self-trigger
+mode is switched off, external triggers are still ignored until every self
+trigger already made has closed, so triggers stay in crossing order.
 
 
 Calibration
@@ -373,7 +383,10 @@ Stream
 
 The stream header is 9 bits: lanes (2, the code of ``OUTPUT_MODE``), raw_map,
 tot_off, prefix_table (3), bcid_enable, l1id_enable. It is followed by items,
-each starting with a prefix:
+each starting with a prefix. The new-stream bits and stream numbers are not
+part of the stream's bit string, so the first payload of a stream on a lane
+other than 0 gives 59 bits to it, and every other payload 63.
+Items:
 
 ======= ================ ======================================================
 Prefix  Item             Fields after the prefix
@@ -556,7 +569,9 @@ A column that owes a late done marker for longer than ``RESYNC_BOUND`` x 64
 cycles is resynchronized, and so is a column that is disabled or enabled. The
 column's queued data, token state and matched slots are dropped without
 being counted (the resync itself is counted), and it restarts at the next tag
-the builder expects from it. Table entries held for it are released. A resync counts
+the builder expects from it. That tag is taken when the resync is applied,
+not when it is requested. Every core of the column then gathers from exactly
+that tag on, because every earlier tag has closed and its slots were dropped. Table entries held for it are released. A resync counts
 ``COLUMN_RESYNCS``. A disabled column takes no hits.
 
 
