@@ -1,0 +1,255 @@
+// Hit buffer of one 2x2-pixel region.
+// At every crossing edge the four pixels are sampled after masking and
+// digital injection, and all leading edges of the crossing share the lowest
+// slot that is free once this edge's frees are applied. A slot stays waiting
+// until its stamp is decided, then either frees or holds its tag run until the
+// core has gathered it for every tag. ToT counts the crossings a pixel stays
+// high after its leading edge, saturating at 15.
+
+`include "nd_assert.svh"
+
+module nd_region_buffer
+  import nd_pkg::*;
+(
+    input  logic                                                   clk_bx_i,
+    input  logic                                                   rst_ni,
+    input  nd_bcast_t                                              bcast_i,
+    input  logic                                                   enable_i,
+    input  logic             [RegionPixels-1:0]                    disc_i,
+    input  logic             [RegionPixels-1:0]                    force_i,
+    input  logic             [RegionPixels-1:0]                    cfg_write_i,
+    input  nd_pixel_config_t [  RegionSize-1:0]                    cfg_data_i,
+    output nd_pixel_config_t [RegionPixels-1:0]                    cfg_o,
+    output nd_slot_view_t    [ RegionSlots-1:0]                    slot_o,
+    input  logic             [ RegionSlots-1:0][TagCountWidth-1:0] slot_advance_i,
+    input  logic                                                   drop_matched_i,
+    output logic             [             2:0]                    stored_o,
+    output logic             [             2:0]                    lost_o,
+    output logic                                                   hitor_o
+);
+
+  localparam int unsigned PixelCountWidth = 3;
+  localparam logic [TotWidth-1:0] TotFull = TotWidth'(TotMax);
+  localparam logic [TotWidth-1:0] TotFirst = TotWidth'(1);
+
+  typedef logic [RegionPixels-1:0][TotWidth-1:0] tot_set_t;
+
+  // Per-pixel configuration
+  nd_pixel_config_t [RegionPixels-1:0] cfg_q;
+
+  always_ff @(posedge clk_bx_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else begin
+      for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+        if (cfg_write_i[pixel]) begin
+          cfg_q[pixel] <= cfg_data_i[pixel%RegionSize];
+          cfg_q[pixel].reserved <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign cfg_o = cfg_q;
+
+  // Sampling and leading edges
+  logic [RegionPixels-1:0] unmasked;
+  logic [RegionPixels-1:0] hitor_enabled;
+  logic [RegionPixels-1:0] sample;
+  logic [RegionPixels-1:0] sample_q;
+  logic [RegionPixels-1:0] leading;
+  logic                    any_leading;
+
+  for (genvar pixel = 0; pixel < RegionPixels; pixel++) begin : gen_pixel
+    assign unmasked[pixel] = !cfg_q[pixel].mask;
+    assign hitor_enabled[pixel] = cfg_q[pixel].hitor_enable;
+  end
+
+  assign sample = (disc_i | force_i) & unmasked;
+  assign leading = enable_i ? (sample & ~sample_q) : '0;
+  assign any_leading = |leading;
+
+  // Slot state
+  // The label holds the stamp while a slot waits for its decision and the tag
+  // run {first_tag, count} once it is matched.
+  nd_slot_state_e [RegionSlots-1:0]                   state_q;
+  nd_slot_state_e [RegionSlots-1:0]                   state_d;
+  logic           [RegionSlots-1:0][  StampWidth-1:0] label_q;
+  logic           [RegionSlots-1:0][  StampWidth-1:0] label_d;
+  tot_set_t       [RegionSlots-1:0]                   tot_q;
+  tot_set_t       [RegionSlots-1:0]                   tot_d;
+  logic           [RegionSlots-1:0][RegionPixels-1:0] counting_q;
+  logic           [RegionSlots-1:0][RegionPixels-1:0] counting_d;
+  nd_slot_state_e [RegionSlots-1:0]                   state_freed;
+  logic           [RegionSlots-1:0][  StampWidth-1:0] label_freed;
+  logic           [RegionSlots-1:0]                   free_after;
+  logic           [RegionSlots-1:0]                   allocate;
+
+  // Frees and decisions of this edge
+  for (genvar slot = 0; slot < RegionSlots; slot++) begin : gen_update
+    logic [TagWidth-1:0] first_tag;
+    logic [TagCountWidth-1:0] count;
+    logic [TagCountWidth-1:0] advance;
+
+    assign first_tag = label_q[slot][TagWidth+TagCountWidth-1:TagCountWidth];
+    assign count = label_q[slot][TagCountWidth-1:0];
+    assign advance = slot_advance_i[slot];
+
+    always_comb begin
+      state_freed[slot] = state_q[slot];
+      label_freed[slot] = label_q[slot];
+
+      case (state_q[slot])
+        SlotMatched: begin
+          if (drop_matched_i || (advance >= count)) begin
+            state_freed[slot] = SlotFree;
+          end else begin
+            label_freed[slot] = StampWidth'({first_tag + TagWidth'(advance), count - advance});
+          end
+        end
+        SlotWaiting: begin
+          if (bcast_i.flush) begin
+            state_freed[slot] = SlotFree;
+          end else if (bcast_i.decide_valid && (label_q[slot] == bcast_i.decide_stamp)) begin
+            if (bcast_i.tag_count == '0) begin
+              state_freed[slot] = SlotFree;
+            end else begin
+              state_freed[slot] = SlotMatched;
+              label_freed[slot] = StampWidth'({bcast_i.first_tag, bcast_i.tag_count});
+            end
+          end
+        end
+        default: begin
+          state_freed[slot] = SlotFree;
+        end
+      endcase
+    end
+
+    assign free_after[slot] = (state_freed[slot] == SlotFree);
+  end
+
+  // Lowest free slot
+  always_comb begin
+    allocate = '0;
+    for (int slot = RegionSlots - 1; slot >= 0; slot--) begin
+      if (free_after[slot]) begin
+        allocate = '0;
+        allocate[slot] = any_leading;
+      end
+    end
+  end
+
+  // Allocation and ToT counting
+  for (genvar slot = 0; slot < RegionSlots; slot++) begin : gen_slot
+    always_comb begin
+      state_d[slot] = state_freed[slot];
+      label_d[slot] = label_freed[slot];
+      tot_d[slot] = tot_q[slot];
+      counting_d[slot] = '0;
+
+      if (allocate[slot]) begin
+        state_d[slot] = SlotWaiting;
+        label_d[slot] = bcast_i.stamp;
+        counting_d[slot] = leading;
+        for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+          tot_d[slot][pixel] = leading[pixel] ? TotFirst : '0;
+        end
+      end else if (!free_after[slot]) begin
+        for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+          counting_d[slot][pixel] = counting_q[slot][pixel] && sample[pixel];
+          if (counting_d[slot][pixel] && (tot_q[slot][pixel] != TotFull)) begin
+            tot_d[slot][pixel] = tot_q[slot][pixel] + 1'b1;
+          end
+        end
+      end
+    end
+
+    assign slot_o[slot].state = state_q[slot];
+    assign slot_o[slot].first_tag = label_q[slot][TagWidth+TagCountWidth-1:TagCountWidth];
+    assign slot_o[slot].count = label_q[slot][TagCountWidth-1:0];
+    assign slot_o[slot].tot = tot_q[slot];
+  end
+
+  // Per-edge counts
+  logic [PixelCountWidth-1:0] leading_count;
+  logic                       stored;
+  logic [PixelCountWidth-1:0] stored_q;
+  logic [PixelCountWidth-1:0] lost_q;
+  logic                       hitor_q;
+
+  always_comb begin
+    leading_count = '0;
+    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+      leading_count = leading_count + PixelCountWidth'(leading[pixel]);
+    end
+  end
+
+  assign stored = |allocate;
+
+  // Registers
+  always_ff @(posedge clk_bx_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_q <= '0;
+      state_q <= {RegionSlots{SlotFree}};
+      label_q <= '0;
+      counting_q <= '0;
+      stored_q <= '0;
+      lost_q <= '0;
+      hitor_q <= 1'b0;
+    end else begin
+      sample_q <= sample;
+      state_q <= state_d;
+      label_q <= label_d;
+      counting_q <= counting_d;
+      stored_q <= stored ? leading_count : '0;
+      lost_q <= stored ? '0 : leading_count;
+      hitor_q <= enable_i && |(sample & hitor_enabled);
+    end
+  end
+
+  // ToT values are data and only meaningful behind a slot state
+  always_ff @(posedge clk_bx_i) begin
+    tot_q <= tot_d;
+  end
+
+  // Closes and operations are handled by the core
+  logic unused_bcast;
+  assign unused_bcast = ^{bcast_i.close_valid, bcast_i.close_tag, bcast_i.op};
+
+  assign stored_o = stored_q;
+  assign lost_o = lost_q;
+  assign hitor_o = hitor_q;
+
+  // Assertions
+  logic [ RegionSlots-1:0] in_use;
+  logic [ RegionSlots-1:0] advanced;
+  logic [ RegionSlots-1:0] advance_in_range;
+  logic [RegionPixels-1:0] counting_once;
+
+  for (genvar slot = 0; slot < RegionSlots; slot++) begin : gen_check
+    assign in_use[slot] = (state_q[slot] != SlotFree);
+    assign advanced[slot] = (slot_advance_i[slot] != '0);
+    assign advance_in_range[slot] = (state_q[slot] == SlotMatched)
+        && (slot_advance_i[slot] <= label_q[slot][TagCountWidth-1:0]);
+  end
+
+  for (genvar pixel = 0; pixel < RegionPixels; pixel++) begin : gen_pixel_check
+    logic [RegionSlots-1:0] counting_slots;
+    for (genvar slot = 0; slot < RegionSlots; slot++) begin : gen_slot_bit
+      assign counting_slots[slot] = counting_q[slot][pixel];
+    end
+    assign counting_once[pixel] = $onehot0(counting_slots);
+  end
+
+  `ND_ASSERT(one_allocation_a, $onehot0(allocate), clk_bx_i, rst_ni)
+  `ND_ASSERT(allocate_free_slot_a, (allocate & ~free_after) == '0, clk_bx_i, rst_ni)
+  `ND_ASSERT(advance_matched_only_a, (advanced & ~advance_in_range) == '0, clk_bx_i, rst_ni)
+  `ND_ASSERT(lost_only_when_full_a, (any_leading && !stored) |-> (free_after == '0), clk_bx_i,
+             rst_ni)
+  `ND_ASSERT(pixel_counts_once_a, &counting_once, clk_bx_i, rst_ni)
+  `ND_ASSERT_KNOWN(inputs_known_a, {enable_i, disc_i, force_i, drop_matched_i, slot_advance_i},
+                   clk_bx_i, rst_ni)
+  `ND_COVER(region_full_loss_c, any_leading && !stored, clk_bx_i, rst_ni)
+  `ND_COVER(free_and_reuse_c, |(allocate & in_use), clk_bx_i, rst_ni)
+
+endmodule
