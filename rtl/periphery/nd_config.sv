@@ -115,7 +115,7 @@ module nd_config
   // Column enables are one register over four addresses
   always_comb begin
     column_wdata = column_enable_q;
-    unique case (reg_addr_i)
+    case (reg_addr_i)
       RegColEnable0: column_wdata[15:0] = reg_wdata_i;
       RegColEnable1: column_wdata[31:16] = reg_wdata_i;
       RegColEnable2: column_wdata[47:32] = reg_wdata_i;
@@ -396,7 +396,7 @@ module nd_config
   always_comb begin
     read_value = '0;
     monitor_high_d = monitor_high_q;
-    unique case (reg_addr_i)
+    case (reg_addr_i)
       RegChipInfo: read_value = {ChipRevision[15:8], 5'd0, chip_id_i};
       RegTrigLatency: read_value = RegDataWidth'(latency_q);
       RegTrigWindow: read_value = RegDataWidth'(window_q);
@@ -450,7 +450,7 @@ module nd_config
   always_comb begin
     matrix_entry = '0;
     matrix_entry.data = matrix_item_i.tot;
-    unique case (nd_readback_kind_e'(matrix_item_i.tag[1:0]))
+    case (nd_readback_kind_e'(matrix_item_i.tag[1:0]))
       ReadbackStored: begin
         matrix_entry.source  = SourceStored;
         matrix_entry.address = ReadbackAddrWidth'({matrix_column_i, matrix_item_i.core_row});
