@@ -1,0 +1,7 @@
+// Periphery units, paths from the repository root
+-f rtl/periphery_trigger.f
+-f rtl/periphery_builder.f
+-f rtl/periphery_output.f
+-f rtl/periphery_framer.f
+rtl/periphery/nd_config.sv
+rtl/periphery/nd_monitor.sv

@@ -1,0 +1,392 @@
+`include "nd_assert.svh"
+
+// Periphery of the chip
+//
+// Commands come in through the decoder and drive the trigger unit, the
+// calibration unit and the registers. The trigger unit times the matrix with
+// its broadcast word. Selected hits come back from the end-of-column buffers
+// and pass through the event builder, the hit-map encoder, the stream packer
+// and the payload buffer to the lane framer.
+
+module nd_periphery
+  import nd_pkg::*;
+  import nd_reg_pkg::*;
+#(
+  parameter int unsigned NumColumns = 50
+) (
+  input  logic                                          clk_i,
+  input  logic                                          rst_ni,
+  input  logic           [ ChipIdWidth-1:0]             chip_id_i,
+
+  // Commands
+  input  logic           [ SymbolWidth-1:0]             cmd_symbol_i,
+  input  logic                                          cmd_valid_i,
+  input  logic                                          cmd_lock_i,
+
+  // Lanes
+  output logic           [    NumLanes-1:0][FrameWidth-1:0] lane_frame_o,
+  output logic           [    NumLanes-1:0]             lane_valid_o,
+  input  logic           [    NumLanes-1:0]             lane_ready_i,
+
+  // Matrix
+  output logic                                          crossing_stb_o,
+  output nd_bcast_t                                     bcast_o,
+  output logic           [  NumColumns-1:0]             column_enable_o,
+  input  logic           [  NumColumns-1:0]             eoc_valid_i,
+  input  nd_chain_item_t [  NumColumns-1:0]             eoc_item_i,
+  output logic           [  NumColumns-1:0]             eoc_pop_o,
+  input  logic                                          readback_valid_i,
+  input  nd_chain_item_t                                readback_item_i,
+  input  logic           [CoreColWidth-1:0]             readback_column_i,
+  output logic                                          readback_ready_o,
+  input  logic                                          hitor_valid_i,
+  input  logic                                          hitor_i,
+  input  logic           [  StampWidth-1:0]             hitor_stamp_i,
+  input  logic                                          hits_valid_i,
+  input  logic           [            17:0]             hits_stored_i,
+  input  logic           [            17:0]             hits_lost_i
+);
+
+  localparam int unsigned IncrementWidth = 18;
+
+  // Command decoder
+  logic symbol_stb;
+  logic trig_valid;
+  logic [CrossingsPerSymbol-1:0] trig_pattern;
+  logic [SymbolTagWidth-1:0] trig_tag;
+  logic bcr;
+  logic ecr;
+  logic reg_write;
+  logic reg_read;
+  logic [RegAddrWidth-1:0] reg_addr;
+  logic [RegDataWidth-1:0] reg_wdata;
+  logic cal;
+  logic cal_digital;
+  logic [8:0] cal_delay;
+  logic err_bad_check;
+  logic err_broken;
+  logic err_unexpected;
+  logic err_lock_loss;
+
+  nd_cmd_decoder u_cmd_decoder (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .symbol_i        (cmd_symbol_i),
+    .valid_i         (cmd_valid_i),
+    .lock_i          (cmd_lock_i),
+    .chip_id_i       (chip_id_i),
+    .symbol_stb_o    (symbol_stb),
+    .trig_valid_o    (trig_valid),
+    .trig_pattern_o  (trig_pattern),
+    .trig_tag_o      (trig_tag),
+    .bcr_o           (bcr),
+    .ecr_o           (ecr),
+    .reg_write_o     (reg_write),
+    .reg_read_o      (reg_read),
+    .reg_addr_o      (reg_addr),
+    .reg_wdata_o     (reg_wdata),
+    .cal_o           (cal),
+    .cal_digital_o   (cal_digital),
+    .cal_delay_o     (cal_delay),
+    .err_bad_check_o (err_bad_check),
+    .err_broken_o    (err_broken),
+    .err_unexpected_o(err_unexpected),
+    .err_lock_loss_o (err_lock_loss)
+  );
+
+  // Registers
+  nd_config_t config_q;
+  logic timing_write;
+  logic mask_reload;
+  logic monitor_clear;
+  logic cfg_op_valid;
+  nd_bcast_op_t cfg_op;
+  logic cfg_op_ready;
+  logic [5:0] occupancy;
+  logic settling;
+  logic aligned;
+  nd_lane_code_e active_lanes;
+  logic [NumMonitorCounters-1:0][MonitorWidth-1:0] monitor_values;
+  logic service_valid;
+  nd_readback_t service_entry;
+  logic service_pop;
+  logic tmr_corrected;
+  logic readback_dropped;
+
+  nd_config u_config (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .chip_id_i         (chip_id_i),
+    .reg_write_i       (reg_write),
+    .reg_read_i        (reg_read),
+    .reg_addr_i        (reg_addr),
+    .reg_wdata_i       (reg_wdata),
+    .config_o          (config_q),
+    .timing_write_o    (timing_write),
+    .mask_reload_o     (mask_reload),
+    .monitor_clear_o   (monitor_clear),
+    .op_valid_o        (cfg_op_valid),
+    .op_o              (cfg_op),
+    .op_ready_i        (cfg_op_ready),
+    .matrix_valid_i    (readback_valid_i),
+    .matrix_item_i     (readback_item_i),
+    .matrix_column_i   (readback_column_i),
+    .matrix_ready_o    (readback_ready_o),
+    .occupancy_i       (occupancy),
+    .settling_i        (settling),
+    .aligned_i         (aligned),
+    .active_lanes_i    (active_lanes),
+    .monitor_i         (monitor_values),
+    .readback_valid_o  (service_valid),
+    .readback_o        (service_entry),
+    .readback_pop_i    (service_pop),
+    .tmr_corrected_o   (tmr_corrected),
+    .readback_dropped_o(readback_dropped)
+  );
+
+  assign column_enable_o = config_q.column_enable[NumColumns-1:0];
+
+  // Calibration
+  logic inject_req;
+  nd_bcast_op_t inject_op;
+
+  nd_calibration u_calibration (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .crossing_stb_i(crossing_stb_o),
+    .cal_i         (cal),
+    .cal_digital_i (cal_digital),
+    .cal_delay_i   (cal_delay),
+    .config_i      (config_q),
+    .mask_reload_i (mask_reload),
+    .inject_req_o  (inject_req),
+    .inject_op_o   (inject_op)
+  );
+
+  // Trigger unit
+  logic [NumTags-1:0] entry_valid;
+  logic [NumTags-1:0] tag_closed;
+  nd_trig_entry_t [NumTags-1:0] entries;
+  logic emit;
+  logic [TagWidth-1:0] emit_tag;
+  logic release_entry;
+  logic [TagWidth-1:0] release_tag;
+  logic marker_pending;
+  nd_marker_t marker;
+  logic marker_take;
+  logic resync_req;
+  logic [CoreColWidth-1:0] resync_column;
+  logic [TagWidth-1:0] resync_tag;
+  logic resync_ack;
+  logic [StampWidth-1:0] stamp;
+  logic [2:0] trig_received;
+  logic [2:0] trig_accepted;
+  logic [2:0] rejected_full;
+  logic [2:0] rejected_settling;
+  logic [2:0] self_triggers;
+  logic [2:0] ignored_triggers;
+
+  nd_trigger_unit u_trigger_unit (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .symbol_stb_i       (symbol_stb),
+    .trig_valid_i       (trig_valid),
+    .trig_pattern_i     (trig_pattern),
+    .trig_tag_i         (trig_tag),
+    .bcr_i              (bcr),
+    .ecr_i              (ecr),
+    .config_i           (config_q),
+    .timing_write_i     (timing_write),
+    .crossing_stb_o     (crossing_stb_o),
+    .stamp_o            (stamp),
+    .aligned_o          (aligned),
+    .bcast_o            (bcast_o),
+    .hitor_valid_i      (hitor_valid_i),
+    .hitor_i            (hitor_i),
+    .hitor_stamp_i      (hitor_stamp_i),
+    .inject_req_i       (inject_req),
+    .inject_op_i        (inject_op),
+    .cfg_op_valid_i     (cfg_op_valid),
+    .cfg_op_i           (cfg_op),
+    .cfg_op_ready_o     (cfg_op_ready),
+    .resync_req_i       (resync_req),
+    .resync_column_i    (resync_column),
+    .resync_tag_i       (resync_tag),
+    .resync_ack_o       (resync_ack),
+    .entry_valid_o      (entry_valid),
+    .tag_closed_o       (tag_closed),
+    .entries_o          (entries),
+    .emit_i             (emit),
+    .emit_tag_i         (emit_tag),
+    .release_i          (release_entry),
+    .release_tag_i      (release_tag),
+    .marker_pending_o   (marker_pending),
+    .marker_o           (marker),
+    .marker_take_i      (marker_take),
+    .occupancy_o        (occupancy),
+    .settling_o         (settling),
+    .trig_received_o    (trig_received),
+    .trig_accepted_o    (trig_accepted),
+    .rejected_full_o    (rejected_full),
+    .rejected_settling_o(rejected_settling),
+    .self_trigger_o     (self_triggers),
+    .ignored_o          (ignored_triggers)
+  );
+
+  // Event builder
+  logic build_valid;
+  logic build_ready;
+  nd_build_item_t build_item;
+  logic [2:0] hits_out;
+  logic column_timeout;
+  logic column_resync;
+  logic builder_stall;
+  logic [2:0] late_discard;
+
+  nd_event_builder #(
+    .NUM_COLUMNS(NumColumns)
+  ) u_event_builder (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .eoc_valid_i    (eoc_valid_i),
+    .eoc_item_i     (eoc_item_i),
+    .eoc_pop_o      (eoc_pop_o),
+    .entry_valid_i  (entry_valid),
+    .tag_closed_i   (tag_closed),
+    .entries_i      (entries),
+    .emit_o         (emit),
+    .emit_tag_o     (emit_tag),
+    .release_o      (release_entry),
+    .release_tag_o  (release_tag),
+    .marker_pending_i(marker_pending),
+    .marker_i       (marker),
+    .marker_take_o  (marker_take),
+    .resync_req_o   (resync_req),
+    .resync_column_o(resync_column),
+    .resync_tag_o   (resync_tag),
+    .resync_ack_i   (resync_ack),
+    .column_enable_i(column_enable_o),
+    .build_timeout_i(config_q.build_timeout),
+    .resync_bound_i (config_q.resync_bound),
+    .out_valid_o    (build_valid),
+    .out_ready_i    (build_ready),
+    .out_item_o     (build_item),
+    .hits_out_o     (hits_out),
+    .timeout_o      (column_timeout),
+    .resync_o       (column_resync),
+    .stall_o        (builder_stall),
+    .late_discard_o (late_discard)
+  );
+
+  // Hit-map encoder
+  logic field_valid;
+  logic field_ready;
+  nd_field_t field;
+
+  nd_hitmap_encoder u_hitmap_encoder (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (build_valid),
+    .in_ready_o (build_ready),
+    .in_item_i  (build_item),
+    .mode_i     (config_q.out_mode),
+    .out_valid_o(field_valid),
+    .out_ready_i(field_ready),
+    .out_field_o(field)
+  );
+
+  // Stream packer and payload buffer
+  logic packed_valid;
+  logic packed_ready;
+  nd_payload_t packed_payload;
+  logic buffer_empty;
+  logic buffer_full;
+  logic payload_valid;
+  logic payload_ready;
+  nd_payload_t payload;
+
+  nd_stream_packer u_stream_packer (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .in_valid_i      (field_valid),
+    .in_ready_o      (field_ready),
+    .in_field_i      (field),
+    .stream_events_i (config_q.stream_events),
+    .buffer_empty_i  (buffer_empty),
+    .out_valid_o     (packed_valid),
+    .out_ready_i     (packed_ready),
+    .out_payload_o   (packed_payload)
+  );
+
+  nd_payload_buffer u_payload_buffer (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .in_valid_i   (packed_valid),
+    .in_ready_o   (packed_ready),
+    .in_payload_i (packed_payload),
+    .out_valid_o  (payload_valid),
+    .out_ready_i  (payload_ready),
+    .out_payload_o(payload),
+    .empty_o      (buffer_empty),
+    .full_o       (buffer_full)
+  );
+
+  // Lanes
+  nd_lane_framer u_lane_framer (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .in_valid_i      (payload_valid),
+    .in_ready_o      (payload_ready),
+    .in_payload_i    (payload),
+    .service_ratio_i (config_q.service_ratio),
+    .readback_valid_i(service_valid),
+    .readback_i      (service_entry),
+    .readback_pop_o  (service_pop),
+    .monitor_values_i(monitor_values),
+    .lane_frame_o    (lane_frame_o),
+    .lane_valid_o    (lane_valid_o),
+    .lane_ready_i    (lane_ready_i),
+    .active_lanes_o  (active_lanes)
+  );
+
+  // Monitor
+  logic [NumMonitorCounters-1:0][IncrementWidth-1:0] increments;
+
+  always_comb begin
+    increments = '0;
+    increments[MonHitsOut] = IncrementWidth'(hits_out);
+    increments[MonTriggersReceived] = IncrementWidth'(trig_received);
+    increments[MonTriggersAccepted] = IncrementWidth'(trig_accepted);
+    increments[MonRejectedFull] = IncrementWidth'(rejected_full);
+    increments[MonRejectedSettling] = IncrementWidth'(rejected_settling);
+    increments[MonHitsLost] = hits_valid_i ? hits_lost_i : '0;
+    increments[MonColumnTimeouts] = IncrementWidth'(column_timeout);
+    increments[MonColumnResyncs] = IncrementWidth'(column_resync);
+    increments[MonBuilderStalls] = IncrementWidth'(builder_stall);
+    increments[MonLaneStalls] = IncrementWidth'(buffer_full);
+    increments[MonBadCheck] = IncrementWidth'(err_bad_check);
+    increments[MonBrokenCommand] = IncrementWidth'(err_broken);
+    increments[MonUnexpectedData] = IncrementWidth'(err_unexpected);
+    increments[MonLockLoss] = IncrementWidth'(err_lock_loss);
+    increments[MonTmrCorrections] = IncrementWidth'(tmr_corrected);
+    increments[MonSelfTriggers] = IncrementWidth'(self_triggers);
+    increments[MonIgnoredTriggers] = IncrementWidth'(ignored_triggers);
+    increments[MonLateDiscards] = IncrementWidth'(late_discard);
+    increments[MonHitsStored] = hits_valid_i ? hits_stored_i : '0;
+    increments[MonReadbackDropped] = IncrementWidth'(readback_dropped);
+  end
+
+  nd_monitor #(
+    .IncrementWidth(IncrementWidth)
+  ) u_monitor (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (monitor_clear),
+    .increment_i(increments),
+    .value_o    (monitor_values)
+  );
+
+  logic unused;
+  assign unused = ^{stamp};
+
+endmodule

@@ -1,0 +1,117 @@
+`include "nd_assert.svh"
+
+// Naiad-ROC chip top
+//
+// The pixel matrix and the periphery share one clock. Reset is asserted
+// asynchronously and released through a synchronizer, so every unit leaves
+// reset on the same edge.
+
+module nd_top
+  import nd_pkg::*;
+#(
+  parameter int unsigned ROWS = MatrixRows,
+  parameter int unsigned COLS = MatrixCols
+) (
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+  input  logic [      ChipIdWidth-1:0]         chip_id_i,
+  input  logic [      SymbolWidth-1:0]         cmd_symbol_i,
+  input  logic                                 cmd_valid_i,
+  input  logic                                 cmd_lock_i,
+  input  logic [        ROWS*COLS-1:0]         disc_i,
+  output logic [ROWS*COLS*TrimWidth-1:0]       trim_o,
+  output logic [        ROWS*COLS-1:0]         inject_o,
+  output logic [         NumLanes-1:0][FrameWidth-1:0] lane_frame_o,
+  output logic [         NumLanes-1:0]         lane_valid_o,
+  input  logic [         NumLanes-1:0]         lane_ready_i
+);
+
+  localparam int unsigned NumColumns = COLS / CoreSize;
+
+  logic rst_n;
+
+  // Reset release
+  nd_reset_sync u_reset_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_n)
+  );
+
+  // Matrix to periphery
+  logic crossing_stb;
+  nd_bcast_t bcast;
+  logic [NumColumns-1:0] column_enable;
+  logic [NumColumns-1:0] eoc_valid;
+  nd_chain_item_t [NumColumns-1:0] eoc_item;
+  logic [NumColumns-1:0] eoc_pop;
+  logic readback_valid;
+  nd_chain_item_t readback_item;
+  logic [CoreColWidth-1:0] readback_column;
+  logic readback_ready;
+  logic hitor_valid;
+  logic hitor;
+  logic [StampWidth-1:0] hitor_stamp;
+  logic hits_valid;
+  logic [17:0] hits_stored;
+  logic [17:0] hits_lost;
+
+  nd_matrix #(
+    .ROWS(ROWS),
+    .COLS(COLS)
+  ) u_matrix (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .crossing_stb_i   (crossing_stb),
+    .bcast_i          (bcast),
+    .column_enable_i  (column_enable),
+    .disc_i           (disc_i),
+    .trim_o           (trim_o),
+    .inject_o         (inject_o),
+    .eoc_valid_o      (eoc_valid),
+    .eoc_item_o       (eoc_item),
+    .eoc_pop_i        (eoc_pop),
+    .readback_valid_o (readback_valid),
+    .readback_item_o  (readback_item),
+    .readback_column_o(readback_column),
+    .readback_ready_i (readback_ready),
+    .hitor_valid_o    (hitor_valid),
+    .hitor_o          (hitor),
+    .hitor_stamp_o    (hitor_stamp),
+    .hits_valid_o     (hits_valid),
+    .hits_stored_o    (hits_stored),
+    .hits_lost_o      (hits_lost)
+  );
+
+  nd_periphery #(
+    .NumColumns(NumColumns)
+  ) u_periphery (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .chip_id_i        (chip_id_i),
+    .cmd_symbol_i     (cmd_symbol_i),
+    .cmd_valid_i      (cmd_valid_i),
+    .cmd_lock_i       (cmd_lock_i),
+    .lane_frame_o     (lane_frame_o),
+    .lane_valid_o     (lane_valid_o),
+    .lane_ready_i     (lane_ready_i),
+    .crossing_stb_o   (crossing_stb),
+    .bcast_o          (bcast),
+    .column_enable_o  (column_enable),
+    .eoc_valid_i      (eoc_valid),
+    .eoc_item_i       (eoc_item),
+    .eoc_pop_o        (eoc_pop),
+    .readback_valid_i (readback_valid),
+    .readback_item_i  (readback_item),
+    .readback_column_i(readback_column),
+    .readback_ready_o (readback_ready),
+    .hitor_valid_i    (hitor_valid),
+    .hitor_i          (hitor),
+    .hitor_stamp_i    (hitor_stamp),
+    .hits_valid_i     (hits_valid),
+    .hits_stored_i    (hits_stored),
+    .hits_lost_i      (hits_lost)
+  );
+
+  `ND_ASSERT(NoFrameInReset, !rst_n |-> (lane_valid_o == '0), clk_i, 1'b1)
+
+endmodule
