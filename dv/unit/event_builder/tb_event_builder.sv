@@ -98,6 +98,7 @@ module tb_event_builder;
   int burst_left;
   int stall_burst_per_mille;
   int stall_left;
+  int stall_column;
   bit triggers_on;
 
   localparam int ProfileSparse = 0;
@@ -551,6 +552,11 @@ module tb_event_builder;
           item = eoc[column].pop_front();
           if (item.kind == ItemRecord) popped_hits += record_hits(item.tot);
           if (item.kind == ItemDone) late_done_popped[column][item.tag] = 1'b1;
+          // Stall downstream just as the builder reaches the starved column
+          if (item.kind == ItemDone && int'(item.tag) == building_tag && column == stall_column
+              && stall_left == 0) begin
+            stall_left = 30;
+          end
           if (int'(item.tag) == building_tag && lowest_current == NumColumns) begin
             lowest_current = column;
           end
@@ -715,6 +721,7 @@ module tb_event_builder;
     heavy_count = 0;
     burst_left = 0;
     stall_burst_per_mille = 0;
+    stall_column = -1;
     build_timeout = 16'd4095;
     resync_bound = 16'd1024;
     case_timeouts = 0;
@@ -758,6 +765,7 @@ module tb_event_builder;
   initial begin
     int  column;
     int  probe;
+    int  probe_events;
     real cycles_per_event;
     real records_per_event;
 
@@ -854,6 +862,9 @@ module tb_event_builder;
     build_timeout = 16'd50;
     trigger_per_mille = 12;
     heavy_column = 23;
+    stall_column = 22;
+    close_delay_min = 60;
+    close_delay_max = 150;
     stall_burst_per_mille = 30;
     heavy_count = 4;
     run_cycles(500);
@@ -868,6 +879,9 @@ module tb_event_builder;
     start_case("stuck");
     build_timeout = 16'd50;
     resync_bound = 16'd6;
+    stall_column = 30;
+    close_delay_min = 60;
+    close_delay_max = 150;
     stall_burst_per_mille = 30;
     trigger_per_mille = 12;
     first_timeout_cycle[31] = -1;
@@ -892,8 +906,11 @@ module tb_event_builder;
     probe = resync_requests[12];
     col_enabled[12] = 1'b0;
     enable_change_cycle[12] = cycle;
+    probe_events = events_out;
     run_cycles(2000);
     check(resync_requests[12] == probe + 1, "disable gave no resync");
+    check(events_out - probe_events >= 10, $sformatf(
+          "%0d events while column 12 was disabled", events_out - probe_events));
     col_enabled[12] = 1'b1;
     col_restart[12] = 1'b1;
     run_cycles(2000);
