@@ -1,0 +1,2 @@
+-f rtl/pkg.f
+dv/unit/regmap/tb_regmap.sv
