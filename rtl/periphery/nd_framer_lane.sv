@@ -27,7 +27,6 @@ module nd_framer_lane
     output logic              [  FrameWidth-1:0] frame_o
 );
 
-  localparam int unsigned RatioWidth = 8;
   localparam logic [PayloadWidth-1:0] IdlePayload = {BlockIdle, 56'd0};
 
   // Frame 0 scrambled from the all-ones state
@@ -48,8 +47,6 @@ module nd_framer_lane
   };
   localparam logic [ScramblerWidth-1:0] FirstState = FirstScrambled[ScramblerWidth-1:0];
 
-  logic [RatioWidth-1:0] position_d, position_q;
-  logic [RatioWidth-1:0] last_position;
   logic [FrameWidth-1:0] frame_d, frame_q;
   logic [ScramblerWidth-1:0] state_d, state_q;
   logic data_offered_d, data_offered_q;
@@ -59,18 +56,13 @@ module nd_framer_lane
   logic [PayloadWidth-1:0] scrambled;
 
   // Service count
-  // position_q is the number of the next frame to choose, modulo the ratio. A
-  // ratio of 0 leaves last_position at 255, which the count never matches
-  // because it wraps there first.
-  assign last_position = service_ratio_i - 1'b1;
-  assign service_due_o = (service_ratio_i != '0) && (position_q == last_position);
-
-  always_comb begin
-    position_d = position_q;
-    if (take_i) begin
-      position_d = (position_q >= last_position) ? '0 : position_q + 1'b1;
-    end
-  end
+  nd_framer_service_count u_service_count (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .take_i         (take_i),
+      .service_ratio_i(service_ratio_i),
+      .service_due_o  (service_due_o)
+  );
 
   // Next frame
   assign choose_data = !service_due_o && data_valid_i;
@@ -102,12 +94,10 @@ module nd_framer_lane
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      position_q <= RatioWidth'(1);
       frame_q <= FirstFrame;
       state_q <= FirstState;
       data_offered_q <= 1'b0;
     end else begin
-      position_q <= position_d;
       data_offered_q <= data_offered_d;
       if (take_i) begin
         frame_q <= frame_d;
