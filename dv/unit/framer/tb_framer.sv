@@ -3,7 +3,7 @@
 module tb_framer;
   import nd_pkg::*;
 
-  localparam int unsigned Episodes = 10;
+  localparam int unsigned Episodes = 12;
   localparam int unsigned EpisodeCycles = 6000;
   localparam int unsigned EpisodeLimit = 200000;
   localparam int unsigned TailCycles = 300;
@@ -11,6 +11,10 @@ module tb_framer;
   localparam int unsigned ThroughputEpisode = 3;
   localparam int unsigned ReadbackQueueDepth = 16;
   localparam int unsigned MaxRounds = 6;
+  localparam int unsigned ChangeEpisode = 10;
+  localparam int unsigned QuietChangeEpisode = 11;
+  localparam int unsigned ChangeSpacing = 1100;
+  localparam int unsigned ChangeWindow = 128;
 
   typedef enum int {
     PullAlways,
@@ -22,7 +26,8 @@ module tb_framer;
   typedef enum int {
     ExpectIdle,
     ExpectDataOrIdle,
-    ExpectService
+    ExpectService,
+    ExpectWindow
   } expect_kind_e;
 
   typedef struct {
@@ -33,9 +38,12 @@ module tb_framer;
     int lane;
   } payload_record_t;
 
-  // Scripted episodes: service ratio and whether every lane pulls every cycle
-  int unsigned episode_ratio[Episodes] = '{50, 2, 3, 0, 7, 255, 4, 2, 5, 50};
-  logic episode_all_pull[Episodes] = '{1, 0, 0, 0, 0, 1, 0, 0, 0, 0};
+  // Scripted episodes: service ratio after reset and whether every lane pulls every cycle
+  int unsigned episode_ratio[Episodes] = '{50, 2, 3, 0, 7, 255, 4, 2, 5, 50, 9, 6};
+  logic episode_all_pull[Episodes] = '{1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1, 0};
+
+  // Ratios written in the middle of the change episodes
+  int unsigned change_ratios[6] = '{3, 0, 17, 2, 200, 5};
 
   logic clk;
   logic rst_n;
@@ -87,6 +95,8 @@ module tb_framer;
   int unsigned first_cycle_pulls;
   int unsigned reset_checks;
   int unsigned throughput_idles;
+  int unsigned ratio_changes;
+  int unsigned window_frames;
 
   function automatic void fail(input string message);
     errors++;
@@ -147,6 +157,20 @@ module tb_framer;
   logic first_cycle;
   logic seen_data;
   int unsigned payloads_left;
+
+  // Ratio change window: a lane may keep to the old ratio for up to ChangeWindow
+  // cycles, then must follow the new one. Frames chosen in the window are
+  // checked when taken, one cycle later, from the values seen when chosen.
+  int unsigned window_left;
+  int unsigned ratio_old;
+  int unsigned ratio_new;
+  int unsigned change_index;
+  logic switched[NumLanes];
+  longint decided_at[NumLanes];
+  longint edge_count;
+  logic [NumMonitorCounters-1:0][31:0] chosen_monitor_values;
+  logic chosen_readback_pop;
+  nd_readback_t chosen_readback;
 
   // Stream generation
   function automatic void add_stream();
@@ -218,12 +242,17 @@ module tb_framer;
     monitor_next = 0;
     previous_active = Lanes1;
     seen_data = 1'b0;
+    window_left = 0;
+    change_index = 0;
+    edge_count = 0;
+    chosen_readback_pop = 1'b0;
     // Frame 0 is a service frame only for a ratio of 1, which the register block never gives
     if (service_ratio == 8'd1) fail("ratio 1 is not a legal framer input");
   endfunction
 
   // Lane ready patterns
   function automatic logic next_ready(input int lane);
+    if (episode == QuietChangeEpisode && window_left > 0) return 1'b0;
     case (pull_style[lane])
       PullAlways:   return 1'b1;
       PullRandom:   return ($urandom % 100) < pull_percent[lane];
@@ -283,13 +312,18 @@ module tb_framer;
     end
   end
 
-  // Check the taken frame of one lane and expect the next
-  function automatic void take_frame(input int lane, inout logic readback_granted);
+  function automatic logic is_service_frame(input int unsigned ratio, input longint frame);
+    return ratio != 0 && (frame % longint'(ratio)) == longint'(ratio) - 1;
+  endfunction
+
+  // Check the frame a lane hands over at a pull
+  function automatic void check_frame(input int lane, inout logic window_readback_seen);
     logic [PayloadWidth+ScramblerWidth-1:0] result;
     logic [PayloadWidth-1:0] plain;
     logic [1:0] sync;
-    longint next_frame;
-    longint ratio;
+    logic service;
+    logic old_rule;
+    logic new_rule;
     string where;
 
     where = $sformatf("episode %0d lane %0d frame %0d", episode, lane, frames[lane]);
@@ -297,6 +331,44 @@ module tb_framer;
     result = descramble(descrambler[lane], lane_frame[lane][63:0]);
     plain = result[PayloadWidth+ScramblerWidth-1:ScramblerWidth];
     descrambler[lane] = result[ScramblerWidth-1:0];
+
+    // A frame chosen in a ratio change window: either ratio, and never back to the old one
+    if (expect_kind[lane] == ExpectWindow) begin
+      window_frames++;
+      check(decided_at[lane] == edge_count - 1, $sformatf(
+            "%s: window frame not taken at the next edge", where));
+      service  = (sync == SyncControl) && (plain[63:56] != BlockIdle);
+      old_rule = is_service_frame(ratio_old, frames[lane]);
+      new_rule = is_service_frame(ratio_new, frames[lane]);
+      if (service != old_rule) switched[lane] = 1'b1;
+      check(service == new_rule || !switched[lane], $sformatf(
+            "%s: service %b fits neither ratio %0d nor %0d (or went back)",
+            where,
+            service,
+            ratio_old,
+            ratio_new
+            ));
+      if (service) begin
+        if (chosen_readback_pop && !window_readback_seen) begin
+          window_readback_seen = 1'b1;
+          expect_payload[lane] = {
+            BlockReadback,
+            4'(chosen_readback.source),
+            chosen_readback.address,
+            16'd0,
+            chosen_readback.data
+          };
+        end else begin
+          expect_payload[lane] = {
+            BlockMonitor, 5'(monitor_next), 19'd0, chosen_monitor_values[monitor_next]
+          };
+          monitor_next = (monitor_next + 1) % NumMonitorCounters;
+        end
+        expect_kind[lane] = ExpectService;
+      end else begin
+        expect_kind[lane] = ExpectDataOrIdle;
+      end
+    end
 
     case (expect_kind[lane])
       ExpectService: begin
@@ -342,12 +414,15 @@ module tb_framer;
         end
       end
     endcase
-
-    // Next frame, chosen at this pull
     frames[lane]++;
-    next_frame = frames[lane];
-    ratio = longint'(service_ratio);
-    if (ratio != 0 && (next_frame % ratio) == ratio - 1) begin
+  endfunction
+
+  // Expect the next frame of a lane, chosen at this pull
+  function automatic void decide_frame(input int lane, inout logic readback_granted);
+    decided_at[lane] = edge_count;
+    if (window_left > 0) begin
+      expect_kind[lane] = ExpectWindow;
+    end else if (is_service_frame(int'(service_ratio), frames[lane])) begin
       expect_kind[lane] = ExpectService;
       if (readback_valid && !readback_granted) begin
         readback_granted = 1'b1;
@@ -368,6 +443,7 @@ module tb_framer;
   // Check on the rising edge, from the values before it
   always @(posedge clk) begin
     logic readback_granted;
+    logic window_readback_seen;
     input_taken = 1'b0;
     if (!rst_n) begin
       check(lane_valid == '0, "frame offered in reset");
@@ -396,18 +472,54 @@ module tb_framer;
               "episode %0d: lane code %0d active before earlier streams left", episode, active_lanes
               ));
       end
-      previous_active  = active_lanes;
+      previous_active = active_lanes;
 
-      // Pulls, lowest lane first
-      readback_granted = 1'b0;
+      // Frames taken, then the frames chosen, lowest lane first
+      window_readback_seen = 1'b0;
       if (first_cycle && lane_ready != '0) first_cycle_pulls++;
       for (int lane = 0; lane < NumLanes; lane++) begin
-        if (lane_ready[lane]) take_frame(lane, readback_granted);
+        if (lane_ready[lane]) check_frame(lane, window_readback_seen);
       end
-      check(readback_pop == readback_granted, $sformatf(
-            "episode %0d: readback pop %b, expected %b", episode, readback_pop, readback_granted));
-      if (readback_granted) void'(readback_queue.pop_front());
+      if (chosen_readback_pop) begin
+        check(window_readback_seen, $sformatf(
+              "episode %0d: readback entry popped in a change window but never sent", episode));
+      end
+
+      readback_granted = 1'b0;
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (lane_ready[lane]) decide_frame(lane, readback_granted);
+      end
+      chosen_readback_pop = 1'b0;
+      if (window_left > 0) begin
+        // The pop is followed here and checked when the frames arrive
+        check(!readback_pop || readback_valid, "readback popped from an empty queue");
+        chosen_monitor_values = monitor_values;
+        chosen_readback_pop = readback_pop;
+        chosen_readback = readback;
+        if (readback_pop) void'(readback_queue.pop_front());
+        window_left--;
+      end else begin
+        check(readback_pop == readback_granted, $sformatf(
+              "episode %0d: readback pop %b, expected %b", episode, readback_pop, readback_granted
+              ));
+        if (readback_granted) void'(readback_queue.pop_front());
+      end
       first_cycle = 1'b0;
+      edge_count++;
+
+      // Ratio changes take effect at the next edge
+      if ((episode == ChangeEpisode || episode == QuietChangeEpisode) && episode_cycle > 0 &&
+          (episode_cycle % ChangeSpacing) == 0 && change_index < $size(
+              change_ratios
+          )) begin
+        ratio_old = int'(service_ratio);
+        ratio_new = change_ratios[change_index];
+        change_index++;
+        ratio_changes++;
+        service_ratio <= 8'(ratio_new);
+        window_left = ChangeWindow;
+        for (int lane = 0; lane < NumLanes; lane++) switched[lane] = 1'b0;
+      end
     end
   end
 
@@ -494,20 +606,26 @@ module tb_framer;
     check(throughput_idles == 0, $sformatf(
           "%0d idle frames on a lane pulling every cycle with data waiting", throughput_idles));
     if (data_frames == 0 || idle_frames == 0 || readback_frames == 0 || monitor_frames == 0 ||
-        lane_changes == 0 || first_cycle_pulls == 0 || reset_checks == 0) begin
+        lane_changes == 0 || first_cycle_pulls == 0 || reset_checks == 0 || ratio_changes == 0 ||
+        window_frames == 0) begin
       fail($sformatf(
-           "a check never ran: %0d data, %0d idle, %0d readback, %0d monitor, %0d lane changes, %0d first-cycle pulls, %0d reset checks",
+           "a check never ran: %0d data, %0d idle, %0d readback, %0d monitor",
            data_frames,
            idle_frames,
            readback_frames,
-           monitor_frames,
+           monitor_frames
+           ));
+      fail($sformatf(
+           "or: %0d lane changes, %0d first pulls, %0d resets, %0d ratio changes, %0d window frames",
            lane_changes,
            first_cycle_pulls,
-           reset_checks
+           reset_checks,
+           ratio_changes,
+           window_frames
            ));
     end
-    $display("%0d checks, %0d errors, %0d lane changes, %0d first-cycle pulls", checks, errors,
-             lane_changes, first_cycle_pulls);
+    $display("%0d checks, %0d errors, %0d lane changes, %0d first-cycle pulls, %0d ratio changes",
+             checks, errors, lane_changes, first_cycle_pulls, ratio_changes);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
