@@ -177,11 +177,19 @@ module tb_encoder_packer;
     drive_mode_q.push_back(event_mode);
 
     column_count = ($urandom_range(99) < 10) ? 0 : $urandom_range(6, 1);
-    for (int unsigned index = 0; index < column_count; index++) begin
-      int unsigned column;
-      column = $urandom_range(ColumnsUsed - 1);
-      if (!(column inside {columns})) begin
-        columns.push_back(column);
+    if ($urandom_range(1) == 1) begin
+      int unsigned start;
+      start = $urandom_range(ColumnsUsed - column_count);
+      for (int unsigned index = 0; index < column_count; index++) begin
+        columns.push_back(start + index);
+      end
+    end else begin
+      for (int unsigned index = 0; index < column_count; index++) begin
+        int unsigned column;
+        column = $urandom_range(ColumnsUsed - 1);
+        if (!(column inside {columns})) begin
+          columns.push_back(column);
+        end
       end
     end
     columns.sort();
@@ -381,6 +389,7 @@ module tb_encoder_packer;
   end
 
   // Output side
+  int unsigned packer_streams;
   nd_payload_t payload_q[$];
   nd_payload_t first_payloads[$];
   bit saw_full;
@@ -399,6 +408,9 @@ module tb_encoder_packer;
     if (rst_n && buffer_full) begin
       saw_full <= 1'b1;
     end
+    if (rst_n && packer_valid && packer_ready && packer_payload.stream_start) begin
+      packer_streams++;
+    end
   end
 
   // Decoder
@@ -408,6 +420,10 @@ module tb_encoder_packer;
   int unsigned stream_payloads;
   logic [StreamNumberWidth-1:0] next_stream_number;
   bit stream_open;
+  int unsigned strict_first;
+  int unsigned strict_end;
+  int unsigned strict_streams;
+  nd_out_mode_t previous_stream_mode = ResetOutputMode;
   int unsigned streams_seen;
   int unsigned items_decoded;
   int unsigned tree_records;
@@ -593,6 +609,8 @@ module tb_encoder_packer;
             get_bits(QuarterRowWidth, value);
             address_bits += QuarterRowWidth;
             row = int'(value[QuarterRowWidth-1:0]);
+            check((row != previous_row) && (row != previous_row + 1),
+                  "absolute row code where a short one fits");
           end
         end
         is_record = 1'b1;
@@ -610,6 +628,9 @@ module tb_encoder_packer;
           2'b11: begin
             get_bits(CoreColWidth, value);
             column = int'(value[CoreColWidth-1:0]);
+            check(column != current_column + 1, "absolute column token for the next column");
+            check(!(row_known && (column == current_column)),
+                  "absolute column token where a 1 token fits");
             get_bits(QuarterRowWidth, value);
             address_bits += CoreColWidth + QuarterRowWidth;
             row = int'(value[QuarterRowWidth-1:0]);
@@ -724,7 +745,27 @@ module tb_encoder_packer;
         check(bit_q.pop_front() == 1'b0, "padding payload is not zero");
       end
     end
+    if (events_in_stream == 0) begin
+      check(stream_mode == previous_stream_mode, $sformatf(
+            "marker-only stream with modes %h, the stream before had %h",
+            stream_mode,
+            previous_stream_mode
+            ));
+    end
+    previous_stream_mode = stream_mode;
     limit = (stream_events == 0) ? 1 : int'(stream_events);
+    if ((streams_seen > strict_first) && (streams_seen <= strict_end)
+        && (events_in_stream < limit)) begin
+      strict_streams++;
+      check(
+          (expected_q.size() > 0) && expected_q[0].is_event && (expected_q[0].mode != stream_mode),
+          $sformatf(
+          "stream %0d closed after %0d of %0d events with payloads in the buffer",
+          streams_seen - 1,
+          events_in_stream,
+          limit
+          ));
+    end
     check(events_in_stream <= limit, $sformatf(
           "%0d events in a stream, limit %0d", events_in_stream, limit));
     stream_open = 1'b0;
@@ -866,8 +907,17 @@ module tb_encoder_packer;
     stall_record_count = 1'b0;
 
     // Output held until the payload buffer is full
+    // While the buffer holds payloads, a stream may close only at its event
+    // limit or before an event with other modes. The window starts once any
+    // stream closed on an empty buffer has left the packer, and ends before the
+    // stream open at the release.
     hold_output = 1'b1;
     add_traffic(NumEvents / 4);
+    while (buffer_empty) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    strict_first = packer_streams;
     for (int unsigned waited = 0; (waited < StallPhaseCycles) && !saw_full; waited++) begin
       if (drive_q.size() < 100) begin
         add_events(10);
@@ -875,7 +925,8 @@ module tb_encoder_packer;
       @(posedge clk);
     end
     check(saw_full, "payload buffer never filled while the output was held");
-    hold_output   = 1'b0;
+    strict_end = (packer_streams > 0) ? packer_streams - 1 : 0;
+    hold_output = 1'b0;
     ready_percent = 30;
     wait_drained(200000);
 
@@ -884,6 +935,21 @@ module tb_encoder_packer;
     ready_percent = 100;
     add_traffic(NumEvents / 4);
     wait_drained(200000);
+
+    // Reset again, then a marker alone: stream 0 with the reset modes
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    next_stream_number   = '0;
+    previous_stream_mode = ResetOutputMode;
+    @(negedge clk);
+    rst_n = 1'b1;
+    input_gap_percent = 0;
+    add_marker();
+    items_sent++;
+    wait_drained(2000);
+    add_traffic(4);
+    wait_drained(20000);
 
     repeat (20) @(posedge clk);
     check(drive_q.size() == 0, "items left in the driver");
@@ -906,6 +972,8 @@ module tb_encoder_packer;
     end
     $display("full-speed phase: %0d records taken, %0d cycles a record waited", records_taken,
              record_stalls);
+    $display("%0d streams closed early with the buffer holding payloads, all before a mode change",
+             strict_streams);
     $display("%0d checks, %0d errors", checks, errors);
     if ((errors == 0) && (checks > 0)) begin
       $display("TEST PASSED");
