@@ -15,6 +15,7 @@
 # Runs start in the repository root and get +run_dir=DIR for files they write.
 
 TESTS :=
+include dv/known_failing.mk
 TEST_FRAGMENTS := $(sort $(wildcard dv/*/*/test.mk))
 include $(TEST_FRAGMENTS)
 
@@ -47,7 +48,7 @@ SIM_RUN_TARGETS := $(addprefix sim-run/,$(TEST_RUNS))
 .PHONY: $(SIM_RUN_TARGETS)
 
 test: test-check-names $(SIM_RUN_TARGETS)
-	@dv/mk/summary.sh $(SIM_RESULTS) $(TEST_RUNS)
+	@KNOWN_FAILING="$(KNOWN_FAILING)" dv/mk/summary.sh $(SIM_RESULTS) $(TEST_RUNS)
 
 run_kind = $($(call run_test,$(1))_KIND)
 
@@ -61,7 +62,7 @@ VERILATOR_RUN_TARGETS := $(addprefix verilator-run/,$(HDL_RUNS))
 .PHONY: $(VERILATOR_BUILD_TARGETS) $(VERILATOR_RUN_TARGETS)
 
 test-verilator: test-check-names $(VERILATOR_RUN_TARGETS)
-	@dv/mk/summary.sh $(VERILATOR_RESULTS) $(HDL_RUNS)
+	@KNOWN_FAILING="$(KNOWN_FAILING)" dv/mk/summary.sh $(VERILATOR_RESULTS) $(HDL_RUNS)
 
 $(VERILATOR_BUILD_TARGETS): verilator-build/%: test-check-names
 	@dv/mk/verilator_build.sh $(VERILATOR_RESULTS)/$*/build $($*_TOP) $($*_FILES) $($*_C)
