@@ -162,12 +162,29 @@ module nd_lane_framer
     end
   end
 
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_monitor_select
-    assign monitor_index[lane] = nd_monitor_index_e'(rotation[monitor_offset[lane]]);
-    assign monitor_value[lane] = monitor_values_i[monitor_index[lane]];
+  // Selects written as one-hot muxes, so no index can run past an array
+  always_comb begin
+    monitor_index  = '{default: MonHitsOut};
+    monitor_value  = '0;
+    monitor_next_d = rotation[0];
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      for (int unsigned step = 0; step <= NumLanes; step++) begin
+        if (monitor_offset[lane] == (LaneIndexWidth + 1)'(step)) begin
+          monitor_index[lane] = nd_monitor_index_e'(rotation[step]);
+        end
+      end
+      for (int unsigned counter = 0; counter < NumMonitorCounters; counter++) begin
+        if (monitor_index[lane] == nd_monitor_index_e'(counter)) begin
+          monitor_value[lane] = monitor_values_i[counter];
+        end
+      end
+    end
+    for (int unsigned step = 0; step <= NumLanes; step++) begin
+      if (monitor_total == (LaneIndexWidth + 1)'(step)) begin
+        monitor_next_d = rotation[step];
+      end
+    end
   end
-
-  assign monitor_next_d = rotation[monitor_total];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
