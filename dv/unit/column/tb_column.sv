@@ -1,0 +1,149 @@
+// Column of 48 cores with random builder backpressure, checked against the reference
+
+module tb_column;
+
+  import nd_pkg::*;
+
+  localparam int unsigned NumColumns = 1;
+  localparam int unsigned CoreRows = 48;
+  localparam int unsigned EdgeDelay = 1;
+  localparam int unsigned ColumnBase = 5;
+  localparam int unsigned SumWidth = $clog2(CoreRows * CoreSize * CoreSize + 1);
+  localparam longint WatchdogCycles = 200000;
+
+  logic clk;
+  logic rst_n;
+  logic crossing_stb;
+  nd_bcast_t bcast;
+  logic [CoreRows-1:0][CoreSize*CoreSize-1:0] disc;
+  logic [CoreRows-1:0][CoreSize*CoreSize-1:0][TrimWidth-1:0] trim;
+  logic [CoreRows-1:0][CoreSize*CoreSize-1:0] inject;
+  logic eoc_valid;
+  nd_chain_item_t eoc_item;
+  logic eoc_pop;
+  logic readback_valid;
+  nd_chain_item_t readback_item;
+  logic readback_ready;
+  logic sum_valid;
+  logic [StampWidth-1:0] sum_stamp;
+  logic sum_hitor;
+  logic [SumWidth-1:0] sum_stored;
+  logic [SumWidth-1:0] sum_lost;
+
+  `include "matrix_tb.svh"
+
+nd_column #(
+      .CORE_ROWS(CoreRows)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .crossing_stb_i  (crossing_stb),
+      .bcast_i         (bcast),
+      .column_enable_i (1'b1),
+      .core_col_i      (CoreColWidth'(ColumnBase)),
+      .disc_i          (disc),
+      .trim_o          (trim),
+      .inject_o        (inject),
+      .eoc_valid_o     (eoc_valid),
+      .eoc_item_o      (eoc_item),
+      .eoc_pop_i       (eoc_pop),
+      .readback_valid_o(readback_valid),
+      .readback_item_o (readback_item),
+      .readback_ready_i(readback_ready),
+      .sum_valid_o     (sum_valid),
+      .sum_stamp_o     (sum_stamp),
+      .sum_hitor_o     (sum_hitor),
+      .sum_stored_o    (sum_stored),
+      .sum_lost_o      (sum_lost)
+  );
+
+  task automatic drive_disc();
+    for (int core_row = 0; core_row < int'(CoreRows); core_row++) begin
+      for (int pixel = 0; pixel < int'(CorePixels); pixel++) begin
+        disc[core_row][pixel] = disc_model[pixel_index(0, core_row, pixel)];
+      end
+    end
+  endtask
+
+  // Clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      fail("watchdog: the run did not finish");
+      report_results();
+    end
+  end
+
+  // Builder and configuration side
+  int unsigned stall_left;
+  int crossing_after_drain;
+
+  always @(negedge clk) begin
+    eoc_pop <= 1'b0;
+    readback_ready <= 1'b0;
+    if (rst_n) begin
+      if (eoc_valid) note_head(0, eoc_item);
+      if (stall_left != 0) begin
+        stall_left--;
+      end else if (!quiet_phase && $urandom_range(999, 0) == 0) begin
+        stall_left = $urandom_range(400, 50);
+      end
+      if (eoc_valid && (quiet_phase || (stall_left == 0 && $urandom_range(99, 0) < 60))) begin
+        check_item(0, eoc_item);
+        eoc_pop <= 1'b1;
+      end
+      if (readback_valid && $urandom_range(1, 0) == 1) begin
+        check_readback(0, readback_item);
+        readback_ready <= 1'b1;
+      end
+      if (sum_valid) begin
+        check_sums(int'(sum_stamp), 0, 1, sum_hitor, int'(sum_stored), int'(sum_lost));
+      end
+    end
+  end
+
+  initial begin
+    cycle = 0;
+    rst_n = 1'b0;
+    crossing_stb = 1'b0;
+    bcast = '0;
+    disc = '0;
+    latency = LatencyMin + $urandom_range(8, 0);
+    window = $urandom_range(WindowMax, 1);
+    hits_per_crossing = 6;
+    trigger_percent = 25;
+    traffic_crossings = 1500;
+    quiet_crossings = 200;
+    $display("latency %0d, window %0d", latency, window);
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Traffic, then a pause long enough for every hit to be decided
+    drive_crossings(0, traffic_crossings, 1'b1, 1'b1);
+    drive_crossings(traffic_crossings + 1, traffic_crossings + lifetime() + 2, 1'b0, 1'b0);
+
+    // Empty tags with the builder always taking
+    quiet_phase = 1'b1;
+    drive_crossings(traffic_crossings + lifetime() + 3,
+                    traffic_crossings + lifetime() + quiet_crossings, 1'b0, 1'b1);
+
+    // Drain
+    crossing_after_drain = traffic_crossings + lifetime() + quiet_crossings + 1;
+    while (!all_done() && crossing_after_drain < traffic_crossings + lifetime() + quiet_crossings + 400)
+        begin
+      drive_crossings(crossing_after_drain, crossing_after_drain, 1'b0, 1'b0);
+      crossing_after_drain++;
+    end
+    if (!all_done()) fail("tags without done markers at the end");
+    reads_off = 1'b1;
+    drive_crossings(crossing_after_drain, crossing_after_drain + 3, 1'b0, 1'b0);
+    report_results();
+  end
+
+endmodule
