@@ -145,7 +145,7 @@ task automatic make_hits(input int crossing, input bit allow_edges);
     if (!region_edges.exists(key)) begin
       if (live_slots.exists(key) && live_slots[key].size() >= RegionSlots) continue;
       region_edges[key] = 0;
-      region_tot[key] = '0;
+      region_tot[key]   = '0;
     end
     region_edges[key]++;
     region_tot[key][in_region] = TotWidth'(duration);
@@ -201,8 +201,8 @@ task automatic make_trigger(input int crossing);
         live_slots[key][index].selected = 1'b1;
         live_slots[key][index].last_serial = serial;
         column_has_records[record_key(serial, column, 0)] = 1'b1;
-        expected_records[record_key(serial, column, core_row)].push_back(
-            (region << 16) | int'(live_slots[key][index].tot));
+        int record = (region << 16) | int'(live_slots[key][index].tot);
+        expected_records[record_key(serial, column, core_row)].push_back(record);
       end
     end
   end
@@ -218,8 +218,9 @@ function automatic nd_bcast_t make_bcast(input int crossing, input nd_bcast_op_t
     int count = 0;
     word.decide_valid = 1'b1;
     word.decide_stamp = StampWidth'(decide);
-    for (int trigger = decide + int'(latency); trigger < decide + int'(latency + window);
-         trigger++) begin
+    for (
+        int trigger = decide + int'(latency); trigger < decide + int'(latency + window); trigger++
+    ) begin
       if (trigger_at.exists(trigger)) begin
         if (first < 0) first = trigger_at[trigger];
         count++;
@@ -232,7 +233,7 @@ function automatic nd_bcast_t make_bcast(input int crossing, input nd_bcast_op_t
   end
   if (trigger_at.exists(crossing - int'(window) + 1 - int'(DecideDelayCrossings))) begin
     word.close_valid = 1'b1;
-    word.close_tag = TagWidth'(trigger_at[crossing-int'(window)+1-int'(DecideDelayCrossings)]);
+    word.close_tag   = TagWidth'(trigger_at[crossing-int'(window)+1-int'(DecideDelayCrossings)]);
   end
   word.op = op;
   return word;
@@ -258,8 +259,8 @@ function automatic nd_bcast_op_t make_op(input int crossing);
     op.column = CoreColWidth'(ColumnBase + column);
     op.row = PixelRowWidth'(core_row);
     op.data = RegDataWidth'(lost);
-    expected_readbacks[column].push_back((core_row << 20) | ((lost ? 2 : 1) << 16) |
-                                         (count & 16'hFFFF));
+    expected_readbacks[column].push_back(
+        (core_row << 20) | ((lost ? 2 : 1) << 16) | (count & 16'hFFFF));
   end
   return op;
 endfunction
@@ -269,48 +270,73 @@ task automatic check_item(input int column, input nd_chain_item_t item);
   int serial = column_serial[column];
   head_noted[column] = 1'b0;
   if (!close_edge_cycle.exists(serial) || (cycle <= close_edge_cycle[serial])) begin
-    fail($sformatf("column %0d: %s for tag %0d before it closed", column, item.kind.name(),
-                   item.tag));
+    fail($sformatf("column %0d: %s for tag %0d before it closed", column, item.kind.name(), item.tag
+         ));
     return;
   end
   if (item.tag != TagWidth'(serial)) begin
-    fail($sformatf("column %0d: %s for tag %0d, expected tag %0d", column, item.kind.name(),
-                   item.tag, serial % NumTags));
+    fail($sformatf(
+         "column %0d: %s for tag %0d, expected tag %0d",
+         column,
+         item.kind.name(),
+         item.tag,
+         serial % NumTags
+         ));
     return;
   end
   if (item.kind == ItemDone) begin
     for (int core_row = 0; core_row < CoreRows; core_row++) begin
       longint key = record_key(serial, column, core_row);
       if (expected_records.exists(key) && expected_records[key].size() != 0) begin
-        fail($sformatf("column %0d tag %0d: done marker with %0d records of core row %0d missing",
-                       column, item.tag, expected_records[key].size(), core_row));
+        fail($sformatf(
+             "column %0d tag %0d: done marker with %0d records of core row %0d missing",
+             column,
+             item.tag,
+             expected_records[key].size(),
+             core_row
+             ));
       end
     end
     done_checked++;
     column_serial[column]++;
-    column_row[column] = 0;
+    column_row[column]  = 0;
     column_rank[column] = 0;
   end else if (item.kind == ItemRecord) begin
     int found = -1;
     int value = (int'(item.region) << 16) | int'(item.tot);
     longint key = record_key(serial, column, item.core_row);
     if (item.core_row < column_row[column]) begin
-      fail($sformatf("column %0d tag %0d: record of core row %0d after core row %0d", column,
-                     item.tag, item.core_row, column_row[column]));
+      fail($sformatf(
+           "column %0d tag %0d: record of core row %0d after core row %0d",
+           column,
+           item.tag,
+           item.core_row,
+           column_row[column]
+           ));
     end
     for (int core_row = column_row[column]; core_row < int'(item.core_row); core_row++) begin
       longint earlier = record_key(serial, column, core_row);
       if (expected_records.exists(earlier) && expected_records[earlier].size() != 0) begin
-        fail($sformatf("column %0d tag %0d: core row %0d started with core row %0d unfinished",
-                       column, item.tag, item.core_row, core_row));
+        fail($sformatf(
+             "column %0d tag %0d: core row %0d started with core row %0d unfinished",
+             column,
+             item.tag,
+             item.core_row,
+             core_row
+             ));
         expected_records[earlier].delete();
       end
     end
     if (item.core_row != column_row[column]) column_rank[column] = 0;
     column_row[column] = item.core_row;
     if (scan_rank(item.region) < column_rank[column]) begin
-      fail($sformatf("column %0d tag %0d core row %0d: region %0d out of scan order", column,
-                     item.tag, item.core_row, item.region));
+      fail($sformatf(
+           "column %0d tag %0d core row %0d: region %0d out of scan order",
+           column,
+           item.tag,
+           item.core_row,
+           item.region
+           ));
     end
     column_rank[column] = scan_rank(item.region);
     if (expected_records.exists(key)) begin
@@ -322,8 +348,14 @@ task automatic check_item(input int column, input nd_chain_item_t item);
       end
     end
     if (found < 0) begin
-      fail($sformatf("column %0d tag %0d: unexpected record core row %0d region %0d tot %h",
-                     column, item.tag, item.core_row, item.region, item.tot));
+      fail($sformatf(
+           "column %0d tag %0d: unexpected record core row %0d region %0d tot %h",
+           column,
+           item.tag,
+           item.core_row,
+           item.region,
+           item.tot
+           ));
     end else begin
       expected_records[key].delete(found);
       records_checked++;
@@ -369,9 +401,18 @@ task automatic check_sums(input int stamp, input int column_first, input int col
     if (expected_lost.exists(crossing)) expected_loss += expected_lost[crossing][column];
   end
   if ((hitor !== expected_or) || (stored != expected_sum) || (lost != expected_loss)) begin
-    fail($sformatf("crossing %0d columns %0d+%0d: hitor %0d stored %0d lost %0d, expected %0d %0d %0d",
-                   crossing, column_first, column_count, hitor, stored, lost, expected_or,
-                   expected_sum, expected_loss));
+    fail($sformatf(
+         "crossing %0d columns %0d+%0d: hitor %0d stored %0d lost %0d, expected %0d %0d %0d",
+         crossing,
+         column_first,
+         column_count,
+         hitor,
+         stored,
+         lost,
+         expected_or,
+         expected_sum,
+         expected_loss
+         ));
   end else begin
     sums_checked++;
   end
@@ -387,7 +428,7 @@ task automatic drive_crossings(input int first, input int last, input bit edges,
         current_crossing = crossing;
         for (int column = 0; column < NumColumns; column++) begin
           expected_stored[crossing][column] = 0;
-          expected_lost[crossing][column] = 0;
+          expected_lost[crossing][column]   = 0;
         end
         free_slots(crossing);
         make_hits(crossing, edges && (crossing >= int'(StartCrossing)));
@@ -417,8 +458,12 @@ task automatic note_head(input int column, input nd_chain_item_t item);
   if (column_has_records.exists(record_key(serial, column, 0))) return;
   latency_cycles = cycle - close_edge_cycle[serial];
   if (latency_cycles >= LatencyLimit) begin
-    fail($sformatf("column %0d tag %0d: done marker %0d cycles after the close", column,
-                   serial % NumTags, latency_cycles));
+    fail($sformatf(
+         "column %0d tag %0d: done marker %0d cycles after the close",
+         column,
+         serial % NumTags,
+         latency_cycles
+         ));
   end
   latency_samples++;
   latency_total += latency_cycles;
@@ -436,15 +481,16 @@ endfunction
 task automatic report_results();
   for (int column = 0; column < NumColumns; column++) begin
     if (expected_readbacks[column].size() != 0) begin
-      fail($sformatf("column %0d: %0d readbacks never arrived", column,
-                     expected_readbacks[column].size()));
+      fail($sformatf(
+           "column %0d: %0d readbacks never arrived", column, expected_readbacks[column].size()));
     end
   end
   $display("triggers %0d, records %0d, done markers %0d, sums %0d, readbacks %0d", next_serial,
            records_checked, done_checked, sums_checked, readbacks_checked);
   if (latency_samples != 0) begin
-    $display("close to done marker at the buffer head, empty column: min %0d max %0d mean %0.1f cycles over %0d tags",
-             latency_min, latency_max, real'(latency_total) / latency_samples, latency_samples);
+    $display(
+        "close to done marker at the buffer head, empty column: min %0d max %0d mean %0.1f cycles over %0d tags",
+        latency_min, latency_max, real'(latency_total) / latency_samples, latency_samples);
   end
   if (records_checked == 0 || done_checked == 0 || sums_checked == 0 || readbacks_checked == 0 ||
       latency_samples == 0) begin
