@@ -123,6 +123,7 @@ module tb_encoder_packer;
   nd_out_mode_t drive_mode_q[$];
   expected_item expected_q[$];
   int unsigned input_gap_percent;
+  bit line_shapes;
   int unsigned ready_percent;
   bit hold_output;
 
@@ -211,8 +212,8 @@ module tb_encoder_packer;
         bit line;
         row  = $urandom_range(RowsUsed - 1);
         col  = column * 8 + $urandom_range(7);
-        size = $urandom_range(6, 1);
-        line = ($urandom_range(99) < 15);
+        size = line_shapes ? $urandom_range(24, 8) : $urandom_range(6, 1);
+        line = line_shapes || ($urandom_range(99) < 15);
         for (int unsigned step = 0; step < size; step++) begin
           tots[row*1024+col] = TotWidth'($urandom_range(TotMax, 1));
           if (line) begin
@@ -860,6 +861,11 @@ module tb_encoder_packer;
     add_events(events);
   endtask
 
+  int unsigned random_tree_records;
+  longint unsigned random_tree_bits;
+  int unsigned line_tree_records;
+  longint unsigned line_tree_bits;
+
   initial begin : sequence_block
     rst_n = 1'b0;
     cycle = 0;
@@ -871,6 +877,7 @@ module tb_encoder_packer;
     input_gap_percent = 0;
     ready_percent = 100;
     stall_record_count = 1'b0;
+    line_shapes = 1'b0;
     stream_events = 8'd16;
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -936,6 +943,17 @@ module tb_encoder_packer;
     add_traffic(NumEvents / 4);
     wait_drained(200000);
 
+    // Column-long line clusters, for the tree ratio of that shape
+    random_tree_records = tree_records;
+    random_tree_bits = tree_bits_total;
+    line_shapes = 1'b1;
+    input_gap_percent = 0;
+    add_traffic(NumEvents / 8);
+    wait_drained(100000);
+    line_shapes = 1'b0;
+    line_tree_records = tree_records - random_tree_records;
+    line_tree_bits = tree_bits_total - random_tree_bits;
+
     // Reset again, then a marker alone: stream 0 with the reset modes
     @(negedge clk);
     rst_n = 1'b0;
@@ -961,10 +979,17 @@ module tb_encoder_packer;
 
     $display("streams %0d, items %0d, records %0d, stream events %0d", streams_seen, items_decoded,
              records_decoded, stream_events);
-    if (tree_records > 0) begin
-      $display("tree map bits per record %0.2f versus raw 16 (%0.1f %%) over %0d records",
-               real'(tree_bits_total) / tree_records,
-               100.0 * real'(tree_bits_total) / tree_records / 16.0, tree_records);
+    if (random_tree_records > 0) begin
+      $display(
+          "tree map bits per record, random clusters: %0.2f versus raw 16 (%0.1f %%) over %0d records",
+          real'(random_tree_bits) / random_tree_records,
+          100.0 * real'(random_tree_bits) / random_tree_records / 16.0, random_tree_records);
+    end
+    if (line_tree_records > 0) begin
+      $display(
+          "tree map bits per record, column-long lines: %0.2f versus raw 16 (%0.1f %%) over %0d records",
+          real'(line_tree_bits) / line_tree_records,
+          100.0 * real'(line_tree_bits) / line_tree_records / 16.0, line_tree_records);
     end
     if (records_decoded > 0) begin
       $display("address bits per record %0.2f (token, column, row, half)",
