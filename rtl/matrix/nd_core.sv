@@ -1,0 +1,290 @@
+// One 8x8-pixel core: sixteen region buffers, the gather engine and the
+// column chain stage. The regions run on a crossing clock that pulses once per
+// crossing, the rest on a core clock that runs only while the core has work.
+// Broadcast operations for this core (pixel configuration, counter reads,
+// injection, resync) are decoded here at the crossing edge.
+
+`include "nd_assert.svh"
+
+module nd_core
+  import nd_pkg::*;
+(
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  logic                                                  crossing_stb_i,
+    input  nd_bcast_t                                             bcast_i,
+    input  logic           [     CoreRowWidth-1:0]                core_row_i,
+    input  logic           [     CoreColWidth-1:0]                core_col_i,
+    input  logic                                                  is_top_i,
+    input  logic                                                  column_enable_i,
+    input  logic           [CoreSize*CoreSize-1:0]                disc_i,
+    output logic           [CoreSize*CoreSize-1:0][TrimWidth-1:0] trim_o,
+    output logic           [CoreSize*CoreSize-1:0]                inject_o,
+    input  logic                                                  in_valid_i,
+    output logic                                                  in_ready_o,
+    input  nd_chain_item_t                                        in_item_i,
+    output logic                                                  out_valid_o,
+    input  logic                                                  out_ready_i,
+    output nd_chain_item_t                                        out_item_o,
+    output logic                                                  hitor_o,
+    output logic           [                  6:0]                stored_o,
+    output logic           [                  6:0]                lost_o
+);
+
+  localparam int unsigned RegionCols = CoreSize / RegionSize;
+  localparam int unsigned CounterWidth = RegDataWidth;
+  localparam int unsigned CrossingCountWidth = 7;
+  localparam int unsigned RegionCountWidth = 3;
+
+  // Operation decode
+  logic op_in_column;
+  logic op_in_core_row;
+  logic pixel_write;
+  logic pixel_read;
+  logic count_read;
+  logic resync;
+  logic inject;
+  logic [2:0] op_row_in_core;
+  logic [InjectMaskWidth-1:0] op_row_mask;
+  logic [InjectMaskWidth-1:0] op_col_mask;
+
+  assign op_in_column = column_enable_i && (bcast_i.op.column == core_col_i);
+  assign op_in_core_row = (bcast_i.op.row[PixelRowWidth-1:3] == core_row_i);
+  assign op_row_in_core = bcast_i.op.row[2:0];
+  assign pixel_write = (bcast_i.op.op == BcastPixWrite) && (bcast_i.op.column == core_col_i)
+      && (bcast_i.op.all_rows || op_in_core_row);
+  assign pixel_read = (bcast_i.op.op == BcastPixRead) && op_in_column && op_in_core_row;
+  assign count_read = (bcast_i.op.op == BcastCountRead) && op_in_column
+      && (bcast_i.op.row[CoreRowWidth-1:0] == core_row_i);
+  assign resync = (bcast_i.op.op == BcastResync) && (bcast_i.op.column == core_col_i);
+  assign inject = (bcast_i.op.op == BcastInject);
+  assign op_row_mask = bcast_i.op.data[InjectMaskWidth-1:0];
+  assign op_col_mask = bcast_i.op.data[2*InjectMaskWidth-1:InjectMaskWidth];
+
+  // Clocks
+  logic clk_bx;
+  logic clk_core;
+  logic core_busy;
+  logic core_enable;
+
+  nd_clock_gate u_crossing_gate (
+      .clk_i    (clk_i),
+      .en_i     (crossing_stb_i),
+      .test_en_i(1'b0),
+      .clk_o    (clk_bx)
+  );
+
+  // The core clock runs for anything held in registers, and in the cycle an
+  // item or an operation for this core arrives, so that it is taken at once.
+  assign core_enable = core_busy || in_valid_i
+      || (crossing_stb_i && (pixel_read || count_read || resync));
+
+  nd_clock_gate u_core_gate (
+      .clk_i    (clk_i),
+      .en_i     (core_enable),
+      .test_en_i(1'b0),
+      .clk_o    (clk_core)
+  );
+
+  // Digital injection
+  // The broadcast forces the selected pixels at the edge of its own crossing,
+  // and the masks are kept for the remaining width-1 crossings.
+  logic [InjectWidthWidth-1:0] inject_left_d, inject_left_q;
+  logic [InjectMaskWidth-1:0] inject_row_mask_q;
+  logic [InjectMaskWidth-1:0] inject_col_mask_q;
+  logic digital_now;
+  logic force_held;
+  logic [InjectMaskWidth-1:0] force_row_mask;
+  logic [InjectMaskWidth-1:0] force_col_mask;
+
+  assign digital_now = inject && bcast_i.op.digital;
+  assign force_held = (inject_left_q != '0);
+  assign force_row_mask = digital_now ? op_row_mask : inject_row_mask_q;
+  assign force_col_mask = digital_now ? op_col_mask : inject_col_mask_q;
+
+  always_comb begin
+    inject_left_d = force_held ? inject_left_q - 1'b1 : '0;
+    if (digital_now) begin
+      inject_left_d = (bcast_i.op.width == '0) ? '0 : bcast_i.op.width - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_bx or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_left_q <= '0;
+      inject_row_mask_q <= '0;
+      inject_col_mask_q <= '0;
+    end else begin
+      inject_left_q <= inject_left_d;
+      if (digital_now) begin
+        inject_row_mask_q <= op_row_mask;
+        inject_col_mask_q <= op_col_mask;
+      end
+    end
+  end
+
+  // Regions
+  nd_pixel_config_t [CoreRegions-1:0][RegionPixels-1:0] region_cfg;
+  nd_slot_view_t [CoreRegions-1:0][RegionSlots-1:0] region_slots;
+  logic [CoreRegions-1:0][RegionSlots-1:0][TagCountWidth-1:0] region_advance;
+  logic [CoreRegions-1:0][RegionCountWidth-1:0] region_stored;
+  logic [CoreRegions-1:0][RegionCountWidth-1:0] region_lost;
+  logic [CoreRegions-1:0] region_hitor;
+  logic drop_matched;
+
+  // A resync drops the matched slots at its own edge, and a disabled column
+  // keeps dropping them
+  assign drop_matched = resync || !column_enable_i;
+
+  for (genvar region = 0; region < CoreRegions; region++) begin : gen_region
+    localparam int unsigned RegionRow = region / RegionCols;
+    localparam int unsigned RegionCol = region % RegionCols;
+
+    logic [RegionPixels-1:0] disc;
+    logic [RegionPixels-1:0] force_hit;
+    logic [RegionPixels-1:0] cfg_write;
+    logic [RegionPixels-1:0] analog_pulse;
+    nd_pixel_config_t [RegionSize-1:0] cfg_data;
+
+    for (genvar pixel = 0; pixel < RegionPixels; pixel++) begin : gen_pixel
+      localparam int unsigned Row = RegionRow * RegionSize + pixel / RegionSize;
+      localparam int unsigned Col = RegionCol * RegionSize + pixel % RegionSize;
+      localparam int unsigned Index = Row * CoreSize + Col;
+
+      logic inject_enable;
+      assign inject_enable = region_cfg[region][pixel].inject_enable;
+
+      assign disc[pixel] = disc_i[Index];
+      assign force_hit[pixel] = (digital_now || force_held) && inject_enable
+          && force_row_mask[Row] && force_col_mask[Col];
+      assign analog_pulse[pixel] = inject && !bcast_i.op.digital && inject_enable
+          && op_row_mask[Row] && op_col_mask[Col];
+      assign cfg_write[pixel] = pixel_write && (bcast_i.op.pair == 2'(RegionCol))
+          && (bcast_i.op.all_rows || (op_row_in_core == 3'(Row)));
+      assign trim_o[Index] = region_cfg[region][pixel].trim;
+      assign inject_o[Index] = analog_pulse[pixel];
+    end
+
+    for (genvar col = 0; col < RegionSize; col++) begin : gen_cfg_data
+      assign cfg_data[col] = bcast_i.op.data[col*PixelConfigWidth+:PixelConfigWidth];
+    end
+
+    nd_region_buffer u_region (
+        .clk_bx_i      (clk_bx),
+        .rst_ni        (rst_ni),
+        .bcast_i       (bcast_i),
+        .enable_i      (column_enable_i),
+        .disc_i        (disc),
+        .force_i       (force_hit),
+        .cfg_write_i   (cfg_write),
+        .cfg_data_i    (cfg_data),
+        .cfg_o         (region_cfg[region]),
+        .slot_o        (region_slots[region]),
+        .slot_advance_i(region_advance[region]),
+        .drop_matched_i(drop_matched),
+        .stored_o      (region_stored[region]),
+        .lost_o        (region_lost[region]),
+        .hitor_o       (region_hitor[region])
+    );
+  end
+
+  // Per-crossing sums
+  logic [CrossingCountWidth-1:0] stored_sum;
+  logic [CrossingCountWidth-1:0] lost_sum;
+
+  always_comb begin
+    stored_sum = '0;
+    lost_sum   = '0;
+    for (int region = 0; region < CoreRegions; region++) begin
+      stored_sum = stored_sum + CrossingCountWidth'(region_stored[region]);
+      lost_sum   = lost_sum + CrossingCountWidth'(region_lost[region]);
+    end
+  end
+
+  assign stored_o = stored_sum;
+  assign lost_o   = lost_sum;
+  assign hitor_o  = |region_hitor;
+
+  // Hit counters
+  // The sums of the last edge are added at the next one. A read takes the
+  // counter with those sums included, so it covers every crossing before its own.
+  logic [CounterWidth-1:0] stored_count_d, stored_count_q;
+  logic [CounterWidth-1:0] lost_count_d, lost_count_q;
+
+  assign stored_count_d = stored_count_q + CounterWidth'(stored_sum);
+  assign lost_count_d   = lost_count_q + CounterWidth'(lost_sum);
+
+  always_ff @(posedge clk_bx or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_count_q <= '0;
+      lost_count_q   <= '0;
+    end else begin
+      stored_count_q <= stored_count_d;
+      lost_count_q   <= lost_count_d;
+    end
+  end
+
+  // Readback items
+  logic readback_valid;
+  nd_chain_item_t readback_item;
+  logic [RegionIndexWidth-1:0] read_region;
+  logic read_row_in_region;
+  nd_pixel_config_t [RegionPixels-1:0] read_cfg;
+  logic [RegDataWidth-1:0] pixel_data;
+  logic [RegDataWidth-1:0] count_data;
+  nd_readback_kind_e count_kind;
+
+  assign read_region = {op_row_in_core[2:1], bcast_i.op.pair};
+  assign read_row_in_region = op_row_in_core[0];
+  assign read_cfg = region_cfg[read_region];
+  assign pixel_data = read_row_in_region ? {read_cfg[3], read_cfg[2]} : {read_cfg[1], read_cfg[0]};
+  assign count_kind = bcast_i.op.data[0] ? ReadbackLost : ReadbackStored;
+  assign count_data = bcast_i.op.data[0] ? lost_count_d : stored_count_d;
+  assign readback_valid = crossing_stb_i && (pixel_read || count_read);
+
+  always_comb begin
+    readback_item.kind = ItemReadback;
+    readback_item.core_row = core_row_i;
+    if (pixel_read) begin
+      readback_item.tag = {2'b00, read_row_in_region, 2'(ReadbackPixel)};
+      readback_item.region = read_region;
+      readback_item.tot = pixel_data;
+    end else begin
+      readback_item.tag = {3'b000, 2'(count_kind)};
+      readback_item.region = '0;
+      readback_item.tot = count_data;
+    end
+  end
+
+  // Gather engine and chain stage
+  nd_core_ctrl u_ctrl (
+      .clk_bx_i        (clk_bx),
+      .clk_core_i      (clk_core),
+      .rst_ni          (rst_ni),
+      .crossing_stb_i  (crossing_stb_i),
+      .column_enable_i (column_enable_i),
+      .is_top_i        (is_top_i),
+      .core_row_i      (core_row_i),
+      .bcast_i         (bcast_i),
+      .resync_i        (resync),
+      .slot_i          (region_slots),
+      .slot_advance_o  (region_advance),
+      .readback_valid_i(readback_valid),
+      .readback_item_i (readback_item),
+      .in_valid_i      (in_valid_i),
+      .in_ready_o      (in_ready_o),
+      .in_item_i       (in_item_i),
+      .out_valid_o     (out_valid_o),
+      .out_ready_i     (out_ready_i),
+      .out_item_o      (out_item_o),
+      .busy_o          (core_busy)
+  );
+
+  // Assertions
+  `ND_ASSERT(disabled_chain_empty_a, !column_enable_i |=> !out_valid_o, clk_i, rst_ni)
+  `ND_ASSERT(item_taken_when_clocked_a, (in_valid_i && in_ready_o) |-> core_enable, clk_i, rst_ni)
+  `ND_ASSERT_KNOWN(inputs_known_a, {crossing_stb_i, column_enable_i, is_top_i, in_valid_i,
+                                    out_ready_i}, clk_i, rst_ni)
+  `ND_COVER(core_clock_idle_c, !core_enable, clk_i, rst_ni)
+
+endmodule

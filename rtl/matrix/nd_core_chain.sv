@@ -1,0 +1,191 @@
+// Column chain stage of one core.
+// Items from the core above pass through a two-entry stage until the done
+// token of the next tag arrives. The core then holds the token, blocks the
+// stage above, sends its own queue entries up to its end-of-tag entry and
+// passes the token on. The top core has no input and sends its queue in order,
+// turning each end-of-tag entry into the token. Readback items go in only
+// while no token is held.
+
+`include "nd_assert.svh"
+
+module nd_core_chain
+  import nd_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          flush_i,
+    input  logic           [TagWidth-1:0] restart_tag_i,
+    input  logic                          is_top_i,
+    input  logic                          queue_valid_i,
+    input  nd_chain_item_t                queue_item_i,
+    output logic                          queue_pop_o,
+    input  logic                          readback_valid_i,
+    input  nd_chain_item_t                readback_item_i,
+    input  logic                          in_valid_i,
+    output logic                          in_ready_o,
+    input  nd_chain_item_t                in_item_i,
+    output logic                          out_valid_o,
+    input  logic                          out_ready_i,
+    output nd_chain_item_t                out_item_o,
+    output logic                          busy_o
+);
+
+  localparam int unsigned StageDepth = 2;
+  localparam int unsigned StageCountWidth = $clog2(StageDepth + 1);
+  localparam int unsigned ItemWidth = $bits(nd_chain_item_t);
+
+  logic                                 stage_push;
+  logic                                 stage_space;
+  nd_chain_item_t                       stage_item;
+  logic                                 stage_pop;
+  logic           [StageCountWidth-1:0] stage_count;
+  logic           [StageCountWidth-1:0] stage_count_next;
+
+  logic holding_d, holding_q;
+  logic ready_d, ready_q;
+  logic readback_pending_d, readback_pending_q;
+  nd_chain_item_t readback_item_q;
+  logic           in_fire;
+  logic           in_is_token;
+  logic           queue_is_done;
+  logic           queue_pop;
+  logic           readback_send;
+  logic [TagWidth-1:0] token_tag_d, token_tag_q;
+
+  assign in_fire = in_valid_i && ready_q && !is_top_i;
+  assign in_is_token = (in_item_i.kind == ItemDone);
+  assign queue_is_done = (queue_item_i.kind == ItemDone);
+
+  // Source selection
+  always_comb begin
+    stage_push = 1'b0;
+    stage_item = queue_item_i;
+    queue_pop = 1'b0;
+    readback_send = 1'b0;
+    holding_d = holding_q;
+
+    if (in_fire) begin
+      // The token is passed on at once when this core has nothing for the tag
+      if (in_is_token) begin
+        if (queue_valid_i && queue_is_done) begin
+          stage_push = 1'b1;
+          stage_item = queue_item_i;
+          queue_pop  = 1'b1;
+        end else begin
+          holding_d = 1'b1;
+        end
+      end else begin
+        stage_push = 1'b1;
+        stage_item = in_item_i;
+      end
+    end else if (readback_pending_q && !holding_q && !ready_q && stage_space) begin
+      stage_push = 1'b1;
+      stage_item = readback_item_q;
+      readback_send = 1'b1;
+    end else if ((holding_q || is_top_i) && queue_valid_i && stage_space) begin
+      stage_push = 1'b1;
+      stage_item = queue_item_i;
+      queue_pop  = 1'b1;
+      holding_d  = !queue_is_done;
+    end
+  end
+
+  // Readback holding register
+  always_comb begin
+    readback_pending_d = readback_pending_q && !readback_send;
+    if (readback_valid_i) begin
+      readback_pending_d = 1'b1;
+    end
+  end
+
+  // Input ready for the next cycle
+  // The stage above sees a registered ready, so a slot is kept free for its
+  // item whatever the stage below does in the next cycle.
+  assign stage_count_next = stage_count + StageCountWidth'(stage_push)
+      - StageCountWidth'(stage_pop);
+  assign ready_d = !holding_d && !readback_pending_d && !is_top_i
+      && (stage_count_next < StageCountWidth'(StageDepth));
+
+  // Token order
+  always_comb begin
+    token_tag_d = token_tag_q;
+    if (stage_push && (stage_item.kind == ItemDone)) begin
+      token_tag_d = token_tag_q + 1'b1;
+    end
+    if (flush_i) begin
+      token_tag_d = restart_tag_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holding_q <= 1'b0;
+      ready_q <= 1'b0;
+      readback_pending_q <= 1'b0;
+      token_tag_q <= '0;
+    end else if (flush_i) begin
+      holding_q <= 1'b0;
+      ready_q <= !is_top_i;
+      readback_pending_q <= 1'b0;
+      token_tag_q <= token_tag_d;
+    end else begin
+      holding_q <= holding_d;
+      ready_q <= ready_d;
+      readback_pending_q <= readback_pending_d;
+      token_tag_q <= token_tag_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (readback_valid_i && !readback_pending_q) begin
+      readback_item_q <= readback_item_i;
+    end
+  end
+
+  // Elastic stage
+  logic stage_ready;
+
+  nd_fifo #(
+      .WIDTH(ItemWidth),
+      .DEPTH(StageDepth)
+  ) u_stage (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (stage_push && !flush_i),
+      .in_ready_o (stage_ready),
+      .in_data_i  (stage_item),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_item_o),
+      .count_o    (stage_count)
+  );
+
+  assign stage_space = stage_ready;
+  assign stage_pop = out_valid_o && out_ready_i;
+  assign queue_pop_o = queue_pop && !flush_i;
+  assign in_ready_o = ready_q;
+  assign busy_o = holding_q || readback_pending_q || out_valid_o || (!ready_q && !is_top_i);
+
+  // Assertions
+  `ND_ASSERT(no_push_when_full_a, stage_push |-> stage_space, clk_i, rst_ni)
+  `ND_ASSERT(token_order_a,
+             (stage_push && (stage_item.kind == ItemDone)) |-> (stage_item.tag == token_tag_q),
+             clk_i, rst_ni)
+  `ND_ASSERT(
+      token_matches_queue_a,
+      (in_fire && in_is_token && queue_valid_i && queue_is_done) |-> (queue_item_i.tag == in_item_i.tag),
+      clk_i, rst_ni)
+  `ND_ASSERT(no_token_while_holding_a, in_fire |-> !holding_q, clk_i, rst_ni)
+  `ND_ASSERT(top_has_no_input_a, is_top_i |-> !in_valid_i, clk_i, rst_ni)
+  `ND_ASSERT(out_held_a, (out_valid_o && !out_ready_i && !flush_i) |=> (out_valid_o && $stable
+                         (out_item_o)), clk_i, rst_ni)
+  `ND_ASSERT_KNOWN(control_known_a, {flush_i, in_valid_i, out_ready_i, queue_valid_i,
+                                     readback_valid_i}, clk_i, rst_ni)
+  `ND_COVER(token_held_c, holding_q && !queue_valid_i, clk_i, rst_ni)
+  `ND_COVER(token_forwarded_c, in_fire && in_is_token && queue_valid_i && queue_is_done, clk_i,
+            rst_ni)
+  `ND_COVER(readback_inserted_c, readback_send, clk_i, rst_ni)
+  `ND_COVER(readback_overrun_c, readback_valid_i && readback_pending_q, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,391 @@
+// Gather engine, core queue and tag tracking of one core.
+// Closes are counted on the crossing clock. Once a tag has closed, we take a
+// snapshot of the slots that match it and move them, lowest scan position
+// first, one per cycle into the queue, then write the end-of-tag entry. Tags
+// taken from a slot are held as pending updates until the next crossing edge,
+// and the match sees each slot through them, so a slot can be gathered for
+// consecutive tags within one crossing and never twice for one tag.
+
+`include "nd_assert.svh"
+
+module nd_core_ctrl
+  import nd_pkg::*;
+(
+    input  logic                                                                  clk_bx_i,
+    input  logic                                                                  clk_core_i,
+    input  logic                                                                  rst_ni,
+    input  logic                                                                  crossing_stb_i,
+    input  logic                                                                  column_enable_i,
+    input  logic                                                                  is_top_i,
+    input  logic           [CoreRowWidth-1:0]                                     core_row_i,
+    input  nd_bcast_t                                                             bcast_i,
+    input  logic                                                                  resync_i,
+    input  nd_slot_view_t  [ CoreRegions-1:0][RegionSlots-1:0]                    slot_i,
+    output logic           [ CoreRegions-1:0][RegionSlots-1:0][TagCountWidth-1:0] slot_advance_o,
+    input  logic                                                                  readback_valid_i,
+    input  nd_chain_item_t                                                        readback_item_i,
+    input  logic                                                                  in_valid_i,
+    output logic                                                                  in_ready_o,
+    input  nd_chain_item_t                                                        in_item_i,
+    output logic                                                                  out_valid_o,
+    input  logic                                                                  out_ready_i,
+    output nd_chain_item_t                                                        out_item_o,
+    output logic                                                                  busy_o
+);
+
+  localparam int unsigned CoreSlots = CoreRegions * RegionSlots;
+  localparam int unsigned ScanWidth = $clog2(CoreSlots);
+  localparam int unsigned GroupCount = CoreRegions;
+  localparam int unsigned TotalWidth = TagWidth + 1;
+  localparam int unsigned QueueDepth = 16;
+  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
+  localparam logic [TotalWidth-1:0] AllTagsClosed = TotalWidth'(NumTags);
+
+  // Queue entries leave out the core row, which is added at the queue output
+  typedef struct packed {
+    nd_item_kind_e kind;
+    logic [TagWidth-1:0] tag;
+    logic [RegionIndexWidth-1:0] region;
+    logic [RegionPixels-1:0][TotWidth-1:0] tot;
+  } queue_entry_t;
+
+  typedef enum logic {
+    GatherIdle,
+    GatherScan
+  } gather_state_e;
+
+  // Region index of a scan position: quarter-cores TL, TR, BL, BR, and inside
+  // each the regions (0,0), (0,1), (1,0), (1,1)
+  function automatic logic [RegionIndexWidth-1:0] scan_region(input logic [3:0] position);
+    logic [1:0] region_row;
+    logic [1:0] region_col;
+    region_row = {position[3], position[1]};
+    region_col = {position[2], position[0]};
+    return {region_row, region_col};
+  endfunction
+
+  // Tag tracking on the crossing clock
+  // A resync restarts the core at the builder's next tag and replays the tags
+  // from there up to the last close. When the close pointer equals the restart
+  // tag we take it that none of them has closed: the other reading, all 32
+  // closed and none released, cannot be told apart from the broadcast.
+  logic [TagWidth-1:0] close_next_d, close_next_q;
+  logic [TotalWidth-1:0] close_total_d, close_total_q;
+  logic [TagWidth-1:0] restart_tag;
+  logic [TagWidth-1:0] restart_distance;
+
+  assign restart_tag = bcast_i.op.data[TagWidth-1:0];
+  assign restart_distance = close_next_d - restart_tag;
+
+  always_comb begin
+    close_next_d  = close_next_q;
+    close_total_d = close_total_q;
+
+    if (bcast_i.close_valid) begin
+      close_next_d  = bcast_i.close_tag + 1'b1;
+      close_total_d = close_total_q + 1'b1;
+    end
+
+    // The core side restarts its own count from zero at the same edge
+    if (resync_i) begin
+      close_total_d = TotalWidth'(restart_distance);
+    end
+  end
+
+  always_ff @(posedge clk_bx_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_next_q  <= '0;
+      close_total_q <= '0;
+    end else begin
+      close_next_q  <= close_next_d;
+      close_total_q <= close_total_d;
+    end
+  end
+
+  // Restart
+  logic flush;
+  logic resync_now;
+
+  assign resync_now = crossing_stb_i && resync_i;
+  assign flush = resync_now || !column_enable_i;
+
+  // Gather engine
+  gather_state_e gather_state_d, gather_state_q;
+  logic [TagWidth-1:0] gather_tag_d, gather_tag_q;
+  logic [TotalWidth-1:0] gather_total_d, gather_total_q;
+  logic [TotalWidth-1:0] outstanding;
+  logic [ CoreSlots-1:0] match_now;
+  logic [CoreSlots-1:0] match_d, match_q;
+  logic [GroupCount-1:0] group_any;
+  logic [3:0] first_group;
+  logic [RegionSlots-1:0] group_bits;
+  logic [SlotIndexWidth-1:0] first_slot;
+  logic [ScanWidth-1:0] first_index;
+  logic select_d, select_q;
+  logic end_of_tag_d, end_of_tag_q;
+  logic [ScanWidth-1:0] select_index_d, select_index_q;
+  logic [TagWidth-1:0] stage_tag_d, stage_tag_q;
+  logic [QueueCountWidth-1:0] queue_count;
+  logic queue_room;
+  logic [CoreRegions-1:0][RegionSlots-1:0][TagCountWidth-1:0] pending_d, pending_q;
+
+  assign outstanding = close_total_q - gather_total_q;
+
+  // Effective view: a slot matches the tag once its pending updates are taken off
+  for (genvar position = 0; position < CoreRegions; position++) begin : gen_match_region
+    localparam logic [RegionIndexWidth-1:0] Region = scan_region(4'(position));
+    for (genvar slot = 0; slot < RegionSlots; slot++) begin : gen_match_slot
+      logic [TagCountWidth-1:0] pending;
+      assign pending = pending_q[Region][slot];
+      assign match_now[position*RegionSlots+slot] = (slot_i[Region][slot].state == SlotMatched)
+          && (pending < slot_i[Region][slot].count)
+          && ((slot_i[Region][slot].first_tag + TagWidth'(pending)) == gather_tag_q);
+    end
+  end
+
+  // Lowest remaining match, found per region group and then inside the group
+  for (genvar group = 0; group < GroupCount; group++) begin : gen_group
+    assign group_any[group] = |match_q[group*RegionSlots+:RegionSlots];
+  end
+
+  always_comb begin
+    first_group = '0;
+    for (int group = GroupCount - 1; group >= 0; group--) begin
+      if (group_any[group]) begin
+        first_group = 4'(group);
+      end
+    end
+    group_bits = match_q[first_group*RegionSlots+:RegionSlots];
+    first_slot = '0;
+    for (int slot = RegionSlots - 1; slot >= 0; slot--) begin
+      if (group_bits[slot]) begin
+        first_slot = SlotIndexWidth'(slot);
+      end
+    end
+    first_index = {first_group, first_slot};
+  end
+
+  // Room for the entry in the read stage and one more
+  assign queue_room = (queue_count + QueueCountWidth'(select_q || end_of_tag_q))
+      < QueueCountWidth'(QueueDepth);
+
+  always_comb begin
+    gather_state_d = gather_state_q;
+    gather_tag_d = gather_tag_q;
+    gather_total_d = gather_total_q;
+    match_d = match_q;
+    select_d = 1'b0;
+    end_of_tag_d = 1'b0;
+    select_index_d = select_index_q;
+    stage_tag_d = stage_tag_q;
+
+    case (gather_state_q)
+      GatherIdle: begin
+        // Wait for the last record's pending update before taking a snapshot
+        if ((outstanding != '0) && !select_q) begin
+          match_d = match_now;
+          gather_state_d = GatherScan;
+        end
+      end
+      GatherScan: begin
+        if (queue_room) begin
+          stage_tag_d = gather_tag_q;
+          if (|group_any) begin
+            select_d = 1'b1;
+            select_index_d = first_index;
+            match_d[first_index] = 1'b0;
+          end else begin
+            end_of_tag_d   = 1'b1;
+            gather_tag_d   = gather_tag_q + 1'b1;
+            gather_total_d = gather_total_q + 1'b1;
+            gather_state_d = GatherIdle;
+          end
+        end
+      end
+      default: begin
+        gather_state_d = GatherIdle;
+      end
+    endcase
+
+    // A disabled column keeps up with the closes and gathers nothing
+    if (!column_enable_i) begin
+      gather_state_d = GatherIdle;
+      gather_tag_d = close_next_q;
+      gather_total_d = close_total_q;
+      select_d = 1'b0;
+      end_of_tag_d = 1'b0;
+    end
+    if (resync_now) begin
+      gather_state_d = GatherIdle;
+      gather_tag_d = restart_tag;
+      gather_total_d = '0;
+      select_d = 1'b0;
+      end_of_tag_d = 1'b0;
+    end
+  end
+
+  // Read stage
+  nd_slot_view_t selected_view;
+  logic [RegionIndexWidth-1:0] selected_region;
+  logic [SlotIndexWidth-1:0] selected_slot;
+  queue_entry_t queue_entry;
+  logic queue_push;
+
+  assign selected_region = scan_region(select_index_q[ScanWidth-1:SlotIndexWidth]);
+  assign selected_slot   = select_index_q[SlotIndexWidth-1:0];
+  assign selected_view   = slot_i[selected_region][selected_slot];
+
+  always_comb begin
+    queue_entry.kind = select_q ? ItemRecord : ItemDone;
+    queue_entry.tag = stage_tag_q;
+    queue_entry.region = select_q ? selected_region : '0;
+    queue_entry.tot = select_q ? selected_view.tot : '0;
+  end
+
+  assign queue_push = (select_q || end_of_tag_q) && !flush;
+
+  // Pending updates, handed to the regions at the crossing edge
+  always_comb begin
+    pending_d = crossing_stb_i ? '0 : pending_q;
+    if (select_q) begin
+      pending_d[selected_region][selected_slot] =
+          (crossing_stb_i ? '0 : pending_q[selected_region][selected_slot]) + 1'b1;
+    end
+    if (flush) begin
+      pending_d = '0;
+    end
+  end
+
+  assign slot_advance_o = pending_q;
+
+  always_ff @(posedge clk_core_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gather_state_q <= GatherIdle;
+      gather_tag_q <= '0;
+      gather_total_q <= '0;
+      match_q <= '0;
+      select_q <= 1'b0;
+      end_of_tag_q <= 1'b0;
+      select_index_q <= '0;
+      stage_tag_q <= '0;
+      pending_q <= '0;
+    end else begin
+      gather_state_q <= gather_state_d;
+      gather_tag_q <= gather_tag_d;
+      gather_total_q <= gather_total_d;
+      match_q <= match_d;
+      select_q <= select_d;
+      end_of_tag_q <= end_of_tag_d;
+      select_index_q <= select_index_d;
+      stage_tag_q <= stage_tag_d;
+      pending_q <= pending_d;
+    end
+  end
+
+  // Core queue
+  localparam int unsigned QueueWidth = $bits(queue_entry_t);
+
+  logic queue_in_ready;
+  logic queue_valid;
+  logic queue_pop;
+  queue_entry_t queue_head;
+  nd_chain_item_t queue_item;
+
+  nd_fifo #(
+      .WIDTH(QueueWidth),
+      .DEPTH(QueueDepth)
+  ) u_queue (
+      .clk_i      (clk_core_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush),
+      .in_valid_i (queue_push),
+      .in_ready_o (queue_in_ready),
+      .in_data_i  (queue_entry),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_pop),
+      .out_data_o (queue_head),
+      .count_o    (queue_count)
+  );
+
+  always_comb begin
+    queue_item.kind = queue_head.kind;
+    queue_item.tag = queue_head.tag;
+    queue_item.core_row = core_row_i;
+    queue_item.region = queue_head.region;
+    queue_item.tot = queue_head.tot;
+  end
+
+  // Chain stage
+  logic chain_busy;
+
+  nd_core_chain u_chain (
+      .clk_i           (clk_core_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush),
+      .restart_tag_i   (gather_tag_d),
+      .is_top_i        (is_top_i),
+      .queue_valid_i   (queue_valid),
+      .queue_item_i    (queue_item),
+      .queue_pop_o     (queue_pop),
+      .readback_valid_i(readback_valid_i && column_enable_i),
+      .readback_item_i (readback_item_i),
+      .in_valid_i      (in_valid_i),
+      .in_ready_o      (in_ready_o),
+      .in_item_i       (in_item_i),
+      .out_valid_o     (out_valid_o),
+      .out_ready_i     (out_ready_i),
+      .out_item_o      (out_item_o),
+      .busy_o          (chain_busy)
+  );
+
+  // Work for the core clock, all from registers
+  assign busy_o = (outstanding != '0) || (gather_state_q != GatherIdle) || select_q
+      || end_of_tag_q || queue_valid || (pending_q != '0) || chain_busy;
+
+  // Assertions
+  logic unused_bcast;
+  assign unused_bcast = ^{bcast_i.stamp, bcast_i.decide_stamp, bcast_i.flush, bcast_i.op};
+
+`ifndef SYNTHESIS
+  // Checker state: a tag is marked at its close and unmarked when it appears
+  // in a decision again, which only happens after it was released and reissued
+  logic [NumTags-1:0] closed_check_q;
+
+  always_ff @(posedge clk_bx_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_check_q <= '0;
+    end else begin
+      for (int tag = 0; tag < NumTags; tag++) begin
+        for (int offset = 0; offset < WindowMax; offset++) begin
+          if (bcast_i.decide_valid && (TagCountWidth'(offset) < bcast_i.tag_count)
+              && (bcast_i.first_tag + TagWidth'(offset) == TagWidth'(tag))) begin
+            closed_check_q[tag] <= 1'b0;
+          end
+        end
+        if (bcast_i.close_valid && (bcast_i.close_tag == TagWidth'(tag))) begin
+          closed_check_q[tag] <= 1'b1;
+        end
+      end
+    end
+  end
+`endif
+
+  `ND_ASSERT(closes_in_order_a, bcast_i.close_valid |-> (bcast_i.close_tag == close_next_q),
+             clk_bx_i, rst_ni)
+  `ND_ASSERT(
+      gather_closed_only_a,
+      ((gather_state_q == GatherIdle) && (gather_state_d == GatherScan)) |-> closed_check_q[gather_tag_q],
+      clk_core_i, rst_ni)
+  `ND_ASSERT(outstanding_in_range_a, outstanding <= AllTagsClosed, clk_core_i, rst_ni)
+  `ND_ASSERT(queue_never_overflows_a, queue_push |-> queue_in_ready, clk_core_i, rst_ni)
+  `ND_ASSERT(
+      selected_slot_matches_a,
+      select_q |-> ((selected_view.state == SlotMatched) && (pending_q[selected_region][selected_slot] < selected_view.count) && ((selected_view.first_tag + TagWidth'(pending_q[selected_region][selected_slot])) == stage_tag_q)),
+      clk_core_i, rst_ni)
+  `ND_ASSERT_KNOWN(control_known_a, {crossing_stb_i, column_enable_i, resync_i, in_valid_i,
+                                     out_ready_i, readback_valid_i}, clk_core_i, rst_ni)
+  `ND_COVER(queue_full_c, !queue_in_ready, clk_core_i, rst_ni)
+  `ND_COVER(gather_at_edge_c, select_q && crossing_stb_i, clk_core_i, rst_ni)
+  `ND_COVER(all_tags_outstanding_c, outstanding == AllTagsClosed, clk_core_i, rst_ni)
+
+endmodule
