@@ -1,0 +1,1110 @@
+// Unit test of nd_core: a top core feeding a second core, checked against a
+// model of the region slots and the chain written from the specification
+
+`include "nd_assert.svh"
+
+module tb_core;
+
+  import nd_pkg::*;
+
+  localparam int unsigned Cores = 2;
+  localparam int unsigned CorePixels = CoreSize * CoreSize;
+  localparam int unsigned AllPixels = Cores * CorePixels;
+  localparam int unsigned AllRegions = Cores * CoreRegions;
+  localparam logic [CoreColWidth-1:0] Column = 6'd5;
+  localparam int DecideDelayCrossings = DecideDelay;
+  localparam int StampSpan = 1 << StampWidth;
+
+  // Clock, phase and reset
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.0 clk = !clk;
+  end
+
+  // Devices under test
+  logic crossing_stb;
+  nd_bcast_t bcast;
+  logic column_enable;
+  logic [Cores-1:0][CorePixels-1:0] disc;
+  logic [Cores-1:0][CorePixels-1:0][TrimWidth-1:0] trim;
+  logic [Cores-1:0][CorePixels-1:0] inject;
+  logic [Cores-1:0] hitor;
+  logic [Cores-1:0][6:0] stored;
+  logic [Cores-1:0][6:0] lost;
+  logic link_valid;
+  logic link_ready;
+  nd_chain_item_t link_item;
+  logic out_valid;
+  logic out_ready;
+  nd_chain_item_t out_item;
+  nd_chain_item_t no_item;
+  logic top_in_ready;
+
+  assign no_item = '0;
+
+  nd_core u_top (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .crossing_stb_i (crossing_stb),
+      .bcast_i        (bcast),
+      .core_row_i     (6'd0),
+      .core_col_i     (Column),
+      .is_top_i       (1'b1),
+      .column_enable_i(column_enable),
+      .disc_i         (disc[0]),
+      .trim_o         (trim[0]),
+      .inject_o       (inject[0]),
+      .in_valid_i     (1'b0),
+      .in_ready_o     (top_in_ready),
+      .in_item_i      (no_item),
+      .out_valid_o    (link_valid),
+      .out_ready_i    (link_ready),
+      .out_item_o     (link_item),
+      .hitor_o        (hitor[0]),
+      .stored_o       (stored[0]),
+      .lost_o         (lost[0])
+  );
+
+  nd_core u_second (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .crossing_stb_i (crossing_stb),
+      .bcast_i        (bcast),
+      .core_row_i     (6'd1),
+      .core_col_i     (Column),
+      .is_top_i       (1'b0),
+      .column_enable_i(column_enable),
+      .disc_i         (disc[1]),
+      .trim_o         (trim[1]),
+      .inject_o       (inject[1]),
+      .in_valid_i     (link_valid),
+      .in_ready_o     (link_ready),
+      .in_item_i      (link_item),
+      .out_valid_o    (out_valid),
+      .out_ready_i    (out_ready),
+      .out_item_o     (out_item),
+      .hitor_o        (hitor[1]),
+      .stored_o       (stored[1]),
+      .lost_o         (lost[1])
+  );
+
+  // Per-region loss of the last edge. The specification leaves the readout
+  // time of a matched slot open, so where a leading edge meets a full region
+  // whose slot may just have been read out, this settles which way it went.
+  logic [AllRegions-1:0][2:0] region_lost;
+  logic [AllRegions-1:0][2:0] region_stored;
+  int edge_region[AllRegions];
+
+  for (genvar region = 0; region < CoreRegions; region++) begin : gen_probe
+    assign region_lost[region] = u_top.gen_region[region].u_region.lost_o;
+    assign region_stored[region] = u_top.gen_region[region].u_region.stored_o;
+    assign region_stored[CoreRegions+region] = u_second.gen_region[region].u_region.stored_o;
+    assign region_lost[CoreRegions+region] = u_second.gen_region[region].u_region.lost_o;
+  end
+
+  // A resync drops whatever the chain holds, so an item may vanish at its edge
+  logic resync_edge;
+  assign resync_edge = crossing_stb && (bcast.op.op == BcastResync) && (bcast.op.column == Column);
+
+  `ND_ASSERT(link_held_a, (link_valid && !link_ready && !resync_edge) |=> (link_valid && $stable
+                          (link_item)), clk, rst_n)
+  `ND_ASSERT(out_held_a, (out_valid && !out_ready && !resync_edge) |=> (out_valid && $stable
+                         (out_item)), clk, rst_n)
+
+  // Case settings
+  int latency;
+  int window;
+  int crossings;
+  int ready_percent;
+  int errors;
+  int records_checked;
+  int dones_checked;
+  int readbacks_checked;
+  int losses_seen;
+  int ambiguous_resolved;
+  string case_name;
+
+  // Plan of the case, by crossing
+  logic [AllPixels-1:0] disc_plan[int];
+  bit trigger_plan[int];
+  nd_bcast_op_t op_plan[int];
+  bit flush_plan[int];
+  bit hold_ready_plan[int];
+  bit disable_plan[int];
+  // Trigger unit played by the testbench
+  int trigger_tag_at[int];
+  int next_tag;
+  bit tag_busy[NumTags];
+  bit tag_closed[NumTags];
+  int tag_close_crossing[NumTags];
+
+  // Model of the region slots
+  typedef struct {
+    int state;  // 1 waiting, 2 matched
+    int stamp;
+    bit [RegionPixels-1:0] counting;
+    int tot[RegionPixels];
+    int last_tag;
+    int last_close;
+    bit certain_free;
+    bit tentative;
+  } model_slot_t;
+
+  model_slot_t slots[AllRegions][$];
+  bit [AllPixels-1:0] previous_sample;
+  nd_pixel_config_t pixel_cfg[AllPixels];
+  int stored_count[Cores];
+  int lost_count[Cores];
+  int edge_stored[Cores];
+  int edge_lost[Cores];
+  bit edge_hitor[Cores];
+  int force_left;
+  logic [InjectMaskWidth-1:0] force_row_mask;
+  logic [InjectMaskWidth-1:0] force_col_mask;
+
+  // Ambiguous leading edges waiting for the next edge: region and pixel count
+  int ambiguous_pixels[AllRegions];
+
+  // Expected and received records per tag: key core_row, region, tot
+  int expected_records[NumTags][$];
+  int received_records[NumTags][$];
+  int last_rank[NumTags];
+  int expected_done_tag;
+  int expected_readback[$];  // Time and the latency from a close to its done token at the output
+  longint cycle;
+  longint close_cycle[NumTags];
+  bit tag_has_records[NumTags];
+  longint empty_latency_min;
+  longint empty_latency_max;
+  int crossing;
+  int phase;
+  bit running;
+  int ready_hold;
+
+  function automatic int pixel_index(int core, int row, int col);
+    return core * CorePixels + row * CoreSize + col;
+  endfunction
+
+  function automatic int region_of(int core, int row, int col);
+    return core * CoreRegions + (row / RegionSize) * (CoreSize / RegionSize) + col / RegionSize;
+  endfunction
+
+  function automatic int pixel_of_region(int global_region, int pixel);
+    int core;
+    int region;
+    int row;
+    int col;
+    core = global_region / CoreRegions;
+    region = global_region % CoreRegions;
+    row = (region / 4) * 2 + pixel / 2;
+    col = (region % 4) * 2 + pixel % 2;
+    return pixel_index(core, row, col);
+  endfunction
+
+  // Scan rank of a region: quarter-core first, then the region in the quarter
+  function automatic int scan_rank(int region);
+    int row;
+    int col;
+    row = region / 4;
+    col = region % 4;
+    return ((row / 2) * 2 + col / 2) * 4 + (row % 2) * 2 + col % 2;
+  endfunction
+
+  function automatic int record_key(int core_row, int region, logic [15:0] tot);
+    return (core_row << 20) | (region << 16) | int'(tot);
+  endfunction
+
+  function automatic int readback_key(int core_row, logic [2:0] kind, int region,
+                                      logic [15:0] data);
+    return (core_row << 24) | (int'(kind) << 20) | (region << 16) | int'(data);
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    $error("[%s] crossing %0d: %s", case_name, crossing, message);
+  endfunction
+
+  // Triggers covering a stamp
+  function automatic void covering_triggers(input int stamp, output int first, output int count);
+    first = 0;
+    count = 0;
+    for (int t = stamp + latency; t <= stamp + latency + window - 1; t++) begin
+      if (trigger_tag_at.exists(t)) begin
+        if (count == 0) first = trigger_tag_at[t];
+        count++;
+      end
+    end
+  endfunction
+
+  // Broadcast word of crossing m
+  function automatic nd_bcast_t make_word(int m);
+    nd_bcast_t word;
+    int first;
+    int count;
+    int decide;
+    word = '0;
+    word.stamp = StampWidth'(m % StampSpan);
+    decide = m - latency - window + 1 - DecideDelayCrossings;
+    word.decide_valid = 1'b1;
+    word.decide_stamp = StampWidth'((decide % StampSpan + StampSpan) % StampSpan);
+    covering_triggers(decide, first, count);
+    word.first_tag = TagWidth'(first);
+    word.tag_count = TagCountWidth'(count);
+    if (trigger_tag_at.exists(m - window + 1 - DecideDelayCrossings)) begin
+      word.close_valid = 1'b1;
+      word.close_tag   = TagWidth'(trigger_tag_at[m-window+1-DecideDelayCrossings]);
+    end
+    word.flush = flush_plan.exists(m);
+    word.op = op_plan.exists(m) ? op_plan[m] : '0;
+    if (word.op.op == BcastResync) begin
+      word.op.data = RegDataWidth'(expected_done_tag);
+    end
+    return word;
+  endfunction
+
+  function automatic bit selected_for_injection(int pixel, logic [7:0] row_mask,
+                                                logic [7:0] col_mask);
+    int row;
+    int col;
+    row = (pixel % CorePixels) / CoreSize;
+    col = pixel % CoreSize;
+    return pixel_cfg[pixel].inject_enable && row_mask[row] && col_mask[col];
+  endfunction
+
+  // Slot release after a done token
+  function automatic void release_tag(int tag);
+    for (int region = 0; region < AllRegions; region++) begin
+      for (int index = 0; index < slots[region].size(); index++) begin
+        if ((slots[region][index].state == 2) && (slots[region][index].last_tag == tag)) begin
+          slots[region][index].certain_free = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit same_records(int expected[$], int received[$]);
+    if (expected.size() != received.size()) return 1'b0;
+    foreach (expected[index]) begin
+      if (expected[index] != received[index]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Chain output
+  task automatic take_item(nd_chain_item_t item);
+    int tag;
+    int rank;
+    tag = int'(item.tag);
+    case (item.kind)
+      ItemRecord: begin
+        if (!tag_closed[tag]) fail($sformatf("record for tag %0d before its close", tag));
+        if (item.core_row > 1) fail($sformatf("record from core row %0d", item.core_row));
+        rank = int'(item.core_row) * CoreRegions + scan_rank(int'(item.region));
+        if (rank < last_rank[tag]) begin
+          fail($sformatf(
+               "record of tag %0d out of scan order (rank %0d after %0d)", tag, rank, last_rank[tag]
+               ));
+        end
+        last_rank[tag] = rank;
+        received_records[tag].push_back(record_key(item.core_row, item.region, item.tot));
+        records_checked++;
+      end
+      ItemDone: begin
+        int expected[$];
+        int received[$];
+        if (tag != expected_done_tag) begin
+          fail($sformatf("done token %0d, expected %0d", tag, expected_done_tag));
+        end
+        if (!tag_closed[tag]) fail($sformatf("done token for tag %0d before its close", tag));
+        expected = expected_records[tag];
+        received = received_records[tag];
+        expected.sort();
+        received.sort();
+        if (!same_records(expected, received)) begin
+          fail($sformatf(
+               "tag %0d: %0d records expected, %0d received", tag, expected.size(), received.size()
+               ));
+          foreach (expected[index]) $display("  expected %h", expected[index]);
+          foreach (received[index]) $display("  received %h", received[index]);
+        end
+        if (!tag_has_records[tag] && (ready_percent == 100)) begin
+          if (cycle - close_cycle[tag] < empty_latency_min)
+            empty_latency_min = cycle - close_cycle[tag];
+          if (cycle - close_cycle[tag] > empty_latency_max)
+            empty_latency_max = cycle - close_cycle[tag];
+        end
+        tag_has_records[tag] = 1'b0;
+        expected_records[tag].delete();
+        received_records[tag].delete();
+        last_rank[tag]  = 0;
+        tag_busy[tag]   = 1'b0;
+        tag_closed[tag] = 1'b0;
+        release_tag(tag);
+        expected_done_tag = (expected_done_tag + 1) % NumTags;
+        dones_checked++;
+      end
+      ItemReadback: begin
+        int key;
+        int found;
+        key   = readback_key(int'(item.core_row), item.tag[2:0], int'(item.region), item.tot);
+        found = -1;
+        foreach (expected_readback[index]) begin
+          if ((found < 0) && (expected_readback[index] == key)) found = index;
+        end
+        if (found < 0) begin
+          fail($sformatf("unexpected readback %h", key));
+        end else begin
+          expected_readback.delete(found);
+          readbacks_checked++;
+        end
+      end
+      default: fail("item of unknown kind");
+    endcase
+  endtask
+
+  // Model of one crossing edge
+  task automatic model_edge(int n, nd_bcast_t word);
+    logic [AllPixels-1:0] sample;
+    logic [AllPixels-1:0] forced;
+    int decide;
+
+    // Ambiguous leading edges of the last edge, settled by the region's own
+    // lost count, which must be one of the two allowed values
+    for (int region = 0; region < AllRegions; region++) begin
+      if (ambiguous_pixels[region] > 0) begin
+        int core;
+        int extra;
+        core  = region / CoreRegions;
+        extra = int'(region_lost[region]);
+        if (extra == ambiguous_pixels[region]) begin
+          for (int index = slots[region].size() - 1; index >= 0; index--) begin
+            if (slots[region][index].tentative) slots[region].delete(index);
+          end
+          edge_lost[core] += extra;
+          edge_stored[core] -= extra;
+          edge_region[region] = -extra;
+          lost_count[core] += extra;
+          stored_count[core] -= extra;
+          losses_seen++;
+        end else if (extra == 0) begin
+          // Slots are read out in tag order, so the slot that made room is the
+          // one with the earliest last tag, even if its done token has been
+          // seen since
+          int oldest;
+          oldest = -1;
+          for (int index = 0; index < slots[region].size(); index++) begin
+            if (slots[region][index].tentative) begin
+              slots[region][index].tentative = 1'b0;
+            end else if ((slots[region][index].state == 2)
+                         && (slots[region][index].last_close < n - 1)) begin
+              if ((oldest < 0)
+                  || (slots[region][index].last_close < slots[region][oldest].last_close)) begin
+                oldest = index;
+              end
+            end
+          end
+          if (oldest >= 0) slots[region][oldest].certain_free = 1'b1;
+        end else begin
+          fail($sformatf(
+               "region %0d lost %0d hits, the model allows 0 or %0d",
+               region,
+               extra,
+               ambiguous_pixels[region]
+               ));
+        end
+        ambiguous_pixels[region] = 0;
+        ambiguous_resolved++;
+      end
+    end
+
+    // Per-region result of the last edge: positive stored, negative lost
+    for (int region = 0; region < AllRegions; region++) begin
+      int from_design;
+      from_design = int'(region_stored[region]) - int'(region_lost[region]);
+      if (from_design != edge_region[region]) begin
+        fail($sformatf(
+             "region %0d stored %0d lost %0d, model %0d",
+             region,
+             region_stored[region],
+             region_lost[region],
+             edge_region[region]
+             ));
+        for (int index = 0; index < slots[region].size(); index++) begin
+          $display("  slot stamp %0d state %0d last tag %0d close %0d", slots[region][index].stamp,
+                   slots[region][index].state, slots[region][index].last_tag,
+                   slots[region][index].last_close);
+        end
+      end
+      edge_region[region] = 0;
+    end
+
+    // Outputs of the last edge
+    for (int core = 0; core < Cores; core++) begin
+      if ((int'(stored[core]) != edge_stored[core]) || (int'(lost[core]) != edge_lost[core])) begin
+        fail($sformatf(
+             "core %0d stored/lost %0d/%0d, expected %0d/%0d",
+             core,
+             stored[core],
+             lost[core],
+             edge_stored[core],
+             edge_lost[core]
+             ));
+      end
+      if (hitor[core] != edge_hitor[core]) begin
+        fail($sformatf("core %0d hit-OR %0b, expected %0b", core, hitor[core], edge_hitor[core]));
+      end
+    end
+
+    // Analog injection of this crossing
+    for (int pixel = 0; pixel < AllPixels; pixel++) begin
+      bit expected;
+      expected = (word.op.op == BcastInject) && !word.op.digital &&
+          selected_for_injection(pixel, word.op.data[7:0], word.op.data[15:8]);
+      if (inject[pixel/CorePixels][pixel%CorePixels] != expected) begin
+        fail($sformatf("inject of pixel %0d is %0b", pixel, !expected));
+      end
+    end
+
+    // Slots read out for their last tag
+    for (int region = 0; region < AllRegions; region++) begin
+      for (int index = slots[region].size() - 1; index >= 0; index--) begin
+        if (slots[region][index].certain_free) slots[region].delete(index);
+      end
+    end
+
+    // Resync drops matched slots and restarts the tag order
+    if ((word.op.op == BcastResync) && (word.op.column == Column)) begin
+      for (int region = 0; region < AllRegions; region++) begin
+        for (int index = slots[region].size() - 1; index >= 0; index--) begin
+          if (slots[region][index].state == 2) slots[region].delete(index);
+        end
+      end
+      for (int tag = 0; tag < NumTags; tag++) begin
+        expected_records[tag].delete();
+        received_records[tag].delete();
+        last_rank[tag] = 0;
+      end
+      expected_done_tag = int'(word.op.data[TagWidth-1:0]);
+    end  // A disabled column keeps no matched slot
+    if (!column_enable) begin
+      for (int region = 0; region < AllRegions; region++) begin
+        for (int index = slots[region].size() - 1; index >= 0; index--) begin
+          if (slots[region][index].state == 2) slots[region].delete(index);
+        end
+      end
+    end
+
+    // Decision or flush
+    decide = n - latency - window + 1 - DecideDelayCrossings;
+    for (int region = 0; region < AllRegions; region++) begin
+      for (int index = slots[region].size() - 1; index >= 0; index--) begin
+        if (slots[region][index].state == 1) begin
+          if (word.flush) begin
+            slots[region].delete(index);
+          end else if (slots[region][index].stamp == decide) begin
+            int first;
+            int count;
+            covering_triggers(decide, first, count);
+            if (count == 0) begin
+              slots[region].delete(index);
+            end else begin
+              int pixel_tot;
+              pixel_tot = 0;
+              for (int pixel = RegionPixels - 1; pixel >= 0; pixel--) begin
+                pixel_tot = (pixel_tot << 4) | slots[region][index].tot[pixel];
+              end
+              slots[region][index].state = 2;
+              slots[region][index].last_tag = (first + count - 1) % NumTags;
+              slots[region][index].last_close = tag_close_crossing[(first+count-1)%NumTags];
+              for (int offset = 0; offset < count; offset++) begin
+                tag_has_records[(first+offset)%NumTags] = 1'b1;
+                expected_records[(first+offset)%NumTags].push_back(
+                    record_key(region / CoreRegions, region % CoreRegions, 16'(pixel_tot)));
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // Sampling with masks and digital injection
+    forced = '0;
+    if ((word.op.op == BcastInject) && word.op.digital) begin
+      force_left = (word.op.width == 0) ? 1 : int'(word.op.width);
+      force_row_mask = word.op.data[7:0];
+      force_col_mask = word.op.data[15:8];
+    end
+    if (force_left > 0) begin
+      for (int pixel = 0; pixel < AllPixels; pixel++) begin
+        forced[pixel] = selected_for_injection(pixel, force_row_mask, force_col_mask);
+      end
+      force_left--;
+    end
+    for (int pixel = 0; pixel < AllPixels; pixel++) begin
+      sample[pixel] = (disc_plan.exists(n) ? disc_plan[n][pixel] : 1'b0) | forced[pixel];
+      if (pixel_cfg[pixel].mask) sample[pixel] = 1'b0;
+    end
+
+    // Leading edges, slots and ToT
+    for (int core = 0; core < Cores; core++) begin
+      edge_stored[core] = 0;
+      edge_lost[core]   = 0;
+      edge_hitor[core]  = 1'b0;
+    end
+    for (int region = 0; region < AllRegions; region++) begin
+      int core;
+      bit [RegionPixels-1:0] leading;
+      bit [RegionPixels-1:0] high;
+      int lead_count;
+      core = region / CoreRegions;
+      lead_count = 0;
+      for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+        int index;
+        index = pixel_of_region(region, pixel);
+        high[pixel] = sample[index];
+        leading[pixel] = column_enable && sample[index] && !previous_sample[index];
+        if (leading[pixel]) lead_count++;
+        if (column_enable && sample[index] && pixel_cfg[index].hitor_enable) edge_hitor[core] = 1;
+      end
+
+      // ToT of the slots already held
+      for (int index = 0; index < slots[region].size(); index++) begin
+        for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+          if (slots[region][index].counting[pixel]) begin
+            if (high[pixel]) begin
+              if (slots[region][index].tot[pixel] < TotMax) slots[region][index].tot[pixel]++;
+            end else begin
+              slots[region][index].counting[pixel] = 1'b0;
+            end
+          end
+        end
+      end
+
+      if (lead_count > 0) begin
+        int busy;
+        int unsure;
+        model_slot_t slot;
+        busy   = 0;
+        unsure = 0;
+        for (int index = 0; index < slots[region].size(); index++) begin
+          if ((slots[region][index].state == 2) && (slots[region][index].last_close < n)) begin
+            unsure++;
+          end else begin
+            busy++;
+          end
+        end
+        slot.state = 1;
+        slot.stamp = n;
+        slot.counting = leading;
+        for (int pixel = 0; pixel < RegionPixels; pixel++) slot.tot[pixel] = leading[pixel] ? 1 : 0;
+        slot.last_tag = -1;
+        slot.last_close = 0;
+        slot.certain_free = 1'b0;
+        slot.tentative = 1'b0;
+        if (busy + unsure < RegionSlots) begin
+          slots[region].push_back(slot);
+          edge_stored[core] += lead_count;
+          edge_region[region] = lead_count;
+        end else if (busy >= RegionSlots) begin
+          edge_lost[core] += lead_count;
+          edge_region[region] = -lead_count;
+          losses_seen++;
+        end else begin
+          // A matched slot may or may not have been read out by now
+          slot.tentative = 1'b1;
+          slots[region].push_back(slot);
+          edge_stored[core] += lead_count;
+          edge_region[region] = lead_count;
+          ambiguous_pixels[region] = lead_count;
+        end
+      end
+    end
+    previous_sample = sample;
+
+    // Operations that read or write the pixel configuration and counters
+    for (int core = 0; core < Cores; core++) begin
+      if ((word.op.op == BcastCountRead) && (word.op.column == Column)
+          && (int'(word.op.row[5:0]) == core)) begin
+        int value;
+        value = word.op.data[0] ? lost_count[core] : stored_count[core];
+        expected_readback.push_back(
+            readback_key(
+            core, {1'b0, word.op.data[0] ? 2'(ReadbackLost) : 2'(ReadbackStored)}, 0, 16'(value)));
+      end
+    end
+    if ((word.op.op == BcastPixRead) && (word.op.column == Column) && (word.op.row < 16)) begin
+      int base;
+      int row;
+      row  = int'(word.op.row);
+      base = pixel_index(row / 8, row % 8, 2 * int'(word.op.pair));
+      expected_readback.push_back(readback_key(
+                                  row / 8,
+                                  {
+                                    (row % 2 == 1), 2'(ReadbackPixel)
+                                  },
+                                  ((row % 8) / 2) * 4 + int'(word.op.pair),
+                                  {
+                                    pixel_cfg[base+1], pixel_cfg[base]
+                                  }
+                                  ));
+    end
+    if ((word.op.op == BcastPixWrite) && (word.op.column == Column)) begin
+      for (int row = 0; row < Cores * CoreSize; row++) begin
+        if (word.op.all_rows || (int'(word.op.row) == row)) begin
+          int base;
+          base = pixel_index(row / 8, row % 8, 2 * int'(word.op.pair));
+          pixel_cfg[base] = word.op.data[7:0];
+          pixel_cfg[base].reserved = 1'b0;
+          pixel_cfg[base+1] = word.op.data[15:8];
+          pixel_cfg[base+1].reserved = 1'b0;
+        end
+      end
+    end
+
+    // Counters and closes
+    for (int core = 0; core < Cores; core++) begin
+      stored_count[core] += edge_stored[core];
+      lost_count[core] += edge_lost[core];
+    end
+    if (word.close_valid) begin
+      tag_closed[word.close_tag]  = 1'b1;
+      close_cycle[word.close_tag] = cycle;
+    end
+
+    // Trigger of this crossing
+    if (trigger_plan.exists(n) && !tag_busy[next_tag]) begin
+      trigger_tag_at[n] = next_tag;
+      tag_busy[next_tag] = 1'b1;
+      tag_close_crossing[next_tag] = n + window - 1 + DecideDelayCrossings;
+      next_tag = (next_tag + 1) % NumTags;
+    end
+  endtask
+
+  // Cycle loop
+  nd_bcast_t word_now;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (running) begin
+      if (out_valid && out_ready) take_item(out_item);
+
+      if (phase == 5) begin
+        model_edge(crossing, word_now);
+        word_now = make_word(crossing + 1);
+        bcast <= word_now;
+        // No item is taken between the resync word and its edge
+        if (hold_ready_plan.exists(crossing + 1) || (word_now.op.op == BcastResync)) begin
+          ready_hold = 13;
+        end
+      end
+
+      if (phase == 11) begin
+        crossing++;
+        phase = 0;
+        disc <= disc_plan.exists(crossing) ? disc_plan[crossing] : '0;
+        column_enable <= !disable_plan.exists(crossing);
+      end else begin
+        phase++;
+      end
+      crossing_stb <= (phase == 5);
+
+      if (ready_hold > 0) begin
+        ready_hold--;
+        out_ready <= 1'b0;
+      end else begin
+        out_ready <= ($urandom_range(99) < ready_percent);
+      end
+    end
+  end
+
+  // Case control
+  task automatic clear_plan();
+    disc_plan.delete();
+    trigger_plan.delete();
+    op_plan.delete();
+    flush_plan.delete();
+    hold_ready_plan.delete();
+    disable_plan.delete();
+  endtask
+
+  task automatic start_case(string name, int case_latency, int case_window);
+    case_name = name;
+    latency = case_latency;
+    window = case_window;
+    running = 1'b0;
+    // Flops with an asynchronous reset take it on the falling edge, so the
+    // reset always starts from high
+    rst_n = 1'b1;
+    #0.3 rst_n = 1'b0;
+    trigger_tag_at.delete();
+    next_tag = 0;
+    for (int tag = 0; tag < NumTags; tag++) begin
+      tag_busy[tag] = 1'b0;
+      tag_closed[tag] = 1'b0;
+      tag_close_crossing[tag] = 0;
+      expected_records[tag].delete();
+      received_records[tag].delete();
+      last_rank[tag] = 0;
+      tag_has_records[tag] = 1'b0;
+    end
+    for (int region = 0; region < AllRegions; region++) begin
+      slots[region].delete();
+      ambiguous_pixels[region] = 0;
+      edge_region[region] = 0;
+    end
+    for (int pixel = 0; pixel < AllPixels; pixel++) pixel_cfg[pixel] = '0;
+    for (int core = 0; core < Cores; core++) begin
+      stored_count[core] = 0;
+      lost_count[core] = 0;
+      edge_stored[core] = 0;
+      edge_lost[core] = 0;
+      edge_hitor[core] = 1'b0;
+    end
+    previous_sample = '0;
+    force_left = 0;
+    expected_done_tag = 0;
+    expected_readback.delete();
+    crossing = 0;
+    phase = 0;
+    ready_hold = 0;
+    column_enable = 1'b1;
+    crossing_stb = 1'b0;
+    out_ready = 1'b0;
+    disc = disc_plan.exists(0) ? disc_plan[0] : '0;
+    word_now = make_word(0);
+    bcast = word_now;
+    repeat (4) @(posedge clk);
+    #0.2 rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    #0.2 running = 1'b1;
+  endtask
+
+  // Run the plan, then stop hits and triggers until every tag is done
+  task automatic finish_case(int drain);
+    int start_errors;
+    start_errors = errors;
+    wait (crossing >= crossings + drain);
+    // Read both counters of both cores
+    for (int core = 0; core < Cores; core++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        nd_bcast_op_t op;
+        op = '0;
+        op.op = BcastCountRead;
+        op.column = Column;
+        op.row = 9'(core);
+        op.data = 16'(kind);
+        op_plan[crossing+2+core*2+kind] = op;
+      end
+    end
+    wait (crossing >= crossings + drain + 8);
+    repeat (200) @(posedge clk);
+    if (expected_readback.size() != 0)
+      fail($sformatf("%0d readbacks missing", expected_readback.size()));
+    for (int tag = 0; tag < NumTags; tag++) begin
+      if (tag_closed[tag]) fail($sformatf("no done token for closed tag %0d", tag));
+      if (tag_busy[tag] && (expected_records[tag].size() != 0)) begin
+        fail($sformatf("tag %0d never closed with records waiting", tag));
+      end
+    end
+    for (int core = 0; core < Cores; core++) begin
+      for (int region = 0; region < CoreRegions; region++) begin
+        if (ambiguous_pixels[core*CoreRegions+region] > 0) fail("ambiguity left at the end");
+      end
+    end
+    $display(
+        "[%s] done: %0d errors, records %0d, done tokens %0d, readbacks %0d, stored %0d/%0d, lost %0d/%0d",
+        case_name, errors - start_errors, records_checked, dones_checked, readbacks_checked,
+        stored_count[0], stored_count[1], lost_count[0], lost_count[1]);
+    running = 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Random pulses on a set of pixels
+  task automatic random_hits(int first, int last, int percent, int max_length, int core_mask);
+    int left[AllPixels];
+    for (int pixel = 0; pixel < AllPixels; pixel++) left[pixel] = 0;
+    for (int n = first; n <= last; n++) begin
+      logic [AllPixels-1:0] bits;
+      bits = disc_plan.exists(n) ? disc_plan[n] : '0;
+      for (int pixel = 0; pixel < AllPixels; pixel++) begin
+        if (core_mask[pixel/CorePixels]) begin
+          if (left[pixel] > 0) begin
+            left[pixel]--;
+            bits[pixel] = 1'b1;
+          end else if ($urandom_range(999) < percent) begin
+            left[pixel] = $urandom_range(max_length - 1);
+            bits[pixel] = 1'b1;
+          end
+        end
+      end
+      disc_plan[n] = bits;
+    end
+  endtask
+
+  task automatic random_triggers(int first, int last, int percent);
+    for (int n = first; n <= last; n++) begin
+      if ($urandom_range(99) < percent) trigger_plan[n] = 1'b1;
+    end
+  endtask
+
+  task automatic pulse(int pixel, int first, int length);
+    for (int n = first; n < first + length; n++) begin
+      logic [AllPixels-1:0] bits;
+      bits = disc_plan.exists(n) ? disc_plan[n] : '0;
+      bits[pixel] = 1'b1;
+      disc_plan[n] = bits;
+    end
+  endtask
+
+  function automatic nd_bcast_op_t pixel_op(nd_bcast_op_e kind, int row, int pair, bit all_rows,
+                                            logic [15:0] data);
+    nd_bcast_op_t op;
+    op = '0;
+    op.op = kind;
+    op.column = Column;
+    op.row = 9'(row);
+    op.pair = 2'(pair);
+    op.all_rows = all_rows;
+    op.data = data;
+    return op;
+  endfunction
+
+  // Cases
+  task automatic case_consecutive();
+    clear_plan();
+    crossings = 120;
+    ready_percent = 100;
+    // One region, pixel 0 in crossings 10 and 12, pixel 1 from 11 to 13
+    pulse(pixel_index(0, 2, 2), 10, 1);
+    pulse(pixel_index(0, 2, 2), 12, 2);
+    pulse(pixel_index(0, 2, 3), 11, 3);
+    pulse(pixel_index(1, 7, 7), 11, 1);
+    pulse(pixel_index(1, 7, 7), 13, 1);
+    for (int t = 30; t < 36; t++) trigger_plan[t] = 1'b1;
+    for (int t = 60; t < 90; t += 3) trigger_plan[t] = 1'b1;
+    start_case("consecutive crossings", 20, 3);
+    finish_case(60);
+  endtask
+
+  task automatic case_windows(int case_window);
+    clear_plan();
+    crossings = 600;
+    ready_percent = 70;
+    random_hits(5, crossings - 40, 8, 6, 2'b11);
+    random_triggers(30, crossings, 45);
+    start_case($sformatf("window %0d", case_window), 16 + $urandom_range(20), case_window);
+    finish_case(80);
+  endtask
+
+  task automatic case_all_slots_busy();
+    int pixel;
+    clear_plan();
+    crossings = 100;
+    ready_percent = 100;
+    pixel = pixel_index(0, 0, 0);
+    // Nine leading edges inside one slot lifetime: the ninth is lost
+    for (int edge_index = 0; edge_index < 9; edge_index++) pulse(pixel, 10 + 2 * edge_index, 1);
+    pulse(pixel_index(0, 1, 1), 26, 2);
+    // Freed slot taken at the edge it is freed, by a hit a minimum-latency trigger selects
+    pixel = pixel_index(1, 4, 4);
+    for (int edge_index = 0; edge_index < 8; edge_index++) pulse(pixel, 40 + 2 * edge_index, 1);
+    pulse(pixel_index(1, 5, 5), 40 + 16 + 6, 2);
+    trigger_plan[40+16+6+16] = 1'b1;
+    start_case("all slots busy", 16, 1);
+    finish_case(60);
+  endtask
+
+  task automatic case_stamp_wrap();
+    clear_plan();
+    crossings = 2300;
+    ready_percent = 80;
+    random_hits(5, crossings - 1100, 2, 5, 2'b11);
+    random_triggers(1000, crossings, 30);
+    start_case("stamp wrap, latency 1000", 1000, 2);
+    finish_case(1040);
+  endtask
+
+  task automatic case_long_pulse();
+    clear_plan();
+    crossings = 100;
+    ready_percent = 100;
+    pulse(pixel_index(0, 6, 1), 5, 60);
+    pulse(pixel_index(1, 0, 6), 5, 14);
+    pulse(pixel_index(1, 0, 7), 5, 15);
+    pulse(pixel_index(1, 1, 6), 5, 16);
+    trigger_plan[5+16] = 1'b1;
+    start_case("pixel high at decision", 16, 1);
+    finish_case(60);
+  endtask
+
+  task automatic case_same_tag_twice();
+    clear_plan();
+    crossings = 100;
+    ready_percent = 100;
+    pulse(pixel_index(0, 3, 4), 10, 1);
+    pulse(pixel_index(0, 3, 4), 12, 1);
+    pulse(pixel_index(0, 2, 5), 13, 3);
+    pulse(pixel_index(1, 3, 4), 11, 1);
+    pulse(pixel_index(1, 3, 4), 13, 1);
+    trigger_plan[13+24] = 1'b1;
+    trigger_plan[14+24] = 1'b1;
+    start_case("two slots of one region, one tag", 24, 4);
+    finish_case(60);
+  endtask
+
+  task automatic case_full_queue();
+    clear_plan();
+    crossings = 200;
+    ready_percent = 60;
+    // Every pixel fires in three crossings, the output stalls for 40 crossings
+    for (int pixel = 0; pixel < AllPixels; pixel++) begin
+      pulse(pixel, 10, 2);
+      pulse(pixel, 14, 1);
+      pulse(pixel, 18, 3);
+    end
+    for (int t = 30; t < 42; t++) trigger_plan[t] = 1'b1;
+    for (int n = 40; n < 80; n++) hold_ready_plan[n] = 1'b1;
+    random_hits(60, 150, 5, 4, 2'b11);
+    random_triggers(80, 180, 30);
+    start_case("full core queue", 20, 4);
+    finish_case(80);
+  endtask
+
+  task automatic case_every_pixel();
+    clear_plan();
+    crossings = 80;
+    ready_percent = 100;
+    for (int pixel = 0; pixel < AllPixels; pixel++) pulse(pixel, 10, 1 + pixel % 15);
+    trigger_plan[10+16] = 1'b1;
+    start_case("every pixel firing", 16, 1);
+    finish_case(60);
+  endtask
+
+  task automatic case_resync();
+    clear_plan();
+    crossings = 500;
+    ready_percent = 50;
+    random_hits(5, crossings - 40, 10, 5, 2'b11);
+    random_triggers(25, crossings, 50);
+    for (int n = 150; n < 160; n++) hold_ready_plan[n] = 1'b1;
+    op_plan[160] = pixel_op(BcastResync, 0, 0, 0, 16'd0);
+    op_plan[301] = pixel_op(BcastResync, 0, 0, 0, 16'd0);
+    start_case("resync in mid-traffic", 20, 2);
+    finish_case(80);
+  endtask
+  task automatic case_column_disable();
+    clear_plan();
+    crossings = 500;
+    ready_percent = 80;
+    random_hits(5, crossings - 40, 10, 5, 2'b11);
+    random_triggers(25, crossings, 40);
+    for (int n = 200; n < 260; n++) disable_plan[n] = 1'b1;
+    // The builder resyncs a column when it is enabled again
+    op_plan[261] = pixel_op(BcastResync, 0, 0, 0, 16'd0);
+    start_case("column disabled and enabled", 20, 2);
+    finish_case(80);
+  endtask
+
+  task automatic case_configuration();
+    int n;
+    clear_plan();
+    crossings = 300;
+    ready_percent = 90;
+    n = 5;
+    // Every pair of both cores, then read back a few
+    for (int row = 0; row < 16; row++) begin
+      for (int pair = 0; pair < 4; pair++) begin
+        op_plan[n] = pixel_op(BcastPixWrite, row, pair, 0, 16'($urandom_range(65535)) & ~16'h1010);
+        n++;
+      end
+    end
+    for (int row = 0; row < 16; row += 3) begin
+      op_plan[n] = pixel_op(BcastPixRead, row, row % 4, 0, 16'd0);
+      n++;
+    end
+    // Mask one pixel pair through all rows and enable injection on pair 1
+    op_plan[n] = pixel_op(BcastPixWrite, 0, 3, 1, 16'h1010);
+    n++;
+    op_plan[n] = pixel_op(BcastPixWrite, 0, 1, 1, 16'h6060);
+    n++;
+    op_plan[n] = pixel_op(BcastPixRead, 9, 3, 0, 16'd0);
+    n++;
+    // Digital injection of width 3, then an analog one
+    op_plan[n+2] = pixel_op(BcastInject, 0, 0, 0, 16'hFF5A);
+    op_plan[n+2].digital = 1'b1;
+    op_plan[n+2].width = 4'd3;
+    op_plan[n+12] = pixel_op(BcastInject, 0, 0, 0, 16'h0F0F);
+    op_plan[n+20] = pixel_op(BcastInject, 0, 0, 0, 16'hFFFF);
+    op_plan[n+20].digital = 1'b1;
+    op_plan[n+20].width = 4'd0;
+    random_hits(5, crossings - 40, 10, 4, 2'b11);
+    random_triggers(30, crossings, 40);
+    op_plan[n+40] = pixel_op(BcastCountRead, 0, 0, 0, 16'd0);
+    op_plan[n+41] = pixel_op(BcastCountRead, 1, 0, 0, 16'd1);
+    start_case("pixel configuration and counters", 20, 1);
+    finish_case(60);
+  endtask
+
+  task automatic case_random(int seed_case);
+    clear_plan();
+    crossings = 1500;
+    ready_percent = 30 + $urandom_range(70);
+    random_hits(5, crossings - 60, 4 + $urandom_range(20), 8, 2'b11);
+    random_triggers(20, crossings, 20 + $urandom_range(60));
+    start_case($sformatf("random traffic %0d", seed_case), 16 + $urandom_range(200),
+               1 + $urandom_range(3));
+    finish_case(300);
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    empty_latency_min = 1000000;
+    empty_latency_max = 0;
+    records_checked = 0;
+    dones_checked = 0;
+    readbacks_checked = 0;
+    losses_seen = 0;
+    ambiguous_resolved = 0;
+    running = 1'b0;
+    rst_n = 1'b1;
+    column_enable = 1'b1;
+    crossing_stb = 1'b0;
+    out_ready = 1'b0;
+    bcast = '0;
+    disc = '0;
+
+    case_consecutive();
+    for (int case_window = 1; case_window <= WindowMax; case_window++) case_windows(case_window);
+    case_all_slots_busy();
+    case_long_pulse();
+    case_same_tag_twice();
+    case_every_pixel();
+    case_full_queue();
+    case_resync();
+    case_column_disable();
+    case_configuration();
+    case_stamp_wrap();
+    case_random(0);
+    case_random(1);
+
+    $display(
+        "records %0d, done tokens %0d, readbacks %0d, losses %0d, settled by the lost count %0d",
+        records_checked, dones_checked, readbacks_checked, losses_seen, ambiguous_resolved);
+    $display(
+        "close to done token at the second core, empty tags, no backpressure: %0d to %0d cycles",
+        empty_latency_min, empty_latency_max);
+    if ((errors == 0) && (records_checked > 0) && (dones_checked > 0) && (losses_seen > 0)
+        && (readbacks_checked > 0)) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+      $error("core test failed");
+    end
+    $finish;
+  end
+
+endmodule
