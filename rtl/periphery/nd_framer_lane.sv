@@ -2,9 +2,8 @@
 // When the serializer takes the offered frame, the lane picks the next one in
 // the same cycle (service frame if due, else the head of its payload FIFO, else
 // idle), scrambles it and registers it, so a pull every cycle is served. The
-// register resets to frame 0, which is always an idle frame because
-// SERVICE_RATIO is never 1 here, so a frame is offered in the first cycle after
-// reset.
+// register resets to frame 0, an idle frame under the reset value of
+// SERVICE_RATIO, so a frame is offered in the first cycle after reset.
 
 `include "nd_assert.svh"
 
@@ -28,6 +27,10 @@ module nd_framer_lane
 );
 
   localparam logic [PayloadWidth-1:0] IdlePayload = {BlockIdle, 56'd0};
+
+  if (nd_reg_pkg::ResetServiceRatio == 1) begin : gen_ratio_check
+    $error("frame 0 must be an idle frame under the reset service ratio");
+  end
 
   // Frame 0 scrambled from the all-ones state
   function automatic logic [PayloadWidth+ScramblerWidth-1:0] scramble_first();

@@ -1,13 +1,16 @@
 // Service frame count of one lane: frame n is a service frame when n mod N is
 // N-1. The lane counts its frames from reset and keeps n mod N in a wrapping
-// position counter. When SERVICE_RATIO changes, the remainder of the frame
-// count by the new ratio is found one bit a cycle, the frames taken meanwhile
-// are added back two a cycle, and only then does the lane switch to the new
-// ratio. Until the switch it keeps to the old ratio.
+// position counter, starting from the reset value of SERVICE_RATIO. When the
+// ratio changes, the remainder of the frame count by the new ratio is found one
+// bit a cycle, the frames taken meanwhile are added back two a cycle, and only
+// then does the lane switch to the new ratio. Until the switch it keeps to the
+// old ratio.
 
 `include "nd_assert.svh"
 
-module nd_framer_service_count #(
+module nd_framer_service_count
+  import nd_reg_pkg::ResetServiceRatio;
+#(
     parameter int unsigned COUNT_WIDTH = 48
 ) (
     input  logic       clk_i,
@@ -24,6 +27,12 @@ module nd_framer_service_count #(
   localparam logic [LagWidth-1:0] TwoSteps = 2;
   localparam logic [BitIndexWidth-1:0] LastBit = BitIndexWidth'(COUNT_WIDTH - 1);
 
+  // Frame 0 is chosen at reset, so the count starts at frame 1
+  localparam logic [RatioWidth-1:0] FirstPosition = (ResetServiceRatio == 0) ? 1 :
+      RatioWidth'(1 % ResetServiceRatio);
+  localparam logic FirstDue = (ResetServiceRatio != 0) &&
+      (FirstPosition == RatioWidth'(ResetServiceRatio - 1));
+
   typedef enum logic [1:0] {
     Tracking,
     Dividing,
@@ -31,7 +40,7 @@ module nd_framer_service_count #(
   } count_state_e;
 
   count_state_e state_d, state_q;
-  logic loaded_d, loaded_q;
+  logic due_d, due_q;
   logic [COUNT_WIDTH-1:0] frame_count_d, frame_count_q;
   logic [RatioWidth-1:0] ratio_d, ratio_q;
   logic [RatioWidth-1:0] position_d, position_q;
@@ -41,7 +50,6 @@ module nd_framer_service_count #(
   logic [RatioWidth-1:0] remainder_d, remainder_q;
   logic [LagWidth-1:0] lag_d, lag_q;
 
-  logic [RatioWidth-1:0] ratio;
   logic [RatioWidth-1:0] last_position;
   logic [RatioWidth-1:0] position_next;
   logic ratio_changed;
@@ -52,12 +60,12 @@ module nd_framer_service_count #(
   logic [RatioWidth-1:0] step_two;
 
   // Ratio in use
-  // Right after reset the register value applies at once: the next frame is
-  // frame 1, and 1 mod N is 1 for every ratio the register block gives.
-  assign ratio = loaded_q ? ratio_q : service_ratio_i;
-  assign last_position = ratio - 1'b1;
-  assign service_due_o = (ratio != '0) && (position_q == last_position);
+  // The due flag is registered, which keeps the ratio off the path from a
+  // pull to the readback pop.
+  assign last_position = ratio_q - 1'b1;
   assign position_next = (position_q >= last_position) ? '0 : position_q + 1'b1;
+  assign service_due_o = due_q;
+  assign due_d = (ratio_d != '0) && (position_d == ratio_d - 1'b1);
 
   // Remainder, one bit of the frame count a cycle
   assign shifted = {remainder_q, dividend_q[COUNT_WIDTH-1]};
@@ -74,9 +82,8 @@ module nd_framer_service_count #(
 
   always_comb begin
     state_d = state_q;
-    loaded_d = 1'b1;
-    frame_count_d = frame_count_q + COUNT_WIDTH'(take_i);
-    ratio_d = loaded_q ? ratio_q : service_ratio_i;
+    frame_count_d = take_i ? frame_count_q + 1'b1 : frame_count_q;
+    ratio_d = ratio_q;
     position_d = take_i ? position_next : position_q;
     target_d = target_q;
     dividend_d = dividend_q;
@@ -84,7 +91,7 @@ module nd_framer_service_count #(
     remainder_d = remainder_q;
     lag_d = lag_q;
 
-    if (loaded_q && ratio_changed) begin
+    if (ratio_changed) begin
       target_d = service_ratio_i;
       if (service_ratio_i == '0) begin
         state_d = Tracking;
@@ -135,10 +142,10 @@ module nd_framer_service_count #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= Tracking;
-      loaded_q <= 1'b0;
+      due_q <= FirstDue;
       frame_count_q <= COUNT_WIDTH'(1);
-      ratio_q <= '0;
-      position_q <= RatioWidth'(1);
+      ratio_q <= ResetServiceRatio;
+      position_q <= FirstPosition;
       target_q <= '0;
       dividend_q <= '0;
       bit_index_q <= '0;
@@ -146,7 +153,7 @@ module nd_framer_service_count #(
       lag_q <= '0;
     end else begin
       state_q <= state_d;
-      loaded_q <= loaded_d;
+      due_q <= due_d;
       frame_count_q <= frame_count_d;
       ratio_q <= ratio_d;
       position_q <= position_d;
@@ -162,8 +169,10 @@ module nd_framer_service_count #(
   // The modulo here is a check only and is never built.
   `ND_ASSERT(
       position_matches_count_a,
-      (loaded_q && (state_q == Tracking) && (ratio_q != '0)) |-> (COUNT_WIDTH'(position_q) == frame_count_q % COUNT_WIDTH'(ratio_q)),
+      ((state_q == Tracking) && (ratio_q != '0)) |-> (COUNT_WIDTH'(position_q) == frame_count_q % COUNT_WIDTH'(ratio_q)),
       clk_i, rst_ni)
+  `ND_ASSERT(due_matches_position_a,
+             service_due_o == ((ratio_q != '0) && (position_q == ratio_q - 1'b1)), clk_i, rst_ni)
   `ND_ASSERT(remainder_below_target_a, (state_q != Tracking) |-> (remainder_q < target_q), clk_i,
              rst_ni)
   `ND_ASSERT(lag_bounded_a, lag_q <= LagWidth'(COUNT_WIDTH + 2), clk_i, rst_ni)

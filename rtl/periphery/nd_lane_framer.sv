@@ -132,6 +132,7 @@ module nd_lane_framer
   logic [LaneIndexWidth:0] monitor_total;
   nd_monitor_index_e [NumLanes-1:0] monitor_index;
   logic [NumLanes-1:0][MonitorWidth-1:0] monitor_value;
+  logic [NumLanes-1:0][MonitorWidth-1:0] candidate_value;
   logic [MonitorIndexWidth-1:0] monitor_next_d, monitor_next_q;
 
   assign service_take = lane_ready_i & service_due;
@@ -162,23 +163,31 @@ module nd_lane_framer
     end
   end
 
-  // Selects written as one-hot muxes, so no index can run past an array
+  // Selects written as one-hot muxes, so no index can run past an array.
+  // The counter values are picked from the registered rotation first, which
+  // keeps the wide counter mux off the path from the pulls.
   always_comb begin
-    monitor_index  = '{default: MonHitsOut};
-    monitor_value  = '0;
-    monitor_next_d = rotation[0];
-    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-      for (int unsigned step = 0; step <= NumLanes; step++) begin
-        if (monitor_offset[lane] == (LaneIndexWidth + 1)'(step)) begin
-          monitor_index[lane] = nd_monitor_index_e'(rotation[step]);
-        end
-      end
+    candidate_value = '0;
+    for (int unsigned step = 0; step < NumLanes; step++) begin
       for (int unsigned counter = 0; counter < NumMonitorCounters; counter++) begin
-        if (monitor_index[lane] == nd_monitor_index_e'(counter)) begin
-          monitor_value[lane] = monitor_values_i[counter];
+        if (rotation[step] == MonitorIndexWidth'(counter)) begin
+          candidate_value[step] = monitor_values_i[counter];
         end
       end
     end
+
+    monitor_index = '{default: MonHitsOut};
+    monitor_value = '0;
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      for (int unsigned step = 0; step < NumLanes; step++) begin
+        if (monitor_offset[lane] == (LaneIndexWidth + 1)'(step)) begin
+          monitor_index[lane] = nd_monitor_index_e'(rotation[step]);
+          monitor_value[lane] = candidate_value[step];
+        end
+      end
+    end
+
+    monitor_next_d = rotation[0];
     for (int unsigned step = 0; step <= NumLanes; step++) begin
       if (monitor_total == (LaneIndexWidth + 1)'(step)) begin
         monitor_next_d = rotation[step];
