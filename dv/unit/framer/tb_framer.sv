@@ -2,6 +2,7 @@
 
 module tb_framer;
   import nd_pkg::*;
+  import nd_reg_pkg::ResetServiceRatio;
 
   localparam int unsigned Episodes = 12;
   localparam int unsigned EpisodeCycles = 6000;
@@ -206,7 +207,7 @@ module tb_framer;
   endfunction
 
   function automatic void start_episode_stimulus();
-    service_ratio = 8'(episode_ratio[episode]);
+    service_ratio = ResetServiceRatio;
     input_percent = (episode == ThroughputEpisode) ? 100 : 20 + ($urandom % 81);
     readback_rate = 20 + ($urandom % 300);
     code_change_percent = 10 + ($urandom % 80);
@@ -252,7 +253,8 @@ module tb_framer;
 
   // Lane ready patterns
   function automatic logic next_ready(input int lane);
-    if (episode == QuietChangeEpisode && window_left > 0) return 1'b0;
+    // Lanes that do not pull every cycle stay quiet while the ratio changes
+    if (!episode_all_pull[episode] && window_left > 0) return 1'b0;
     case (pull_style[lane])
       PullAlways:   return 1'b1;
       PullRandom:   return ($urandom % 100) < pull_percent[lane];
@@ -440,6 +442,15 @@ module tb_framer;
     end
   endfunction
 
+  function automatic void start_ratio_change(input int unsigned ratio);
+    ratio_old = int'(service_ratio);
+    ratio_new = ratio;
+    ratio_changes++;
+    service_ratio <= 8'(ratio_new);
+    window_left = ChangeWindow;
+    for (int lane = 0; lane < NumLanes; lane++) switched[lane] = 1'b0;
+  endfunction
+
   // Check on the rising edge, from the values before it
   always @(posedge clk) begin
     logic readback_granted;
@@ -507,18 +518,17 @@ module tb_framer;
       first_cycle = 1'b0;
       edge_count++;
 
-      // Ratio changes take effect at the next edge
-      if ((episode == ChangeEpisode || episode == QuietChangeEpisode) && episode_cycle > 0 &&
-          (episode_cycle % ChangeSpacing) == 0 && change_index < $size(
+      // Ratio changes take effect at the next edge. After reset the register
+      // holds its reset value, and the episode ratio is written at once.
+      if (episode_cycle == 0 && int'(service_ratio) != episode_ratio[episode]) begin
+        start_ratio_change(episode_ratio[episode]);
+      end else if ((episode == ChangeEpisode || episode == QuietChangeEpisode) &&
+                   episode_cycle > 0 && (episode_cycle % ChangeSpacing) == 0 &&
+                   change_index < $size(
               change_ratios
           )) begin
-        ratio_old = int'(service_ratio);
-        ratio_new = change_ratios[change_index];
+        start_ratio_change(change_ratios[change_index]);
         change_index++;
-        ratio_changes++;
-        service_ratio <= 8'(ratio_new);
-        window_left = ChangeWindow;
-        for (int lane = 0; lane < NumLanes; lane++) switched[lane] = 1'b0;
       end
     end
   end
@@ -592,7 +602,7 @@ module tb_framer;
     lane_ready = '0;
     readback_valid = 1'b0;
     readback = '0;
-    service_ratio = 8'd50;
+    service_ratio = ResetServiceRatio;
     for (int index = 0; index < NumMonitorCounters; index++) monitor_values[index] = $urandom;
     repeat (4) @(negedge clk);
 
