@@ -16,6 +16,8 @@ module tb_framer;
   localparam int unsigned QuietChangeEpisode = 11;
   localparam int unsigned ChangeSpacing = 1100;
   localparam int unsigned ChangeWindow = 128;
+  localparam int unsigned RestartGap = 40;
+  localparam int unsigned RestartRatio = 11;
 
   typedef enum int {
     PullAlways,
@@ -166,6 +168,7 @@ module tb_framer;
   int unsigned ratio_old;
   int unsigned ratio_new;
   int unsigned change_index;
+  int unsigned restart_cycle;
   logic switched[NumLanes];
   longint decided_at[NumLanes];
   longint edge_count;
@@ -245,6 +248,7 @@ module tb_framer;
     seen_data = 1'b0;
     window_left = 0;
     change_index = 0;
+    restart_cycle = 0;
     edge_count = 0;
     chosen_readback_pop = 1'b0;
     // Frame 0 is a service frame only for a ratio of 1, which the register block never gives
@@ -442,8 +446,10 @@ module tb_framer;
     end
   endfunction
 
+  // A second write inside a window comes before any lane could have switched
+  // to the first one, so the ratio from before the window stays the old one.
   function automatic void start_ratio_change(input int unsigned ratio);
-    ratio_old = int'(service_ratio);
+    if (window_left == 0) ratio_old = int'(service_ratio);
     ratio_new = ratio;
     ratio_changes++;
     service_ratio <= 8'(ratio_new);
@@ -529,6 +535,10 @@ module tb_framer;
           )) begin
         start_ratio_change(change_ratios[change_index]);
         change_index++;
+        if (change_index == 3) restart_cycle = episode_cycle + RestartGap;
+      end else if (change_index == 3 && episode_cycle == restart_cycle) begin
+        start_ratio_change(RestartRatio);
+        restart_cycle = 0;
       end
     end
   end
