@@ -427,7 +427,8 @@ relative to the previous record: ``0`` same row, ``10`` next row, ``11`` then
 7 bits absolute. The half bit follows the row. Then comes the map and the ToT.
 
 Records of one event come in column order, and within a column in row order
-(a row may repeat). Records of one region for one event may be split over two
+(a row may repeat). The encoder always uses the shortest token: ``010`` for
+the next column and ``0`` or ``10`` where the row allows it. Records of one region for one event may be split over two
 records with the same address when the same pixel fired twice inside the
 window. The order of hits inside an event is free and a decoder must not
 rely on it beyond the address rules above.
@@ -518,7 +519,10 @@ Service frames
 ~~~~~~~~~~~~~~
 
 Frames of each lane are counted from reset, and frame ``n`` is a service frame
-when ``n mod N = N-1`` for ``SERVICE_RATIO`` N. A service frame carries the
+when ``n mod N = N-1`` for ``SERVICE_RATIO`` N. A new ratio reaches the lanes
+within 128 cycles of the write, and each lane keeps the old one until then.
+When several lanes make a service frame in the same cycle, the lowest lane
+takes the readback entry and the others send monitor counters in lane order. A service frame carries the
 oldest readback entry if one is queued, otherwise the next monitor counter in
 a rotation over counters 0 to 19 shared by all lanes. The readback queue holds
 16 entries. An entry that finds it full is dropped and counts
@@ -538,7 +542,8 @@ Lane count
 ~~~~~~~~~~
 
 The lane count is an output mode. A stream with a new lane count is dealt only
-after every payload of earlier streams has left, and it starts on lane 0.
+after every payload of earlier streams has been taken by the serializers, and
+it starts on lane 0. The lane count is 1 after reset.
 
 
 Output modes
