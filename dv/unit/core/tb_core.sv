@@ -1054,9 +1054,26 @@ module tb_core;
     ready_percent = 30 + $urandom_range(70);
     random_hits(5, crossings - 60, 4 + $urandom_range(20), 8, 2'b11);
     random_triggers(20, crossings, 20 + $urandom_range(60));
+    // Counter reads while hits keep arriving
+    for (int n = 50; n < crossings; n += 10) begin
+      op_plan[n] = pixel_op(BcastCountRead, (n / 10) % 2, 0, 0, 16'((n / 20) % 2));
+    end
     start_case($sformatf("random traffic %0d", seed_case), 16 + $urandom_range(200),
                1 + $urandom_range(3));
     finish_case(300);
+  endtask
+
+  task automatic case_flush();
+    clear_plan();
+    crossings = 400;
+    ready_percent = 90;
+    random_hits(5, crossings - 40, 10, 5, 2'b11);
+    // The trigger table is empty when latency or window is applied
+    random_triggers(25, 180, 40);
+    random_triggers(270, crossings, 40);
+    flush_plan[230] = 1'b1;
+    start_case("flush of waiting slots", 20, 2);
+    finish_case(80);
   endtask
 
   initial begin
@@ -1086,6 +1103,7 @@ module tb_core;
     case_full_queue();
     case_resync();
     case_column_disable();
+    case_flush();
     case_configuration();
     case_stamp_wrap();
     case_random(0);
