@@ -70,11 +70,9 @@ module nd_matrix
   end
 
   // Columns
-  logic [NC-1:0][CoreRows-1:0][CorePixels-1:0] column_disc;
-  logic [NC-1:0][CoreRows-1:0][CorePixels-1:0][TrimWidth-1:0] column_trim;
-  logic [NC-1:0][CoreRows-1:0][CorePixels-1:0] column_inject;
-  logic [ROWS-1:0][NC-1:0][CoreSize-1:0] column_inject_slice;
-  logic [ROWS-1:0][NC-1:0][CoreSize-1:0][TrimWidth-1:0] column_trim_slice;
+  logic [NC-1:0][ROWS-1:0][CoreSize-1:0] column_disc;
+  logic [NC-1:0][ROWS-1:0][CoreSize-1:0][TrimWidth-1:0] column_trim;
+  logic [NC-1:0][ROWS-1:0][CoreSize-1:0] column_inject;
   logic [NC-1:0] column_readback_valid;
   logic [NC-1:0] column_readback_ready;
   nd_chain_item_t [NC-1:0] column_readback_item;
@@ -129,21 +127,27 @@ module nd_matrix
 
   // Pixel order
   // Matrix row r, pixels 8k to 8k+7, is row r mod 8 of core r/8 in column k, so
-  // each column holds its pixels in core order as one slice per matrix row.
-  for (genvar row = 0; row < ROWS; row++) begin : gen_pixel_row
-    for (genvar column = 0; column < NC; column++) begin : gen_pixel_slice
-      localparam int unsigned First = row * COLS + column * CoreSize;
-      localparam int unsigned CoreRow = row / CoreSize;
-      localparam int unsigned InCore = (row % CoreSize) * CoreSize;
+  // each column holds its pixels in core order as one slice per matrix row. The
+  // transpose is written as loops, which lint and simulation take far faster
+  // than one assignment per slice.
+  logic [ROWS-1:0][NC-1:0][CoreSize-1:0] disc_rows;
+  logic [ROWS-1:0][NC-1:0][CoreSize-1:0] inject_rows;
+  logic [ROWS-1:0][NC-1:0][CoreSize-1:0][TrimWidth-1:0] trim_rows;
 
-      assign column_disc[column][CoreRow][InCore+:CoreSize] = disc_i[First+:CoreSize];
-      assign column_inject_slice[row][column] = column_inject[column][CoreRow][InCore+:CoreSize];
-      assign column_trim_slice[row][column] = column_trim[column][CoreRow][InCore+:CoreSize];
+  assign disc_rows = disc_i;
+
+  always_comb begin
+    for (int unsigned row = 0; row < ROWS; row++) begin
+      for (int unsigned column = 0; column < NC; column++) begin
+        column_disc[column][row] = disc_rows[row][column];
+        inject_rows[row][column] = column_inject[column][row];
+        trim_rows[row][column]   = column_trim[column][row];
+      end
     end
   end
 
-  assign inject_o = column_inject_slice;
-  assign trim_o   = column_trim_slice;
+  assign inject_o = inject_rows;
+  assign trim_o   = trim_rows;
 
   // Readback arbiter, first level over groups of columns
   logic [ReadbackGroups-1:0] group_readback_valid;

@@ -198,10 +198,10 @@ task automatic make_trigger(input int crossing);
       int stamp = live_slots[key][index].stamp_crossing;
       if (stamp >= crossing - int'(latency) - int'(window) + 1 && stamp <= crossing - int'(latency))
           begin
+        int record = (region << 16) | int'(live_slots[key][index].tot);
         live_slots[key][index].selected = 1'b1;
         live_slots[key][index].last_serial = serial;
         column_has_records[record_key(serial, column, 0)] = 1'b1;
-        int record = (region << 16) | int'(live_slots[key][index].tot);
         expected_records[record_key(serial, column, core_row)].push_back(record);
       end
     end

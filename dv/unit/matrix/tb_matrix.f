@@ -1,0 +1,6 @@
+// Matrix test files, paths from the repository root
+-f rtl/pkg.f
+-f rtl/common.f
+-f rtl/matrix.f
++incdir+dv/unit/column
+dv/unit/matrix/tb_matrix.sv
