@@ -458,13 +458,21 @@ module tb_core;
       end
     end
 
-    // Analog injection of this crossing
+    // Analog injection of this crossing and trim
     for (int pixel = 0; pixel < AllPixels; pixel++) begin
       bit expected;
       expected = (word.op.op == BcastInject) && !word.op.digital &&
           selected_for_injection(pixel, word.op.data[7:0], word.op.data[15:8]);
       if (inject[pixel/CorePixels][pixel%CorePixels] != expected) begin
         fail($sformatf("inject of pixel %0d is %0b", pixel, !expected));
+      end
+      if (trim[pixel/CorePixels][pixel%CorePixels] != pixel_cfg[pixel].trim) begin
+        fail($sformatf(
+             "trim of pixel %0d is %0d, expected %0d",
+             pixel,
+             trim[pixel/CorePixels][pixel%CorePixels],
+             pixel_cfg[pixel].trim
+             ));
       end
     end
 
