@@ -139,6 +139,7 @@ begin
   endif;
 
   -- gather
+  cover "gather stalled by a full queue" closed_count > 0 & queue_count = QDEPTH;
   if closed_count > 0 & queue_count < QDEPTH then
     assert gbacklog > 0 "gather of a tag that has not closed";
     found := false;
@@ -154,6 +155,7 @@ begin
         "slot gathered for a tag outside its run";
       slot[pick].gdone := slot[pick].gdone + 1;
       pending[pick] := pending[pick] + 1;
+      cover "slot gathered for two tags between edges" pending[pick] = WMAX;
       queue_count := queue_count + 1;
     else
       for s: slot_index_t do
@@ -219,11 +221,18 @@ ruleset hit: boolean; trigger: boolean; flush: boolean; ready: boolean do
     first: tag_t;
     decide: stamp_t;
     placed: boolean;
+    freed: array [slot_index_t] of boolean;
   begin
+    for s: slot_index_t do
+      freed[s] := false;
+    end;
+
     for s: slot_index_t do
       applied[s] := pending[s];
     end;
     core_cycle(ready);
+    cover "gather in the edge cycle held for the next edge"
+      exists s: slot_index_t do pending[s] > applied[s] end;
     for s: slot_index_t do
       pending[s] := pending[s] - applied[s];
     end;
@@ -235,6 +244,7 @@ ruleset hit: boolean; trigger: boolean; flush: boolean; ready: boolean do
         if applied[s] >= slot[s].count then
           assert slot[s].gdone = slot[s].gcount "slot freed before its last tag";
           free_slot(s);
+          freed[s] := true;
         else
           slot[s].first := (slot[s].first + applied[s]) % NTAG;
           slot[s].count := slot[s].count - applied[s];
@@ -269,6 +279,8 @@ ruleset hit: boolean; trigger: boolean; flush: boolean; ready: boolean do
 
     -- flush of undecided slots
     if flush then
+      cover "flush frees a waiting slot"
+        exists s: slot_index_t do slot[s].state = WAITING end;
       for s: slot_index_t do
         if slot[s].state = WAITING then
           assert slot[s].gcount = 0 "flush dropped a selected hit";
@@ -295,8 +307,10 @@ ruleset hit: boolean; trigger: boolean; flush: boolean; ready: boolean do
         assert slot[s].gcount = count "decision with the wrong trigger count";
         if count = 0 then
           free_slot(s);
+          freed[s] := true;
         else
           assert slot[s].gfirst % NTAG = first "decision with the wrong first tag";
+          cover "slot matched for the whole window" count = WMAX;
           slot[s].state := MATCHED;
           slot[s].first := first;
           slot[s].count := count;
@@ -322,6 +336,7 @@ ruleset hit: boolean; trigger: boolean; flush: boolean; ready: boolean do
       for s: slot_index_t do
         if !placed & slot[s].state = FREE then
           assert pending[s] = 0 "slot allocated with an update pending";
+          cover "slot freed at this edge taken by a leading edge" freed[s];
           placed := true;
           slot[s].state := WAITING;
           slot[s].stamp := stamp;
@@ -330,6 +345,7 @@ ruleset hit: boolean; trigger: boolean; flush: boolean; ready: boolean do
           slot[s].gdone := 0;
         endif;
       end;
+      cover "leading edge lost" !placed;
     endif;
 
     stamp := (stamp + 1) % SMOD;
@@ -355,3 +371,7 @@ invariant "a matched slot keeps its trigger run"
 liveness "everything drains"
   queue_count = 0 & gbacklog = 0
   & forall s: slot_index_t do slot[s].state != MATCHED & pending[s] = 0 end;
+
+cover "table full" forall t: tag_t do held[t] end;
+
+cover "every tag closed and waiting for the gather" gbacklog = NTAG;
