@@ -71,7 +71,11 @@ int unsigned latency_min;
 int unsigned latency_max;
 longint latency_total;
 bit quiet_phase;
+int quiet_first_serial;
 bit reads_off;
+bit resync_pending;
+bit builder_stalled;
+int unsigned resyncs_done;
 longint cycle;
 
 task automatic fail(input string message);
@@ -249,6 +253,19 @@ function automatic nd_bcast_op_t make_op(input int crossing);
     op.pair = 2'(config_index % 4);
     op.all_rows = 1'b1;
     op.data = HitorConfig;
+  end else if (resync_pending) begin
+    // Every tag from the restart on has closed, so each comes back as an empty done marker
+    int restart = column_serial[0];
+    op.op = BcastResync;
+    op.column = CoreColWidth'(ColumnBase);
+    op.data = RegDataWidth'(restart % NumTags);
+    for (int serial = restart; serial < next_serial; serial++) begin
+      for (int core_row = 0; core_row < CoreRows; core_row++) begin
+        expected_records.delete(record_key(serial, 0, core_row));
+      end
+    end
+    resync_pending = 1'b0;
+    resyncs_done++;
   end else if (!reads_off && crossing > int'(StartCrossing) && (crossing % CountReadInterval) == 0)
       begin
     int column = $urandom_range(NumColumns - 1, 0);
@@ -454,7 +471,8 @@ task automatic note_head(input int column, input nd_chain_item_t item);
   longint latency_cycles;
   if (head_noted[column]) return;
   head_noted[column] = 1'b1;
-  if (!quiet_phase || item.kind != ItemDone || !close_edge_cycle.exists(serial)) return;
+  if (!quiet_phase || serial < quiet_first_serial) return;
+  if (item.kind != ItemDone || !close_edge_cycle.exists(serial)) return;
   if (column_has_records.exists(record_key(serial, column, 0))) return;
   latency_cycles = cycle - close_edge_cycle[serial];
   if (latency_cycles >= LatencyLimit) begin
@@ -485,8 +503,9 @@ task automatic report_results();
            "column %0d: %0d readbacks never arrived", column, expected_readbacks[column].size()));
     end
   end
-  $display("triggers %0d, records %0d, done markers %0d, sums %0d, readbacks %0d", next_serial,
-           records_checked, done_checked, sums_checked, readbacks_checked);
+  $display("triggers %0d, records %0d, done markers %0d, sums %0d, readbacks %0d, resyncs %0d",
+           next_serial, records_checked, done_checked, sums_checked, readbacks_checked,
+           resyncs_done);
   if (latency_samples != 0) begin
     $display(
         "close to done marker at the buffer head, empty column: min %0d max %0d mean %0.1f cycles over %0d tags",

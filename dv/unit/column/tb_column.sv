@@ -82,6 +82,7 @@ nd_column #(
   // Builder and configuration side
   int unsigned stall_left;
   int crossing_after_drain;
+  int resync_start;
 
   always @(negedge clk) begin
     eoc_pop <= 1'b0;
@@ -93,7 +94,9 @@ nd_column #(
       end else if (!quiet_phase && $urandom_range(999, 0) == 0) begin
         stall_left = $urandom_range(400, 50);
       end
-      if (eoc_valid && (quiet_phase || (stall_left == 0 && $urandom_range(99, 0) < 60))) begin
+      if (eoc_valid && !builder_stalled && (quiet_phase || (stall_left == 0 && $urandom_range(
+              99, 0
+          ) < 60))) begin
         check_item(0, eoc_item);
         eoc_pop <= 1'b1;
       end
@@ -128,15 +131,28 @@ nd_column #(
     drive_crossings(0, traffic_crossings, 1'b1, 1'b1);
     drive_crossings(traffic_crossings + 1, traffic_crossings + lifetime() + 2, 1'b0, 1'b0);
 
+    // Resync with the builder stalled and the buffer holding records
+    builder_stalled = 1'b1;
+    reads_off = 1'b1;
+    resync_start = traffic_crossings + lifetime() + 3;
+    drive_crossings(resync_start, resync_start + 60, 1'b1, 1'b1);
+    drive_crossings(resync_start + 61, resync_start + 61 + 2 * lifetime(), 1'b0, 1'b0);
+    if (u_dut.u_eoc_buffer.held_o == 0) fail("the buffer was empty before the resync");
+    resync_pending = 1'b1;
+    drive_crossings(resync_start + 62 + 2 * lifetime(), resync_start + 64 + 2 * lifetime(), 1'b0,
+                    1'b0);
+    builder_stalled = 1'b0;
+    reads_off = 1'b0;
+    resync_start = resync_start + 65 + 2 * lifetime();
+
     // Empty tags with the builder always taking
     quiet_phase = 1'b1;
-    drive_crossings(traffic_crossings + lifetime() + 3,
-                    traffic_crossings + lifetime() + quiet_crossings, 1'b0, 1'b1);
+    quiet_first_serial = next_serial;
+    drive_crossings(resync_start, resync_start + quiet_crossings, 1'b0, 1'b1);
 
     // Drain
-    crossing_after_drain = traffic_crossings + lifetime() + quiet_crossings + 1;
-    while (!all_done() && crossing_after_drain < traffic_crossings + lifetime() + quiet_crossings + 400)
-        begin
+    crossing_after_drain = resync_start + quiet_crossings + 1;
+    while (!all_done() && crossing_after_drain < resync_start + quiet_crossings + 400) begin
       drive_crossings(crossing_after_drain, crossing_after_drain, 1'b0, 1'b0);
       crossing_after_drain++;
     end

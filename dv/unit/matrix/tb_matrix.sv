@@ -152,6 +152,7 @@ nd_matrix #(
     drive_crossings(0, traffic_crossings, 1'b1, 1'b1);
     drive_crossings(traffic_crossings + 1, traffic_crossings + lifetime() + 2, 1'b0, 1'b0);
     quiet_phase = 1'b1;
+    quiet_first_serial = next_serial;
     drive_crossings(traffic_crossings + lifetime() + 3,
                     traffic_crossings + lifetime() + quiet_crossings, 1'b0, 1'b1);
 
