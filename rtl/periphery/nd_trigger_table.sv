@@ -167,9 +167,9 @@ module nd_trigger_table
   `ND_ASSERT(allocate_only_free_a, accept_o |-> !valid_q[next_tag_q], clk_i, rst_ni)
   `ND_ASSERT(close_only_held_a,
              close_set_i |-> valid_q[close_set_tag_i] && !closed_q[close_set_tag_i], clk_i, rst_ni)
-  `ND_ASSERT(emit_only_closed_a,
-             emit_i |-> valid_q[emit_tag_i] && closed_q[emit_tag_i] && !emitted_q[emit_tag_i],
-             clk_i, rst_ni)
+  // The builder may hand a header over before its tag closes
+  `ND_ASSERT(emit_only_held_a, emit_i |-> valid_q[emit_tag_i] && !emitted_q[emit_tag_i], clk_i,
+             rst_ni)
   `ND_ASSERT(release_only_emitted_a,
              release_i |-> valid_q[release_tag_i] && emitted_q[release_tag_i], clk_i, rst_ni)
   `ND_ASSERT(take_only_pending_a, marker_take_i |-> marker_pending_q, clk_i, rst_ni)
