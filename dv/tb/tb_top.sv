@@ -373,6 +373,18 @@ module tb_top;
     tb_model_init(Rows, Cols, int'(chip_id));
     tb_model_lock(0, 1);
 
+    // Power-up. In a two-state run from a random start, an asynchronous reset
+    // that is low from time 0 never gives the flops an edge, so flops behind
+    // idle clock gates would keep their random state. We let the reset
+    // synchronizer fill with ones, then assert reset with a real falling
+    // edge. Assertions are off while the state is still random.
+    $assertoff;
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+    #0.2 rst_n = 1'b0;
+    @(posedge clk);
+    $asserton;
+
     // Reset, then the first strobe in the first cycle after its release
     repeat (ResetCycles) @(posedge clk);
     started = 1'b1;
