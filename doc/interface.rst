@@ -559,8 +559,9 @@ never corrupts an event in flight.
 Column timeout and resync
 -------------------------
 
-The event builder takes events in trigger order and reads the columns of an
-event in order 0 to 49, skipping disabled columns. It waits for each column's
+The event builder takes events in trigger order and hands over an event's
+header as soon as its trigger is accepted, before the tag closes. It reads
+the columns of an event in order 0 to 49, skipping disabled columns. It waits for each column's
 done marker for the tag. If it waits on a column that has nothing for it for
 ``BUILD_TIMEOUT`` cycles, counting only cycles after the tag has closed in
 which the builder is not stalled from downstream, it gives up on that column:
