@@ -1,0 +1,139 @@
+// Formal harness of nd_trigger_table: tag allocation and occupancy.
+// The builder side (closes, hand-overs, releases and marker takes) follows the
+// table's own input rules, which are assumed here.
+
+`include "nd_assert.svh"
+
+module formal_trigger_table
+  import nd_pkg::*;
+(
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   cand_valid_i,
+    input logic                   cand_self_i,
+    input logic [ExtTagWidth-1:0] cand_ext_tag_i,
+    input logic                   settling_i,
+    input logic                   ecr_i,
+    input logic                   close_set_i,
+    input logic [   TagWidth-1:0] close_set_tag_i,
+    input logic                   emit_i,
+    input logic [   TagWidth-1:0] emit_tag_i,
+    input logic                   release_i,
+    input logic [   TagWidth-1:0] release_tag_i,
+    input logic                   marker_take_i
+);
+
+  logic                                         accept;
+  logic                                         rejected_full;
+  logic                                         rejected_settling;
+  logic           [NumTags-1:0][StampWidth-1:0] targets;
+  logic           [NumTags-1:0]                 entry_valid;
+  logic           [NumTags-1:0]                 tag_closed;
+  nd_trig_entry_t [NumTags-1:0]                 entries;
+  logic                                         marker_pending;
+  nd_marker_t                                   marker;
+  logic           [ TagWidth:0]                 occupancy;
+
+  nd_trigger_table dut (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cand_valid_i       (cand_valid_i),
+      .cand_self_i        (cand_self_i),
+      .cand_ext_tag_i     (cand_ext_tag_i),
+      .cand_bcid_i        ('0),
+      .cand_target_i      ('0),
+      .settling_i         (settling_i),
+      .ecr_i              (ecr_i),
+      .accept_o           (accept),
+      .rejected_full_o    (rejected_full),
+      .rejected_settling_o(rejected_settling),
+      .targets_o          (targets),
+      .close_set_i        (close_set_i),
+      .close_set_tag_i    (close_set_tag_i),
+      .entry_valid_o      (entry_valid),
+      .tag_closed_o       (tag_closed),
+      .entries_o          (entries),
+      .emit_i             (emit_i),
+      .emit_tag_i         (emit_tag_i),
+      .release_i          (release_i),
+      .release_tag_i      (release_tag_i),
+      .marker_pending_o   (marker_pending),
+      .marker_o           (marker),
+      .marker_take_i      (marker_take_i),
+      .occupancy_o        (occupancy)
+  );
+
+  // Reset in the first cycle
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  start_in_reset_m :
+  assume property (@(posedge clk_i) started_q || !rst_ni);
+
+  // Held entries, allocated in tag order
+  logic [ NumTags-1:0] held_q;
+  logic [ NumTags-1:0] emitted_q;
+  logic [TagWidth-1:0] next_tag_q;
+  logic [  TagWidth:0] held_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      emitted_q <= '0;
+      next_tag_q <= '0;
+    end else begin
+      if (accept) begin
+        held_q[next_tag_q] <= 1'b1;
+        emitted_q[next_tag_q] <= 1'b0;
+        next_tag_q <= next_tag_q + 1'b1;
+      end
+      if (emit_i) begin
+        emitted_q[emit_tag_i] <= 1'b1;
+      end
+      if (release_i) begin
+        held_q[release_tag_i] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    held_count = '0;
+    for (int tag = 0; tag < NumTags; tag++) begin
+      held_count = held_count + (TagWidth + 1)'(held_q[tag]);
+    end
+  end
+
+  // Builder side
+  close_held_m :
+  assume property (@(posedge clk_i) !rst_ni || !close_set_i
+      || (entry_valid[close_set_tag_i] && !tag_closed[close_set_tag_i]));
+  emit_closed_m :
+  assume property (@(posedge clk_i) !rst_ni || !emit_i
+      || (entry_valid[emit_tag_i] && tag_closed[emit_tag_i] && !emitted_q[emit_tag_i]));
+  release_emitted_m :
+  assume property (@(posedge clk_i) !rst_ni || !release_i
+      || (entry_valid[release_tag_i] && emitted_q[release_tag_i]));
+  take_pending_m :
+  assume property (@(posedge clk_i) !rst_ni || !marker_take_i || marker_pending);
+
+  // Properties
+  accept_only_free_a :
+  assert property (@(posedge clk_i) !rst_ni || !accept || !held_q[next_tag_q]);
+  entries_in_order_a :
+  assert property (@(posedge clk_i) !rst_ni || (entry_valid == held_q));
+  full_only_when_held_a :
+  assert property (@(posedge clk_i) !rst_ni || !rejected_full || held_q[next_tag_q]);
+  accept_unless_full_a :
+  assert property (@(posedge clk_i) !rst_ni || !cand_valid_i || settling_i
+      || accept || rejected_full);
+  occupancy_a :
+  assert property (@(posedge clk_i) !rst_ni || (occupancy == held_count));
+  next_tag_a :
+  assert property (@(posedge clk_i) !rst_ni || (dut.next_tag_q == next_tag_q));
+  closed_only_held_a :
+  assert property (@(posedge clk_i) !rst_ni || ((tag_closed & ~held_q) == '0));
+
+endmodule
