@@ -1,8 +1,8 @@
 // Random-stimulus run of the nd_region_buffer proof harness, so its properties are also checked in simulation
 
-module tb_formal_region_buffer
+module tb_formal_region_buffer;
+
   import nd_pkg::*;
-;
 
   localparam int unsigned Cycles = 20000;
 
