@@ -105,6 +105,16 @@ module tb_core;
     assign region_lost[CoreRegions+region] = u_second.gen_region[region].u_region.lost_o;
   end
 
+  // Most closed tags a core held before gathering them
+  int most_waiting_tags;
+
+  always @(posedge clk) begin
+    if (int'(u_top.u_ctrl.outstanding) > most_waiting_tags)
+      most_waiting_tags = int'(u_top.u_ctrl.outstanding);
+    if (int'(u_second.u_ctrl.outstanding) > most_waiting_tags)
+      most_waiting_tags = int'(u_second.u_ctrl.outstanding);
+  end
+
   // A resync drops whatever the chain holds, so an item may vanish at its edge
   logic resync_edge;
   assign resync_edge = crossing_stb && (bcast.op.op == BcastResync) && (bcast.op.column == Column);
@@ -309,7 +319,8 @@ module tb_core;
                ));
         end
         last_rank[tag] = rank;
-        received_records[tag].push_back(record_key(item.core_row, item.region, item.tot));
+        received_records[tag].push_back(record_key(int'(item.core_row), int'(item.region), item.tot
+                                        ));
         records_checked++;
       end
       ItemDone: begin
@@ -831,7 +842,8 @@ module tb_core;
   endtask
 
   // Random pulses on a set of pixels
-  task automatic random_hits(int first, int last, int percent, int max_length, int core_mask);
+  task automatic random_hits(int first, int last, int percent, int max_length,
+                             logic [Cores-1:0] core_mask);
     int left[AllPixels];
     for (int pixel = 0; pixel < AllPixels; pixel++) left[pixel] = 0;
     for (int n = first; n <= last; n++) begin
@@ -1071,6 +1083,21 @@ module tb_core;
     finish_case(300);
   endtask
 
+  task automatic case_all_tags_waiting();
+    clear_plan();
+    crossings = 260;
+    ready_percent = 100;
+    // The output stalls while every tag closes
+    random_hits(5, 100, 20, 4, 2'b11);
+    for (int t = 20; t < 120; t++) trigger_plan[t] = 1'b1;
+    for (int n = 20; n < 170; n++) hold_ready_plan[n] = 1'b1;
+    random_triggers(180, crossings, 50);
+    most_waiting_tags = 0;
+    start_case("closed tags beyond the queue depth", 16, 1);
+    finish_case(80);
+    if (most_waiting_tags <= 16) fail("no core held more closed tags than its queue depth");
+  endtask
+
   task automatic case_flush();
     clear_plan();
     crossings = 400;
@@ -1112,6 +1139,7 @@ module tb_core;
     case_resync();
     case_column_disable();
     case_flush();
+    case_all_tags_waiting();
     case_configuration();
     case_stamp_wrap();
     case_random(0);
