@@ -377,7 +377,7 @@ def main():
 
     if not comments:
         comments = list(HEADER)
-    comments.append(f"# draw {arguments.draw}: seed {seed}, RTL at {commit[:12]}, {len(new_rows)} rows")
+    comments.append(f"# draw {arguments.draw}: seed {seed}, RTL at {commit[:12]}, {len(new_rows)} row{'' if len(new_rows) == 1 else 's'}")
     with open(TABLE, "w", encoding="utf-8") as handle:
         for comment in comments:
             handle.write(comment + "\n")
