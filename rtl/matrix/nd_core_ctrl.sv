@@ -386,6 +386,6 @@ module nd_core_ctrl
                                      out_ready_i, readback_valid_i}, clk_core_i, rst_ni)
   `ND_COVER(queue_full_c, !queue_in_ready, clk_core_i, rst_ni)
   `ND_COVER(gather_at_edge_c, select_q && crossing_stb_i, clk_core_i, rst_ni)
-  `ND_COVER(all_tags_outstanding_c, outstanding == AllTagsClosed, clk_core_i, rst_ni)
+  `ND_COVER(tags_beyond_queue_c, outstanding > TotalWidth'(QueueDepth), clk_core_i, rst_ni)
 
 endmodule
