@@ -129,10 +129,10 @@ module nd_hitmap_encoder
     token_bits   = '0;
     token_length = '0;
     token_mode   = event_mode_q;
-    unique case (in_item_i.kind)
+    case (in_item_i.kind)
       BuildHeader: begin
         token_mode = mode_i;
-        unique case ({
+        case ({
           mode_i.bcid_enable, mode_i.l1id_enable
         })
           2'b11: begin

@@ -85,7 +85,7 @@ module nd_stream_packer
         1'b1, stream_number_q, stream_header, window_q[BitWindowWidth-1-:HeaderCapacity]
       };
       window_taken = window_q << HeaderCapacity;
-    end else if (payload_index_q < PayloadIndexWidth'(lane_count)) begin
+    end else if (payload_index_q < lane_count) begin
       capacity = FillWidth'(NumberCapacity);
       payload.data = {1'b1, stream_number_q, window_q[BitWindowWidth-1-:NumberCapacity]};
       window_taken = window_q << NumberCapacity;
@@ -158,7 +158,7 @@ module nd_stream_packer
       lane_phase_d = lane_phase_next;
     end
 
-    unique case (state_q)
+    case (state_q)
       PackIdle: begin
         if (take_field) begin
           state_d = PackOpen;
