@@ -302,7 +302,8 @@ HEADER = [
     "# each to a copy of the RTL only and runs the named test, which must fail.",
     "# Rows leave only when they do not build or their line is gone. A later draw",
     "# only adds rows. ci is yes once the test passes on the unchanged design, and",
-    "# waiver holds the reason for an accepted survivor (two at most).",
+    "# waiver holds the reason for an accepted survivor (two at most), whose",
+    "# equivalence proof is dv/mutants/equivalence/ID.sv.",
     "# Written by dv/mutants/draw.py and run by make mutants (dv/mutants/run.sh).",
 ]
 

@@ -47,6 +47,9 @@ for row in "${rows[@]}"; do
   order+=("$id")
 done
 
+waived_rows=$(awk -F'\t' '!/^#/ && $1 != "id" && $10 != ""' "$table" | wc -l)
+[[ $waived_rows -le 2 ]] || fail_setup "$waived_rows rows are waived, and at most two may be"
+
 if [[ ${#selected[@]} -eq 0 ]]; then
   for id in "${order[@]}"; do
     IFS=$'\t' read -r _ _ _ _ _ _ _ _ ci _ <<< "${row_of[$id]}"
@@ -195,6 +198,16 @@ run_mutant() {
   limit=$(cat "$build/baseline/$test/limit")
   local module=${file##*/}
   run_copy "$copy" "$test" "$limit" "${module%.sv}"
+
+  # A waiver holds only with a proof that the survivor is equivalent
+  if [[ $(cat "$copy/status") == survived && -n $waiver ]]; then
+    if dv/mutants/prove.sh "$id" "$copy/$file" "$copy/proof" > "$copy/proof.log" 2>&1; then
+      echo "waived" > "$copy/status"
+      echo "$waiver (proof passes)" > "$copy/detail"
+    else
+      echo "survivor, and the proof for its waiver fails: $(tail -n 1 "$copy/proof.log")" > "$copy/detail"
+    fi
+  fi
 }
 
 # Simple job pool
@@ -265,12 +278,8 @@ for id in "${order[@]}"; do
     detail=$(cat "$build/$id/detail" 2> /dev/null)
     [[ -f $build/$id/moved ]] && detail+=" (line moved to $(cat "$build/$id/moved"))"
   fi
-  if [[ $status == killed ]]; then
+  if [[ $status == killed || $status == waived ]]; then
     passed=$((passed + 1))
-  elif [[ $status == survived && -n $waiver ]]; then
-    passed=$((passed + 1))
-    status=waived
-    detail=$waiver
   else
     failed=$((failed + 1))
   fi
