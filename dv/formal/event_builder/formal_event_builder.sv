@@ -1,0 +1,340 @@
+// Formal harness of nd_event_builder: tag order, record ownership, release and timeout progress.
+// The end-of-column buffers and the trigger table are small models driven by
+// free inputs. Column enables stay set and the resync bound is at its maximum,
+// so no resync is requested (checked below). With LIVENESS defined the
+// downstream is always ready and every column stays empty.
+
+`include "nd_assert.svh"
+
+module formal_event_builder
+  import nd_pkg::*;
+#(
+    parameter int unsigned NUM_COLUMNS = 2
+) (
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input logic [NUM_COLUMNS-1:0]                       item_valid_i,
+    input logic [NUM_COLUMNS-1:0]                       item_done_i,
+    input logic [NUM_COLUMNS-1:0][RegionIndexWidth-1:0] item_region_i,
+    input logic [NUM_COLUMNS-1:0][    RegionPixels-1:0] item_hits_i,
+    input logic                                         accept_i,
+    input logic                                         accept_reject_i,
+    input logic                                         close_i,
+    input logic                                         marker_i,
+    input logic                                         out_ready_i,
+    input logic [            1:0]                       timeout_i
+);
+
+  localparam int unsigned ColumnWidth = $clog2(NUM_COLUMNS + 1);
+
+  // Builder
+  logic           [ NUM_COLUMNS-1:0] eoc_valid;
+  nd_chain_item_t [ NUM_COLUMNS-1:0] eoc_item;
+  logic           [ NUM_COLUMNS-1:0] eoc_pop;
+  logic           [     NumTags-1:0] held_q;
+  logic           [     NumTags-1:0] closed_q;
+  nd_trig_entry_t [     NumTags-1:0] entries;
+  logic                              emit;
+  logic           [    TagWidth-1:0] emit_tag;
+  logic                              release_valid;
+  logic           [    TagWidth-1:0] release_tag;
+  logic                              marker_pending_q;
+  logic                              marker_take;
+  logic                              resync_req;
+  logic           [CoreColWidth-1:0] resync_column;
+  logic           [    TagWidth-1:0] resync_tag;
+  logic                              out_valid;
+  logic                              out_ready;
+  nd_build_item_t                    out_item;
+  logic           [             2:0] hits_out;
+  logic                              timeout_pulse;
+  logic                              resync_pulse;
+  logic                              stall;
+  logic           [             2:0] late_discard;
+
+`ifdef LIVENESS
+  assign out_ready = 1'b1;
+`else
+  assign out_ready = out_ready_i;
+`endif
+
+  nd_event_builder #(
+      .NUM_COLUMNS(NUM_COLUMNS)
+  ) dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .eoc_valid_i     (eoc_valid),
+      .eoc_item_i      (eoc_item),
+      .eoc_pop_o       (eoc_pop),
+      .entry_valid_i   (held_q),
+      .tag_closed_i    (closed_q),
+      .entries_i       (entries),
+      .emit_o          (emit),
+      .emit_tag_o      (emit_tag),
+      .release_o       (release_valid),
+      .release_tag_o   (release_tag),
+      .marker_pending_i(marker_pending_q),
+      .marker_i        ('0),
+      .marker_take_o   (marker_take),
+      .resync_req_o    (resync_req),
+      .resync_column_o (resync_column),
+      .resync_tag_o    (resync_tag),
+      .resync_ack_i    (1'b0),
+      .column_enable_i ('1),
+      .build_timeout_i ({14'd0, timeout_i}),
+      .resync_bound_i  ('1),
+      .out_valid_o     (out_valid),
+      .out_ready_i     (out_ready),
+      .out_item_o      (out_item),
+      .hits_out_o      (hits_out),
+      .timeout_o       (timeout_pulse),
+      .resync_o        (resync_pulse),
+      .stall_o         (stall),
+      .late_discard_o  (late_discard)
+  );
+
+  // Reset in the first cycle, and a fixed timeout
+  logic       started_q = 1'b0;
+  logic [1:0] timeout_q;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+    timeout_q <= timeout_i;
+  end
+
+  start_in_reset_m :
+  assume property (@(posedge clk_i) started_q || !rst_ni);
+  timeout_fixed_m :
+  assume property (@(posedge clk_i) !started_q || (timeout_i == timeout_q));
+
+  // Trigger table
+  // Tags are accepted and closed in order, and an entry stays held until the
+  // builder releases it.
+  logic [TagWidth-1:0] next_tag_q;
+  logic [TagWidth-1:0] close_tag_q;
+  logic [ NumTags-1:0] rejects_q;
+  logic                accept;
+  logic                close;
+
+  assign accept = accept_i && !held_q[next_tag_q];
+  assign close  = close_i && held_q[close_tag_q] && !closed_q[close_tag_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      closed_q <= '0;
+      rejects_q <= '0;
+      next_tag_q <= '0;
+      close_tag_q <= '0;
+      marker_pending_q <= 1'b0;
+    end else begin
+      if (accept) begin
+        held_q[next_tag_q] <= 1'b1;
+        rejects_q[next_tag_q] <= accept_reject_i;
+        next_tag_q <= next_tag_q + 1'b1;
+      end
+      if (close) begin
+        closed_q[close_tag_q] <= 1'b1;
+        close_tag_q <= close_tag_q + 1'b1;
+      end
+      if (release_valid) begin
+        held_q[release_tag]   <= 1'b0;
+        closed_q[release_tag] <= 1'b0;
+      end
+      if (marker_i) begin
+        marker_pending_q <= 1'b1;
+      end else if (marker_take) begin
+        marker_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar tag = 0; tag < NumTags; tag++) begin : gen_entry
+    always_comb begin
+      entries[tag] = '0;
+      entries[tag].ext_tag = ExtTagWidth'(tag);
+      entries[tag].reject_count = RejectCountWidth'(rejects_q[tag]);
+    end
+  end
+
+  // End-of-column buffers
+  // Each column sends the items of its tags in order, records and then the
+  // done marker, and only for held tags, a done marker only once the tag has
+  // closed. A record carries its tag in core_row so that the output can be
+  // checked against the event it lands in.
+  logic [NUM_COLUMNS-1:0][TagWidth-1:0] column_tag_q;
+
+  for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_column
+    logic                popped;
+    logic [TagWidth-1:0] next_column_tag;
+    logic                load;
+    logic                allowed;
+    logic                done;
+
+    assign popped = eoc_pop[column];
+    assign next_column_tag = column_tag_q[column]
+        + TagWidth'(popped && (eoc_item[column].kind == ItemDone));
+    assign done = item_done_i[column];
+    assign allowed = held_q[next_column_tag] && (!done || closed_q[next_column_tag]);
+`ifdef LIVENESS
+    assign load = 1'b0;
+`else
+    assign load = (!eoc_valid[column] || popped) && item_valid_i[column] && allowed;
+`endif
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        column_tag_q[column] <= '0;
+        eoc_valid[column] <= 1'b0;
+        eoc_item[column] <= '0;
+      end else begin
+        column_tag_q[column] <= next_column_tag;
+        if (load) begin
+          eoc_valid[column] <= 1'b1;
+          eoc_item[column] <= '0;
+          eoc_item[column].kind <= done ? ItemDone : ItemRecord;
+          eoc_item[column].tag <= next_column_tag;
+          if (!done) begin
+            eoc_item[column].core_row <= CoreRowWidth'(next_column_tag);
+            eoc_item[column].region   <= item_region_i[column];
+            for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+              eoc_item[column].tot[pixel] <= TotWidth'(item_hits_i[column][pixel]);
+            end
+          end
+        end else if (popped) begin
+          eoc_valid[column] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Output port
+  logic                              handed;
+  logic                              handed_header;
+  logic                              handed_end;
+  logic                              handed_column;
+  logic                              in_event_q;
+  logic           [    TagWidth-1:0] event_tag_q;
+  logic           [    TagWidth-1:0] emit_next_q;
+  logic           [     NumTags-1:0] ended_q;
+  logic                              have_column_q;
+  logic           [CoreColWidth-1:0] last_column_q;
+  logic                              last_timeout_q;
+  logic                              stalled_q;
+  nd_build_item_t                    stalled_item_q;
+
+  assign handed = out_valid && out_ready;
+  assign handed_header = handed && (out_item.kind == BuildHeader);
+  assign handed_end = handed && (out_item.kind == BuildEnd);
+  assign handed_column = handed && ((out_item.kind == BuildRecord) || (out_item.kind == BuildTimeout));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_event_q <= 1'b0;
+      event_tag_q <= '0;
+      emit_next_q <= '0;
+      ended_q <= '0;
+      have_column_q <= 1'b0;
+      last_column_q <= '0;
+      last_timeout_q <= 1'b0;
+      stalled_q <= 1'b0;
+      stalled_item_q <= '0;
+    end else begin
+      if (emit) begin
+        emit_next_q <= emit_tag + 1'b1;
+      end
+      if (accept) begin
+        ended_q[next_tag_q] <= 1'b0;
+      end
+      if (handed_header) begin
+        in_event_q <= 1'b1;
+        have_column_q <= 1'b0;
+      end
+      if (handed_end) begin
+        in_event_q <= 1'b0;
+        event_tag_q <= event_tag_q + 1'b1;
+        ended_q[event_tag_q] <= 1'b1;
+      end
+      if (handed_column) begin
+        have_column_q  <= 1'b1;
+        last_column_q  <= out_item.column;
+        last_timeout_q <= (out_item.kind == BuildTimeout);
+      end
+      stalled_q <= out_valid && !out_ready;
+      stalled_item_q <= out_item;
+    end
+  end
+
+  // Tag order
+  emit_order_a :
+  assert property (@(posedge clk_i) !rst_ni || !emit || (emit_tag == emit_next_q));
+  emit_held_a :
+  assert property (@(posedge clk_i) !rst_ni || !emit || held_q[emit_tag]);
+  header_order_a :
+  assert property (@(posedge clk_i) !rst_ni || !handed_header
+      || (!in_event_q && (out_item.entry.ext_tag == ExtTagWidth'(event_tag_q))));
+  end_in_event_a :
+  assert property (@(posedge clk_i) !rst_ni || !handed_end || in_event_q);
+  marker_between_events_a :
+  assert property (@(posedge clk_i) !rst_ni || !handed
+      || (out_item.kind != BuildMarker) || !in_event_q);
+  kind_known_a :
+  assert property (@(posedge clk_i) !rst_ni || !out_valid
+      || (out_item.kind inside {BuildHeader, BuildRecord, BuildTimeout, BuildEnd, BuildMarker}));
+
+  // Records of the current tag, columns in order
+  column_in_event_a :
+  assert property (@(posedge clk_i) !rst_ni || !handed_column || in_event_q);
+  record_tag_a :
+  assert property (@(posedge clk_i) !rst_ni || !handed || (out_item.kind != BuildRecord)
+      || (out_item.core_row == CoreRowWidth'(event_tag_q)));
+  column_in_range_a :
+  assert property (@(posedge clk_i) !rst_ni || !handed_column
+      || (out_item.column < CoreColWidth'(NUM_COLUMNS)));
+  column_order_a :
+  assert property (@(posedge clk_i) !rst_ni || !handed_column || !have_column_q
+      || (out_item.column > last_column_q) || ((out_item.column == last_column_q) && !last_timeout_q));
+
+  // Release and pops
+  release_held_a :
+  assert property (@(posedge clk_i) !rst_ni || !release_valid
+      || (held_q[release_tag] && ended_q[release_tag]));
+  pop_only_valid_a :
+  assert property (@(posedge clk_i) !rst_ni || ((eoc_pop & ~eoc_valid) == '0));
+  no_resync_a :
+  assert property (@(posedge clk_i) !rst_ni || !resync_req);
+  output_held_a :
+  assert property (@(posedge clk_i) !rst_ni || !stalled_q
+      || (out_valid && (out_item == stalled_item_q)));
+
+`ifdef CONTRACT
+  // The trigger table accepts a hand-over only for a closed tag
+  emit_closed_a :
+  assert property (@(posedge clk_i) !rst_ni || !emit || closed_q[emit_tag]);
+`endif
+
+`ifdef LIVENESS
+  // Timeout progress
+  // Every column of a closed tag waits timeout + 1 starved cycles before its
+  // timeout item, and the end item is queued one cycle after the last one.
+  localparam int unsigned WaitWidth = 8;
+  logic [WaitWidth-1:0] wait_q;
+  logic [WaitWidth-1:0] wait_bound;
+
+  assign wait_bound = WaitWidth'(NUM_COLUMNS * (timeout_q + 1) + 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else if (in_event_q && closed_q[event_tag_q] && !handed_end) begin
+      wait_q <= wait_q + 1'b1;
+    end else begin
+      wait_q <= '0;
+    end
+  end
+
+  end_within_bound_a :
+  assert property (@(posedge clk_i) !rst_ni || (wait_q <= wait_bound));
+`endif
+
+endmodule

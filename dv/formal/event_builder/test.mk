@@ -1,0 +1,11 @@
+TESTS += formal_event_builder formal_event_builder_timeout
+formal_event_builder_TOP := tb_formal_event_builder
+formal_event_builder_FILES := dv/formal/event_builder/tb_formal_event_builder.f
+formal_event_builder_C :=
+formal_event_builder_SEEDS := 1 2
+formal_event_builder_ARGS :=
+formal_event_builder_timeout_TOP := tb_formal_event_builder
+formal_event_builder_timeout_FILES := dv/formal/event_builder/tb_formal_event_builder_timeout.f
+formal_event_builder_timeout_C :=
+formal_event_builder_timeout_SEEDS := 1 2
+formal_event_builder_timeout_ARGS :=
