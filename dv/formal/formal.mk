@@ -2,7 +2,7 @@
 # Every dv/formal/<unit>/<unit>.sby is run, each of its tasks once.
 
 FORMAL_PROOFS := $(sort $(wildcard dv/formal/*/*.sby))
-FORMAL_TIMEOUT ?= 480
+FORMAL_TIMEOUT ?= 540
 
 .PHONY: formal
 

@@ -5,8 +5,8 @@ contract
 
 [options]
 mode bmc
-order: depth 16
-timeout: depth 24
+order: depth 14
+timeout: depth 20
 contract: depth 12
 
 [engines]

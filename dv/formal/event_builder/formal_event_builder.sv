@@ -265,6 +265,31 @@ module formal_event_builder
     end
   end
 
+  // Records in flight
+  // A record popped from a column that is not skipping must reach the output
+  // before the end item of its event, and each one exactly once. Late records
+  // of a skipping column are discarded and not counted.
+  localparam int unsigned FlightWidth = 3;
+  logic [NUM_COLUMNS-1:0] record_head;
+  logic                   record_taken;
+  logic                   handed_record;
+  logic [FlightWidth-1:0] in_flight_q;
+
+  for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_record_head
+    assign record_head[column] = eoc_valid[column] && (eoc_item[column].kind == ItemRecord);
+  end
+
+  assign record_taken  = ((eoc_pop & record_head & ~dut.skipping) != '0);
+  assign handed_record = handed && (out_item.kind == BuildRecord);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + FlightWidth'(record_taken) - FlightWidth'(handed_record);
+    end
+  end
+
   // Tag order
   emit_order_a :
   assert property (@(posedge clk_i) !rst_ni || !emit || (emit_tag == emit_next_q));
@@ -299,6 +324,13 @@ module formal_event_builder
   release_held_a :
   assert property (@(posedge clk_i) !rst_ni || !release_valid
       || (held_q[release_tag] && ended_q[release_tag]));
+  one_record_taken_a :
+  assert property (@(posedge clk_i) !rst_ni || (((eoc_pop & record_head & ~dut.skipping)
+      & ((eoc_pop & record_head & ~dut.skipping) - 1'b1)) == '0));
+  record_once_a :
+  assert property (@(posedge clk_i) !rst_ni || !handed_record || (in_flight_q != '0));
+  records_before_end_a :
+  assert property (@(posedge clk_i) !rst_ni || !handed_end || (in_flight_q == '0));
   pop_only_valid_a :
   assert property (@(posedge clk_i) !rst_ni || ((eoc_pop & ~eoc_valid) == '0));
   no_resync_a :

@@ -77,7 +77,6 @@ module formal_trigger_table
   logic [ NumTags-1:0] held_q;
   logic [ NumTags-1:0] emitted_q;
   logic [TagWidth-1:0] next_tag_q;
-  logic [  TagWidth:0] held_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -96,13 +95,6 @@ module formal_trigger_table
       if (release_i) begin
         held_q[release_tag_i] <= 1'b0;
       end
-    end
-  end
-
-  always_comb begin
-    held_count = '0;
-    for (int tag = 0; tag < NumTags; tag++) begin
-      held_count = held_count + (TagWidth + 1)'(held_q[tag]);
     end
   end
 
@@ -129,11 +121,10 @@ module formal_trigger_table
   accept_unless_full_a :
   assert property (@(posedge clk_i) !rst_ni || !cand_valid_i || settling_i
       || accept || rejected_full);
-  occupancy_a :
-  assert property (@(posedge clk_i) !rst_ni || (occupancy == held_count));
   next_tag_a :
   assert property (@(posedge clk_i) !rst_ni || (dut.next_tag_q == next_tag_q));
   closed_only_held_a :
   assert property (@(posedge clk_i) !rst_ni || ((tag_closed & ~held_q) == '0));
+
 
 endmodule

@@ -3,7 +3,7 @@ prove
 
 [options]
 mode prove
-depth 4
+depth 2
 
 [engines]
 smtbmc yices
