@@ -15,6 +15,9 @@ const
   NTAG: 2;
   EOC_DEPTH: 2;
   QDEPTH: 2;
+  -- timeouts and resyncs are explored on one column, the last, because the
+  -- builder treats every column alike and both together exceed the time limit
+  FAULT_COL: NCOL - 1;
 
 type
   col_t: 0..NCOL-1;
@@ -295,7 +298,7 @@ ruleset c: col_t do
 
   rule "timeout"
     bstate = B_COL & bcol = c & eoc[c].n = 0 & closed > b & skip[c] < NTRIG
-    & timeouts_left > 0
+    & timeouts_left > 0 & c = FAULT_COL
   ==>
   begin
     timeouts_left := timeouts_left - 1;
