@@ -227,7 +227,11 @@ static int read_record(reader_t *reader, nd_item_t *item, int column, int quarte
   item->address_bits += reader->position - address_start;
   map_start = reader->position;
   if (item->mode.raw_map) {
-    map = read_bits(reader, 16);
+    /* pixel (0,0) is the first bit on the wire */
+    unsigned wire = read_bits(reader, 16);
+    for (unsigned pixel = 0; pixel < 16; pixel++) {
+      if (wire & (1u << (15 - pixel))) map |= 1u << pixel;
+    }
   } else {
     nd_prefix_codes(item->mode.prefix_table, codes, lengths);
     for (unsigned pattern = 1; pattern < 4; pattern++) {

@@ -73,7 +73,8 @@ static void put_map(bit_string_t *string, const nd_mode_t *mode, unsigned map) {
   /* Pixels in tree order: halves, rows, pairs, pixels is plain raster order */
   static const unsigned raster[16] = {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15};
   if (mode->raw_map) {
-    put_bits(string, map, 16);
+    /* pixel (0,0) first */
+    for (unsigned pixel = 0; pixel < 16; pixel++) put_bits(string, (map >> pixel) & 1u, 1);
   } else {
     put_tree(string, mode->prefix_table, map, raster, 16);
   }
