@@ -202,9 +202,6 @@ module nd_core_ctrl
           end
         end
       end
-      default: begin
-        gather_state_d = GatherIdle;
-      end
     endcase
 
     // A disabled column keeps up with the closes and gathers nothing
