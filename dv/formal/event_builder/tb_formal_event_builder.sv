@@ -5,7 +5,7 @@ module tb_formal_event_builder;
   import nd_pkg::*;
 
   localparam int unsigned NumColumns = 2;
-  localparam int unsigned Cycles = 40000;
+  localparam int unsigned Cycles = 200000;
 
   logic                                        clk;
   logic                                        rst_n;

@@ -4,7 +4,7 @@ module tb_formal_region_buffer;
 
   import nd_pkg::*;
 
-  localparam int unsigned Cycles = 20000;
+  localparam int unsigned Cycles = 100000;
 
   logic                                                   clk;
   logic                                                   rst_n;
