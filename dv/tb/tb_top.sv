@@ -155,6 +155,7 @@ module tb_top;
   bit started;
   bit hold;
   int cycles_since_release;
+  int frame_dump;
 
   // Serializer models
   int credit[NumLanes];
@@ -181,6 +182,16 @@ module tb_top;
         if (lane_valid[lane] && lane_ready[lane]) begin
           tb_model_frame(lane, int'(lane_frame[lane][FrameWidth-1:PayloadWidth]),
                          lane_frame[lane][PayloadWidth-1:0], crossing);
+          if (frame_dump != 0)
+            $fdisplay(
+                frame_dump,
+                "%0d %0d %0d %0d %h",
+                crossing,
+                cycle,
+                lane,
+                lane_frame[lane][FrameWidth-1:PayloadWidth],
+                lane_frame[lane][PayloadWidth-1:0]
+            );
           frames[lane]++;
           last_take_cycle = cycle;
           if (lane_frame[lane][FrameWidth-1:PayloadWidth] == SyncData) begin
@@ -327,6 +338,7 @@ module tb_top;
   // Main sequence
   initial begin
     string scenario;
+    string dump_path;
     int run_seed;
     longint number;
 
@@ -347,6 +359,8 @@ module tb_top;
     last_data_cycle = 0;
     last_take_cycle = 0;
 
+    frame_dump = 0;
+    if ($value$plusargs("frame_dump=%s", dump_path)) frame_dump = $fopen(dump_path, "w");
     if (!$value$plusargs("scenario=%s", scenario)) $fatal(1, "tb: no +scenario=FILE given");
     if (!$value$plusargs("stim_seed=%d", run_seed)) run_seed = int'($urandom & 32'h7fff_ffff);
     $display("tb: %0dx%0d pixels, scenario %s, run seed %0d", Rows, Cols, scenario, run_seed);
