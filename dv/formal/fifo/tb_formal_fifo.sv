@@ -32,6 +32,22 @@ module tb_formal_fifo;
     forever #1.0 clk = !clk;
   end
 
+  // States reached
+  int unsigned full_cycles;
+  int unsigned watched;
+
+  initial begin
+    full_cycles = 0;
+    watched = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      full_cycles += !harness.in_ready;
+      watched += harness.watch_leaves;
+    end
+  end
+
   initial begin
     rst_n = 1'b0;
     flush = 1'b0;
@@ -52,7 +68,12 @@ module tb_formal_fifo;
       watch = ($urandom_range(3) == 0);
     end
 
-    $display("TEST PASSED");
+    $display("full cycles %0d, watched items %0d", full_cycles, watched);
+    if ((full_cycles == 0) || (watched == 0)) begin
+      $error("stimulus did not fill the FIFO or follow an item through it");
+    end else begin
+      $display("TEST PASSED");
+    end
     $finish;
   end
 
