@@ -1,6 +1,10 @@
 #!/usr/bin/env bash
 # Elaborate one top with gatesyn's chip rules; any warning or error fails.
-# Usage: tools/elab.sh TOP CLOCK_GATE_MODULE CELL_PORTS FILE_LIST...
+# Usage: tools/elab.sh TOP GATE_CELL CELL_PORTS FILE_LIST...
+# The design is read as synthesis reads it, so nd_clock_gate instantiates the
+# ICG cell, which gatesyn treats as a clock gate (--gate). The clock gates are
+# the only latches the design may hold: every latch that gatesyn lists must be
+# the enable latch of one of them.
 set -u -o pipefail
 
 top=$1
@@ -18,21 +22,25 @@ for list in "$@"; do
   lists+=(-f "$list")
 done
 
-# The clock gate holds the only latch, so it stays a black box, except where it
-# is the top itself and its synthesis view (the ICG cell) is read instead.
-blackbox=(--blackbox "$gate")
-if [[ $top == "$gate" ]]; then
-  blackbox=()
-fi
+work=$(mktemp -d "${TMPDIR:-/tmp}/elab.XXXXXX")
+trap 'rm -rf "$work"' EXIT
 
-output=$(gatesyn lint --top "$top" --rules chip --no-latches "${blackbox[@]}" \
-  --ours "$cells" --empty-blackboxes "${lists[@]}" 2>&1)
+output=$(gatesyn lint --top "$top" --rules chip --gate "$gate" --ours "$cells" \
+  --empty-blackboxes --lists "$work/" "${lists[@]}" 2>&1)
 status=$?
 findings=$(grep -E '^(Warning|ERROR|Error)' <<< "$output")
 
-if [[ $status -ne 0 || -n $findings ]]; then
+if [[ ! -f $work/latch.txt ]]; then
   echo "$output"
+  echo "elab $top: FAILED (no latch list written)"
+  exit 1
+fi
+unintended=$(grep -v -E '\.u_icg\.open$' "$work/latch.txt" | grep -v '^$')
+
+if [[ $status -ne 0 || -n $findings || -n $unintended ]]; then
+  echo "$output"
+  [[ -n $unintended ]] && echo "unintended latches:" && echo "$unintended"
   echo "elab $top: FAILED (exit $status)"
   exit 1
 fi
-echo "elab $top: clean"
+echo "elab $top: clean, $(grep -c . "$work/gates.txt") clock gates and no other latch"

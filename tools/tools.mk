@@ -13,7 +13,7 @@ sim_command = $(SIM) sim --timescale 1ns/1ps -f $(2) $(3) --top $(1) --seed $(4)
 
 # Read one top for synthesis and refuse latches, loops and bad drivers
 # $(call synth_elab_command,TOP,FILE_LISTS)
-SYNTH_CLOCK_GATE := nd_clock_gate
+SYNTH_CLOCK_GATE := ICGx1_ASAP7_75t_R
 SYNTH_CELL_PORTS := syn/elab/asap7_cells.sv
 synth_elab_command = tools/elab.sh $(1) $(SYNTH_CLOCK_GATE) $(SYNTH_CELL_PORTS) $(2)
 
