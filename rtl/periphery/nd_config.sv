@@ -388,6 +388,13 @@ module nd_config
   logic [RegDataWidth-1:0] monitor_high_q;
   logic [4:0] monitor_index;
   logic monitor_address;
+  logic [31:0][MonitorWidth-1:0] monitor_padded;
+
+  // Pad to a power of two, so no index reads past the end
+  always_comb begin
+    monitor_padded = '0;
+    monitor_padded[NumMonitorCounters-1:0] = monitor_i;
+  end
 
   assign monitor_address = (reg_addr_i >= RegMonitorBase)
                            && (reg_addr_i < RegMonitorBase + RegAddrWidth'(2 * NumMonitorCounters));
@@ -420,8 +427,8 @@ module nd_config
       default: begin
         if (monitor_address) begin
           if (!reg_addr_i[0]) begin
-            read_value = monitor_i[monitor_index][15:0];
-            monitor_high_d = monitor_i[monitor_index][31:16];
+            read_value = monitor_padded[monitor_index][15:0];
+            monitor_high_d = monitor_padded[monitor_index][31:16];
           end else begin
             read_value = monitor_high_q;
           end
