@@ -16,10 +16,17 @@ NPROC := $(shell nproc 2> /dev/null || echo 2)
 
 include tools/tools.mk
 
-# Lint and elaboration tops with their file lists
-LINT_TOPS ?= nd_fifo nd_ram_1r1w nd_ram_1rw nd_clock_gate nd_sync nd_reset_sync nd_tmr_reg
-LINT_FILES ?= rtl/pkg.f rtl/common.f
+# Lint and elaboration tops with their file lists. The shipped build is
+# nd_top at its full 384 x 400 size, which slang and synthesis read whole.
+# Verilator runs out of memory on the full matrix (killed in 24 GiB), so it
+# lints nd_top at 48 x 48 pixels and a full-height column (48 cores) apart,
+# which together hold every module at its shipped parameters but the matrix's
+# column count.
+LINT_TOPS ?= nd_top
+LINT_FILES ?= rtl/nd_top.f
 ELAB_TOPS ?= $(LINT_TOPS)
+VERILATOR_LINT_TOPS ?= nd_top nd_column
+VERILATOR_ARGS_nd_top := -GROWS=48 -GCOLS=48
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS := rtl/lint/slang.f
 
@@ -28,6 +35,8 @@ MODELS := $(sort $(wildcard dv/protocol/*.m))
 MODEL_TIMEOUT ?= 300
 
 include dv/mk/test.mk
+include dv/formal/formal.mk
+include dv/mutants/mutants.mk
 
 .PHONY: help ci lint elab model format tool-versions clean
 
@@ -48,7 +57,7 @@ ci:
 	@$(MAKE) --no-print-directory test
 
 # Lint
-LINT_VERILATOR_TARGETS := $(addprefix lint-verilator/,$(LINT_TOPS))
+LINT_VERILATOR_TARGETS := $(addprefix lint-verilator/,$(VERILATOR_LINT_TOPS))
 LINT_SLANG_TARGETS := $(addprefix lint-slang/,$(LINT_TOPS))
 .PHONY: $(LINT_VERILATOR_TARGETS) $(LINT_SLANG_TARGETS)
 
@@ -56,7 +65,7 @@ lint: $(LINT_VERILATOR_TARGETS) $(LINT_SLANG_TARGETS)
 	@echo "lint: $(words $(LINT_TOPS)) tops clean"
 
 $(LINT_VERILATOR_TARGETS): lint-verilator/%:
-	@verilator --lint-only --quiet -Wall $(VERILATOR_WAIVERS) $(addprefix -f ,$(LINT_FILES)) --top-module $*
+	@verilator --lint-only --quiet -Wall $(VERILATOR_WAIVERS) $(addprefix -f ,$(LINT_FILES)) $(VERILATOR_ARGS_$*) --top-module $*
 	@echo "verilator lint $*: clean"
 
 $(LINT_SLANG_TARGETS): lint-slang/%:

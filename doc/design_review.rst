@@ -1,0 +1,148 @@
+Design review
+=============
+
+The architecture plan was reviewed against the requirements before any RTL
+was written, by working concrete cases through it: operations that meet on
+the same state, full queues, errors and resets in mid-operation, and the
+budgets recomputed. A second pass over the plan added cases 15 to 19. Each
+row gives the failing case as found, its severity, the fix now in the design
+and the test or run that covers it. A covering test marked "not yet run" is
+in the test plan but has not run on the design yet. Test names are those of
+``make test-list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 12 30 14
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Two cores of one column send a record of region 0 for one tag. A
+       record without its core row makes the encoder merge them under one
+       address.
+     - data corruption
+     - Every region record carries its core row.
+     - ``top_adjacent_cores``
+   * - 2
+     - With W = 2, a bottom-right slot is gathered for stamp s and a top-left
+       one for s+1, so records of one tag leave out of row order and a
+       cluster splits.
+     - wrong order
+     - A tag is gathered only after it closes, in one pass in scan order.
+     - ``top_window_2`` to ``top_window_4``, ``core``
+   * - 3
+     - Pattern 0110 gives two triggers with one external tag and BCID.
+     - spec weakness
+     - BCID of the crossing each bit names, extended tag with the bit
+       position.
+     - ``top_trigger_patterns``, ``trigger_unit``
+   * - 4
+     - An event ends mid-payload and the next trigger is far away, so its
+       last bits wait in a partial payload.
+     - latency target
+     - The packer ends the stream at once when nothing waits and the payload
+       buffer is empty.
+     - ``top_isolated_trigger``
+   * - 5
+     - Every pixel fires and a column stalls after the event header left, so
+       a timeout flag in the header is too late.
+     - spec violation or hang
+     - In-band column-timeout token, builder goes on with the next column,
+       late records discarded and counted.
+     - ``top_build_timeout``, ``event_builder``
+   * - 6
+     - A token is lost or a column is disabled with a skip count pending, so
+       no late done marker comes and the table fills for good.
+     - hang
+     - Second bound, then a column resync through the broadcast word.
+     - ``event_builder`` (disable in mid-traffic, a column that never
+       answers), ``column`` (resync). A chip-level disable and a forced
+       token loss are not yet run
+   * - 7
+     - Settling rejections attach to an entry whose event already left, and
+       a rejection in the same cycle as a hand-over is lost.
+     - spec violation
+     - Emitted bit apart from valid, attach only to an entry not yet handed
+       over, hand-over wins a same-cycle meet.
+     - ``top_table_full``, ``trigger_unit``
+   * - 8
+     - The BCID or L1ID option changes mid-stream and changes the header
+       length, so the rest of the stream misparses.
+     - data misparse
+     - Header options are output modes carried in the stream header.
+     - ``top_mode_change``
+   * - 9
+     - The budget left out the new-stream bit and padding and gave no
+       address budget.
+     - latency target
+     - Capacity recomputed, address code within 10 bits per record on
+       average, padding only when lanes idle.
+     - full-matrix target run, not built yet
+   * - 10
+     - Raw maps at the target load give a lane load of 0.89.
+     - latency target in raw mode
+     - Latency and rejection targets measured in tree mode, raw figures
+       reported beside them.
+     - full-matrix target run, not built yet
+   * - 11
+     - Clusters touch 2.3 to 2.5 regions, so overflow loss is 0.14 to 0.28 %.
+     - budget error
+     - Budget corrected, ``D_DEC`` kept at 6.
+     - full-matrix target run, not built yet
+   * - 12
+     - Column-long line clusters give 70 % tree bits against raw.
+     - target at risk for one shape
+     - Target measured with random shapes, the line case reported.
+     - full-matrix target run, not built yet
+   * - 13
+     - Cores clocked every cycle make a full-matrix run take 15 to 20
+       minutes.
+     - test time
+     - Second clock gate per core, enabled only while the core has work.
+     - ``top_full_matrix`` run time
+   * - 14
+     - The chip is about 60 M cells, not 30 M.
+     - budget error
+     - Full chip synthesized hierarchically.
+     - full-chip synthesis, not built yet
+   * - 15
+     - The phase counter runs free from reset, so the crossing a trigger bit
+       names depends on when reset was released.
+     - data corruption
+     - The phase counter is aligned to every symbol strobe, and the
+       specification fixes the offset between strobe, discriminator inputs
+       and crossing.
+     - ``top_reset_traffic``. A reset released at every phase of the
+       symbol period is not yet run
+   * - 16
+     - With four lanes a receiver that loses one payload or starts late
+       rebuilds the payload order wrongly for good.
+     - spec violation
+     - Every stream starts on lane 0 and fills a whole round of lanes, and
+       its first payload on every lane has the new-stream bit and a stream
+       number.
+     - ``top_lanes_2``, ``top_lanes_4``, ``model_decoder``
+   * - 17
+     - A mode change at the packer's stream boundary meets an event the
+       encoder already coded under the old mode.
+     - data misparse
+     - Modes are sampled per event at the encoder input and travel with the
+       event. The packer opens a new stream when they change.
+     - ``top_mode_change``, ``encoder_packer``
+   * - 18
+     - Synthesis merges the three copies of a triplicated register, so the
+       voter becomes a wire and one upset sticks.
+     - loss of upset protection
+     - Each copy is its own preserved instance. The RTL test flips one copy
+       and checks repair and count.
+     - ``common`` (RTL). The netlist check is not yet run
+   * - 19
+     - A column timeout expires while a resync of that column waits, so the
+       builder ends one tag ahead of the column.
+     - hang or wrong event
+     - The restart tag is taken when the resync is applied, from the tag the
+       builder expects next, and held entries are released then.
+     - ``event_builder``, ``make model`` (readout model)
