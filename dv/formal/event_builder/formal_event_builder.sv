@@ -340,9 +340,10 @@ module formal_event_builder
       || (out_valid && (out_item == stalled_item_q)));
 
 `ifdef CONTRACT
-  // The trigger table accepts a hand-over only for a closed tag
-  emit_closed_a :
-  assert property (@(posedge clk_i) !rst_ni || !emit || closed_q[emit_tag]);
+  // The trigger table accepts a hand-over only for a held tag, and the header
+  // may leave before its tag closes
+  emit_held_a :
+  assert property (@(posedge clk_i) !rst_ni || !emit || held_q[emit_tag]);
 `endif
 
 `ifdef LIVENESS
