@@ -25,6 +25,10 @@ include tools/tools.mk
 LINT_TOPS ?= nd_top
 LINT_FILES ?= rtl/nd_top.f
 ELAB_TOPS ?= $(LINT_TOPS)
+# The race search of elaboration runs out of work above about 100 x 100
+# pixels, so nd_top is also read at 96 x 96, where every rule completes, and
+# the full-size reading reports the incomplete race search instead of failing.
+ELAB_REDUCED_PARAMS := ROWS=96 COLS=96
 VERILATOR_LINT_TOPS ?= nd_top nd_column
 VERILATOR_ARGS_nd_top := -GROWS=48 -GCOLS=48
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt
@@ -47,6 +51,8 @@ help:
 	@echo "make test [T=NAME]   every registered test (or one) in the simulator"
 	@echo "make test-verilator  the same tests built with Verilator"
 	@echo "make test-list       the registered tests"
+	@echo "make formal          the SymbiYosys proofs"
+	@echo "make mutants         the mutation test"
 	@echo "make model           the protocol models with Rumur"
 	@echo "make format          Verible formatting of rtl/ and dv/"
 
@@ -54,6 +60,8 @@ help:
 ci:
 	@$(MAKE) --no-print-directory lint
 	@$(MAKE) --no-print-directory elab
+	@$(MAKE) --no-print-directory formal
+	@$(MAKE) --no-print-directory mutants
 	@$(MAKE) --no-print-directory test
 
 # Lint
@@ -79,8 +87,14 @@ ELAB_TARGETS := $(addprefix elab/,$(ELAB_TOPS))
 elab: $(ELAB_TARGETS)
 	@echo "elab: $(words $(ELAB_TOPS)) tops clean"
 
+elab: elab-reduced/nd_top
+
 $(ELAB_TARGETS): elab/%:
-	@$(call synth_elab_command,$*,$(LINT_FILES))
+	@ELAB_RACE_LIMIT=1 $(call synth_elab_command,$*,$(LINT_FILES))
+
+.PHONY: elab-reduced/nd_top
+elab-reduced/nd_top:
+	@ELAB_PARAMS="$(ELAB_REDUCED_PARAMS)" $(call synth_elab_command,nd_top,$(LINT_FILES))
 
 # Protocol models
 model:
