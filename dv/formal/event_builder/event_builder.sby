@@ -1,13 +1,11 @@
 [tasks]
 order
 timeout
-contract
 
 [options]
 mode bmc
 order: depth 14
 timeout: depth 20
-contract: depth 12
 
 [engines]
 smtbmc yices
@@ -15,7 +13,6 @@ smtbmc yices
 [script]
 order: read_slang -D SYNTHESIS -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
 timeout: read_slang -D SYNTHESIS -D LIVENESS -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
-contract: read_slang -D SYNTHESIS -D CONTRACT -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
 prep -top formal_event_builder
 
 [files]

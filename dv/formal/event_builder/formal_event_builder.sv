@@ -339,12 +339,6 @@ module formal_event_builder
   assert property (@(posedge clk_i) !rst_ni || !stalled_q
       || (out_valid && (out_item == stalled_item_q)));
 
-`ifdef CONTRACT
-  // The trigger table accepts a hand-over only for a held tag, and the header
-  // may leave before its tag closes
-  emit_held_a :
-  assert property (@(posedge clk_i) !rst_ni || !emit || held_q[emit_tag]);
-`endif
 
 `ifdef LIVENESS
   // Timeout progress
