@@ -612,6 +612,17 @@ A timeout meets a resync of the same column         The resync restarts the
                                                     column at the tag the
                                                     builder expects next, so
                                                     none is skipped twice.
+A core gathers a slot in the cycle that ends at a   The region applies only the
+crossing edge                                       updates made before the
+                                                    edge, and the core holds the
+                                                    new one for the next edge.
+A slot is gathered for two tags between two         Both updates are held in the
+crossing edges                                      core and applied together.
+All 32 tags are closed and none is gathered yet     The core counts closes up to
+                                                    32 and keeps its clock
+                                                    running while any closed tag
+                                                    waits, so it never sleeps
+                                                    on work.
 A register write and a refresh in one cycle         The write wins.
 A counter count and its clear in one cycle          The clear wins.
 A CAL command before the previous injection fired   The new one replaces it.
@@ -632,3 +643,32 @@ hit-OR delay, crossings                                          8
 payload buffer                                                   1,024 x 64
 readback queue                                                   16 entries
 ================================================================ ============
+
+
+Protocol models
+---------------
+
+Two Murphi models (``make model``) check the ordering rules above before and
+beside the RTL. They run outside CI.
+
+The readout model has two columns of two cores, three triggers over a table
+of two tags (so a tag is reused while older data may be in flight), two-entry
+core queues and end-of-column buffers. It covers gathering, done tokens in
+the chain, the builder's column order, timeouts with skip counts and held
+entries, a column resync and rejection markers, and checks that no record
+reaches the wrong event, that none is lost or duplicated, that every trigger
+is accounted for by an event or a marker, and that the run never stops
+short. To stay within five minutes, it allows at most two timeouts and one
+resync, both on the last column. It found that a resync must restart the
+cores' gathering at exactly the restart tag (see `Column timeout and
+resync`_), and it fails when the restart tag is taken at the request instead
+of at the apply.
+
+The slot model has one region of two slots, tags modulo four, windows of one
+and two crossings and three core cycles per crossing. It checks that no slot
+is allocated while in use, that each slot is gathered exactly once for every
+tag of its run and never for another, that no tag is gathered before it
+closes, that decisions select the right triggers, and that the core can
+always drain. It found the three core rules in the table above. It leaves
+out the scan order across regions, pixels and ToT, the column chain, resync
+and the clock gating.
