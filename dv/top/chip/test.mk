@@ -45,4 +45,8 @@ $(eval $(call top_test,readback_overflow,16x16,1,300))
 $(eval $(call top_test,self_trigger,16x16,1,300))
 $(eval $(call top_test,random_mix,32x32,1 2 3 4,300))
 $(eval $(call top_test,random_mix_64,64x64,1,400))
-$(eval $(call top_test,full_matrix,384x400,1,600))
+$(eval $(call top_test,full_matrix,384x400,1,900))
+
+# The full-size run starts from X: with a random two-state start its
+# elaboration alone took over 600 s, so the reduced sizes carry that check.
+top_full_matrix_TWOSTATE_DUT :=
