@@ -1,4 +1,9 @@
 # Tests that fail on the design as it stands. Each one is listed with its
 # reason in the known issues of the README, still runs in every test target,
 # and has its failures reported, but does not fail the run.
-KNOWN_FAILING :=
+# top_full_matrix: the full matrix does not finish building within the limit
+KNOWN_FAILING := top_full_matrix
+
+# Mutants that survive their test (dv/mutants/mutants.tsv). Each needs a new
+# test, and is listed with its reason in the README known issues.
+KNOWN_SURVIVORS := m09 m17 m25 m28

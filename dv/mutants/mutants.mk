@@ -11,7 +11,7 @@ MUTANT_JOBS ?= $(shell nproc 2> /dev/null || echo 2)
 .PHONY: mutants mutant-info
 
 mutants:
-	@dv/mutants/run.sh $(BUILD_DIR)/mutants $(MUTANT_JOBS) $(MUTANT_IDS)
+	@KNOWN_SURVIVORS="$(KNOWN_SURVIVORS)" dv/mutants/run.sh $(BUILD_DIR)/mutants $(MUTANT_JOBS) $(MUTANT_IDS)
 
 # Top, file list and seeds of test T, for the runner
 mutant-info:

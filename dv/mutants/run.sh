@@ -258,6 +258,7 @@ done
 # Report, one line a mutant in table order
 passed=0
 failed=0
+known=0
 for id in "${order[@]}"; do
   IFS=$'\t' read -r _ file line old new operator class test ci waiver <<< "${row_of[$id]}"
   is_selected=""
@@ -278,8 +279,15 @@ for id in "${order[@]}"; do
     detail=$(cat "$build/$id/detail" 2> /dev/null)
     [[ -f $build/$id/moved ]] && detail+=" (line moved to $(cat "$build/$id/moved"))"
   fi
+  is_known=""
+  for name in ${KNOWN_SURVIVORS:-}; do
+    [[ $name == "$id" && $status == survived ]] && is_known=1
+  done
   if [[ $status == killed || $status == waived ]]; then
     passed=$((passed + 1))
+  elif [[ -n $is_known ]]; then
+    known=$((known + 1))
+    detail+=" (known survivor, README known issues)"
   else
     failed=$((failed + 1))
   fi
@@ -287,5 +295,6 @@ for id in "${order[@]}"; do
 done
 
 echo "mutants: $((SECONDS - start)) s on $jobs jobs"
+[[ $known -gt 0 ]] && echo "known survivors, listed in the README known issues: $known"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

@@ -102,19 +102,36 @@ over 1,000 triggers are not measured yet (see below).
 
 ## Known issues
 
+Tests that fail on the design as it stands are named in
+`dv/known_failing.mk`. They run in every `make test`, their failures are
+reported on a line of their own, and they do not fail the run.
+
+- `top_full_matrix`, the one full-size (384 x 400) chip test, does not finish
+  within its 600 s limit: the simulator had not started the testbench after
+  ten minutes of building the full matrix.
 - The requirements' targets (overflow loss under 0.5 %, no rejection and 99 %
   of events out within 10 us at 3 GHz/cm2 and 1 MHz, tree maps at most 65 % of
-  raw on the full chip) have no measuring target yet. The tree ratio above is
-  from the encoder's own test.
-- Line and branch coverage (90 % of the RTL) is not measured in CI. The
-  Verilator build of the chip testbench is slow, see `make test-verilator`.
+  raw on the full chip) have no measuring run yet, because the full matrix
+  does not simulate in time. The tree ratio above comes from the encoder's own
+  test.
+- Line and branch coverage (90 % of the RTL) is not measured. Under Verilator
+  the chip tests stop on an assertion of a core queue (`nd_fifo`
+  `out_held_until_ready_a`) that the main simulator never shows. The likely
+  cause is the order in which Verilator updates registers behind a clock gate
+  and registers on the main clock at the same edge. The unit tests run clean
+  under Verilator.
 - Verilator cannot lint the full 384 x 400 matrix in 24 GiB (it was killed),
-  so it lints `nd_top` at 48 x 48 pixels and a full-height column. slang and
-  elaboration read the full size.
+  so it lints `nd_top` at 48 x 48 pixels and a full-height column. slang reads
+  the full size.
+- Elaboration at full size completes every rule but its search for races at
+  clocks and gates, which runs out of work above about 100 x 100 pixels. That
+  search completes on `nd_top` at 96 x 96, which `make elab` also runs.
 - A column resync cannot tell "no tag from the restart tag has closed" from
   "all 32 have closed", because both look alike on the broadcast word. The
-  core assumes the first. A resync with a full table of closed tags would not
-  replay them. No test covers it.
+  core assumes the first, so a resync with a full table of closed tags would
+  not replay them. No test covers it.
+- No chip-level test disables a column in mid-traffic or forces the loss of a
+  token. Both are covered at unit level only (`event_builder`, `column`).
 - `inject_o` is decoded from the broadcast word without a register, so it may
   glitch when the word changes.
 - A core holds one waiting readback. A second read of the same core that
@@ -123,5 +140,12 @@ over 1,000 triggers are not measured yet (see below).
 - Rejection counts saturate at 65,535 per marker.
 - The stream packer stalls its input for a few cycles at every stream
   boundary.
+- The readback arbiter's round robin is not checked by any test (a fixed
+  priority passes).
+- The event builder proofs are bounded (depths 14 and 20), and the trigger
+  table's occupancy count is not proved.
 - Synthesis, layout, timing and equivalence (`make synth`, `make pnr`) are
-  not built yet.
+  not built yet, and no netlist test has run, so the triplicated registers'
+  survival through synthesis is checked in RTL only.
+- On a machine with two cores, `make ci` will take about four times as long
+  as on eight.
