@@ -129,6 +129,7 @@ static void start_epoch(int rows, int cols, unsigned chip_id, int index, long cr
   epoch.bcr = LONG_MIN;
   epoch.unaligned_from = -1;
   epoch.service_ratio_known = 1;
+  epoch.monitor_clear = LONG_MAX;
   memset(monitor_holding, 0, sizeof(monitor_holding));
 }
 
@@ -301,6 +302,7 @@ static void register_write(long crossing, unsigned address, unsigned data) {
       break;
     }
     case REG_MON_CONTROL:
+      if ((data & 1) && !epoch.monitor_cleared) epoch.monitor_clear = crossing;
       if (data & 1) epoch.monitor_cleared = 1;
       break;
     default:

@@ -267,6 +267,7 @@ typedef struct {
   long unaligned_from;
   int service_ratio_known;
   int monitor_cleared;
+  long monitor_clear;  /* crossing of the first clear, LONG_MAX without one */
   long settle_check_until;
 
   /* Inputs and derived lists */

@@ -8,6 +8,10 @@
 #include "nd_model_priv.h"
 
 enum { TABLE_ENTRIES = 32, SETTLE_CROSSINGS = 1024, RESYNC_REACH = 40 };
+enum { READBACK_ENTRIES = 16, MONITOR_BASE = 0x40, MON_HITS_LOST = 5, MON_HITS_STORED = 18 };
+
+/* Crossings around a counter read in which a leading edge may or may not be counted */
+enum { COUNT_MARGIN = 64 };
 
 /* Figures over the whole run */
 static struct {
@@ -27,6 +31,7 @@ static struct {
   long monitor[ND_MONITORS];
   int monitor_seen[ND_MONITORS];
   long readbacks;
+  long hit_counter_reads;
 } stats;
 
 static int compare_hit(const void *a, const void *b) {
@@ -402,9 +407,57 @@ static void check_injections(nd_epoch_t *state) {
   }
 }
 
+/* Stored leading edges before a crossing, when no region can have overflowed */
+static int hits_stored_before(const nd_epoch_t *state, long crossing, long *stored) {
+  *stored = 0;
+  for (long g = 0; g < state->groups.size; g++) {
+    const nd_group_t *group = &state->groups.data[g];
+    if (group->crossing >= crossing + COUNT_MARGIN) continue;
+    if (group->crossing > crossing - COUNT_MARGIN) return 0;
+    if (group->status != ND_GROUP_STORED || !group->forced) return 0;
+    for (int e = 0; e < group->edge_count; e++) {
+      if (state->edges.data[group->first_edge + e].uncertain) return 0;
+    }
+    *stored += group->edge_count;
+  }
+  return 1;
+}
+
+/* HITS_LOST and HITS_STORED reads, exact while every slot outcome is forced */
+static void predict_hit_counters(nd_epoch_t *state) {
+  const int counters[2] = {MON_HITS_LOST, MON_HITS_STORED};
+  unsigned holding[2] = {0, 0};
+  int known[2] = {0, 0};
+  for (long k = 0; k < state->reads.size; k++) {
+    nd_readback_t *read = &state->reads.data[k];
+    for (int c = 0; c < 2; c++) {
+      unsigned low = MONITOR_BASE + 2 * (unsigned)counters[c];
+      long stored;
+      if (read->source != 0 || (read->address != low && read->address != low + 1)) continue;
+      if (read->address == low) {
+        known[c] = read->crossing < state->monitor_clear &&
+                   hits_stored_before(state, read->crossing, &stored);
+        if (known[c]) {
+          unsigned long value = counters[c] == MON_HITS_STORED ? (unsigned long)stored : 0;
+          read->data = (unsigned)value & 0xFFFF;
+          holding[c] = (unsigned)(value >> 16) & 0xFFFF;
+        }
+      } else if (known[c]) {
+        read->data = holding[c];
+      }
+      if (known[c]) {
+        read->mask = 0xFFFF;
+        stats.hit_counter_reads++;
+      }
+    }
+  }
+}
+
 /* Readback and monitor service frames */
 static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   long next = 0;
+  long *answered = malloc(((size_t)state->reads.size + 1) * sizeof(long));
+  for (long k = 0; k < state->reads.size; k++) answered[k] = LONG_MAX;
   for (long i = 0; i < decoder->services.size; i++) {
     const nd_service_t *service = &decoder->services.data[i];
     unsigned long long payload = service->payload;
@@ -448,9 +501,24 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
                  source, address, state->reads.data[k].crossing, data, state->reads.data[k].data,
                  state->reads.data[k].mask);
       }
+      /* A read may go unanswered only when the queue could have been full */
+      for (long skipped = next; skipped < k; skipped++) {
+        const nd_readback_t *lost = &state->reads.data[skipped];
+        long waiting = 0;
+        for (long j = 0; j < skipped; j++) {
+          if (answered[j] > lost->crossing) waiting++;
+        }
+        if (waiting < READBACK_ENTRIES) {
+          nd_error("readback source %u address 0x%05x (read in crossing %ld) never came back, "
+                   "with only %ld earlier reads unanswered",
+                   lost->source, lost->address, lost->crossing, waiting);
+        }
+      }
+      answered[k] = service->crossing;
       next = k + 1;
     }
   }
+  free(answered);
   if (!cut && next < state->reads.size) {
     nd_error("%ld register reads never came back (first: source %u address 0x%05x)",
              state->reads.size - next, state->reads.data[next].source,
@@ -478,6 +546,7 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   nd_model_groups(state, decoder);
   check_events(state, decoder);
   check_injections(state);
+  predict_hit_counters(state);
   check_services(state, decoder, cut);
 }
 
@@ -511,6 +580,7 @@ void nd_scoreboard_stats(FILE *out) {
     free(sorted);
   }
   fprintf(out, "readback frames        %ld\n", stats.readbacks);
+  fprintf(out, "hit counter reads      %ld compared exactly\n", stats.hit_counter_reads);
   for (int k = 0; k < ND_MONITORS; k++) {
     if (stats.monitor_seen[k]) fprintf(out, "monitor %-2d last value %ld\n", k, stats.monitor[k]);
   }
