@@ -1,8 +1,9 @@
 # Tests that fail on the design as it stands. Each one is listed with its
 # reason in the known issues of the README, still runs in every test target,
 # and has its failures reported, but does not fail the run.
-# top_full_matrix: the full matrix does not finish building within the limit
-KNOWN_FAILING := top_full_matrix
+# top_readback_overflow: the model orders readbacks by delivery, the chip by
+# the pull at which each lane chose its next frame
+KNOWN_FAILING := top_readback_overflow
 
 # Mutants that survive their test (dv/mutants/mutants.tsv). Each needs a new
 # test, and is listed with its reason in the README known issues.

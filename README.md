@@ -106,20 +106,29 @@ Tests that fail on the design as it stands are named in
 `dv/known_failing.mk`. They run in every `make test`, their failures are
 reported on a line of their own, and they do not fail the run.
 
-- `top_full_matrix`, the one full-size (384 x 400) chip test, does not finish
-  within its 600 s limit: the simulator had not started the testbench after
-  ten minutes of building the full matrix.
+- `top_readback_overflow` fails in the reference model, not in the chip. When
+  two lanes choose a service frame close together, the chip pops the
+  readback queue in the order the lanes chose their next frames, at the pull
+  before, while the model expects the order in which the frames are taken.
+- `top_full_matrix`, the one full-size (384 x 400) chip test, takes about nine
+  minutes and 9 GB, far over the three minutes aimed at. It starts from
+  unknown values (X) rather than a random state, because building the random
+  start state of the full matrix did not finish in ten minutes.
 - The requirements' targets (overflow loss under 0.5 %, no rejection and 99 %
   of events out within 10 us at 3 GHz/cm2 and 1 MHz, tree maps at most 65 % of
-  raw on the full chip) have no measuring run yet, because the full matrix
-  does not simulate in time. The tree ratio above comes from the encoder's own
-  test.
+  raw on the full chip) have no measuring run yet: a full-matrix run of
+  1,000 triggers would take hours at the speed of `top_full_matrix`. The tree
+  ratio above comes from the encoder's own test.
 - Line and branch coverage (90 % of the RTL) is not measured. Under Verilator
-  the chip tests stop on an assertion of a core queue (`nd_fifo`
-  `out_held_until_ready_a`) that the main simulator never shows. The likely
+  the chip tests fail where the main simulator passes: from a random start
+  they stop on an assertion of a core queue (`nd_fifo`
+  `out_held_until_ready_a`), and from zero some events miss hits. The likely
   cause is the order in which Verilator updates registers behind a clock gate
-  and registers on the main clock at the same edge. The unit tests run clean
-  under Verilator.
+  and registers on the main clock at the same edge, which is not yet found.
+  The unit tests run clean under Verilator.
+- Resets and lock changes are driven at fixed phases of the symbol period
+  only, so a reset released at every phase (the crossing alignment) is not
+  yet tested. `trim_o` is not checked by any chip test.
 - Verilator cannot lint the full 384 x 400 matrix in 24 GiB (it was killed),
   so it lints `nd_top` at 48 x 48 pixels and a full-height column. slang reads
   the full size.
