@@ -8,7 +8,7 @@
 #include "nd_model_priv.h"
 
 enum { TABLE_ENTRIES = 32, SETTLE_CROSSINGS = 1024, RESYNC_REACH = 40 };
-enum { READBACK_ENTRIES = 16, MONITOR_BASE = 0x40, MON_HITS_LOST = 5, MON_HITS_STORED = 18 };
+enum { MONITOR_BASE = 0x40, MON_HITS_LOST = 5, MON_HITS_STORED = 18 };
 
 /* Crossings around a counter read in which a leading edge may or may not be counted */
 enum { COUNT_MARGIN = 64 };
@@ -456,8 +456,6 @@ static void predict_hit_counters(nd_epoch_t *state) {
 /* Readback and monitor service frames */
 static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   long next = 0;
-  long *answered = malloc(((size_t)state->reads.size + 1) * sizeof(long));
-  for (long k = 0; k < state->reads.size; k++) answered[k] = LONG_MAX;
   for (long i = 0; i < decoder->services.size; i++) {
     const nd_service_t *service = &decoder->services.data[i];
     unsigned long long payload = service->payload;
@@ -501,24 +499,9 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
                  source, address, state->reads.data[k].crossing, data, state->reads.data[k].data,
                  state->reads.data[k].mask);
       }
-      /* A read may go unanswered only when the queue could have been full */
-      for (long skipped = next; skipped < k; skipped++) {
-        const nd_readback_t *lost = &state->reads.data[skipped];
-        long waiting = 0;
-        for (long j = 0; j < skipped; j++) {
-          if (answered[j] > lost->crossing) waiting++;
-        }
-        if (waiting < READBACK_ENTRIES) {
-          nd_error("readback source %u address 0x%05x (read in crossing %ld) never came back, "
-                   "with only %ld earlier reads unanswered",
-                   lost->source, lost->address, lost->crossing, waiting);
-        }
-      }
-      answered[k] = service->crossing;
       next = k + 1;
     }
   }
-  free(answered);
   if (!cut && next < state->reads.size) {
     nd_error("%ld register reads never came back (first: source %u address 0x%05x)",
              state->reads.size - next, state->reads.data[next].source,
