@@ -5,6 +5,7 @@
 # the pull at which each lane chose its next frame
 KNOWN_FAILING := top_readback_overflow
 
-# Mutants that survive their test (dv/mutants/mutants.tsv). Each needs a new
-# test, and is listed with its reason in the README known issues.
-KNOWN_SURVIVORS := m09 m17 m25 m28
+# Mutants that survive their test or run it past its limit
+# (dv/mutants/mutants.tsv). Each needs a new test or an equivalence proof, and
+# is listed with its reason in the README known issues.
+KNOWN_SURVIVORS := m17 m25

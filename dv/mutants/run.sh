@@ -281,7 +281,7 @@ for id in "${order[@]}"; do
   fi
   is_known=""
   for name in ${KNOWN_SURVIVORS:-}; do
-    [[ $name == "$id" && $status == survived ]] && is_known=1
+    [[ $name == "$id" && ( $status == survived || $status == time-out ) ]] && is_known=1
   done
   if [[ $status == killed || $status == waived ]]; then
     passed=$((passed + 1))

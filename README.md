@@ -149,8 +149,12 @@ reported on a line of their own, and they do not fail the run.
 - Rejection counts saturate at 65,535 per marker.
 - The stream packer stalls its input for a few cycles at every stream
   boundary.
-- The readback arbiter's round robin is not checked by any test (a fixed
-  priority passes).
+- Two of the 30 mutants are not killed. m25 (a pixel read sent to all rows)
+  survives `top_pixel_readback` and is likely equivalent, because a core
+  ignores the all-rows bit of a read, but it has no proof. m17 (the stored and
+  lost sums skip the last column of a group) runs `top_hit_counters` past its
+  time limit, which is not a kill. Both are named in `dv/known_failing.mk`.
+- Core counter readbacks are compared by address only, not by value.
 - The event builder proofs are bounded (depths 14 and 20), and the trigger
   table's occupancy count is not proved.
 - Synthesis, layout, timing and equivalence (`make synth`, `make pnr`) are
