@@ -232,6 +232,8 @@ def main():
     )
     if unmeasured:
         print("files without coverage points: " + " ".join(unmeasured))
+    least = ", ".join(f"{path} {value:.1f}%" for value, path in sorted(rows)[:5])
+    print(f"least covered lines: {least}")
 
     (results / "uncovered.txt").write_text("".join(f"{item}\n" for item in uncovered))
     print(f"uncovered points: {len(uncovered)}, listed in {results / 'uncovered.txt'}")
