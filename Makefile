@@ -41,6 +41,7 @@ MODEL_TIMEOUT ?= 300
 include dv/mk/test.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
 
 .PHONY: help ci lint elab model format tool-versions clean
 
@@ -53,6 +54,7 @@ help:
 	@echo "make test-list       the registered tests"
 	@echo "make formal          the SymbiYosys proofs"
 	@echo "make mutants         the mutation test"
+	@echo "make coverage        line, branch and cover-point coverage with Verilator"
 	@echo "make model           the protocol models with Rumur"
 	@echo "make format          Verible formatting of rtl/ and dv/"
 
