@@ -77,6 +77,7 @@ mutation test. The individual targets:
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
 | `make mutants` | the mutation table `dv/mutants/mutants.tsv`, each fault applied to a copy of the RTL |
 | `make model` | the Murphi protocol models in `dv/protocol/` (outside CI) |
+| `make coverage` | line, branch and cover-point coverage under Verilator (outside CI, see known issues) |
 
 `make test T=NAME` runs one test, and `make test-list` lists them. The tools
 behind each step, and their versions, are in [tools/README.rst](tools/README.rst).
@@ -119,10 +120,13 @@ reported on a line of their own, and they do not fail the run.
   raw on the full chip) have no measuring run yet: a full-matrix run of
   1,000 triggers would take hours at the speed of `top_full_matrix`. The tree
   ratio above comes from the encoder's own test.
-- Line and branch coverage (90 % of the RTL) is not measured. Under Verilator
-  the chip tests fail where the main simulator passes: from a random start
-  they stop on an assertion of a core queue (`nd_fifo`
-  `out_held_until_ready_a`), and from zero some events miss hits. The likely
+- Line and branch coverage (90 % of the RTL) is not measured yet, and
+  `make coverage` is not part of `make ci`. The target builds every
+  simulator test with Verilator's coverage counters, but a full run did not
+  finish: its builds took over 22 minutes on a loaded machine, and under
+  Verilator the chip tests fail where the main simulator passes (from a
+  random start they stop on an assertion of a core queue, `nd_fifo`
+  `out_held_until_ready_a`, and from zero some events miss hits). The likely
   cause is the order in which Verilator updates registers behind a clock gate
   and registers on the main clock at the same edge, which is not yet found.
   The unit tests run clean under Verilator.
