@@ -273,6 +273,7 @@ module tb_top;
     int count;
     int change;
     int lock;
+    logic [Pixels-1:0] disc_next;
 
     if (number % SymbolCrossings == 0 && number > 0 && nd_stim_reset(number) != 0) begin
       $display("tb: rst_ni pulsed before crossing %0d (cycle %0d)", number, cycle);
@@ -294,12 +295,18 @@ module tb_top;
       tb_model_symbol(number, symbol);
     end
 
+    // Discriminator changes
+    // The changes are gathered first and driven with one nonblocking write,
+    // because Verilator 5.052 keeps only the last of several nonblocking bit
+    // writes to a wide vector made in one step of a timed task.
     count = nd_stim_changes(number);
+    disc_next = disc;
     for (int index = 0; index < count; index++) begin
       change = nd_stim_change(index);
-      disc[change/2] <= change[0];
+      disc_next[change/2] = change[0];
       tb_model_disc(number, change / 2, change % 2);
     end
+    disc <= disc_next;
 
     if (number % SymbolCrossings == 2) begin
       lock = nd_stim_lock(number);
