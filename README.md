@@ -126,10 +126,12 @@ reported on a line of their own, and they do not fail the run.
   finish: its builds took over 22 minutes on a loaded machine, and under
   Verilator the chip tests fail where the main simulator passes (from a
   random start they stop on an assertion of a core queue, `nd_fifo`
-  `out_held_until_ready_a`, and from zero some events miss hits). The likely
-  cause is the order in which Verilator updates registers behind a clock gate
-  and registers on the main clock at the same edge, which is not yet found.
-  The unit tests run clean under Verilator.
+  `out_held_until_ready_a`). Verilator checks `disable iff` only at ticks of
+  the assertion's own clock, so a check begun on a gated core clock at the
+  first power-up edge can outlive the reset. The testbench's discriminator
+  drive lost hits under Verilator too, which is fixed, but the chip tests
+  have not been rerun under Verilator since. The unit tests run clean under
+  Verilator.
 - Resets and lock changes are driven at fixed phases of the symbol period
   only, so a reset released at every phase (the crossing alignment) is not
   yet tested. `trim_o` is not checked by any chip test.
