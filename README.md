@@ -65,8 +65,9 @@ The test command, which CI runs through `.ci/run`, is
 make ci
 ```
 
-It runs lint, elaboration, every registered test, the formal proofs and the
-mutation test. The individual targets:
+It runs lint, elaboration, the formal proofs, the mutation test and every
+registered test. On an idle machine with eight cores it took about 20 minutes
+(89 simulator and C test runs passed, one known failing). The individual targets:
 
 | Target | What it runs |
 | --- | --- |
@@ -111,8 +112,8 @@ reported on a line of their own, and they do not fail the run.
   two lanes choose a service frame close together, the chip pops the
   readback queue in the order the lanes chose their next frames, at the pull
   before, while the model expects the order in which the frames are taken.
-- `top_full_matrix`, the one full-size (384 x 400) chip test, takes about nine
-  minutes and 9 GB, far over the three minutes aimed at. It starts from
+- `top_full_matrix`, the one full-size (384 x 400) chip test, takes seven to
+  nine minutes and 9 GB, far over the three minutes aimed at. It starts from
   unknown values (X) rather than a random state, because building the random
   start state of the full matrix did not finish in ten minutes.
 - The requirements' targets (overflow loss under 0.5 %, no rejection and 99 %
