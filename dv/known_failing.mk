@@ -8,4 +8,4 @@ KNOWN_FAILING := top_readback_overflow
 # Mutants that survive their test or run it past its limit
 # (dv/mutants/mutants.tsv). Each needs a new test or an equivalence proof, and
 # is listed with its reason in the README known issues.
-KNOWN_SURVIVORS := m17 m25
+KNOWN_SURVIVORS := m25

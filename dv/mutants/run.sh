@@ -118,7 +118,16 @@ run_copy() {
     result=$(cat "$copy/build/sim/$test/$seed/result" 2> /dev/null || echo "FAIL (no result)")
     case $result in
       PASS) passed=$((passed + 1)) ;;
-      *time-out*) timed_out+="seed $seed, " ;;
+      *time-out*)
+        # A failure the testbench reported before the limit is still a kill.
+        # Some mutants keep the simulator in one time step after the check
+        # has failed, and it exits only at the limit.
+        if grep -q -e 'TEST FAILED' -e ': assertion ' -e 'watchdog' "$copy/build/sim/$test/$seed/run.log"; then
+          killed="seed $seed failing check, then time-out after $limit s"
+          break
+        fi
+        timed_out+="seed $seed, "
+        ;;
       "FAIL (no result)") missing+="seed $seed, " ;;
       *)
         # A kill needs the testbench to have run and reported the failure

@@ -1,0 +1,230 @@
+// Crossing sums of a matrix one and a half sum groups wide, against a slot-count model
+
+module tb_matrix_sums;
+
+  import nd_pkg::*;
+
+  localparam int unsigned Rows = 8;
+  localparam int unsigned Cols = 96;
+  localparam int unsigned NumColumns = Cols / CoreSize;
+  localparam int unsigned HitsWidth = 18;
+  localparam int unsigned RegionRows = Rows / RegionSize;
+  localparam int unsigned RegionCols = Cols / RegionSize;
+  localparam int unsigned QuietCrossings = 4;
+  localparam int unsigned Crossings = 80;
+  localparam int unsigned DrainCrossings = 8;
+  localparam longint WatchdogCycles = (Crossings + DrainCrossings + 10) * CyclesPerCrossing;
+
+  logic clk;
+  logic rst_n;
+  logic crossing_stb;
+  nd_bcast_t bcast;
+  logic [Rows*Cols-1:0] disc;
+  logic [Rows*Cols*TrimWidth-1:0] trim;
+  logic [Rows*Cols-1:0] inject;
+  logic [NumColumns-1:0] eoc_valid;
+  nd_chain_item_t [NumColumns-1:0] eoc_item;
+  logic readback_valid;
+  nd_chain_item_t readback_item;
+  logic [CoreColWidth-1:0] readback_column;
+  logic hitor_valid;
+  logic hitor;
+  logic [StampWidth-1:0] hitor_stamp;
+  logic hits_valid;
+  logic [HitsWidth-1:0] hits_stored;
+  logic [HitsWidth-1:0] hits_lost;
+
+  nd_matrix #(
+      .ROWS(Rows),
+      .COLS(Cols)
+  ) u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .crossing_stb_i   (crossing_stb),
+      .bcast_i          (bcast),
+      .column_enable_i  ('1),
+      .disc_i           (disc),
+      .trim_o           (trim),
+      .inject_o         (inject),
+      .eoc_valid_o      (eoc_valid),
+      .eoc_item_o       (eoc_item),
+      .eoc_pop_i        ('0),
+      .readback_valid_o (readback_valid),
+      .readback_item_o  (readback_item),
+      .readback_column_o(readback_column),
+      .readback_ready_i (1'b1),
+      .hitor_valid_o    (hitor_valid),
+      .hitor_o          (hitor),
+      .hitor_stamp_o    (hitor_stamp),
+      .hits_valid_o     (hits_valid),
+      .hits_stored_o    (hits_stored),
+      .hits_lost_o      (hits_lost)
+  );
+
+  // Reference
+  // No decision is ever broadcast, so a slot once taken stays taken. A region
+  // stores the edges of its first eight crossings with an edge and loses the
+  // rest.
+  bit pixel_previous[Rows*Cols];
+  int unsigned slots_taken[RegionRows*RegionCols];
+  int expected_stored[int];
+  int expected_lost[int];
+  bit sum_seen[int];
+  int unsigned errors;
+  int unsigned sums_checked;
+  int unsigned stored_total;
+  int unsigned lost_total;
+  longint cycle;
+
+  task automatic fail(input string message);
+    errors++;
+    $error("%s", message);
+  endtask
+
+  // New discriminator levels for one crossing and the sums they must give
+  task automatic make_crossing(input int crossing);
+    int unsigned edges[RegionRows*RegionCols];
+    int unsigned density = $urandom_range(12, 1);
+    expected_stored[crossing] = 0;
+    expected_lost[crossing] = 0;
+    for (int pixel = 0; pixel < int'(Rows * Cols); pixel++) begin
+      bit level = ($urandom_range(99, 0) < density);
+      int row = pixel / Cols;
+      int col = pixel % Cols;
+      int region = (row / RegionSize) * RegionCols + col / RegionSize;
+      if (level && !pixel_previous[pixel]) edges[region]++;
+      pixel_previous[pixel] = level;
+      disc[pixel] = level;
+    end
+    foreach (edges[region]) begin
+      if (edges[region] == 0) continue;
+      if (slots_taken[region] < RegionSlots) begin
+        slots_taken[region]++;
+        expected_stored[crossing] += edges[region];
+      end else begin
+        expected_lost[crossing] += edges[region];
+      end
+    end
+    stored_total += expected_stored[crossing];
+    lost_total += expected_lost[crossing];
+  endtask
+
+  // Stimulus, inputs changed between clock edges
+  task automatic drive_crossings(input int first, input int last, input bit hits);
+    for (int crossing = first; crossing <= last; crossing++) begin
+      for (int phase = 0; phase < int'(CyclesPerCrossing); phase++) begin
+        @(negedge clk);
+        if (phase == 0) begin
+          if (hits) begin
+            make_crossing(crossing);
+          end else begin
+            disc = '0;
+            pixel_previous = '{default: 1'b0};
+            expected_stored[crossing] = 0;
+            expected_lost[crossing] = 0;
+          end
+        end
+        crossing_stb = (phase == 5);
+        if (phase == 6) bcast.stamp = StampWidth'(crossing + 1);
+      end
+    end
+  endtask
+
+  // Sums, one per crossing, tagged with the stamp of their crossing
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (hitor_valid != hits_valid) fail("hit-OR and hit sums out of step");
+      if (hits_valid) begin
+        int crossing;
+        crossing = int'(hitor_stamp);
+        if ($isunknown({hitor, hits_stored, hits_lost, hitor_stamp})) begin
+          fail($sformatf("unknown sums: stamp %0h stored %0h lost %0h hit-OR %0b", hitor_stamp,
+                         hits_stored, hits_lost, hitor));
+        end else if (!expected_stored.exists(crossing) || sum_seen.exists(crossing)) begin
+          fail($sformatf("sums for stamp %0d, which is not due", crossing));
+        end else begin
+          sum_seen[crossing] = 1'b1;
+          if ((int'(hits_stored) != expected_stored[crossing])
+              || (int'(hits_lost) != expected_lost[crossing]) || hitor) begin
+            fail($sformatf("crossing %0d: stored %0d lost %0d hit-OR %0b, expected %0d %0d 0",
+                           crossing, hits_stored, hits_lost, hitor, expected_stored[crossing],
+                           expected_lost[crossing]));
+          end else begin
+            sums_checked++;
+          end
+        end
+      end
+      if ((inject != '0) || (trim != '0)) fail("injection or trim without configuration");
+      if ((eoc_valid != '0) || readback_valid) fail("column output without a trigger or a read");
+    end
+  end
+
+  // Column groups of the sums
+  // Twelve columns make two groups of the matrix's first sum stage, which must
+  // cover every column once and in order. We check the bounds at time 0,
+  // before any sum is formed, because a group whose bounds run out of range
+  // can keep the simulator in one evaluation for minutes.
+  initial begin
+    if ((u_dut.gen_sum_group[0].FirstColumn != 0)
+        || (u_dut.gen_sum_group[0].LastColumn < u_dut.gen_sum_group[0].FirstColumn)
+        || (u_dut.gen_sum_group[1].FirstColumn != u_dut.gen_sum_group[0].LastColumn + 1)
+        || (u_dut.gen_sum_group[1].LastColumn < u_dut.gen_sum_group[1].FirstColumn)
+        || (u_dut.gen_sum_group[1].LastColumn != NumColumns - 1)) begin
+      $display("sum groups cover columns %0d to %0d and %0d to %0d of %0d",
+               u_dut.gen_sum_group[0].FirstColumn, u_dut.gen_sum_group[0].LastColumn,
+               u_dut.gen_sum_group[1].FirstColumn, u_dut.gen_sum_group[1].LastColumn, NumColumns);
+      $display("TEST FAILED with 1 errors");
+      $fatal(1, "sum groups do not cover the columns");
+    end
+  end
+
+  // Clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      fail("watchdog: the run did not finish");
+      $display("TEST FAILED with %0d errors", errors);
+      $finish;
+    end
+  end
+
+  // A failing sum ends the run at once, because each one is independent
+  always @(negedge clk) begin
+    if (errors != 0) begin
+      $display("TEST FAILED with %0d errors", errors);
+      $finish;
+    end
+  end
+
+  initial begin
+    cycle = 0;
+    rst_n = 1'b0;
+    crossing_stb = 1'b0;
+    bcast = '0;
+    disc = '0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    drive_crossings(0, QuietCrossings - 1, 1'b0);
+    drive_crossings(QuietCrossings, Crossings - 1, 1'b1);
+    drive_crossings(Crossings, Crossings + DrainCrossings - 1, 1'b0);
+
+    $display("sums %0d, pixel hits stored %0d, lost %0d", sums_checked, stored_total, lost_total);
+    for (int crossing = 0; crossing < int'(Crossings); crossing++) begin
+      if (!sum_seen.exists(crossing)) fail($sformatf("no sums for crossing %0d", crossing));
+    end
+    if (stored_total == 0 || lost_total == 0) fail("no stored or no lost hits were driven");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
