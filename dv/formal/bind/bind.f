@@ -2,3 +2,7 @@
 +incdir+rtl/pkg
 dv/formal/bind/nd_gather_check.sv
 dv/formal/bind/nd_gather_bind.sv
+dv/formal/bind/nd_order_check.sv
+dv/formal/bind/nd_order_bind.sv
+dv/formal/bind/nd_timeout_check.sv
+dv/formal/bind/nd_timeout_bind.sv

@@ -3,4 +3,4 @@
 -f rtl/common.f
 -f rtl/matrix_core.f
 dv/unit/core/tb_core.sv
--f dv/formal/bind/bind.f
+-f dv/formal/bind/bind_core.f

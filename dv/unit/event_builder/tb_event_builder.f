@@ -3,3 +3,4 @@
 -f rtl/common.f
 -f rtl/periphery_builder.f
 dv/unit/event_builder/tb_event_builder.sv
+-f dv/formal/bind/bind_builder.f

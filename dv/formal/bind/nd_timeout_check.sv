@@ -1,0 +1,90 @@
+// Timeout bounds of the event builder, bound into nd_event_builder
+
+`include "nd_assert.svh"
+
+module nd_timeout_check
+  import nd_pkg::*;
+#(
+    parameter int unsigned NUM_COLUMNS = 50
+) (
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          waiting_i,
+    input logic [      CoreColWidth-1:0] wait_column_i,
+    input logic                          timeout_i,
+    input logic [                  15:0] build_timeout_i,
+    input logic [       NUM_COLUMNS-1:0] owing_i,
+    input logic [       NUM_COLUMNS-1:0] late_done_i,
+    input logic                          apply_i,
+    input logic [      CoreColWidth-1:0] apply_column_i,
+    input logic [       NUM_COLUMNS-1:0] bound_hit_i,
+    input logic [                  15:0] resync_bound_i
+);
+
+  localparam int unsigned CycleWidth = 24;
+  localparam int unsigned ResyncUnit = 64;
+
+  // Counted cycles at the column the builder waits on
+  // A cycle counts when the tag has closed, the column has nothing for the
+  // builder and the output is not stalled. The timeout item goes out at the
+  // latest in the cycle after the bound, one later when the output queue was
+  // full in that cycle.
+  logic [CycleWidth-1:0] waited_q;
+  logic [CoreColWidth-1:0] wait_column_q;
+  logic waiting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waited_q <= '0;
+      wait_column_q <= '0;
+      waiting_q <= 1'b0;
+    end else begin
+      waiting_q <= waiting_i && !timeout_i;
+      wait_column_q <= wait_column_i;
+      if (!waiting_i || timeout_i) begin
+        waited_q <= '0;
+      end else if (!waiting_q || (wait_column_i != wait_column_q)) begin
+        waited_q <= CycleWidth'(1);
+      end else if (waited_q != '1) begin
+        waited_q <= waited_q + 1'b1;
+      end
+    end
+  end
+
+  `ND_ASSERT(column_timeout_bound_a, waited_q <= CycleWidth'(build_timeout_i) + CycleWidth'(2),
+             clk_i, rst_ni)
+
+  // Cycles each column has owed its next late done marker
+  // The bound is counted in units of 64 cycles that start at a free-running
+  // boundary, so the request comes between bound x 64 and (bound + 1) x 64
+  // cycles after the column started to owe.
+  logic [NUM_COLUMNS-1:0][CycleWidth-1:0] owed_q;
+  logic [CycleWidth-1:0] resync_late;
+  logic [CycleWidth-1:0] resync_early;
+
+  assign resync_late = (CycleWidth'(resync_bound_i) + 1'b1) * CycleWidth'(ResyncUnit);
+  assign resync_early = CycleWidth'(resync_bound_i) * CycleWidth'(ResyncUnit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      for (int column = 0; column < int'(NUM_COLUMNS); column++) begin
+        if (!owing_i[column] || late_done_i[column]
+            || (apply_i && (apply_column_i == CoreColWidth'(column)))) begin
+          owed_q[column] <= '0;
+        end else if (owed_q[column] != '1) begin
+          owed_q[column] <= owed_q[column] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_column
+    `ND_ASSERT(resync_not_late_a, (resync_bound_i == '1) || bound_hit_i[column]
+               || (owed_q[column] <= resync_late), clk_i, rst_ni)
+    `ND_ASSERT(resync_not_early_a, !bound_hit_i[column] || (owed_q[column] > resync_early), clk_i,
+               rst_ni)
+  end
+
+endmodule
