@@ -4,8 +4,9 @@
 BUILD_DIR ?= build
 FORMAL_PROOFS := $(sort $(wildcard dv/formal/*/*.sby))
 FORMAL_TIMEOUT ?= 540
+FORMAL_JOBS ?= 2
 
 .PHONY: formal
 
 formal:
-	@dv/formal/run_formal.sh $(BUILD_DIR)/formal $(FORMAL_TIMEOUT) $(FORMAL_PROOFS)
+	@FORMAL_JOBS=$(FORMAL_JOBS) dv/formal/run_formal.sh $(BUILD_DIR)/formal $(FORMAL_TIMEOUT) $(FORMAL_PROOFS)

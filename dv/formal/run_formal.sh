@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Run every task of the given SymbiYosys files side by side and judge each one.
 # Usage: dv/formal/run_formal.sh BUILD_DIR TIMEOUT_SECONDS FILE.sby...
+# FORMAL_JOBS (2 by default) tasks run at a time.
 # A task passes only if sby reports PASS. Mode prove counts as proved and
 # mode bmc as bounded at the depth of its configuration. A missing tool, an
 # error, an undecided result, a run past the limit or a model without an
@@ -10,6 +11,7 @@ set -u
 build_dir=$1
 limit=$2
 shift 2
+jobs=${FORMAL_JOBS:-2}
 
 for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 timeout; do
   if ! command -v "$tool" > /dev/null; then
@@ -117,6 +119,9 @@ for file in "$@"; do
     fi
     rm -f "$build_dir/$name.result"
     names+=("$name")
+    while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
+      wait -n
+    done
     run_task "$name" "$file" "$task" &
   done
 done
