@@ -1,0 +1,28 @@
+// Simulation model of the 64 x 21 single-port RAM macro
+
+`ifndef SYNTHESIS
+
+module fakeram7_64x21 (
+    input  logic          clk,
+    input  logic          ce_in,
+    input  logic          we_in,
+    input  logic [ 6-1:0] addr_in,
+    input  logic [21-1:0] wd_in,
+    output logic [21-1:0] rd_out
+);
+
+  nd_model_sram #(
+      .WIDTH(21),
+      .DEPTH(64)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
+
+`endif
