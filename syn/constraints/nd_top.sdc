@@ -35,12 +35,23 @@ set_load 2 [all_outputs]
 set_false_path -from [get_ports rst_ni]
 set_false_path -from [get_ports cmd_lock_i]
 
+# Reset pins
+# The internal reset net is not buffered before placement, so only data pins
+# are timed until then.
+set_false_path -to [all_registers -async_pins]
+
 # Broadcast word to the region state
 # The regions run on the crossing clock, which pulses once per crossing. The
 # last copy of the broadcast word in each core group changes only at a
 # crossing edge and is captured at the next one, 12 cycles later. The hold
 # check stays at the launching edge, where the regions capture the old word.
+# Slot advances and column enables reach the regions from registers that can
+# change in any cycle, so they keep one cycle. Where the cores are read as
+# timing models, the core's own constraints hold this exception and no region
+# register is seen here.
 set bcast_copies [get_cells -hierarchical *group_bcast_q*]
 set region_state [get_cells -hierarchical *u_region*]
-set_multicycle_path -setup 12 -from $bcast_copies -to $region_state
-set_multicycle_path -hold 11 -from $bcast_copies -to $region_state
+if {[llength $region_state] > 0} {
+  set_multicycle_path -setup 12 -from $bcast_copies -to $region_state
+  set_multicycle_path -hold 11 -from $bcast_copies -to $region_state
+}

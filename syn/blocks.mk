@@ -1,0 +1,43 @@
+# Blocks of the hierarchical synthesis, built in this order. The core is built
+# once and read by the blocks above it as a timing model, the column once and
+# placed 50 times by the matrix, and the periphery whole. The chip top holds
+# the reset synchronizer and places the matrix and the periphery.
+
+SYNTH_BLOCKS := nd_core nd_column nd_matrix nd_periphery nd_top
+
+# File list of each block, from the repository root
+SYNTH_LIST = syn/lists/$(1).f
+# Constraints of each block
+SYNTH_SDC = syn/constraints/$(1).sdc
+
+# Blocks read as timing models (built before, from their own constraints)
+SYNTH_MODELS_nd_column := nd_core
+SYNTH_MODELS_nd_matrix := nd_core
+SYNTH_MODELS_nd_top := nd_core
+
+# Modules left as boxes in synthesis. The payload RAM is a macro.
+SYNTH_BOXES_nd_matrix := nd_column
+SYNTH_BOXES_nd_periphery := nd_ram_1r1w
+SYNTH_BOXES_nd_top := nd_matrix nd_periphery
+
+# Modules kept whole, so the three copies of a triplicated register stay apart
+SYNTH_KEEP_nd_periphery := nd_tmr_copy
+
+# Netlists timed together for each block
+TIMING_PARTS_nd_core := nd_core
+TIMING_PARTS_nd_column := nd_column
+TIMING_PARTS_nd_matrix := nd_matrix nd_column
+TIMING_PARTS_nd_periphery := nd_periphery
+TIMING_PARTS_nd_top := nd_top nd_matrix nd_column nd_periphery
+
+# Blocks whose timing model the level above reads, and the one whose
+# broadcast exception is reported
+TIMING_MODEL_BLOCKS := nd_core
+TIMING_CHECK_BLOCKS := nd_core
+
+# Instances of each block in the full-size chip (384 x 400 pixels)
+SYNTH_INSTANCES_nd_core := 2400
+SYNTH_INSTANCES_nd_column := 50
+SYNTH_INSTANCES_nd_matrix := 1
+SYNTH_INSTANCES_nd_periphery := 1
+SYNTH_INSTANCES_nd_top := 1

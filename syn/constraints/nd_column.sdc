@@ -1,0 +1,31 @@
+# Column block of the matrix, times in ps as in the ASAP7 libraries
+
+# Clock
+set clock_period 2083
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Port budgets
+# The pixel ports reach chip ports through wiring only, and the end-of-column
+# and readback ports meet the periphery, so every port keeps 40 % of the period
+# for the far side.
+set input_delay_max [expr {0.4 * $clock_period}]
+set output_delay_max [expr {0.4 * $clock_period}]
+
+set data_inputs [list]
+foreach port [all_inputs] {
+  if {[get_name $port] ni {clk_i rst_ni}} {
+    lappend data_inputs $port
+  }
+}
+
+set_input_delay -max $input_delay_max -clock clk $data_inputs
+set_input_delay -min 0 -clock clk $data_inputs
+set_output_delay -max $output_delay_max -clock clk [all_outputs]
+set_output_delay -min 0 -clock clk [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2 [all_outputs]
+
+# Reset
+# The reset net is not buffered before placement, so only data pins are timed.
+set_false_path -from [get_ports rst_ni]

@@ -1,0 +1,41 @@
+# Core block of the matrix, times in ps as in the ASAP7 libraries
+
+# Clock
+set clock_period 2083
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Port budgets
+# The pixel ports reach chip ports through wiring only, so they keep the
+# chip's 40 % budgets. Every other port meets a register of the column or of
+# the next core, which gets the rest of the period.
+set input_delay_max [expr {0.4 * $clock_period}]
+set output_delay_max [expr {0.4 * $clock_period}]
+
+set data_inputs [list]
+foreach port [all_inputs] {
+  if {[get_name $port] ni {clk_i rst_ni}} {
+    lappend data_inputs $port
+  }
+}
+
+set_input_delay -max $input_delay_max -clock clk $data_inputs
+set_input_delay -min 0 -clock clk $data_inputs
+set_output_delay -max $output_delay_max -clock clk [all_outputs]
+set_output_delay -min 0 -clock clk [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2 [all_outputs]
+
+# Reset
+# The reset net is not buffered before placement, so only data pins are timed.
+set_false_path -from [get_ports rst_ni]
+
+# Broadcast word to the region state
+# The regions run on the crossing clock. The column's last copy of the
+# broadcast word changes only at a crossing edge and is captured by the regions
+# at the next one, 12 cycles later. The hold check stays at the launching edge.
+# Slot advances and column enables reach the regions from registers that can
+# change in any cycle, so they keep one cycle.
+set region_state [get_cells -hierarchical *u_region*]
+set_multicycle_path -setup 12 -from [get_ports bcast_i*] -to $region_state
+set_multicycle_path -hold 11 -from [get_ports bcast_i*] -to $region_state
