@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+"""Gather the synthesis and timing reports of every block into one summary.
+
+Usage: synth_summary.py SYNTH_DIR REPORT_DIR BLOCK:INSTANCES:INNER...
+INNER names the blocks and boxes that a block places (joined by +), whose
+cells are counted apart. Every figure must be found, or the script fails.
+"""
+
+import re
+import shutil
+import sys
+from pathlib import Path
+
+
+class Missing(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise Missing(f"{path} is missing")
+    return path.read_text()
+
+
+def estimate(block_dir):
+    text = read(block_dir / "synth.log")
+    match = re.search(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
+                      r"the clock of \d+ ps is (met with|missed by) (\d+) ps", text)
+    if not match:
+        raise Missing(f"{block_dir}/synth.log has no FLOW-040 line")
+    slack = int(match.group(5))
+    if match.group(4) == "missed by":
+        slack = -slack
+    return int(match.group(1)), int(match.group(2)), float(match.group(3)), slack
+
+
+def inner_cells(block_dir, inner):
+    """Count and area of the placed blocks and boxes in the cell report."""
+    count, area = 0, 0.0
+    for line in read(block_dir / "cells.rpt").splitlines():
+        fields = line.split()
+        if len(fields) == 3 and fields[2] in inner:
+            count += int(fields[0])
+            area += float(fields[1])
+    return count, area
+
+
+def slacks(block_dir):
+    found = {}
+    for line in read(block_dir / "timing" / "slack.rpt").splitlines():
+        fields = line.split()
+        if len(fields) != 3 or fields[2] == "none":
+            raise Missing(f"{block_dir}/timing/slack.rpt: no timed path in '{line}'")
+        found[fields[0]] = float(fields[2])
+    if set(found) != {"max", "min"}:
+        raise Missing(f"{block_dir}/timing/slack.rpt lacks a slack")
+    return found["max"], found["min"]
+
+
+def run_time(path):
+    fields = read(path).split()
+    if len(fields) < 2:
+        raise Missing(f"{path} holds no time")
+    return float(fields[-2]), int(fields[-1]) / 1024 / 1024
+
+
+def main():
+    synth_dir = Path(sys.argv[1])
+    report_dir = Path(sys.argv[2])
+    report_dir.mkdir(parents=True, exist_ok=True)
+
+    rows = []
+    chip_cells, chip_registers, chip_area = 0, 0, 0.0
+    for spec in sys.argv[3:]:
+        name, instances, inner = spec.split(":")
+        block_dir = synth_dir / name
+        cells, registers, area, estimate_slack = estimate(block_dir)
+        inner_count, inner_area = inner_cells(block_dir, set(filter(None, inner.split("+"))))
+        own_cells, own_area = cells - inner_count, area - inner_area
+        setup, hold = slacks(block_dir)
+        synth_seconds, synth_gb = run_time(block_dir / "synth.time")
+        timing_seconds, timing_gb = run_time(block_dir / "timing.time")
+        rows.append((name, int(instances), own_cells, registers, own_area, estimate_slack, setup,
+                     hold, synth_seconds, synth_gb, timing_seconds, timing_gb))
+        chip_cells += int(instances) * own_cells
+        chip_registers += int(instances) * registers
+        chip_area += int(instances) * own_area
+
+        for report, target in (("timing/setup_wc.rpt", "setup_wc"), ("timing/hold_bc.rpt", "hold_bc"),
+                               ("paths.rpt", "synth_paths"), ("timing/clock_gates.rpt", "clock_gates"),
+                               ("timing/multicycle.rpt", "multicycle"),
+                               ("timing/multicycle_worst.rpt", "multicycle_worst"),
+                               ("timing/broadcast_other.rpt", "broadcast_other"),
+                               ("timing/one_cycle_into_regions.rpt", "one_cycle_into_regions")):
+            source = block_dir / report
+            if source.is_file():
+                shutil.copyfile(source, report_dir / f"{name}_{target}.rpt")
+
+    top = rows[-1]
+    lines = [
+        "Block | Instances | Cells | Registers | Area (um2) | Setup slack WC, synthesis estimate (ps)"
+        " | Setup slack WC, timer (ps) | Hold slack BC, timer (ps) | Synthesis (s, GB) | Timing (s, GB)",
+        "--- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---:",
+    ]
+    for row in rows:
+        lines.append(f"{row[0]} | {row[1]} | {row[2]:,} | {row[3]:,} | {row[4]:,.1f} | {row[5]} | "
+                     f"{row[6]:.1f} | {row[7]:.1f} | {row[8]:.0f}, {row[9]:.2f} | "
+                     f"{row[10]:.0f}, {row[11]:.2f}")
+    lines.append(f"whole chip | 1 | {chip_cells:,} | {chip_registers:,} | {chip_area:,.1f} | | "
+                 f"{top[6]:.1f} | {top[7]:.1f} | |")
+    text = "\n".join(lines) + "\n"
+    (report_dir / "summary.md").write_text(text)
+    print(text, end="")
+
+
+if __name__ == "__main__":
+    try:
+        main()
+    except (Missing, ValueError, IndexError) as error:
+        print(f"synth summary: FAILED: {error}", file=sys.stderr)
+        sys.exit(1)
