@@ -24,3 +24,11 @@ EQUIV_VERSION = $(EQUIV) --version
 
 # Modules that synthesis must keep whole, so the three copies of a TMR register stay apart
 SYNTH_KEEP_MODULES := nd_tmr_copy
+
+# Netlist tests and equivalence of small blocks, with their own synthesis run
+# $(NETLIST_SYNTH) OUT_DIR TOP PARAMS SDC FILE_LISTS
+# $(NETLIST_SIM) RUN_DIR TB_TOP SEED TB_LIST NETLIST [EXTRA]
+# $(EQUIV_CHECK) WORK_DIR TOP NETLIST_DIR PARAMS FILE_LISTS
+NETLIST_SYNTH := tools/netlist_synth.sh
+NETLIST_SIM := tools/netlist_sim.sh
+EQUIV_CHECK := tools/equiv.sh
