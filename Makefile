@@ -42,6 +42,7 @@ include dv/mk/test.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
+include dv/netlist/netlist.mk
 include tools/synth.mk
 
 .PHONY: help ci lint elab model format tool-versions clean
@@ -57,6 +58,8 @@ help:
 	@echo "make mutants         the mutation test"
 	@echo "make coverage        line, branch and cover-point coverage with Verilator"
 	@echo "make model           the protocol models with Rumur"
+	@echo "make netlist-test    TMR and chip tests on synthesized netlists"
+	@echo "make equiv           block netlists proved equal to their RTL"
 	@echo "make synth           hierarchical synthesis and timing of the full-size chip"
 	@echo "make format          Verible formatting of rtl/ and dv/"
 

@@ -1,0 +1,8 @@
+// Reset test of the 16 x 16 chip netlist, which the run script adds with the
+// cell models
++define+NETLIST_ROWS=16
++define+NETLIST_COLS=16
+-f rtl/pkg.f
+-f rtl/macros.f
+dv/netlist/nd_top.sv
+dv/netlist/tb_reset_known.sv
