@@ -15,10 +15,13 @@ SYNTH_MODELS_nd_column := nd_core
 SYNTH_MODELS_nd_matrix := nd_core
 SYNTH_MODELS_nd_top := nd_core
 
-# Modules left as boxes in synthesis. The payload RAM is a macro.
+# Modules left as boxes in synthesis
 SYNTH_BOXES_nd_matrix := nd_column
-SYNTH_BOXES_nd_periphery := nd_ram_1r1w
 SYNTH_BOXES_nd_top := nd_matrix nd_periphery
+
+# RAM macros of the platform, read from their Liberty files. The platform has
+# them at one corner only, which serves for both.
+SYNTH_MACROS_nd_periphery := fakeregfile_128x64
 
 # Modules kept whole, so the three copies of a triplicated register stay apart
 SYNTH_KEEP_nd_periphery := nd_tmr_copy

@@ -24,8 +24,38 @@ set_input_delay -min 0 -clock clk $data_inputs
 set_output_delay -max $output_delay_max -clock clk [all_outputs]
 set_output_delay -min 0 -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
+# The matrix ties the column number to a constant, so it takes no budget
+set_input_delay -max 0 -clock clk [get_ports core_col_i*]
 set_load 2 [all_outputs]
+
+# Design rules
+# Synthesis buffers wide nets to these limits, so the netlist can be timed
+# before placement.
+set_max_transition 320 [current_design]
+set_max_fanout 24 [current_design]
+set_max_capacitance 8 [current_design]
 
 # Reset
 # The reset net is not buffered before placement, so only data pins are timed.
 set_false_path -from [get_ports rst_ni]
+
+# Group copies
+# Every group of six cores has its own copy of the crossing strobe, broadcast
+# word and column enable. Synthesis would join the equal copies into one
+# register for all 48 cores, and places no buffer before a core's pins, so the
+# copies of each group are kept apart.
+set copies [dict create]
+set groups [llength [get_cells group_stb_q*]]
+set word_bits [expr {[llength [get_cells group_bcast_q*]] / $groups}]
+foreach cell [get_cells group_*_q*] {
+  if {[regexp {^group_(stb|enable|bcast)_q\[([0-9]+)\]} [get_full_name $cell] -> kind index]} {
+    if {$kind eq "bcast"} {
+      set index [expr {$index / $word_bits}]
+    }
+    dict lappend copies $index $cell
+  }
+}
+dict for {group cells} $copies {
+  set_dont_touch $cells
+}

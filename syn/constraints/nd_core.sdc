@@ -24,7 +24,18 @@ set_input_delay -min 0 -clock clk $data_inputs
 set_output_delay -max $output_delay_max -clock clk [all_outputs]
 set_output_delay -min 0 -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
+# The core's position ports are constants in the chip (the column ties the
+# row and the top flag, the matrix the column), so they take no budget
+set_input_delay -max 0 -clock clk [get_ports {core_row_i* core_col_i* is_top_i}]
 set_load 2 [all_outputs]
+
+# Design rules
+# Synthesis buffers wide nets to these limits, so the netlist can be timed
+# before placement.
+set_max_transition 320 [current_design]
+set_max_fanout 24 [current_design]
+set_max_capacitance 8 [current_design]
 
 # Reset
 # The reset net is not buffered before placement, so only data pins are timed.

@@ -26,6 +26,13 @@ set_output_delay -min 0 -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 [all_outputs]
 
+# Design rules
+# Synthesis buffers wide nets to these limits, so the netlist can be timed
+# before placement.
+set_max_transition 320 [current_design]
+set_max_fanout 24 [current_design]
+set_max_capacitance 8 [current_design]
+
 # Reset
 # The reset net is not buffered before placement, so only data pins are timed.
 set_false_path -from [get_ports rst_ni]

@@ -28,6 +28,13 @@ set_output_delay -min $output_delay_min -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 [all_outputs]
 
+# Design rules
+# Synthesis buffers wide nets to these limits, so the netlist can be timed
+# before placement.
+set_max_transition 320 [current_design]
+set_max_fanout 24 [current_design]
+set_max_capacitance 8 [current_design]
+
 # Asynchronous inputs
 # The reset is asserted asynchronously and released through the reset
 # synchronizer, and the deserializer lock passes through a two-flop
