@@ -22,10 +22,12 @@ synth_block_dir = $(SYNTH_DIR)/$(1)
 synth_netlist = $(SYNTH_DIR)/$(1)/$(1).v
 synth_model = $(SYNTH_DIR)/$(2)/timing/$(2)_$(1).lib
 synth_models = $(foreach block,$(SYNTH_MODELS_$(2)),$(call synth_model,$(1),$(block)))
+synth_macros = $(foreach macro,$(SYNTH_MACROS_$(1)),$(ASAP7_LIB_DIR)/$(macro).lib)
+timing_macros = $(sort $(foreach part,$(TIMING_PARTS_$(1)),$(call synth_macros,$(part))))
 
-# The chip top is timed whole, in several GB; SYNTH_HEAVY_PREFIX (a lock
-# command, say) goes before it
-SYNTH_HEAVY_BLOCKS := nd_top
+# The matrix (full-size pixel ports) and the chip top (timed whole) take
+# several GB; SYNTH_HEAVY_PREFIX (a lock command, say) goes before their steps
+SYNTH_HEAVY_BLOCKS := nd_matrix nd_top
 SYNTH_HEAVY_PREFIX ?=
 
 # Run time (s) and peak memory (KB) of a step go to FILE.time
@@ -44,17 +46,17 @@ synth-blocks: $(SYNTH_DONE)
 
 # One block: synthesis at WC, then timing at WC and BC
 define synth_rules
-$(SYNTH_DIR)/$(1)/synth.done: $(call SYNTH_LIST,$(1)) $(call SYNTH_SDC,$(1)) tools/synth_block.tcl \
+$(SYNTH_DIR)/$(1)/synth.done: $(call SYNTH_LIST,$(1)) $(call SYNTH_SDC,$(1)) syn/blocks.mk tools/synth_block.tcl \
     $(call synth_models,WC,$(1))
 	@rm -rf $(SYNTH_DIR)/$(1) && mkdir -p $(SYNTH_DIR)/$(1)
 	@echo "synth $(1)"
 	@SYNTH_TOP=$(1) SYNTH_LIST=$(call SYNTH_LIST,$(1)) SYNTH_SDC=$(call SYNTH_SDC,$(1)) \
 	  SYNTH_OUT=$(SYNTH_DIR)/$(1) SYNTH_LIBS="$(SYNTH_LIBS_WC)" \
-	  SYNTH_MODELS="$(call synth_models,WC,$(1))" SYNTH_BOXES="$(SYNTH_BOXES_$(1))" \
+	  SYNTH_MODELS="$(call synth_models,WC,$(1)) $(call synth_macros,$(1))" SYNTH_BOXES="$(SYNTH_BOXES_$(1))" \
 	  SYNTH_KEEP="$(SYNTH_KEEP_$(1))" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
 	  SYNTH_THREADS=$(SYNTH_THREADS) \
 	  $(call timed,$(SYNTH_DIR)/$(1)/synth) \
-	  gatesyn tools/synth_block.tcl > $(SYNTH_DIR)/$(1)/synth.log 2>&1 \
+	  $(if $(filter $(1),$(SYNTH_HEAVY_BLOCKS)),$(SYNTH_HEAVY_PREFIX)) gatesyn tools/synth_block.tcl > $(SYNTH_DIR)/$(1)/synth.log 2>&1 \
 	  || { tail -n 20 $(SYNTH_DIR)/$(1)/synth.log; echo "synth $(1): FAILED"; exit 1; }
 	@test -s $(call synth_netlist,$(1)) || { echo "synth $(1): no netlist"; exit 1; }
 	@touch $$@
@@ -67,7 +69,8 @@ $(SYNTH_DIR)/$(1)/timing.done: $(SYNTH_DIR)/$(1)/synth.done tools/synth_timing.t
 	@TIMING_TOP=$(1) TIMING_SDC=$(call SYNTH_SDC,$(1)) TIMING_OUT=$(SYNTH_DIR)/$(1)/timing \
 	  TIMING_NETLISTS="$(foreach part,$(TIMING_PARTS_$(1)),$(call synth_netlist,$(part)))" \
 	  TIMING_LIBS_WC="$(SYNTH_LIBS_WC)" TIMING_LIBS_BC="$(SYNTH_LIBS_BC)" \
-	  TIMING_MODELS_WC="$(call synth_models,WC,$(1))" TIMING_MODELS_BC="$(call synth_models,BC,$(1))" \
+	  TIMING_MODELS_WC="$(call synth_models,WC,$(1)) $(call timing_macros,$(1))" \
+	  TIMING_MODELS_BC="$(call synth_models,BC,$(1)) $(call timing_macros,$(1))" \
 	  TIMING_MODEL=$(if $(filter $(1),$(TIMING_MODEL_BLOCKS)),1,0) \
 	  TIMING_CHECKS=$(if $(filter $(1),$(TIMING_CHECK_BLOCKS)),1,0) \
 	  $(call timed,$(SYNTH_DIR)/$(1)/timing) \

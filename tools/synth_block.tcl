@@ -80,6 +80,10 @@ if {$keep ne ""} {
 set_design_rules -same_polarity
 set_reset_inputs rst_ni
 
+# Blocks meet each other without port buffers, so every block drives and
+# loads its own ports
+set_layout_estimate -no_port_buffers
+
 read_sdc [setting SYNTH_SDC]
 synthesize
 
@@ -87,5 +91,19 @@ synthesize
 report_results > $out/synth.rpt
 report_cell_usage > $out/cells.rpt
 report_checks -path_count 10 > $out/paths.rpt
-report_estimate > $out/estimate.rpt
-write_netlist $out/$top.v
+report_estimate -path_count 4 > $out/estimate.rpt
+write_netlist $out/$top.boxes.v
+
+# The timer reads no parameters on instances of boxes. Every box is built at
+# its default parameters, which are the ones its instances give, so they are
+# left out.
+set channel [open $out/$top.boxes.v r]
+set netlist [read $channel]
+close $channel
+foreach box [setting SYNTH_BOXES] {
+  regsub -all "\n(\\s*)$box #\\(\[^\n\]*?\\)\\) " $netlist "\n\\1$box " netlist
+}
+set channel [open $out/$top.v w]
+puts -nonewline $channel $netlist
+close $channel
+file delete $out/$top.boxes.v
