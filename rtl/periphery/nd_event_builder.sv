@@ -178,7 +178,12 @@ module nd_event_builder
       && tag_free && push_ready;
 
   assign send_record = building && stop_record && push_ready;
-  assign record_pop = send_record ? stop : '0;
+
+  // The pop of the record is built from the stop column alone, without the
+  // reduction over all columns behind send_record, to keep the path from the
+  // buffer heads back to their pops short. Both agree because stop is one-hot.
+  assign record_pop = (building && push_ready) ? (stop & head_record & enabled & ~skipping
+      & ~blocked) : '0;
 
   // Timeout on starved cycles after the close, never on stalled ones
   assign starved = building && stop_empty && tag_closed_i[tag_q] && !stall_o;
@@ -413,6 +418,7 @@ module nd_event_builder
   `ND_ASSERT(header_entry_valid_a, emit_o |-> entry_valid_i[emit_tag_o], clk_i, rst_ni)
   `ND_ASSERT(release_only_held_a, release_o |-> entry_valid_i[release_tag_o], clk_i, rst_ni)
   `ND_ASSERT(one_record_per_cycle_a, $onehot0(record_pop), clk_i, rst_ni)
+  `ND_ASSERT(record_pop_of_stop_a, record_pop == (send_record ? stop : '0), clk_i, rst_ni)
   `ND_ASSERT(no_pop_of_empty_a, (eoc_pop_o & ~eoc_valid_i) == '0, clk_i, rst_ni)
   `ND_ASSERT(pops_disjoint_a, ((group_pop | record_pop) & discard_pop) == '0, clk_i, rst_ni)
   `ND_ASSERT(no_pop_of_blocked_a, (eoc_pop_o & blocked) == '0, clk_i, rst_ni)
