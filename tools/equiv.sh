@@ -1,19 +1,23 @@
 #!/usr/bin/env bash
-# Prove a netlist of tools/netlist_synth.sh equal to its RTL with eqcheck.
-# Usage: tools/equiv.sh WORK_DIR TOP NETLIST_DIR PARAMS FILE_LIST...
+# Prove a synthesized netlist equal to its RTL with eqcheck.
+# Usage: tools/equiv.sh WORK_DIR TOP NETLIST PARAMS BOXES FILE_LIST...
 # Run from the repository root. The reference is written by gatesyn from the
-# same sources and parameters. eqcheck runs inside WORK_DIR, which must be a
-# real folder, with its inputs one folder below, in WORK_DIR/in. Only exit 0 is
-# a pass; 2 (no answer, such as a spent budget) fails like a difference.
+# same sources and parameters, with the modules in BOXES (may be empty) left
+# as black boxes, which eqcheck compares at their pins. A folder stages/ beside
+# the netlist, from synthesis with --stages, guides the search. eqcheck runs
+# inside WORK_DIR, which must be a real folder, with its inputs one folder
+# below, in WORK_DIR/in. Only exit 0 is a pass; 2 (no answer, such as a spent
+# budget) fails like a difference.
 # EQUIV_BUDGET_S sets the wall budget in seconds (default 1200) and
 # EQUIV_BUDGET_GB the memory budget (default 4); a spent budget fails.
 set -u -o pipefail
 
 work=$1
 top=$2
-netlist_dir=$3
+netlist=$3
 params=$4
-shift 4
+boxes=$5
+shift 5
 
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 lib_dir=$flow_home/platforms/asap7/lib/NLDM
@@ -23,8 +27,8 @@ memory=${EQUIV_BUDGET_GB:-4}
 for tool in gatesyn eqcheck; do
   command -v $tool > /dev/null || { echo "equiv: $tool not found" >&2; exit 1; }
 done
-[[ -s $netlist_dir/net.v && -d $netlist_dir/stages ]] \
-  || { echo "equiv: no netlist with stages in $netlist_dir" >&2; exit 1; }
+[[ -s $netlist ]] || { echo "equiv: no netlist $netlist" >&2; exit 1; }
+stages=$(dirname "$netlist")/stages
 
 # The same Liberty files as synthesis, macros last
 libs=(
@@ -48,6 +52,9 @@ done
 for param in $params; do
   args+=(-G "$param")
 done
+for box in $boxes; do
+  args+=(--blackbox "$box")
+done
 for list in "$@"; do
   args+=(-f "$list")
 done
@@ -65,8 +72,28 @@ if [[ $notes -gt 0 ]]; then
   grep -E '^(x|undriven|full_case|parallel_case|z)\b' "$work/in/findings.txt" | sort | uniq -c | head -n 10
 fi
 
-cp "$netlist_dir/net.v" "$work/in/net.v"
-cp -r "$netlist_dir/stages" "$work/in/st"
+cp "$netlist" "$work/in/net.v"
+
+# Synthesis writes the parameters of a box instance, which eqcheck refuses.
+# The reference has one box of each name, built at its default parameters, so
+# the copy drops them where every instance has the same set, and the set is
+# listed so that it can be held against the box's own proof.
+for box in $boxes; do
+  sets=$(grep -o -E "^ *$box #\(.*\) [^ ]+ *\($" "$work/in/net.v" \
+    | sed -E "s/^ *$box (#\(.*\)) [^ ]+ *\($/\1/" | sort -u)
+  [[ -z $sets ]] && continue
+  if [[ $(wc -l <<< "$sets") -ne 1 ]]; then
+    echo "equiv $top: FAILED (instances of box $box have several parameter sets)"
+    exit 1
+  fi
+  echo "equiv $top: parameters $sets dropped from the instances of box $box"
+  sed -i -E "s/^( *$box) #\(.*\) ([^ ]+ *\()$/\1 \2/" "$work/in/net.v"
+done
+hints=""
+if [[ -d $stages ]]; then
+  cp -r "$stages" "$work/in/st"
+  hints="hints: ['in/st']"
+fi
 [[ -f $work/in/ref.v.boxes ]] || : > "$work/in/ref.v.boxes"
 
 lib_list=$(printf "'%s', " "${libs[@]}")
@@ -81,7 +108,7 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk_i']
-hints: ['in/st']
+$hints
 budget_wall_s: $budget
 budget_rss_gb: $memory
 report_json: report.json
