@@ -42,8 +42,8 @@ include dv/mk/test.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
-include dv/netlist/netlist.mk
 include tools/synth.mk
+include dv/netlist/netlist.mk
 
 .PHONY: help ci lint elab model format tool-versions clean
 

@@ -1,11 +1,16 @@
 # Netlist tests and equivalence proofs, outside CI.
 #
 # make netlist-test   TMR flops and upsets in the configuration block netlist,
-#                     the 16 x 16 chip netlist from X through reset, and chip
+#                     TMR flops in the periphery netlist of make synth, the
+#                     16 x 16 chip netlist from X through reset, and chip
 #                     scenarios on that netlist
-# make equiv          each block's netlist proved equal to its RTL
+# make equiv          each block's netlist proved equal to its RTL: the
+#                     blocks of make synth at full size, our own runs of the
+#                     configuration block and the periphery, and the whole
+#                     16 x 16 chip
 #
-# A block is a synthesis run: NAME_TOP, NAME_PARAMS, NAME_SDC and NAME_LISTS.
+# A block of our own is a synthesis run: NAME_TOP, NAME_PARAMS, NAME_SDC and
+# NAME_LISTS.
 
 NETLIST_DIR := $(BUILD_DIR)/netlist
 NETLIST_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh syn/constraints/*.sdc)
@@ -17,39 +22,37 @@ nd_config_PARAMS :=
 nd_config_SDC :=
 nd_config_LISTS := rtl/pkg.f rtl/common.f rtl/periphery.f
 
+nd_periphery_own_TOP := nd_periphery
+nd_periphery_own_PARAMS :=
+nd_periphery_own_SDC :=
+nd_periphery_own_LISTS := syn/lists/nd_periphery.f
+
 nd_top_16x16_TOP := nd_top
 nd_top_16x16_PARAMS := ROWS=16 COLS=16
 nd_top_16x16_SDC := syn/constraints/nd_top.sdc
 nd_top_16x16_LISTS := rtl/nd_top.f
 
-nd_periphery_TOP := nd_periphery
-nd_periphery_PARAMS :=
-nd_periphery_SDC :=
-nd_periphery_LISTS := rtl/nd_top.f
+# Blocks of the full-size hierarchical synthesis (make synth), each proved
+# with the blocks below it as boxes, compared at their pins. The column's
+# synthesis reads the core as a timing model, so its reference reads the core
+# RTL as a box.
+SHIPPED_EQUIV_BLOCKS := nd_core nd_column nd_matrix nd_periphery nd_top
+equiv_boxes_nd_column := nd_core
+equiv_lists_nd_column := rtl/matrix_core.f
+equiv_boxes_nd_matrix := nd_column
+equiv_boxes_nd_top := nd_matrix nd_periphery
 
-nd_core_TOP := nd_core
-nd_core_PARAMS :=
-nd_core_SDC :=
-nd_core_LISTS := rtl/nd_top.f
-
-nd_column_TOP := nd_column
-nd_column_PARAMS :=
-nd_column_SDC :=
-nd_column_LISTS := rtl/nd_top.f
-
-nd_payload_buffer_TOP := nd_payload_buffer
-nd_payload_buffer_PARAMS :=
-nd_payload_buffer_SDC :=
-nd_payload_buffer_LISTS := rtl/pkg.f rtl/common.f rtl/periphery_output.f
-
-EQUIV_BLOCKS ?= nd_config nd_payload_buffer nd_core nd_periphery nd_top_16x16 nd_column
+OWN_EQUIV_BLOCKS := nd_config nd_periphery_own nd_top_16x16
+EQUIV_BLOCKS ?= $(OWN_EQUIV_BLOCKS) $(SHIPPED_EQUIV_BLOCKS)
 
 SCENARIO_TARGETS := $(addprefix netlist-scenario/,$(NETLIST_SCENARIOS))
-NETLIST_CHECKS := netlist-tmr netlist-reset $(SCENARIO_TARGETS)
+NETLIST_CHECKS := netlist-tmr netlist-tmr-periphery netlist-reset $(SCENARIO_TARGETS)
 EQUIV_TARGETS := $(addprefix equiv/,$(EQUIV_BLOCKS))
+OWN_EQUIV_TARGETS := $(addprefix equiv/,$(OWN_EQUIV_BLOCKS))
+SHIPPED_EQUIV_TARGETS := $(addprefix equiv/,$(SHIPPED_EQUIV_BLOCKS))
 CHIP_NETLIST := $(NETLIST_DIR)/nd_top_16x16/nd_top_netlist.v
 
-.PHONY: netlist-test equiv $(NETLIST_CHECKS) $(EQUIV_TARGETS)
+.PHONY: netlist-test equiv netlist-tmr-periphery $(NETLIST_CHECKS) $(OWN_EQUIV_TARGETS) $(SHIPPED_EQUIV_TARGETS)
 
 # Every check runs, and the summary names the failures
 netlist-test:
@@ -87,6 +90,11 @@ netlist-tmr: $(NETLIST_DIR)/nd_config/net.v
 	@$(NETLIST_SIM) $(NETLIST_DIR)/tmr/run tb_tmr_netlist $(NETLIST_SEED) \
 	  dv/netlist/tb_tmr_netlist.f $< +incdir+$(NETLIST_DIR)/tmr
 
+# Three flops a bit in the periphery netlist of make synth as well
+netlist-tmr-periphery: $(SYNTH_DIR)/nd_periphery/synth.done
+	@python3 dv/netlist/tmr_flops.py $(call synth_netlist,nd_periphery) nd_periphery \
+	  $(call SYNTH_LIST,nd_periphery)
+
 # Chip netlist from X through reset
 netlist-reset: $(CHIP_NETLIST)
 	@$(NETLIST_SIM) $(NETLIST_DIR)/reset_known tb_reset_known $(NETLIST_SEED) \
@@ -99,6 +107,11 @@ $(SCENARIO_TARGETS): netlist-scenario/%: $(CHIP_NETLIST)
 	@$(NETLIST_SIM) $(NETLIST_DIR)/top_$* tb_top $(NETLIST_SEED) dv/netlist/tb_top_netlist.f $< \
 	  $(TOP_TEST_C) +scenario=dv/tests/cases/$*.cfg
 
-# Equivalence of one block
-$(EQUIV_TARGETS): equiv/%: $(NETLIST_DIR)/%/net.v
-	@$(EQUIV_CHECK) $(NETLIST_DIR)/equiv/$* $($*_TOP) $(NETLIST_DIR)/$* "$($*_PARAMS)" $($*_LISTS)
+# Equivalence of one block of our own synthesis runs
+$(OWN_EQUIV_TARGETS): equiv/%: $(NETLIST_DIR)/%/net.v
+	@$(EQUIV_CHECK) $(NETLIST_DIR)/equiv/$* $($*_TOP) $< "$($*_PARAMS)" "" $($*_LISTS)
+
+# Equivalence of one block of the hierarchical synthesis
+$(SHIPPED_EQUIV_TARGETS): equiv/%: $(SYNTH_DIR)/%/synth.done
+	@$(EQUIV_CHECK) $(NETLIST_DIR)/equiv/$* $* $(call synth_netlist,$*) "" "$(equiv_boxes_$*)" \
+	  $(call SYNTH_LIST,$*) $(equiv_lists_$*)

@@ -11,12 +11,18 @@ FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF|DHL|DLL)")
 PASS_THROUGH = re.compile(r"^(INV|BUF|HB)")
 COPY_PATH = re.compile(r"^(?P<reg>.+)\.gen_copy\[(?P<copy>\d+)\]\.u_copy$")
 COPIES = 3
+CELL_PORTS = "syn/elab/asap7_cells.sv"
 
 
 def rtl_registers(top, file_lists):
-    """Width of every copy's register, from an elaboration of the RTL by Yosys."""
+    """Width of every copy's register, from an elaboration of the RTL by Yosys.
+
+    The RTL is read as synthesis reads it, so the port declarations of the
+    PDK cells that it instantiates (clock gates, RAM macros) are read too.
+    """
     lists = " ".join(f"-f {name}" for name in file_lists)
-    script = f"read_slang {lists} --top {top}; proc; flatten; write_json -"
+    script = (f"read_slang {CELL_PORTS} {lists} --top {top}; proc; flatten; "
+              "write_json -")
     result = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True,
                             check=False)
     if result.returncode != 0:
