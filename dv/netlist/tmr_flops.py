@@ -14,14 +14,15 @@ COPIES = 3
 CELL_PORTS = "syn/elab/asap7_cells.sv"
 
 
-def rtl_registers(top, file_lists):
+def rtl_registers(top, params, file_lists):
     """Width of every copy's register, from an elaboration of the RTL by Yosys.
 
     The RTL is read as synthesis reads it, so the port declarations of the
     PDK cells that it instantiates (clock gates, RAM macros) are read too.
     """
     lists = " ".join(f"-f {name}" for name in file_lists)
-    script = (f"read_slang {CELL_PORTS} {lists} --top {top}; proc; flatten; "
+    overrides = " ".join(f"-G {param}" for param in params)
+    script = (f"read_slang {CELL_PORTS} {lists} {overrides} --top {top}; proc; flatten; "
               "write_json -")
     result = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True,
                             check=False)
@@ -110,10 +111,14 @@ def flops_behind_outputs(module):
 
 def main():
     if len(sys.argv) < 4:
-        sys.exit("usage: tmr_flops.py NETLIST TOP FILE_LIST...")
-    netlist, top, file_lists = sys.argv[1], sys.argv[2], sys.argv[3:]
+        sys.exit("usage: tmr_flops.py NETLIST TOP [NAME=VALUE...] FILE_LIST...")
+    netlist, top = sys.argv[1], sys.argv[2]
+    params = [word for word in sys.argv[3:] if "=" in word]
+    file_lists = [word for word in sys.argv[3:] if "=" not in word]
 
-    expected = rtl_registers(top, file_lists)
+    # The RTL is flattened at the netlist's parameters, so a chip top must be
+    # given its reduced size here; at full size the read does not fit in memory.
+    expected = rtl_registers(top, params, file_lists)
     registers = sorted({COPY_PATH.match(path).group("reg") for path in expected})
     if not registers:
         sys.exit(f"tmr flops: the RTL of {top} holds no triplicated register")
