@@ -1,0 +1,117 @@
+# Netlist tests and equivalence proofs, outside CI.
+#
+# make netlist-test   TMR flops and upsets in the configuration block netlist,
+#                     TMR flops in the periphery netlist of make synth, the
+#                     16 x 16 chip netlist from X through reset, and chip
+#                     scenarios on that netlist
+# make equiv          each block's netlist proved equal to its RTL: the
+#                     blocks of make synth at full size, our own runs of the
+#                     configuration block and the periphery, and the whole
+#                     16 x 16 chip
+#
+# A block of our own is a synthesis run: NAME_TOP, NAME_PARAMS, NAME_SDC and
+# NAME_LISTS.
+
+NETLIST_DIR := $(BUILD_DIR)/netlist
+NETLIST_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh syn/constraints/*.sdc)
+NETLIST_SEED ?= 1
+NETLIST_SCENARIOS ?= single_hit one_cluster reset_traffic window_4
+
+nd_config_TOP := nd_config
+nd_config_PARAMS :=
+nd_config_SDC :=
+nd_config_LISTS := rtl/pkg.f rtl/common.f rtl/periphery.f
+
+nd_periphery_own_TOP := nd_periphery
+nd_periphery_own_PARAMS :=
+nd_periphery_own_SDC :=
+nd_periphery_own_LISTS := syn/lists/nd_periphery.f
+
+nd_top_16x16_TOP := nd_top
+nd_top_16x16_PARAMS := ROWS=16 COLS=16
+nd_top_16x16_SDC := syn/constraints/nd_top.sdc
+nd_top_16x16_LISTS := rtl/nd_top.f
+
+# Blocks of the full-size hierarchical synthesis (make synth), each proved
+# with the blocks below it as boxes, compared at their pins. The column's
+# synthesis reads the core as a timing model, so its reference reads the core
+# RTL as a box.
+SHIPPED_EQUIV_BLOCKS := nd_core nd_column nd_matrix nd_periphery nd_top
+equiv_boxes_nd_column := nd_core
+equiv_lists_nd_column := rtl/matrix_core.f
+equiv_boxes_nd_matrix := nd_column
+equiv_boxes_nd_top := nd_matrix nd_periphery
+
+OWN_EQUIV_BLOCKS := nd_config nd_periphery_own nd_top_16x16
+EQUIV_BLOCKS ?= $(OWN_EQUIV_BLOCKS) $(SHIPPED_EQUIV_BLOCKS)
+
+SCENARIO_TARGETS := $(addprefix netlist-scenario/,$(NETLIST_SCENARIOS))
+NETLIST_CHECKS := netlist-tmr netlist-tmr-periphery netlist-reset $(SCENARIO_TARGETS)
+EQUIV_TARGETS := $(addprefix equiv/,$(EQUIV_BLOCKS))
+OWN_EQUIV_TARGETS := $(addprefix equiv/,$(OWN_EQUIV_BLOCKS))
+SHIPPED_EQUIV_TARGETS := $(addprefix equiv/,$(SHIPPED_EQUIV_BLOCKS))
+CHIP_NETLIST := $(NETLIST_DIR)/nd_top_16x16/nd_top_netlist.v
+
+.PHONY: netlist-test equiv netlist-tmr-periphery $(NETLIST_CHECKS) $(OWN_EQUIV_TARGETS) $(SHIPPED_EQUIV_TARGETS)
+
+# Every check runs, and the summary names the failures
+netlist-test:
+	@failed=""; \
+	for check in $(NETLIST_CHECKS); do \
+	  $(MAKE) --no-print-directory $$check || failed="$$failed $$check"; \
+	done; \
+	if [[ -n $$failed ]]; then echo "netlist-test: FAILED:$$failed"; exit 1; fi; \
+	echo "netlist-test: $(words $(NETLIST_CHECKS)) checks passed"
+
+equiv:
+	@failed=""; \
+	for check in $(EQUIV_TARGETS); do \
+	  $(MAKE) --no-print-directory $$check || failed="$$failed $$check"; \
+	done; \
+	if [[ -n $$failed ]]; then echo "equiv: FAILED:$$failed"; exit 1; fi; \
+	echo "equiv: $(words $(EQUIV_TARGETS)) blocks equivalent"
+
+# Synthesis of one block
+$(NETLIST_DIR)/%/net.v: $(NETLIST_SOURCES)
+	@$(NETLIST_SYNTH) $(NETLIST_DIR)/$* $($*_TOP) "$($*_PARAMS)" "$($*_SDC)" $($*_LISTS)
+
+# The chip netlist stands in for nd_top under another name, behind
+# dv/netlist/nd_top.sv, which takes the RTL top's parameters
+$(CHIP_NETLIST): $(NETLIST_DIR)/nd_top_16x16/net.v
+	@sed 's/^module nd_top(/module nd_top_netlist(/' $< > $@
+	@grep -q '^module nd_top_netlist(' $@ || { echo "no module nd_top in $<"; rm -f $@; exit 1; }
+
+# Triplicated registers: three flops a bit, then every flop upset in turn
+netlist-tmr: $(NETLIST_DIR)/nd_config/net.v
+	@python3 dv/netlist/tmr_flops.py $< nd_config $(nd_config_LISTS)
+	@mkdir -p $(NETLIST_DIR)/tmr
+	@python3 dv/netlist/tmr_upsets.py $< nd_config tb_tmr_netlist.u_dut \
+	  $(NETLIST_DIR)/tmr/tmr_upsets.svh
+	@$(NETLIST_SIM) $(NETLIST_DIR)/tmr/run tb_tmr_netlist $(NETLIST_SEED) \
+	  dv/netlist/tb_tmr_netlist.f $< +incdir+$(NETLIST_DIR)/tmr
+
+# Three flops a bit in the periphery netlist of make synth as well
+netlist-tmr-periphery: $(SYNTH_DIR)/nd_periphery/synth.done
+	@python3 dv/netlist/tmr_flops.py $(call synth_netlist,nd_periphery) nd_periphery \
+	  $(call SYNTH_LIST,nd_periphery)
+
+# Chip netlist from X through reset
+netlist-reset: $(CHIP_NETLIST)
+	@$(NETLIST_SIM) $(NETLIST_DIR)/reset_known tb_reset_known $(NETLIST_SEED) \
+	  dv/netlist/tb_reset_known.f $<
+
+# Chip scenarios on the netlist, judged by the reference model as in the chip tests
+$(SCENARIO_TARGETS): netlist-scenario/%: $(CHIP_NETLIST)
+	@[[ -n "$(TOP_TEST_C)" && -f dv/tests/cases/$*.cfg ]] \
+	  || { echo "netlist-scenario/$*: no scenario or no testbench C sources"; exit 1; }
+	@$(NETLIST_SIM) $(NETLIST_DIR)/top_$* tb_top $(NETLIST_SEED) dv/netlist/tb_top_netlist.f $< \
+	  $(TOP_TEST_C) +scenario=dv/tests/cases/$*.cfg
+
+# Equivalence of one block of our own synthesis runs
+$(OWN_EQUIV_TARGETS): equiv/%: $(NETLIST_DIR)/%/net.v
+	@$(EQUIV_CHECK) $(NETLIST_DIR)/equiv/$* $($*_TOP) $< "$($*_PARAMS)" "" $($*_LISTS)
+
+# Equivalence of one block of the hierarchical synthesis
+$(SHIPPED_EQUIV_TARGETS): equiv/%: $(SYNTH_DIR)/%/synth.done
+	@$(EQUIV_CHECK) $(NETLIST_DIR)/equiv/$* $* $(call synth_netlist,$*) "" "$(equiv_boxes_$*)" \
+	  $(call SYNTH_LIST,$*) $(equiv_lists_$*)
