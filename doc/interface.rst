@@ -577,8 +577,47 @@ column's queued data, token state and matched slots are dropped without
 being counted (the resync itself is counted), and it restarts at the next tag
 the builder expects from it. That tag is taken when the resync is applied,
 not when it is requested. Every core of the column then gathers from exactly
-that tag on, because every earlier tag has closed and its slots were dropped. Table entries held for it are released. A resync counts
-``COLUMN_RESYNCS``. A disabled column takes no hits.
+that tag on, because every earlier tag has closed and its slots were dropped.
+Table entries held for it are released. A resync counts ``COLUMN_RESYNCS``. A
+disabled column takes no hits.
+
+Resync word
+~~~~~~~~~~~
+
+The resync reaches the cores as an operation of the broadcast word, which the
+trigger unit sends down every column once per crossing. Besides the column,
+the operation carries the restart tag R and a closed count K:
+
+=========== ============== ====================================================
+Field       Data bits      Meaning
+=========== ============== ====================================================
+restart_tag 4:0            R, the next tag the builder expects from the column
+closed      10:5           K (0 to 32), the number of tags from R on, in tag
+                           order, whose triggers have closed, counting the
+                           close sent in the same word
+=========== ============== ====================================================
+
+K is 0 when the trigger of R has not closed, or has not been accepted yet.
+K = 32 means that the table holds 32 closed triggers starting with R. In both
+cases R is the next tag to close, and only K tells them apart. The trigger
+unit counts closes and the builder counts finished events, each as a tag with
+two lap bits above it. K is the closes minus R, or 0 when R lies ahead of
+the closes, and the two never differ by more than 32 either way.
+
+At the crossing edge that applies the word, every core of the column drops its
+queue, its token state and its matched slots, and takes R as the next tag to
+gather and to pass down the chain. It then treats R, R+1, ..., R+K-1 as
+closed and not yet gathered, and handles them in order as it would after a
+normal close. Their slots were dropped, so each comes out as an empty done
+marker. Later closes in the word are handled as usual. The end-of-column
+buffer is flushed at the same edge.
+
+For example, tags 7 to 31 and 0 to 6 are all held and closed, the builder
+waits for tag 7 from column 12, and column 12 is resynced. The word carries
+R = 7 and K = 32, and column 12 sends 32 empty done markers for tags 7 to 31
+and 0 to 6, in that order. The builder then takes them, and the held entries
+are released. With K = 0 the column would send nothing and wait for a close
+of tag 7 that cannot come while the table is full.
 
 
 Ordering and collision rules
@@ -618,6 +657,10 @@ crossing edge                                       updates made before the
                                                     new one for the next edge.
 A slot is gathered for two tags between two         Both updates are held in the
 crossing edges                                      core and applied together.
+A resync with all 32 tags closed and held           The word carries K = 32,
+                                                    and the column sends a done
+                                                    marker for every tag from
+                                                    R on.
 All 32 tags are closed and none is gathered yet     The core counts closes up to
                                                     32 and keeps its clock
                                                     running while any closed tag
@@ -662,7 +705,11 @@ short. To stay within five minutes, it allows at most two timeouts and one
 resync, both on the last column. It found that a resync must restart the
 cores' gathering at exactly the restart tag (see `Column timeout and
 resync`_), and it fails when the restart tag is taken at the request instead
-of at the apply.
+of at the apply. Its cores count triggers by their true index, so a restarted
+core always knows how many triggers from the restart have closed, which is
+what the closed count of the resync word gives the RTL. The model does not
+encode tags with lap bits, so the all-closed case of a full table is left to
+the column unit test.
 
 The slot model has one region of two slots, tags modulo four, windows of one
 and two crossings and three core cycles per crossing. It checks that no slot

@@ -66,16 +66,14 @@ module nd_core_ctrl
 
   // Tag tracking on the crossing clock
   // A resync restarts the core at the builder's next tag and replays the tags
-  // from there up to the last close. When the close pointer equals the restart
-  // tag we take it that none of them has closed: the other reading, all 32
-  // closed and none released, cannot be told apart from the broadcast.
+  // from there that the word counts as closed.
   logic [TagWidth-1:0] close_next_d, close_next_q;
   logic [TotalWidth-1:0] close_total_d, close_total_q;
+  nd_resync_data_t resync_data;
   logic [TagWidth-1:0] restart_tag;
-  logic [TagWidth-1:0] restart_distance;
 
-  assign restart_tag = bcast_i.op.data[TagWidth-1:0];
-  assign restart_distance = close_next_d - restart_tag;
+  assign resync_data = bcast_i.op.data;
+  assign restart_tag = resync_data.restart_tag;
 
   always_comb begin
     close_next_d  = close_next_q;
@@ -88,7 +86,7 @@ module nd_core_ctrl
 
     // The core side restarts its own count from zero at the same edge
     if (resync_i) begin
-      close_total_d = TotalWidth'(restart_distance);
+      close_total_d = resync_data.closed;
     end
   end
 
@@ -341,7 +339,8 @@ module nd_core_ctrl
 
   // Assertions
   logic unused_bcast;
-  assign unused_bcast = ^{bcast_i.stamp, bcast_i.decide_stamp, bcast_i.flush, bcast_i.op};
+  assign unused_bcast = ^{bcast_i.stamp, bcast_i.decide_stamp, bcast_i.flush, bcast_i.op,
+                         resync_data.reserved};
 
 `ifndef SYNTHESIS
   // Checker state: a tag is marked at its close and unmarked when it appears

@@ -3,7 +3,9 @@
 // late done marker past the bound, and the marked columns are requested one at
 // a time, lowest first. A marked or requested column is blocked: the builder
 // neither passes it nor pops it, so the tag it expects from the column cannot
-// move between the request and the ack.
+// move between the request and the ack. The restart tag goes out as a sequence
+// number, the tag with lap bits that we count here, so the broadcast can tell
+// how many tags from it have closed.
 
 `include "nd_assert.svh"
 
@@ -28,7 +30,7 @@ module nd_builder_resync
 
     output logic                    resync_req_o,
     output logic [CoreColWidth-1:0] resync_column_o,
-    output logic [    TagWidth-1:0] resync_tag_o,
+    output logic [ TagSeqWidth-1:0] resync_tag_o,
     input  logic                    resync_ack_i,
 
     output logic                    apply_o,
@@ -45,8 +47,15 @@ module nd_builder_resync
   logic passed;
   logic request_d, request_q;
   logic [CoreColWidth-1:0] column_d, column_q;
-  logic [TagWidth-1:0] tag_d, tag_q;
+  logic [TagSeqWidth-1:0] tag_d, tag_q;
   logic resync_q;
+  logic [TagSeqWidth-1:0] build_seq;
+  logic [TagSeqWidth-1:0] build_seq_q;
+  logic [TagWidth-1:0] build_step;
+
+  // Build sequence: the builder's tag steps by one, and we carry its laps
+  assign build_step = build_tag_i - build_seq_q[TagWidth-1:0];
+  assign build_seq  = build_seq_q + TagSeqWidth'(build_step);
 
   // Lowest marked column
   always_comb begin
@@ -74,7 +83,7 @@ module nd_builder_resync
     if (pick) begin
       request_d = 1'b1;
       column_d  = chosen_column;
-      tag_d     = build_tag_i + TagWidth'(passed);
+      tag_d     = build_seq + TagSeqWidth'(passed);
     end else if (resync_ack_i) begin
       request_d = 1'b0;
     end
@@ -96,6 +105,7 @@ module nd_builder_resync
       column_q <= '0;
       tag_q <= '0;
       resync_q <= 1'b0;
+      build_seq_q <= '0;
     end else begin
       enable_q <= column_enable_i;
       marked_q <= marked_d;
@@ -103,6 +113,7 @@ module nd_builder_resync
       column_q <= column_d;
       tag_q <= tag_d;
       resync_q <= apply_o;
+      build_seq_q <= build_seq;
     end
   end
 
@@ -119,6 +130,7 @@ module nd_builder_resync
   `ND_ASSERT(ack_only_when_requested_a, resync_ack_i |-> request_q, clk_i, rst_ni)
   `ND_ASSERT(request_stable_a, (request_q && !resync_ack_i) |=> (request_q && $stable(column_q)
                                && $stable(tag_q)), clk_i, rst_ni)
+  `ND_ASSERT(build_tag_steps_a, build_step <= TagWidth'(1), clk_i, rst_ni)
   `ND_ASSERT(column_in_range_a, request_q |-> (column_q < CoreColWidth'(NUM_COLUMNS)), clk_i,
              rst_ni)
 

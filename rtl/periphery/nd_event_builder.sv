@@ -35,7 +35,7 @@ module nd_event_builder
 
     output logic                    resync_req_o,
     output logic [CoreColWidth-1:0] resync_column_o,
-    output logic [    TagWidth-1:0] resync_tag_o,
+    output logic [ TagSeqWidth-1:0] resync_tag_o,
     input  logic                    resync_ack_i,
 
     input logic [NUM_COLUMNS-1:0] column_enable_i,

@@ -4,7 +4,9 @@
 // c-W+1-D_DEC to c-D_DEC, the close of the trigger for c-W+1-D_DEC, the flush
 // of an apply and one operation. Accepted triggers are in crossing order with
 // consecutive tags, so the decision only looks at the four tags from the oldest
-// one not yet closed.
+// one not yet closed. A resync carries the number of tags from its restart
+// tag that have closed, counted on sequence numbers so that all 32 closed and
+// none closed differ.
 
 `include "nd_assert.svh"
 
@@ -31,7 +33,7 @@ module nd_trigger_broadcast
     output logic                                            cfg_op_ready_o,
     input  logic                                            resync_req_i,
     input  logic         [CoreColWidth-1:0]                 resync_column_i,
-    input  logic         [    TagWidth-1:0]                 resync_tag_i,
+    input  logic         [ TagSeqWidth-1:0]                 resync_tag_i,
     output logic                                            resync_ack_o,
     output logic                                            settling_o,
     output logic         [  StampWidth-1:0]                 reach_o,
@@ -50,6 +52,8 @@ module nd_trigger_broadcast
   // Largest distance from the window start to a held trigger's crossing
   localparam logic [StampWidth-1:0] TargetReachMax =
       StampWidth'(LatencyMax + WindowMax - 1 + DecideDelay + WindowMax);
+  localparam logic [TagSeqWidth-1:0] ClosedAll = TagSeqWidth'(NumTags);
+  localparam logic [TagSeqWidth-1:0] AheadMost = -ClosedAll;
 
   typedef enum logic [1:0] {
     SettleIdle,
@@ -124,7 +128,8 @@ module nd_trigger_broadcast
   assign reach_o = reach_q;
 
   // Decision and close
-  logic [TagWidth-1:0] close_ptr_q;
+  logic [TagSeqWidth-1:0] close_seq_q;
+  logic [TagWidth-1:0] close_ptr;
   logic [TagWidth:0] open_count_q;
   logic [StampWidth-1:0] stamp_next;
   logic [StampWidth-1:0] window_first;
@@ -132,12 +137,13 @@ module nd_trigger_broadcast
   logic [Candidates-1:0] in_window;
   logic close;
 
+  assign close_ptr    = close_seq_q[TagWidth-1:0];
   assign stamp_next   = stamp_i + StampWidth'(1);
   assign window_first = stamp_next - span_q;
 
   always_comb begin
     for (int unsigned j = 0; j < Candidates; j++) begin
-      distance[j] = targets_i[close_ptr_q+TagWidth'(j)] - window_first;
+      distance[j] = targets_i[close_ptr+TagWidth'(j)] - window_first;
       in_window[j] = (open_count_q > (TagWidth + 1)'(j)) &&
           (distance[j] <= StampWidth'(window_code_q));
     end
@@ -159,11 +165,11 @@ module nd_trigger_broadcast
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      close_ptr_q  <= '0;
+      close_seq_q  <= '0;
       open_count_q <= '0;
     end else begin
       if (crossing_stb_i && close) begin
-        close_ptr_q <= close_ptr_q + TagWidth'(1);
+        close_seq_q <= close_seq_q + TagSeqWidth'(1);
       end
       open_count_q <= open_count_q + (TagWidth + 1)'(accept_i) -
           (TagWidth + 1)'(crossing_stb_i && close);
@@ -171,6 +177,33 @@ module nd_trigger_broadcast
   end
 
   assign open_triggers_o = (open_count_q != '0);
+
+  // Closed tags from the restart tag, this word's close included. The restart
+  // lies at most 32 tags either side of the close pointer, and a restart
+  // ahead of it has nothing closed.
+
+  logic [TagSeqWidth-1:0] closed_before;
+  logic [TagSeqWidth-1:0] closed_after;
+  logic [ClosedCountWidth-1:0] closed_count;
+  nd_resync_data_t resync_data;
+
+  assign closed_before = close_seq_q - resync_tag_i;
+  assign closed_after  = closed_before + TagSeqWidth'(1);
+
+  always_comb begin
+    closed_count = '0;
+    if (close && !closed_after[TagSeqWidth-1]) begin
+      closed_count = ClosedCountWidth'(closed_after);
+    end else if (!close && !closed_before[TagSeqWidth-1]) begin
+      closed_count = ClosedCountWidth'(closed_before);
+    end
+  end
+
+  always_comb begin
+    resync_data = '0;
+    resync_data.closed = closed_count;
+    resync_data.restart_tag = resync_tag_i[TagWidth-1:0];
+  end
 
   // Operation, inject first, then resync, then configuration
   logic resync_busy_q;
@@ -188,7 +221,7 @@ module nd_trigger_broadcast
     end else if (resync_place) begin
       op.op = BcastResync;
       op.column = resync_column_i;
-      op.data = RegDataWidth'(resync_tag_i);
+      op.data = resync_data;
     end else if (cfg_op_valid_i) begin
       op = cfg_op_i;
     end
@@ -204,10 +237,10 @@ module nd_trigger_broadcast
       bcast_q.stamp <= stamp_next;
       bcast_q.decide_valid <= !apply && (blind_q == '0);
       bcast_q.decide_stamp <= window_first - latency_q;
-      bcast_q.first_tag <= close_ptr_q;
+      bcast_q.first_tag <= close_ptr;
       bcast_q.tag_count <= run_length;
       bcast_q.close_valid <= close;
-      bcast_q.close_tag <= close_ptr_q;
+      bcast_q.close_tag <= close_ptr;
       bcast_q.flush <= apply;
       bcast_q.op <= op;
     end
@@ -263,14 +296,14 @@ module nd_trigger_broadcast
       last_close_q  <= '0;
       closed_once_q <= 1'b0;
     end else if (crossing_stb_i && close) begin
-      last_close_q  <= close_ptr_q;
+      last_close_q  <= close_ptr;
       closed_once_q <= 1'b1;
     end
   end
 
   `ND_ASSERT(
       closes_in_tag_order_a,
-      crossing_stb_i && close && closed_once_q |-> close_ptr_q == last_close_q + TagWidth'(1),
+      crossing_stb_i && close && closed_once_q |-> close_ptr == last_close_q + TagWidth'(1),
       clk_i, rst_ni)
   `ND_ASSERT(count_within_window_a,
              crossing_stb_i |-> run_length <= TagCountWidth'(window_code_q) + TagCountWidth'(1),
@@ -283,6 +316,9 @@ module nd_trigger_broadcast
   `ND_ASSERT(open_count_bounded_a, open_count_q <= (TagWidth + 1)'(NumTags), clk_i, rst_ni)
   `ND_ASSERT(flush_only_empty_a, apply |-> open_count_q == '0, clk_i, rst_ni)
   `ND_ASSERT(resync_not_repeated_a, resync_place && crossing_stb_i |-> !resync_busy_q, clk_i,
+             rst_ni)
+  `ND_ASSERT(restart_near_close_a,
+             resync_req_i |-> (closed_before <= ClosedAll) || (closed_before >= AheadMost), clk_i,
              rst_ni)
   `ND_ASSERT_KNOWN(word_known_a, bcast_q, clk_i, rst_ni)
   `ND_COVER(close_c, crossing_stb_i && close, clk_i, rst_ni)

@@ -38,7 +38,7 @@ module nd_trigger_unit
     output logic                                    cfg_op_ready_o,
     input  logic                                    resync_req_i,
     input  logic           [      CoreColWidth-1:0] resync_column_i,
-    input  logic           [          TagWidth-1:0] resync_tag_i,
+    input  logic           [       TagSeqWidth-1:0] resync_tag_i,
     output logic                                    resync_ack_o,
     output logic           [           NumTags-1:0] entry_valid_o,
     output logic           [           NumTags-1:0] tag_closed_o,

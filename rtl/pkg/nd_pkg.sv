@@ -39,6 +39,10 @@ package nd_pkg;
   localparam int unsigned NumTags = 32;
   localparam int unsigned TagWidth = 5;
   localparam int unsigned TagCountWidth = 3;
+  // Trigger sequence number: the tag with two lap bits, so that two sequence
+  // numbers up to 32 apart either way can be ordered
+  localparam int unsigned TagSeqWidth = TagWidth + 2;
+  localparam int unsigned ClosedCountWidth = TagWidth + 1;
   localparam int unsigned SymbolTagWidth = 5;
   localparam int unsigned ExtTagWidth = SymbolTagWidth + 2;
   localparam int unsigned RejectCountWidth = 16;
@@ -151,7 +155,7 @@ package nd_pkg;
   //   PixRead   column, row, pair, data ignored
   //   CountRead column, row[5:0] (core row), data[0] (0 stored, 1 lost)
   //   Inject    data {column mask, row mask}, digital, width
-  //   Resync    column, data[4:0] (restart tag)
+  //   Resync    column, data as nd_resync_data_t
   typedef struct packed {
     nd_bcast_op_e op;
     logic [CoreColWidth-1:0] column;
@@ -162,6 +166,14 @@ package nd_pkg;
     logic [InjectWidthWidth-1:0] width;
     logic [RegDataWidth-1:0] data;
   } nd_bcast_op_t;
+
+  // Resync data: the restart tag and the number of tags from it that have
+  // closed, this word's close included (0 to 32)
+  typedef struct packed {
+    logic [RegDataWidth-ClosedCountWidth-TagWidth-1:0] reserved;
+    logic [ClosedCountWidth-1:0] closed;
+    logic [TagWidth-1:0] restart_tag;
+  } nd_resync_data_t;
 
   typedef struct packed {
     logic [StampWidth-1:0] stamp;

@@ -176,7 +176,7 @@ module nd_periphery
   logic marker_take;
   logic resync_req;
   logic [CoreColWidth-1:0] resync_column;
-  logic [TagWidth-1:0] resync_tag;
+  logic [TagSeqWidth-1:0] resync_tag;
   logic resync_ack;
   logic [StampWidth-1:0] stamp;
   logic [2:0] trig_received;

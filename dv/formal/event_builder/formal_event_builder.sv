@@ -42,7 +42,7 @@ module formal_event_builder
   logic                              marker_take;
   logic                              resync_req;
   logic           [CoreColWidth-1:0] resync_column;
-  logic           [    TagWidth-1:0] resync_tag;
+  logic           [ TagSeqWidth-1:0] resync_tag;
   logic                              out_valid;
   logic                              out_ready;
   nd_build_item_t                    out_item;

@@ -19,6 +19,7 @@ int unsigned traffic_crossings;
 int unsigned quiet_crossings;
 int unsigned hits_per_crossing;
 int unsigned trigger_percent;
+bit full_table_phase;
 
 // Pixel model, index (column*CoreRows + core_row)*64 + pixel
 bit disc_model[NumPixels];
@@ -187,7 +188,7 @@ task automatic make_trigger(input int crossing);
   for (int column = 0; column < NumColumns; column++) begin
     if (column_serial[column] < oldest) oldest = column_serial[column];
   end
-  if (next_serial - oldest >= OutstandingTagsMax) return;
+  if (next_serial - oldest >= int'(full_table_phase ? NumTags : OutstandingTagsMax)) return;
   if (crossing < int'(StartCrossing + latency + window)) return;
   if ($urandom_range(99, 0) >= trigger_percent) return;
 
@@ -256,9 +257,24 @@ function automatic nd_bcast_op_t make_op(input int crossing);
   end else if (resync_pending) begin
     // Every tag from the restart on has closed, so each comes back as an empty done marker
     int restart = column_serial[0];
+    int closed = 0;
+    nd_resync_data_t resync_data = '0;
+    for (int serial = restart; serial < next_serial; serial++) begin
+      if (trigger_crossing[serial] <= crossing - int'(window) + 1 - int'(DecideDelayCrossings)) begin
+        closed++;
+      end
+    end
+    if (closed != next_serial - restart) begin
+      errors++;
+      $error("resync before every tag has closed");
+    end
+    resync_data.restart_tag = TagWidth'(restart);
+    resync_data.closed = ClosedCountWidth'(closed);
     op.op = BcastResync;
     op.column = CoreColWidth'(ColumnBase);
-    op.data = RegDataWidth'(restart % NumTags);
+    op.data = resync_data;
+    $display("resync at crossing %0d, restart tag %0d, %0d tags closed", crossing,
+             restart % NumTags, closed);
     for (int serial = restart; serial < next_serial; serial++) begin
       for (int core_row = 0; core_row < CoreRows; core_row++) begin
         expected_records.delete(record_key(serial, 0, core_row));

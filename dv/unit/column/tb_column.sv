@@ -83,6 +83,7 @@ nd_column #(
   int unsigned stall_left;
   int crossing_after_drain;
   int resync_start;
+  int full_table_first_serial;
 
   always @(negedge clk) begin
     eoc_pop <= 1'b0;
@@ -157,6 +158,38 @@ nd_column #(
       crossing_after_drain++;
     end
     if (!all_done()) fail("tags without done markers at the end");
+
+    // Resync with all 32 tags closed and none taken, which must replay all 32
+    quiet_phase = 1'b0;
+    builder_stalled = 1'b1;
+    reads_off = 1'b1;
+    full_table_phase = 1'b1;
+    trigger_percent = 50;
+    resync_start = crossing_after_drain;
+    while (next_serial - column_serial[0] < int'(NumTags)) begin
+      drive_crossings(resync_start, resync_start, 1'b1, 1'b1);
+      resync_start++;
+    end
+    drive_crossings(resync_start, resync_start + int'(window + DecideDelay) + 2, 1'b0, 1'b0);
+    resync_start = resync_start + int'(window + DecideDelay) + 3;
+    resync_pending = 1'b1;
+    full_table_first_serial = column_serial[0];
+    drive_crossings(resync_start, resync_start + 2, 1'b0, 1'b0);
+    builder_stalled = 1'b0;
+    crossing_after_drain = resync_start + 3;
+    while (!all_done() && crossing_after_drain < resync_start + 400) begin
+      drive_crossings(crossing_after_drain, crossing_after_drain, 1'b0, 1'b0);
+      crossing_after_drain++;
+    end
+    if (!all_done()) begin
+      fail($sformatf("%0d of %0d tags closed at the full-table resync without done markers",
+                     next_serial - column_serial[0], NumTags));
+    end
+    if (column_serial[0] - full_table_first_serial != int'(NumTags)) begin
+      fail($sformatf("%0d done markers after the full-table resync, expected %0d",
+                     column_serial[0] - full_table_first_serial, NumTags));
+    end
+
     reads_off = 1'b1;
     drive_crossings(crossing_after_drain, crossing_after_drain + 3, 1'b0, 1'b0);
     report_results();

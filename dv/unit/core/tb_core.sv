@@ -270,7 +270,16 @@ module tb_core;
     word.flush = flush_plan.exists(m);
     word.op = op_plan.exists(m) ? op_plan[m] : '0;
     if (word.op.op == BcastResync) begin
-      word.op.data = RegDataWidth'(expected_done_tag);
+      // Closed tags from the restart tag, this word's close included
+      nd_resync_data_t resync_data = '0;
+      int closed = 0;
+      while (closed < int'(NumTags) && tag_closed[(expected_done_tag + closed) % NumTags]) closed++;
+      if (word.close_valid && (int'(word.close_tag) == (expected_done_tag + closed) % NumTags)) begin
+        closed++;
+      end
+      resync_data.restart_tag = TagWidth'(expected_done_tag);
+      resync_data.closed = ClosedCountWidth'(closed);
+      word.op.data = resync_data;
     end
     return word;
   endfunction

@@ -7,6 +7,7 @@ module tb_event_builder;
   localparam int NumColumns = 50;
   localparam int EocDepth = 32;
   localparam int Tags = 32;
+  localparam int SeqSpan = 1 << TagSeqWidth;
   localparam int WatchdogCycles = 600000;
   localparam int DrainCycles = 40000;
 
@@ -34,7 +35,7 @@ module tb_event_builder;
   logic marker_take;
   logic resync_req;
   logic [CoreColWidth-1:0] resync_column;
-  logic [TagWidth-1:0] resync_tag;
+  logic [TagSeqWidth-1:0] resync_tag;
   logic resync_ack;
   logic [NumColumns-1:0] column_enable;
   logic [15:0] build_timeout;
@@ -488,9 +489,10 @@ module tb_event_builder;
     for (int other = 0; other < Tags; other++) begin
       resynced_after[column][other] = 1'b1;
     end
-    if (tag == ((last_emitted_seq % Tags) + Tags) % Tags && last_emitted_seq >= 0) begin
+    // The restart goes out as a sequence number, the tag with two lap bits
+    if (tag == ((last_emitted_seq % SeqSpan) + SeqSpan) % SeqSpan && last_emitted_seq >= 0) begin
       restart_seq = last_emitted_seq;
-    end else if (tag == (last_emitted_seq + 1) % Tags) begin
+    end else if (tag == (last_emitted_seq + 1) % SeqSpan) begin
       restart_seq = last_emitted_seq + 1;
     end else begin
       fail($sformatf(

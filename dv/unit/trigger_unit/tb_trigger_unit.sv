@@ -52,7 +52,7 @@ module tb_trigger_unit;
   logic cfg_op_ready;
   logic resync_req;
   logic [5:0] resync_column;
-  logic [4:0] resync_tag;
+  logic [TagSeqWidth-1:0] resync_tag;
   logic resync_ack;
   logic [31:0] entry_valid;
   logic [31:0] tag_closed;
@@ -214,6 +214,9 @@ module tb_trigger_unit;
   logic model_hitor_prev;
   logic resync_in_flight;
   longint resync_ack_cycle;
+  // Closes sent so far, and the restart of the resync request as a count of them
+  longint model_closes;
+  longint resync_seq;
   nd_bcast_t expected_word;
   logic word_known;
 
@@ -508,6 +511,8 @@ module tb_trigger_unit;
       expect_ack   = resync_in_flight && (cycle == resync_ack_cycle);
       if (phase == StrobePhase) begin
         nd_bcast_op_t op;
+        nd_resync_data_t resync_data;
+        longint closes_after;
         if (model_waiting && table_empty && !timing_write) begin
           model_waiting = 1'b0;
           model_latency = pending_latency;
@@ -529,7 +534,12 @@ module tb_trigger_unit;
         end else if (resync_req && !resync_in_flight) begin
           op.op = BcastResync;
           op.column = resync_column;
-          op.data = 16'(resync_tag);
+          resync_data = '0;
+          resync_data.restart_tag = 5'(resync_seq);
+          closes_after = model_closes + longint'(expected_word.close_valid);
+          if (closes_after - resync_seq > 32) fail("resync restart too far behind the closes");
+          if (closes_after >= resync_seq) resync_data.closed = 6'(closes_after - resync_seq);
+          op.data = resync_data;
           resync_in_flight = 1'b1;
           resync_ack_cycle = (crossing + 1) * Phases + StrobePhase + MatrixDelay + 1;
           count_resync++;
@@ -541,6 +551,7 @@ module tb_trigger_unit;
           end
         end
         expected_word.op = op;
+        if (expected_word.close_valid) model_closes++;
         word_known = 1'b1;
       end
       if (timing_write) begin
@@ -634,7 +645,8 @@ module tb_trigger_unit;
       end else if (!resync_req && $urandom_range(999) < op_percent) begin
         resync_req = 1'b1;
         resync_column = 6'($urandom_range(49));
-        resync_tag = 5'($urandom);
+        resync_seq = model_closes + longint'($urandom_range(40)) - 20;
+        resync_tag = TagSeqWidth'(resync_seq);
       end
 
       // Event builder
@@ -778,6 +790,8 @@ module tb_trigger_unit;
     model_valid = '0;
     model_emitted = '0;
     model_closed = '0;
+    model_closes = 0;
+    resync_seq = 0;
     model_next_tag = 0;
     model_last_tag = -1;
     model_l1id = '0;
