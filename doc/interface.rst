@@ -518,9 +518,24 @@ frames.
 Service frames
 ~~~~~~~~~~~~~~
 
-Frames of each lane are counted from reset, and frame ``n`` is a service frame
-when ``n mod N = N-1`` for ``SERVICE_RATIO`` N. A new ratio reaches the lanes
-within 128 cycles of the write, and each lane keeps the old one until then.
+Each lane keeps its own ratio in use M and counts the position of every frame
+it sends. The frame after a service frame has position 0, and so does the
+frame after one sent while M is 0. Every other frame has the position of the
+frame before it plus one. A frame is a service frame when M is not 0 and its
+position is M-1, so with M = N every N-th frame is a service frame. After
+reset M is 50 (the reset value of ``SERVICE_RATIO``), frame 0 has position 0,
+and the first service frame is frame 49.
+
+A lane loads M from ``SERVICE_RATIO`` in the cycle in which it chooses a
+service frame, and in every cycle in which it chooses a frame while M is 0.
+The new value counts from the next frame. A new ratio therefore takes effect
+from each lane's next service frame, and from the lane's next frame if its
+ratio was 0. A write reaches the lanes within 8 cycles of the strobe of its
+last symbol, so a lane that chooses a service frame in those cycles may load
+either value. For example, with M = 50 on lane 0 and a write of 10 while
+lane 0 is at position 20, lane 0 still sends its service frame at position
+49, and then one every 10 frames.
+
 When several lanes make a service frame in the same cycle, the lowest lane
 takes the readback entry and the others send monitor counters in lane order. A service frame carries the
 oldest readback entry if one is queued, otherwise the next monitor counter in

@@ -13,7 +13,7 @@ module nd_framer_lane
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic                                 take_i,
-    input  logic              [             7:0] service_ratio_i,
+    input  logic              [ServiceRatioWidth-1:0] service_ratio_i,
     output logic                                 service_due_o,
     input  logic                                 readback_grant_i,
     input  nd_readback_t                         readback_i,
@@ -113,7 +113,7 @@ module nd_framer_lane
   assign data_offered_o = data_offered_q;
 
   // Assertions
-  `ND_ASSERT(ratio_never_one_a, service_ratio_i != 8'd1, clk_i, rst_ni)
+  `ND_ASSERT(ratio_never_one_a, service_ratio_i != ServiceRatioWidth'(1), clk_i, rst_ni)
   `ND_ASSERT(frame_held_a, !take_i |=> $stable(frame_o), clk_i, rst_ni)
   `ND_ASSERT(grant_only_when_due_a, readback_grant_i |-> (take_i && service_due_o), clk_i, rst_ni)
   `ND_ASSERT(pop_only_with_data_a, data_pop_o |-> data_valid_i, clk_i, rst_ni)

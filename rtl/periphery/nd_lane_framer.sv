@@ -15,7 +15,7 @@ module nd_lane_framer
     input  logic                                         in_valid_i,
     output logic                                         in_ready_o,
     input  nd_payload_t                                  in_payload_i,
-    input  logic          [                   7:0]       service_ratio_i,
+    input  logic          [ServiceRatioWidth-1:0]       service_ratio_i,
     input  logic                                         readback_valid_i,
     input  nd_readback_t                                 readback_i,
     output logic                                         readback_pop_o,

@@ -80,6 +80,7 @@ package nd_pkg;
   localparam int unsigned ReadbackAddrWidth = 20;
   localparam int unsigned NumMonitorCounters = 20;
   localparam int unsigned MonitorWidth = 32;
+  localparam int unsigned ServiceRatioWidth = 8;
 
   // Command symbols
   localparam int unsigned SymbolWidth = 16;

@@ -15,7 +15,6 @@ module tb_framer;
   localparam int unsigned ChangeEpisode = 10;
   localparam int unsigned QuietChangeEpisode = 11;
   localparam int unsigned ChangeSpacing = 1100;
-  localparam int unsigned ChangeWindow = 128;
   localparam int unsigned RestartGap = 40;
   localparam int unsigned RestartRatio = 11;
 
@@ -29,8 +28,7 @@ module tb_framer;
   typedef enum int {
     ExpectIdle,
     ExpectDataOrIdle,
-    ExpectService,
-    ExpectWindow
+    ExpectService
   } expect_kind_e;
 
   typedef struct {
@@ -60,7 +58,7 @@ module tb_framer;
   logic in_valid;
   logic in_ready;
   nd_payload_t in_payload;
-  logic [7:0] service_ratio;
+  logic [ServiceRatioWidth-1:0] service_ratio;
   logic readback_valid;
   nd_readback_t readback;
   logic readback_pop;
@@ -99,7 +97,8 @@ module tb_framer;
   int unsigned reset_checks;
   int unsigned throughput_idles;
   int unsigned ratio_changes;
-  int unsigned window_frames;
+  int unsigned ratio_loads;
+  int unsigned ratio_starts;
 
   function automatic void fail(input string message);
     errors++;
@@ -161,20 +160,13 @@ module tb_framer;
   logic seen_data;
   int unsigned payloads_left;
 
-  // Ratio change window: a lane may keep to the old ratio for up to ChangeWindow
-  // cycles, then must follow the new one. Frames chosen in the window are
-  // checked when taken, one cycle later, from the values seen when chosen.
-  int unsigned window_left;
-  int unsigned ratio_old;
-  int unsigned ratio_new;
+  // Service count of each lane: the ratio in use and the position of the next
+  // frame. A lane loads SERVICE_RATIO when it chooses a service frame, and at
+  // every frame while its ratio is 0.
+  int unsigned lane_ratio[NumLanes];
+  int unsigned lane_position[NumLanes];
   int unsigned change_index;
   int unsigned restart_cycle;
-  logic switched[NumLanes];
-  longint decided_at[NumLanes];
-  longint edge_count;
-  logic [NumMonitorCounters-1:0][31:0] chosen_monitor_values;
-  logic chosen_readback_pop;
-  nd_readback_t chosen_readback;
 
   // Stream generation
   function automatic void add_stream();
@@ -246,19 +238,19 @@ module tb_framer;
     monitor_next = 0;
     previous_active = Lanes1;
     seen_data = 1'b0;
-    window_left = 0;
     change_index = 0;
     restart_cycle = 0;
-    edge_count = 0;
-    chosen_readback_pop = 1'b0;
+    // Frame 0 is offered at reset, so the next frame has position 1
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      lane_ratio[lane] = int'(ResetServiceRatio);
+      lane_position[lane] = (ResetServiceRatio == 0) ? 0 : 1;
+    end
     // Frame 0 is a service frame only for a ratio of 1, which the register block never gives
-    if (service_ratio == 8'd1) fail("ratio 1 is not a legal framer input");
+    if (service_ratio == ServiceRatioWidth'(1)) fail("ratio 1 is not a legal framer input");
   endfunction
 
   // Lane ready patterns
   function automatic logic next_ready(input int lane);
-    // Lanes that do not pull every cycle stay quiet while the ratio changes
-    if (!episode_all_pull[episode] && window_left > 0) return 1'b0;
     case (pull_style[lane])
       PullAlways:   return 1'b1;
       PullRandom:   return ($urandom % 100) < pull_percent[lane];
@@ -318,18 +310,28 @@ module tb_framer;
     end
   end
 
-  function automatic logic is_service_frame(input int unsigned ratio, input longint frame);
-    return ratio != 0 && (frame % longint'(ratio)) == longint'(ratio) - 1;
+  // Service frame due at the next choice of a lane, then the count moves on
+  function automatic logic take_position(input int lane);
+    logic service;
+    service = (lane_ratio[lane] != 0) && (lane_position[lane] == lane_ratio[lane] - 1);
+    if (service || lane_ratio[lane] == 0) begin
+      if (lane_ratio[lane] != int'(service_ratio)) begin
+        ratio_loads++;
+        if (lane_ratio[lane] == 0) ratio_starts++;
+      end
+      lane_ratio[lane] = int'(service_ratio);
+      lane_position[lane] = 0;
+    end else begin
+      lane_position[lane]++;
+    end
+    return service;
   endfunction
 
   // Check the frame a lane hands over at a pull
-  function automatic void check_frame(input int lane, inout logic window_readback_seen);
+  function automatic void check_frame(input int lane);
     logic [PayloadWidth+ScramblerWidth-1:0] result;
     logic [PayloadWidth-1:0] plain;
     logic [1:0] sync;
-    logic service;
-    logic old_rule;
-    logic new_rule;
     string where;
 
     where = $sformatf("episode %0d lane %0d frame %0d", episode, lane, frames[lane]);
@@ -337,44 +339,6 @@ module tb_framer;
     result = descramble(descrambler[lane], lane_frame[lane][63:0]);
     plain = result[PayloadWidth+ScramblerWidth-1:ScramblerWidth];
     descrambler[lane] = result[ScramblerWidth-1:0];
-
-    // A frame chosen in a ratio change window: either ratio, and never back to the old one
-    if (expect_kind[lane] == ExpectWindow) begin
-      window_frames++;
-      check(decided_at[lane] == edge_count - 1, $sformatf(
-            "%s: window frame not taken at the next edge", where));
-      service  = (sync == SyncControl) && (plain[63:56] != BlockIdle);
-      old_rule = is_service_frame(ratio_old, frames[lane]);
-      new_rule = is_service_frame(ratio_new, frames[lane]);
-      if (service != old_rule) switched[lane] = 1'b1;
-      check(service == new_rule || !switched[lane], $sformatf(
-            "%s: service %b fits neither ratio %0d nor %0d (or went back)",
-            where,
-            service,
-            ratio_old,
-            ratio_new
-            ));
-      if (service) begin
-        if (chosen_readback_pop && !window_readback_seen) begin
-          window_readback_seen = 1'b1;
-          expect_payload[lane] = {
-            BlockReadback,
-            4'(chosen_readback.source),
-            chosen_readback.address,
-            16'd0,
-            chosen_readback.data
-          };
-        end else begin
-          expect_payload[lane] = {
-            BlockMonitor, 5'(monitor_next), 19'd0, chosen_monitor_values[monitor_next]
-          };
-          monitor_next = (monitor_next + 1) % NumMonitorCounters;
-        end
-        expect_kind[lane] = ExpectService;
-      end else begin
-        expect_kind[lane] = ExpectDataOrIdle;
-      end
-    end
 
     case (expect_kind[lane])
       ExpectService: begin
@@ -425,10 +389,7 @@ module tb_framer;
 
   // Expect the next frame of a lane, chosen at this pull
   function automatic void decide_frame(input int lane, inout logic readback_granted);
-    decided_at[lane] = edge_count;
-    if (window_left > 0) begin
-      expect_kind[lane] = ExpectWindow;
-    end else if (is_service_frame(int'(service_ratio), frames[lane])) begin
+    if (take_position(lane)) begin
       expect_kind[lane] = ExpectService;
       if (readback_valid && !readback_granted) begin
         readback_granted = 1'b1;
@@ -446,21 +407,14 @@ module tb_framer;
     end
   endfunction
 
-  // A second write inside a window comes before any lane could have switched
-  // to the first one, so the ratio from before the window stays the old one.
   function automatic void start_ratio_change(input int unsigned ratio);
-    if (window_left == 0) ratio_old = int'(service_ratio);
-    ratio_new = ratio;
     ratio_changes++;
-    service_ratio <= 8'(ratio_new);
-    window_left = ChangeWindow;
-    for (int lane = 0; lane < NumLanes; lane++) switched[lane] = 1'b0;
+    service_ratio <= ServiceRatioWidth'(ratio);
   endfunction
 
   // Check on the rising edge, from the values before it
   always @(posedge clk) begin
     logic readback_granted;
-    logic window_readback_seen;
     input_taken = 1'b0;
     if (!rst_n) begin
       check(lane_valid == '0, "frame offered in reset");
@@ -492,37 +446,19 @@ module tb_framer;
       previous_active = active_lanes;
 
       // Frames taken, then the frames chosen, lowest lane first
-      window_readback_seen = 1'b0;
       if (first_cycle && lane_ready != '0) first_cycle_pulls++;
       for (int lane = 0; lane < NumLanes; lane++) begin
-        if (lane_ready[lane]) check_frame(lane, window_readback_seen);
-      end
-      if (chosen_readback_pop) begin
-        check(window_readback_seen, $sformatf(
-              "episode %0d: readback entry popped in a change window but never sent", episode));
+        if (lane_ready[lane]) check_frame(lane);
       end
 
       readback_granted = 1'b0;
       for (int lane = 0; lane < NumLanes; lane++) begin
         if (lane_ready[lane]) decide_frame(lane, readback_granted);
       end
-      chosen_readback_pop = 1'b0;
-      if (window_left > 0) begin
-        // The pop is followed here and checked when the frames arrive
-        check(!readback_pop || readback_valid, "readback popped from an empty queue");
-        chosen_monitor_values = monitor_values;
-        chosen_readback_pop = readback_pop;
-        chosen_readback = readback;
-        if (readback_pop) void'(readback_queue.pop_front());
-        window_left--;
-      end else begin
-        check(readback_pop == readback_granted, $sformatf(
-              "episode %0d: readback pop %b, expected %b", episode, readback_pop, readback_granted
-              ));
-        if (readback_granted) void'(readback_queue.pop_front());
-      end
+      check(readback_pop == readback_granted, $sformatf(
+            "episode %0d: readback pop %b, expected %b", episode, readback_pop, readback_granted));
+      if (readback_granted) void'(readback_queue.pop_front());
       first_cycle = 1'b0;
-      edge_count++;
 
       // Ratio changes take effect at the next edge. After reset the register
       // holds its reset value, and the episode ratio is written at once.
@@ -627,7 +563,7 @@ module tb_framer;
           "%0d idle frames on a lane pulling every cycle with data waiting", throughput_idles));
     if (data_frames == 0 || idle_frames == 0 || readback_frames == 0 || monitor_frames == 0 ||
         lane_changes == 0 || first_cycle_pulls == 0 || reset_checks == 0 || ratio_changes == 0 ||
-        window_frames == 0) begin
+        ratio_loads == 0 || ratio_starts == 0) begin
       fail($sformatf(
            "a check never ran: %0d data, %0d idle, %0d readback, %0d monitor",
            data_frames,
@@ -636,12 +572,13 @@ module tb_framer;
            monitor_frames
            ));
       fail($sformatf(
-           "or: %0d lane changes, %0d first pulls, %0d resets, %0d ratio changes, %0d window frames",
+           "or: %0d lane changes, %0d first pulls, %0d resets, %0d ratio changes, %0d loads, %0d starts",
            lane_changes,
            first_cycle_pulls,
            reset_checks,
            ratio_changes,
-           window_frames
+           ratio_loads,
+           ratio_starts
            ));
     end
     $display("%0d checks, %0d errors, %0d lane changes, %0d first-cycle pulls, %0d ratio changes",
