@@ -56,9 +56,10 @@ module nd_core_ctrl
 
   // Region index of a scan position: quarter-cores TL, TR, BL, BR, and inside
   // each the regions (0,0), (0,1), (1,0), (1,1)
-  function automatic logic [RegionIndexWidth-1:0] scan_region(input logic [3:0] position);
-    logic [1:0] region_row;
-    logic [1:0] region_col;
+  function automatic logic [RegionIndexWidth-1:0] scan_region(
+      input logic [RegionIndexWidth-1:0] position);
+    logic [RegionInCoreWidth-1:0] region_row;
+    logic [RegionInCoreWidth-1:0] region_col;
     region_row = {position[3], position[1]};
     region_col = {position[2], position[0]};
     return {region_row, region_col};
@@ -115,7 +116,7 @@ module nd_core_ctrl
   logic [ CoreSlots-1:0] match_now;
   logic [CoreSlots-1:0] match_d, match_q;
   logic [GroupCount-1:0] group_any;
-  logic [3:0] first_group;
+  logic [RegionIndexWidth-1:0] first_group;
   logic [RegionSlots-1:0] group_bits;
   logic [SlotIndexWidth-1:0] first_slot;
   logic [ScanWidth-1:0] first_index;

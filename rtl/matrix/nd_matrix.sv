@@ -14,7 +14,7 @@ module nd_matrix
     parameter int unsigned ROWS = MatrixRows,
     parameter int unsigned COLS = MatrixCols,
     localparam int unsigned NC = COLS / CoreSize,
-    localparam int unsigned HitsWidth = 18
+    localparam int unsigned HitsWidth = HitSumWidth
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,

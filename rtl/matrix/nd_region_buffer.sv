@@ -23,8 +23,8 @@ module nd_region_buffer
     output nd_slot_view_t    [ RegionSlots-1:0]                    slot_o,
     input  logic             [ RegionSlots-1:0][TagCountWidth-1:0] slot_advance_i,
     input  logic                                                   drop_matched_i,
-    output logic             [             2:0]                    stored_o,
-    output logic             [             2:0]                    lost_o,
+    output logic             [RegionHitCountWidth-1:0]                    stored_o,
+    output logic             [RegionHitCountWidth-1:0]                    lost_o,
     output logic                                                   hitor_o
 );
 

@@ -33,9 +33,9 @@ module nd_builder_skip
 
     output logic                late_done_o,
     output logic [TagWidth-1:0] late_done_tag_o,
-    output logic [         2:0] late_discard_o,
+    output logic [MonitorStepWidth-1:0] late_discard_o,
 
-    input  logic [           15:0] resync_bound_i,
+    input  logic [ResyncBoundWidth-1:0] resync_bound_i,
     output logic [NUM_COLUMNS-1:0] bound_hit_o
 );
 
@@ -51,17 +51,17 @@ module nd_builder_skip
   logic [NUM_COLUMNS-1:0] candidate;
   logic [NUM_COLUMNS-1:0] chosen;
   logic [NUM_COLUMNS-1:0] chosen_done;
-  logic [2:0] chosen_hits;
+  logic [RegionHitCountWidth-1:0] chosen_hits;
   logic chosen_record;
   logic [TagWidth-1:0] chosen_oldest;
   logic [TagWidth-1:0] chosen_tag;
-  logic [2:0] late_discard_q;
+  logic [MonitorStepWidth-1:0] late_discard_q;
 
-  function automatic logic [2:0] record_hits(input logic [RegionPixels-1:0][TotWidth-1:0] tot);
-    logic [2:0] hits;
+  function automatic logic [RegionHitCountWidth-1:0] record_hits(input logic [RegionPixels-1:0][TotWidth-1:0] tot);
+    logic [RegionHitCountWidth-1:0] hits;
     hits = '0;
     for (int pixel = 0; pixel < int'(RegionPixels); pixel++) begin
-      hits = hits + 3'(tot[pixel] != '0);
+      hits = hits + RegionHitCountWidth'(tot[pixel] != '0);
     end
     return hits;
   endfunction

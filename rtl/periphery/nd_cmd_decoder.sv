@@ -34,7 +34,7 @@ module nd_cmd_decoder
     output logic                          err_lock_loss_o
 );
 
-  localparam int unsigned AddrHighWidth = RegAddrWidth - 2;
+  localparam int unsigned AddrHighWidth = RegAddrWidth - RegAddrLowWidth;
   localparam int unsigned WdataHighWidth = RegDataWidth - SymbolDataWidth;
 
   typedef enum logic [1:0] {
@@ -104,7 +104,7 @@ module nd_cmd_decoder
   logic match_q, match_d;
   logic digital_q, digital_d;
   logic [AddrHighWidth-1:0] addr_high_q, addr_high_d;
-  logic [1:0] addr_low_q, addr_low_d;
+  logic [RegAddrLowWidth-1:0] addr_low_q, addr_low_d;
   logic [WdataHighWidth-1:0] wdata_high_q, wdata_high_d;
 
   logic trig_valid_d;
@@ -155,7 +155,7 @@ module nd_cmd_decoder
             CmdIdle: unexpected_d = 1'b1;
             CmdWrite: begin
               if (!second_q) begin
-                addr_low_d = symbol_q.data[SymbolDataWidth-1-:2];
+                addr_low_d = symbol_q.data[SymbolDataWidth-1-:RegAddrLowWidth];
                 wdata_high_d = symbol_q.data[WdataHighWidth-1:0];
                 second_d = 1'b1;
               end else begin
@@ -164,7 +164,7 @@ module nd_cmd_decoder
               end
             end
             CmdRead: begin
-              addr_low_d = symbol_q.data[SymbolDataWidth-1-:2];
+              addr_low_d = symbol_q.data[SymbolDataWidth-1-:RegAddrLowWidth];
               reg_read_d = match_q;
               state_d = CmdIdle;
             end

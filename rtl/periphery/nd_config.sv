@@ -40,7 +40,7 @@ module nd_config
     output logic                              matrix_ready_o,
 
     // Status
-    input logic          [                   5:0]                   occupancy_i,
+    input logic          [            TagWidth:0]                   occupancy_i,
     input logic                                                     settling_i,
     input logic                                                     aligned_i,
     input nd_lane_code_e                                            active_lanes_i,
@@ -64,18 +64,18 @@ module nd_config
   logic [LatencyWidth-1:0] latency_q;
   logic [WindowWidth-1:0] window_q;
   logic trig_control_q;
-  logic [8:0] output_mode_q;
-  logic [7:0] stream_events_q;
-  logic [7:0] service_ratio_q;
-  logic [15:0] build_timeout_q;
-  logic [15:0] resync_bound_q;
+  logic [OutputModeWidth-1:0] output_mode_q;
+  logic [StreamEventsWidth-1:0] stream_events_q;
+  logic [ServiceRatioWidth-1:0] service_ratio_q;
+  logic [BuildTimeoutWidth-1:0] build_timeout_q;
+  logic [ResyncBoundWidth-1:0] resync_bound_q;
   logic [NumColumnsMax-1:0] column_enable_q;
-  logic [4:0] cal_control_q;
+  logic [CalControlWidth-1:0] cal_control_q;
   logic [InjectMaskWidth-1:0] row_mask_q;
   logic [InjectMaskWidth-1:0] col_mask_q;
   logic [PixelRowWidth-1:0] pix_row_q;
   logic [PairColWidth:0] pix_pair_q;
-  logic [11:0] core_select_q;
+  logic [CoreSelectWidth-1:0] core_select_q;
   logic [NumTmr-1:0] corrected;
 
   logic write_latency;
@@ -160,43 +160,43 @@ module nd_config
   );
 
   nd_tmr_reg #(
-      .WIDTH      (9),
+      .WIDTH      (OutputModeWidth),
       .RESET_VALUE(ResetOutputMode)
   ) u_output_mode (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .write_i    (write_mode),
-      .wdata_i    (reg_wdata_i[8:0]),
+      .wdata_i    (reg_wdata_i[OutputModeWidth-1:0]),
       .q_o        (output_mode_q),
       .corrected_o(corrected[3])
   );
 
   nd_tmr_reg #(
-      .WIDTH      (8),
+      .WIDTH      (StreamEventsWidth),
       .RESET_VALUE(ResetStreamEvents)
   ) u_stream_events (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .write_i    (write_events),
-      .wdata_i    (reg_wdata_i[7:0]),
+      .wdata_i    (reg_wdata_i[StreamEventsWidth-1:0]),
       .q_o        (stream_events_q),
       .corrected_o(corrected[4])
   );
 
   nd_tmr_reg #(
-      .WIDTH      (8),
+      .WIDTH      (ServiceRatioWidth),
       .RESET_VALUE(ResetServiceRatio)
   ) u_service_ratio (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .write_i    (write_ratio),
-      .wdata_i    (reg_wdata_i[7:0]),
+      .wdata_i    (reg_wdata_i[ServiceRatioWidth-1:0]),
       .q_o        (service_ratio_q),
       .corrected_o(corrected[5])
   );
 
   nd_tmr_reg #(
-      .WIDTH      (16),
+      .WIDTH      (BuildTimeoutWidth),
       .RESET_VALUE(ResetBuildTimeout)
   ) u_build_timeout (
       .clk_i      (clk_i),
@@ -208,7 +208,7 @@ module nd_config
   );
 
   nd_tmr_reg #(
-      .WIDTH      (16),
+      .WIDTH      (ResyncBoundWidth),
       .RESET_VALUE(ResetResyncBound)
   ) u_resync_bound (
       .clk_i      (clk_i),
@@ -232,13 +232,13 @@ module nd_config
   );
 
   nd_tmr_reg #(
-      .WIDTH      (5),
+      .WIDTH      (CalControlWidth),
       .RESET_VALUE({1'b0, ResetInjectWidth})
   ) u_cal_control (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .write_i    (write_cal),
-      .wdata_i    (reg_wdata_i[4:0]),
+      .wdata_i    (reg_wdata_i[CalControlWidth-1:0]),
       .q_o        (cal_control_q),
       .corrected_o(corrected[9])
   );
@@ -292,13 +292,13 @@ module nd_config
   );
 
   nd_tmr_reg #(
-      .WIDTH      (12),
+      .WIDTH      (CoreSelectWidth),
       .RESET_VALUE('0)
   ) u_core_select (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .write_i    (write_core_select),
-      .wdata_i    (reg_wdata_i[11:0]),
+      .wdata_i    (reg_wdata_i[CoreSelectWidth-1:0]),
       .q_o        (core_select_q),
       .corrected_o(corrected[14])
   );
@@ -320,7 +320,7 @@ module nd_config
     config_o.build_timeout = build_timeout_q;
     config_o.resync_bound = resync_bound_q;
     config_o.column_enable = column_enable_q;
-    config_o.inject_width = (cal_control_q[3:0] == '0) ? 4'd1 : cal_control_q[3:0];
+    config_o.inject_width = (cal_control_q[InjectWidthWidth-1:0] == '0) ? InjectWidthWidth'(1) : cal_control_q[InjectWidthWidth-1:0];
     config_o.inject_step = cal_control_q[4];
     config_o.inject_row_mask = row_mask_q;
     config_o.inject_col_mask = col_mask_q;
@@ -336,9 +336,9 @@ module nd_config
 
   always_comb begin
     op_new = '0;
-    op_new.column = pix_pair_q[PairColWidth-1:2];
+    op_new.column = pix_pair_q[PairColWidth-1:PairInCoreWidth];
     op_new.row = pix_row_q;
-    op_new.pair = pix_pair_q[1:0];
+    op_new.pair = pix_pair_q[PairInCoreWidth-1:0];
     op_new.all_rows = pix_pair_q[PairColWidth];
     op_new.data = reg_wdata_i;
     op_push = 1'b0;
@@ -351,8 +351,8 @@ module nd_config
       op_push = 1'b1;
     end else if (reg_write_i && (reg_addr_i == RegCoreRead)) begin
       op_new.op = BcastCountRead;
-      op_new.column = core_select_q[5:0];
-      op_new.row = PixelRowWidth'(core_select_q[11:6]);
+      op_new.column = core_select_q[CoreColWidth-1:0];
+      op_new.row = PixelRowWidth'(core_select_q[CoreSelectWidth-1:CoreColWidth]);
       op_new.pair = '0;
       op_new.all_rows = 1'b0;
       op_new.data = {15'd0, reg_wdata_i[0]};
@@ -386,9 +386,9 @@ module nd_config
   logic [RegDataWidth-1:0] read_value;
   logic [RegDataWidth-1:0] monitor_high_d;
   logic [RegDataWidth-1:0] monitor_high_q;
-  logic [4:0] monitor_index;
+  logic [MonitorSelectWidth-1:0] monitor_index;
   logic monitor_address;
-  logic [31:0][MonitorWidth-1:0] monitor_padded;
+  logic [2**MonitorSelectWidth-1:0][MonitorWidth-1:0] monitor_padded;
 
   // Pad to a power of two, so no index reads past the end
   always_comb begin
@@ -398,7 +398,7 @@ module nd_config
 
   assign monitor_address = (reg_addr_i >= RegMonitorBase)
                            && (reg_addr_i < RegMonitorBase + RegAddrWidth'(2 * NumMonitorCounters));
-  assign monitor_index = 5'((reg_addr_i - RegMonitorBase) >> 1);
+  assign monitor_index = MonitorSelectWidth'((reg_addr_i - RegMonitorBase) >> 1);
 
   always_comb begin
     read_value = '0;

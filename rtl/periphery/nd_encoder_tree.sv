@@ -18,7 +18,7 @@ module nd_encoder_tree
     input  logic                       rst_ni,
     input  logic                       load_i,
     input  logic [  QuarterPixels-1:0] map_i,
-    input  logic [                2:0] prefix_table_i,
+    input  logic [ PrefixTableWidth-1:0] prefix_table_i,
     output logic [    TreeMaxBits-1:0] tree_o,
     output logic [TreeLengthWidth-1:0] tree_length_o
 );
@@ -33,10 +33,11 @@ module nd_encoder_tree
   } segment_t;
 
   // Codeword of a two-child pattern (first child at bit 1)
-  function automatic segment_t codeword(input logic [1:0] pattern, input logic [2:0] table_select);
+  function automatic segment_t codeword(input logic [ChildPatternWidth-1:0] pattern,
+                                           input logic [PrefixTableWidth-1:0] table_select);
     segment_t result;
-    logic [1:0] short_pattern;
-    logic [1:0] middle_pattern;
+    logic [ChildPatternWidth-1:0] short_pattern;
+    logic [ChildPatternWidth-1:0] middle_pattern;
     result = '0;
     case (table_select)
       3'd1: begin

@@ -54,7 +54,7 @@ module nd_framer_lane
   logic [ScramblerWidth-1:0] state_d, state_q;
   logic data_offered_d, data_offered_q;
   logic choose_data;
-  logic [1:0] sync;
+  logic [SyncWidth-1:0] sync;
   logic [PayloadWidth-1:0] payload;
   logic [PayloadWidth-1:0] scrambled;
 

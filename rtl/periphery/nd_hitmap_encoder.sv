@@ -75,7 +75,7 @@ module nd_hitmap_encoder
 
   logic [QuarterRowWidth-1:0] record_row;
   logic record_half;
-  logic [1:0] record_region;
+  logic [$clog2(QuarterRegions)-1:0] record_region;
   logic [QuarterPixels-1:0] record_map;
   quarter_tot_t record_tot;
   logic record_merges;
@@ -98,9 +98,9 @@ module nd_hitmap_encoder
     record_map = '0;
     record_tot = '0;
     for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
-      automatic logic [1:0] pixel_bits = 2'(pixel);
+      automatic logic [$clog2(RegionPixels)-1:0] pixel_bits = $clog2(RegionPixels)'(pixel);
       automatic
-      logic [3:0]
+      logic [$clog2(QuarterPixels)-1:0]
       map_index = {
         in_item_i.region[2], pixel_bits[1], in_item_i.region[0], pixel_bits[0]
       };

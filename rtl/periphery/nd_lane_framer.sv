@@ -19,8 +19,8 @@ module nd_lane_framer
     input  logic                                         readback_valid_i,
     input  nd_readback_t                                 readback_i,
     output logic                                         readback_pop_o,
-    input  logic          [NumMonitorCounters-1:0][31:0] monitor_values_i,
-    output logic          [          NumLanes-1:0][65:0] lane_frame_o,
+    input  logic          [NumMonitorCounters-1:0][MonitorWidth-1:0] monitor_values_i,
+    output logic          [          NumLanes-1:0][FrameWidth-1:0] lane_frame_o,
     output logic          [          NumLanes-1:0]       lane_valid_o,
     input  logic          [          NumLanes-1:0]       lane_ready_i,
     output nd_lane_code_e                                active_lanes_o

@@ -17,7 +17,7 @@ module nd_stream_packer
     input  logic              in_valid_i,
     output logic              in_ready_o,
     input  nd_field_t         in_field_i,
-    input  logic        [7:0] stream_events_i,
+    input  logic        [StreamEventsWidth-1:0] stream_events_i,
     input  logic              buffer_empty_i,
     output logic              out_valid_o,
     input  logic              out_ready_i,
@@ -46,14 +46,14 @@ module nd_stream_packer
   nd_out_mode_t stream_mode_q, stream_mode_d;
   nd_out_mode_t last_mode_q, last_mode_d;
   logic [StreamNumberWidth-1:0] stream_number_q, stream_number_d;
-  logic [7:0] event_limit_q, event_limit_d;
-  logic [7:0] event_count_q, event_count_d;
+  logic [StreamEventsWidth-1:0] event_limit_q, event_limit_d;
+  logic [StreamEventsWidth-1:0] event_count_q, event_count_d;
   logic boundary_q, boundary_d;
   logic [PayloadIndexWidth-1:0] payload_index_q, payload_index_d;
-  logic [1:0] lane_phase_q, lane_phase_d;
+  logic [LaneSelectWidth-1:0] lane_phase_q, lane_phase_d;
 
   // Payload formation
-  logic [2:0] lane_count;
+  logic [ActiveLaneCountWidth-1:0] lane_count;
   logic [FillWidth-1:0] capacity;
   logic can_emit;
   logic emit;
@@ -63,7 +63,7 @@ module nd_stream_packer
   logic [BitWindowWidth-1:0] window_taken;
   logic [BitWindowWidth-1:0] window_after;
   logic [FillWidth-1:0] fill_after;
-  logic [1:0] lane_phase_next;
+  logic [LaneSelectWidth-1:0] lane_phase_next;
 
   assign lane_count = nd_lane_count(stream_mode_q.lanes);
   assign stream_header = {

@@ -52,12 +52,12 @@ module nd_trigger_unit
     input  logic                                    marker_take_i,
     output logic           [            TagWidth:0] occupancy_o,
     output logic                                    settling_o,
-    output logic           [                   2:0] trig_received_o,
-    output logic           [                   2:0] trig_accepted_o,
-    output logic           [                   2:0] rejected_full_o,
-    output logic           [                   2:0] rejected_settling_o,
-    output logic           [                   2:0] self_trigger_o,
-    output logic           [                   2:0] ignored_o
+    output logic           [  MonitorStepWidth-1:0] trig_received_o,
+    output logic           [  MonitorStepWidth-1:0] trig_accepted_o,
+    output logic           [  MonitorStepWidth-1:0] rejected_full_o,
+    output logic           [  MonitorStepWidth-1:0] rejected_settling_o,
+    output logic           [  MonitorStepWidth-1:0] self_trigger_o,
+    output logic           [  MonitorStepWidth-1:0] ignored_o
 );
 
   localparam int unsigned LastPhase = CyclesPerCrossing - 1;
@@ -305,12 +305,12 @@ module nd_trigger_unit
   assign unused_config = ^config_i;
 
   // Monitor pulses
-  assign trig_received_o = 3'(cand_valid);
-  assign trig_accepted_o = 3'(accept);
-  assign rejected_full_o = 3'(rejected_full);
-  assign rejected_settling_o = 3'(rejected_settling);
-  assign self_trigger_o = 3'(self_edge);
-  assign ignored_o = (trig_valid_i && ignore_external) ? 3'($countones(trig_pattern_i)) : '0;
+  assign trig_received_o = MonitorStepWidth'(cand_valid);
+  assign trig_accepted_o = MonitorStepWidth'(accept);
+  assign rejected_full_o = MonitorStepWidth'(rejected_full);
+  assign rejected_settling_o = MonitorStepWidth'(rejected_settling);
+  assign self_trigger_o = MonitorStepWidth'(self_edge);
+  assign ignored_o = (trig_valid_i && ignore_external) ? MonitorStepWidth'($countones(trig_pattern_i)) : '0;
 
   // Assertions
   `ND_ASSERT(one_crossing_stb_per_crossing_a, crossing_stb_q |=> !crossing_stb_q, clk_i, rst_ni)

@@ -18,6 +18,12 @@ package nd_pkg;
   localparam int unsigned PixelRowWidth = 9;
   localparam int unsigned PairColWidth = 8;
   localparam int unsigned QuarterRowWidth = 7;
+  localparam int unsigned PixelInCoreWidth = $clog2(CoreSize);
+  localparam int unsigned RegionInCoreWidth = $clog2(CoreSize / RegionSize);
+  localparam int unsigned PairInCoreWidth = $clog2(CoreSize / 2);
+  localparam int unsigned RegionHitCountWidth = $clog2(RegionPixels + 1);
+  localparam int unsigned CoreHitCountWidth = $clog2(CoreSize * CoreSize + 1);
+  localparam int unsigned HitSumWidth = $clog2(MatrixRows * MatrixCols + 1);
 
   // Time
   localparam int unsigned CyclesPerCrossing = 12;
@@ -58,6 +64,8 @@ package nd_pkg;
   localparam int unsigned PixelConfigWidth = 8;
   localparam int unsigned InjectWidthWidth = 4;
   localparam int unsigned InjectMaskWidth = 8;
+  localparam int unsigned CalDelayWidth = 9;
+  localparam int unsigned CalControlWidth = InjectWidthWidth + 1;
 
   // Output
   localparam int unsigned PayloadWidth = 64;
@@ -67,27 +75,43 @@ package nd_pkg;
   localparam int unsigned FieldLengthWidth = 7;
   localparam int unsigned PayloadBufferDepth = 1024;
   localparam int unsigned ScramblerWidth = 58;
-  localparam logic [1:0] SyncData = 2'b01;
-  localparam logic [1:0] SyncControl = 2'b10;
-  localparam logic [7:0] BlockIdle = 8'h1E;
-  localparam logic [7:0] BlockReadback = 8'h4B;
-  localparam logic [7:0] BlockMonitor = 8'h2D;
+  localparam int unsigned SyncWidth = 2;
+  localparam int unsigned BlockTypeWidth = 8;
+  localparam int unsigned LaneCodeWidth = 2;
+  localparam int unsigned LaneSelectWidth = $clog2(NumLanes);
+  localparam int unsigned ActiveLaneCountWidth = $clog2(NumLanes + 1);
+  localparam int unsigned PrefixTableWidth = 3;
+  localparam int unsigned ChildPatternWidth = 2;
+  localparam int unsigned StreamEventsWidth = 8;
+  localparam logic [SyncWidth-1:0] SyncData = 2'b01;
+  localparam logic [SyncWidth-1:0] SyncControl = 2'b10;
+  localparam logic [BlockTypeWidth-1:0] BlockIdle = 8'h1E;
+  localparam logic [BlockTypeWidth-1:0] BlockReadback = 8'h4B;
+  localparam logic [BlockTypeWidth-1:0] BlockMonitor = 8'h2D;
 
   // Registers
   localparam int unsigned RegAddrWidth = 7;
+  localparam int unsigned RegAddrLowWidth = 2;
   localparam int unsigned RegDataWidth = 16;
   localparam int unsigned ChipIdWidth = 3;
   localparam int unsigned ReadbackAddrWidth = 20;
   localparam int unsigned NumMonitorCounters = 20;
   localparam int unsigned MonitorWidth = 32;
   localparam int unsigned ServiceRatioWidth = 8;
+  localparam int unsigned BuildTimeoutWidth = 16;
+  localparam int unsigned ResyncBoundWidth = 16;
+  localparam int unsigned CoreSelectWidth = CoreColWidth + CoreRowWidth;
+  localparam int unsigned MonitorSelectWidth = $clog2(NumMonitorCounters);
+  localparam int unsigned MonitorStepWidth = 3;
+  localparam int unsigned ReadbackSourceWidth = 4;
 
   // Command symbols
   localparam int unsigned SymbolWidth = 16;
   localparam int unsigned SymbolDataWidth = 9;
   localparam int unsigned SymbolCheckWidth = 4;
+  localparam int unsigned SymbolCodeWidth = 3;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [SymbolCodeWidth-1:0] {
     SymData    = 3'd0,
     SymTrigger = 3'd1,
     SymBcr     = 3'd2,
@@ -105,11 +129,12 @@ package nd_pkg;
   } nd_symbol_t;
 
   // Check field: CRC-4, x^4 + x + 1, zero initial value, over bits 15:4, bit 15 first
-  function automatic logic [SymbolCheckWidth-1:0] nd_symbol_crc(input logic [11:0] bits);
+  function automatic logic [SymbolCheckWidth-1:0] nd_symbol_crc(
+      input logic [SymbolWidth-SymbolCheckWidth-1:0] bits);
     logic [SymbolCheckWidth-1:0] crc;
     logic feedback;
     crc = '0;
-    for (int i = 11; i >= 0; i--) begin
+    for (int i = SymbolWidth - SymbolCheckWidth - 1; i >= 0; i--) begin
       feedback = crc[3] ^ bits[i];
       crc = {crc[2:0], 1'b0} ^ (feedback ? 4'b0011 : 4'b0000);
     end
@@ -126,7 +151,7 @@ package nd_pkg;
   } nd_pixel_config_t;
 
   // Output modes, sampled per event at the encoder input
-  typedef enum logic [1:0] {
+  typedef enum logic [LaneCodeWidth-1:0] {
     Lanes1 = 2'd0,
     Lanes2 = 2'd1,
     Lanes4 = 2'd2
@@ -136,10 +161,12 @@ package nd_pkg;
     nd_lane_code_e lanes;
     logic l1id_enable;
     logic bcid_enable;
-    logic [2:0] prefix_table;
+    logic [PrefixTableWidth-1:0] prefix_table;
     logic tot_off;
     logic raw_map;
   } nd_out_mode_t;
+
+  localparam int unsigned OutputModeWidth = $bits(nd_out_mode_t);
 
   // Broadcast word, one per crossing, down every column
   typedef enum logic [2:0] {
@@ -161,7 +188,7 @@ package nd_pkg;
     nd_bcast_op_e op;
     logic [CoreColWidth-1:0] column;
     logic [PixelRowWidth-1:0] row;
-    logic [1:0] pair;
+    logic [PairInCoreWidth-1:0] pair;
     logic all_rows;
     logic digital;
     logic [InjectWidthWidth-1:0] width;
@@ -286,7 +313,7 @@ package nd_pkg;
   } nd_payload_t;
 
   // Readback entry queued for service frames
-  typedef enum logic [3:0] {
+  typedef enum logic [ReadbackSourceWidth-1:0] {
     SourceRegister = 4'd0,
     SourcePixel    = 4'd1,
     SourceStored   = 4'd2,
@@ -300,7 +327,7 @@ package nd_pkg;
   } nd_readback_t;
 
   // Monitor counter indices
-  typedef enum logic [4:0] {
+  typedef enum logic [MonitorSelectWidth-1:0] {
     MonHitsOut          = 5'd0,
     MonTriggersReceived = 5'd1,
     MonTriggersAccepted = 5'd2,
@@ -324,7 +351,7 @@ package nd_pkg;
   } nd_monitor_index_e;
 
   // Lane count decode
-  function automatic logic [2:0] nd_lane_count(input nd_lane_code_e code);
+  function automatic logic [ActiveLaneCountWidth-1:0] nd_lane_count(input nd_lane_code_e code);
     case (code)
       Lanes2:  return 3'd2;
       Lanes4:  return 3'd4;

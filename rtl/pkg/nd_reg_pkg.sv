@@ -36,14 +36,14 @@ package nd_reg_pkg;
   localparam nd_reg_addr_t RegMonitorBase = 7'h40;
 
   // Reset values
-  localparam logic [15:0] ChipRevision = 16'h0100;
+  localparam logic [RegDataWidth-1:0] ChipRevision = 16'h0100;
   localparam logic [LatencyWidth-1:0] ResetLatency = 10'd500;
   localparam logic [WindowWidth-1:0] ResetWindowCode = 2'd0;
-  localparam logic [7:0] ResetStreamEvents = 8'd16;
-  localparam logic [7:0] ResetServiceRatio = 8'd50;
-  localparam logic [15:0] ResetBuildTimeout = 16'd4095;
-  localparam logic [15:0] ResetResyncBound = 16'd1024;
-  localparam logic [7:0] ResetInjectMask = 8'hFF;
+  localparam logic [StreamEventsWidth-1:0] ResetStreamEvents = 8'd16;
+  localparam logic [ServiceRatioWidth-1:0] ResetServiceRatio = 8'd50;
+  localparam logic [BuildTimeoutWidth-1:0] ResetBuildTimeout = 16'd4095;
+  localparam logic [ResyncBoundWidth-1:0] ResetResyncBound = 16'd1024;
+  localparam logic [InjectMaskWidth-1:0] ResetInjectMask = 8'hFF;
   localparam logic [InjectWidthWidth-1:0] ResetInjectWidth = 4'd1;
 
   localparam nd_out_mode_t ResetOutputMode = '{
@@ -63,10 +63,10 @@ package nd_reg_pkg;
     logic [WindowWidth-1:0] window_code;
     logic self_trigger;
     nd_out_mode_t out_mode;
-    logic [7:0] stream_events;
-    logic [7:0] service_ratio;
-    logic [15:0] build_timeout;
-    logic [15:0] resync_bound;
+    logic [StreamEventsWidth-1:0] stream_events;
+    logic [ServiceRatioWidth-1:0] service_ratio;
+    logic [BuildTimeoutWidth-1:0] build_timeout;
+    logic [ResyncBoundWidth-1:0] resync_bound;
     logic [NumColumnsMax-1:0] column_enable;
     logic [InjectWidthWidth-1:0] inject_width;
     logic inject_step;

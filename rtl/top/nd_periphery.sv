@@ -43,11 +43,11 @@ module nd_periphery
   input  logic                                          hitor_i,
   input  logic           [  StampWidth-1:0]             hitor_stamp_i,
   input  logic                                          hits_valid_i,
-  input  logic           [            17:0]             hits_stored_i,
-  input  logic           [            17:0]             hits_lost_i
+  input  logic           [     HitSumWidth-1:0]             hits_stored_i,
+  input  logic           [     HitSumWidth-1:0]             hits_lost_i
 );
 
-  localparam int unsigned IncrementWidth = 18;
+  localparam int unsigned IncrementWidth = HitSumWidth;
 
   // Command decoder
   logic symbol_stb;
@@ -62,7 +62,7 @@ module nd_periphery
   logic [RegDataWidth-1:0] reg_wdata;
   logic cal;
   logic cal_digital;
-  logic [8:0] cal_delay;
+  logic [CalDelayWidth-1:0] cal_delay;
   logic err_bad_check;
   logic err_broken;
   logic err_unexpected;
@@ -102,7 +102,7 @@ module nd_periphery
   logic cfg_op_valid;
   nd_bcast_op_t cfg_op;
   logic cfg_op_ready;
-  logic [5:0] occupancy;
+  logic [TagWidth:0] occupancy;
   logic settling;
   logic aligned;
   nd_lane_code_e active_lanes;
@@ -179,12 +179,12 @@ module nd_periphery
   logic [TagSeqWidth-1:0] resync_tag;
   logic resync_ack;
   logic [StampWidth-1:0] stamp;
-  logic [2:0] trig_received;
-  logic [2:0] trig_accepted;
-  logic [2:0] rejected_full;
-  logic [2:0] rejected_settling;
-  logic [2:0] self_triggers;
-  logic [2:0] ignored_triggers;
+  logic [MonitorStepWidth-1:0] trig_received;
+  logic [MonitorStepWidth-1:0] trig_accepted;
+  logic [MonitorStepWidth-1:0] rejected_full;
+  logic [MonitorStepWidth-1:0] rejected_settling;
+  logic [MonitorStepWidth-1:0] self_triggers;
+  logic [MonitorStepWidth-1:0] ignored_triggers;
 
   nd_trigger_unit u_trigger_unit (
     .clk_i              (clk_i),
@@ -237,11 +237,11 @@ module nd_periphery
   logic build_valid;
   logic build_ready;
   nd_build_item_t build_item;
-  logic [2:0] hits_out;
+  logic [MonitorStepWidth-1:0] hits_out;
   logic column_timeout;
   logic column_resync;
   logic builder_stall;
-  logic [2:0] late_discard;
+  logic [MonitorStepWidth-1:0] late_discard;
 
   nd_event_builder #(
     .NUM_COLUMNS(NumColumns)

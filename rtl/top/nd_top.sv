@@ -52,8 +52,8 @@ module nd_top
   logic hitor;
   logic [StampWidth-1:0] hitor_stamp;
   logic hits_valid;
-  logic [17:0] hits_stored;
-  logic [17:0] hits_lost;
+  logic [HitSumWidth-1:0] hits_stored;
+  logic [HitSumWidth-1:0] hits_lost;
 
   nd_matrix #(
     .ROWS(ROWS),
@@ -112,6 +112,6 @@ module nd_top
     .hits_lost_i      (hits_lost)
   );
 
-  `ND_ASSERT(NoFrameInReset, !rst_n |-> (lane_valid_o == '0), clk_i, 1'b1)
+  `ND_ASSERT(no_frame_in_reset_a, !rst_n |-> (lane_valid_o == '0), clk_i, 1'b1)
 
 endmodule
