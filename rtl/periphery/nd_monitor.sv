@@ -1,16 +1,14 @@
-`include "nd_assert.svh"
+// Monitor counters. Every unit hands us an increment each cycle for its own
+// counter, and we add it into a 32-bit counter that wraps. All counters are
+// visible at once, to register reads and to the monitor service frames. A
+// clear from MON_CONTROL wins over an increment in the same cycle.
 
-// Monitor counters
-//
-// Every counter is 32 bits and wraps. Units hand us per-cycle increments, and
-// a clear from the MON_CONTROL register wins over an increment in the same
-// cycle. All values are visible at once, for register reads and for the
-// monitor service frames.
+`include "nd_assert.svh"
 
 module nd_monitor
   import nd_pkg::*;
 #(
-    parameter int unsigned IncrementWidth = 18
+    parameter int unsigned IncrementWidth = HitSumWidth
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
@@ -43,6 +41,6 @@ module nd_monitor
 
   assign value_o = count_q;
 
-  `ND_ASSERT(ClearWins, clear_i |=> (count_q == '0), clk_i, rst_ni)
+  `ND_ASSERT(clear_wins_a, clear_i |=> (count_q == '0), clk_i, rst_ni)
 
 endmodule
