@@ -250,9 +250,11 @@ with ``inject_enable`` set whose row ``r`` and column ``c`` satisfy
 row mask rotates left by one place after each injection. A write to either
 mask register reloads it.
 
-* Analog (digital bit 0): ``inject_o`` of the injected pixels rises in
-  crossing ``f-1``, at a fixed phase between 6 and 11, and stays high for 12
-  cycles. The front end may answer with a hit.
+* Analog (digital bit 0): ``inject_o`` of the injected pixels is high for
+  exactly 12 cycles, from phase 10 of crossing ``f-1`` to phase 9 of crossing
+  ``f``, and every other ``inject_o`` stays low. Each ``inject_o`` comes
+  straight from a register, so it never glitches. The front end may answer
+  with a hit.
 * Digital (digital bit 1): the discriminator of each injected pixel is forced
   high inside the chip for ``CAL_CONTROL.width`` crossings (0 is taken as 1)
   from ``f``, ORed with ``disc_i``.

@@ -27,8 +27,8 @@ module nd_core
     input  logic                                                  out_ready_i,
     output nd_chain_item_t                                        out_item_o,
     output logic                                                  hitor_o,
-    output logic           [                  6:0]                stored_o,
-    output logic           [                  6:0]                lost_o
+    output logic           [CoreHitCountWidth-1:0]                stored_o,
+    output logic           [CoreHitCountWidth-1:0]                lost_o
 );
 
   localparam int unsigned RegionCols = CoreSize / RegionSize;
@@ -44,13 +44,13 @@ module nd_core
   logic count_read;
   logic resync;
   logic inject;
-  logic [2:0] op_row_in_core;
+  logic [PixelInCoreWidth-1:0] op_row_in_core;
   logic [InjectMaskWidth-1:0] op_row_mask;
   logic [InjectMaskWidth-1:0] op_col_mask;
 
   assign op_in_column = column_enable_i && (bcast_i.op.column == core_col_i);
   assign op_in_core_row = (bcast_i.op.row[PixelRowWidth-1:3] == core_row_i);
-  assign op_row_in_core = bcast_i.op.row[2:0];
+  assign op_row_in_core = bcast_i.op.row[PixelInCoreWidth-1:0];
   assign pixel_write = (bcast_i.op.op == BcastPixWrite) && (bcast_i.op.column == core_col_i)
       && (bcast_i.op.all_rows || op_in_core_row);
   assign pixel_read = (bcast_i.op.op == BcastPixRead) && op_in_column && op_in_core_row;
@@ -123,6 +123,40 @@ module nd_core
     end
   end
 
+  // Analog injection
+  // The pulses are registered, so that no glitch reaches the front end while
+  // the word changes. They are taken in the first cycle of each new word, one
+  // cycle after the crossing strobe, on a clock that ticks once a crossing.
+  logic word_new_q;
+  logic clk_inject;
+  logic [CoreSize*CoreSize-1:0] inject_d;
+  logic [CoreSize*CoreSize-1:0] inject_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_new_q <= 1'b0;
+    end else begin
+      word_new_q <= crossing_stb_i;
+    end
+  end
+
+  nd_clock_gate u_inject_gate (
+      .clk_i    (clk_i),
+      .en_i     (word_new_q),
+      .test_en_i(1'b0),
+      .clk_o    (clk_inject)
+  );
+
+  always_ff @(posedge clk_inject or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_q <= '0;
+    end else begin
+      inject_q <= inject_d;
+    end
+  end
+
+  assign inject_o = inject_q;
+
   // Regions
   nd_pixel_config_t [CoreRegions-1:0][RegionPixels-1:0] region_cfg;
   nd_slot_view_t [CoreRegions-1:0][RegionSlots-1:0] region_slots;
@@ -159,10 +193,10 @@ module nd_core
           && force_row_mask[Row] && force_col_mask[Col];
       assign analog_pulse[pixel] = inject && !bcast_i.op.digital && inject_enable
           && op_row_mask[Row] && op_col_mask[Col];
-      assign cfg_write[pixel] = pixel_write && (bcast_i.op.pair == 2'(RegionCol))
-          && (bcast_i.op.all_rows || (op_row_in_core == 3'(Row)));
+      assign cfg_write[pixel] = pixel_write && (bcast_i.op.pair == PairInCoreWidth'(RegionCol))
+          && (bcast_i.op.all_rows || (op_row_in_core == PixelInCoreWidth'(Row)));
       assign trim_o[Index] = region_cfg[region][pixel].trim;
-      assign inject_o[Index] = analog_pulse[pixel];
+      assign inject_d[Index] = analog_pulse[pixel];
     end
 
     for (genvar col = 0; col < RegionSize; col++) begin : gen_cfg_data
