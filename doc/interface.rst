@@ -596,7 +596,10 @@ the builder expects from it. That tag is taken when the resync is applied,
 not when it is requested. Every core of the column then gathers from exactly
 that tag on, because every earlier tag has closed and its slots were dropped.
 Table entries held for it are released. A resync counts ``COLUMN_RESYNCS``. A
-disabled column takes no hits.
+disabled column takes no hits. The items dropped include readback items of
+pixel and core counter reads of that column that are still in its chain or
+end-of-column buffer, so those reads are not answered. A readback that has
+already reached the column's readback output is kept.
 
 Resync word
 ~~~~~~~~~~~
@@ -687,6 +690,16 @@ A register write and a refresh in one cycle         The write wins.
 A counter count and its clear in one cycle          The clear wins.
 A CAL command before the previous injection fired   The new one replaces it.
 Two readback entries in one cycle                   Register reads go first.
+Reads in flight together                            Register reads enter the
+                                                    readback queue in command
+                                                    order. A pixel or core
+                                                    counter read enters when
+                                                    its item leaves the column,
+                                                    so it may come after later
+                                                    register reads, and reads
+                                                    of different cores come in
+                                                    any order. Reads of one
+                                                    core keep command order.
 =================================================== ===========================
 
 

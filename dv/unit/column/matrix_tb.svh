@@ -60,6 +60,8 @@ int expected_lost[int][NumColumns];
 int core_stored[NumColumns][CoreRows];
 int core_lost[NumColumns][CoreRows];
 int expected_readbacks[NumColumns][$];
+// Reads still in the column at a resync, which may be dropped with its items
+int optional_readbacks[NumColumns][$];
 
 // Results
 int unsigned errors;
@@ -280,6 +282,9 @@ function automatic nd_bcast_op_t make_op(input int crossing);
         expected_records.delete(record_key(serial, 0, core_row));
       end
     end
+    while (expected_readbacks[0].size() != 0) begin
+      optional_readbacks[0].push_back(expected_readbacks[0].pop_front());
+    end
     resync_pending = 1'b0;
     resyncs_done++;
   end else if (!reads_off && crossing > int'(StartCrossing) && (crossing % CountReadInterval) == 0)
@@ -402,13 +407,35 @@ task automatic check_readback(input int column, input nd_chain_item_t item);
   int value = (int'(item.core_row) << 20) | (int'(item.tag[1:0]) << 16) | int'(item.tot);
   if (item.kind != ItemReadback) begin
     fail($sformatf("column %0d: %s on the readback port", column, item.kind.name()));
-  end else if (expected_readbacks[column].size() == 0) begin
-    fail($sformatf("column %0d: unexpected readback %h", column, value));
   end else begin
-    int expected = expected_readbacks[column].pop_front();
-    if (value != expected) begin
-      fail($sformatf("column %0d: readback %h, expected %h", column, value, expected));
+    // Reads of different cores may overtake one another in the chain, so the
+    // oldest read of the same core is the one that must come back
+    int found = -1;
+    for (int index = 0; index < expected_readbacks[column].size(); index++) begin
+      if ((expected_readbacks[column][index] >> 20) == int'(item.core_row)) begin
+        found = index;
+        break;
+      end
+    end
+    if (found < 0) begin
+      for (int index = 0; index < optional_readbacks[column].size(); index++) begin
+        if (optional_readbacks[column][index] == value) begin
+          found = index;
+          break;
+        end
+      end
+      if (found < 0) begin
+        fail($sformatf("column %0d: unexpected readback %h", column, value));
+      end else begin
+        optional_readbacks[column].delete(found);
+        readbacks_checked++;
+      end
+    end else if (value != expected_readbacks[column][found]) begin
+      fail($sformatf("column %0d: readback %h, expected %h", column, value,
+                     expected_readbacks[column][found]));
+      expected_readbacks[column].delete(found);
     end else begin
+      expected_readbacks[column].delete(found);
       readbacks_checked++;
     end
   end
@@ -517,11 +544,20 @@ task automatic report_results();
     if (expected_readbacks[column].size() != 0) begin
       fail($sformatf(
            "column %0d: %0d readbacks never arrived", column, expected_readbacks[column].size()));
+      foreach (expected_readbacks[column][index]) begin
+        $display("  missing readback %h", expected_readbacks[column][index]);
+      end
     end
   end
   $display("triggers %0d, records %0d, done markers %0d, sums %0d, readbacks %0d, resyncs %0d",
            next_serial, records_checked, done_checked, sums_checked, readbacks_checked,
            resyncs_done);
+  for (int column = 0; column < NumColumns; column++) begin
+    if (optional_readbacks[column].size() != 0) begin
+      $display("column %0d: %0d reads in flight at a resync were dropped with it", column,
+               optional_readbacks[column].size());
+    end
+  end
   if (latency_samples != 0) begin
     $display(
         "close to done marker at the buffer head, empty column: min %0d max %0d mean %0.1f cycles over %0d tags",
