@@ -251,7 +251,7 @@ row mask rotates left by one place after each injection. A write to either
 mask register reloads it.
 
 * Analog (digital bit 0): ``inject_o`` of the injected pixels is high for
-  exactly 12 cycles, from phase 10 of crossing ``f-1`` to phase 9 of crossing
+  exactly 12 cycles, from phase 9 of crossing ``f-1`` to phase 8 of crossing
   ``f``, and every other ``inject_o`` stays low. Each ``inject_o`` comes
   straight from a register, so it never glitches. The front end may answer
   with a hit.
@@ -688,8 +688,6 @@ All 32 tags are closed and none is gathered yet     The core counts closes up to
                                                     on work.
 A register write and a refresh in one cycle         The write wins.
 A counter count and its clear in one cycle          The clear wins.
-A CAL command before the previous injection fired   The new one replaces it.
-Two readback entries in one cycle                   Register reads go first.
 Reads in flight together                            Register reads enter the
                                                     readback queue in command
                                                     order. A pixel or core
@@ -700,6 +698,8 @@ Reads in flight together                            Register reads enter the
                                                     of different cores come in
                                                     any order. Reads of one
                                                     core keep command order.
+A CAL command before the previous injection fired   The new one replaces it.
+Two readback entries in one cycle                   Register reads go first.
 =================================================== ===========================
 
 

@@ -124,30 +124,13 @@ module nd_core
   end
 
   // Analog injection
-  // The pulses are registered, so that no glitch reaches the front end while
-  // the word changes. They are taken in the first cycle of each new word, one
-  // cycle after the crossing strobe, on a clock that ticks once a crossing.
-  logic word_new_q;
-  logic clk_inject;
+  // The pulses come from registers, so that no glitch reaches the front end
+  // while the word changes. They follow the word applied at each crossing
+  // edge, and the calibration unit sends an analog injection one word early.
   logic [CoreSize*CoreSize-1:0] inject_d;
   logic [CoreSize*CoreSize-1:0] inject_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      word_new_q <= 1'b0;
-    end else begin
-      word_new_q <= crossing_stb_i;
-    end
-  end
-
-  nd_clock_gate u_inject_gate (
-      .clk_i    (clk_i),
-      .en_i     (word_new_q),
-      .test_en_i(1'b0),
-      .clk_o    (clk_inject)
-  );
-
-  always_ff @(posedge clk_inject or negedge rst_ni) begin
+  always_ff @(posedge clk_bx or negedge rst_ni) begin
     if (!rst_ni) begin
       inject_q <= '0;
     end else begin

@@ -1,7 +1,8 @@
 // Calibration. A CAL command arms a countdown of crossing strobes, and when the
 // injection crossing f is next, inject_req_o asks the trigger unit to put the
-// inject operation into the broadcast word of f. The row mask can step after
-// every injection, so a scan needs no pixel writes between steps.
+// inject operation into the broadcast word of f. An analog injection goes into
+// the word of f-1 instead. The row mask can step after every injection, so a
+// scan needs no pixel writes between steps.
 
 `include "nd_assert.svh"
 
@@ -29,7 +30,12 @@ module nd_calibration
   logic pending_q;
   logic digital_q;
   logic [SymbolDataWidth-1:0] count_q;
+  logic [SymbolDataWidth-1:0] delay;
   logic fire;
+
+  // The cores register an analog pulse at the crossing edge that applies its
+  // word, so we send it one strobe early to keep the pulse in crossing f-1.
+  assign delay = (cal_delay_i < DelayMin) ? DelayMin : cal_delay_i;
 
   assign fire = crossing_stb_i && pending_q && (count_q == SymbolDataWidth'(1));
 
@@ -41,7 +47,7 @@ module nd_calibration
     end else if (cal_i) begin
       pending_q <= 1'b1;
       digital_q <= cal_digital_i;
-      count_q   <= (cal_delay_i < DelayMin) ? DelayMin : cal_delay_i;
+      count_q   <= cal_digital_i ? delay : delay - SymbolDataWidth'(1);
     end else if (fire) begin
       pending_q <= 1'b0;
     end else if (crossing_stb_i && pending_q) begin

@@ -478,11 +478,11 @@ module tb_core;
       end
     end
 
-    // Analog injection of this crossing and trim
+    // Analog injection, registered at the edge before, and trim
     for (int pixel = 0; pixel < AllPixels; pixel++) begin
       bit expected;
-      expected = (word.op.op == BcastInject) && !word.op.digital &&
-          selected_for_injection(pixel, word.op.data[7:0], word.op.data[15:8]);
+      expected = (analog_word.op.op == BcastInject) && !analog_word.op.digital &&
+          selected_for_injection(pixel, analog_word.op.data[7:0], analog_word.op.data[15:8]);
       if (inject[pixel/CorePixels][pixel%CorePixels] != expected) begin
         fail($sformatf("inject of pixel %0d is %0b", pixel, !expected));
       end
@@ -713,6 +713,8 @@ module tb_core;
 
   // Cycle loop
   nd_bcast_t word_now;
+  // Word applied at the edge before, which the analog pulses show
+  nd_bcast_t analog_word;
 
   always @(posedge clk) begin
     cycle++;
@@ -721,6 +723,7 @@ module tb_core;
 
       if (phase == 5) begin
         model_edge(crossing, word_now);
+        analog_word = word_now;
         word_now = make_word(crossing + 1);
         bcast <= word_now;
         // No item is taken between the resync word and its edge
@@ -803,6 +806,7 @@ module tb_core;
     out_ready = 1'b0;
     disc = disc_plan.exists(0) ? disc_plan[0] : '0;
     word_now = make_word(0);
+    analog_word = '0;
     bcast = word_now;
     repeat (4) @(posedge clk);
     #0.2 rst_n = 1'b1;
