@@ -601,6 +601,26 @@ pixel and core counter reads of that column that are still in its chain or
 end-of-column buffer, so those reads are not answered. A readback that has
 already reached the column's readback output is kept.
 
+Resync timing
+~~~~~~~~~~~~~
+
+Let crossing ``s`` hold the strobe of the last symbol of a write to
+``COL_ENABLE_n``. Hits of crossings up to ``s-1`` follow the old enables, hits
+of crossings from ``s+1`` on follow the new ones, and crossing ``s`` may follow
+either. The resync of a column whose enable changed is applied at a crossing
+edge no later than crossing ``s+3``.
+
+A column that owes a late done marker is marked for resync once it has owed
+it for more than ``RESYNC_BOUND`` x 64 cycles, counted from its column timeout
+or from its last late done marker, and at most 64 cycles after that. The
+resync is then applied within three crossings.
+
+Resyncs are applied one column at a time, lowest column first, and each one
+takes two crossings, so the k-th of several columns marked together is
+applied up to 2(k-1) crossings later than the figures above. Every crossing
+whose broadcast word carries an injection delays the next resync by one more
+crossing.
+
 Resync word
 ~~~~~~~~~~~
 
