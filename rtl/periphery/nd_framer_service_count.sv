@@ -26,26 +26,32 @@ module nd_framer_service_count
   logic [ServiceRatioWidth-1:0] position_d, position_q;
   logic due_d, due_q;
   logic reload;
+  logic due_after_reload;
+  logic due_after_step;
 
   // The frame chosen at this take is a service frame when the flag is set.
   // The flag is registered, which keeps the ratio off the path from a pull
-  // to the readback pop.
+  // to the readback pop, and both of its next values are ready before the
+  // pull, which then only selects.
   assign reload = due_q || (ratio_q == '0);
+  assign due_after_reload = (service_ratio_i == ServiceRatioWidth'(1));
+  assign due_after_step = (ratio_q != '0) && (position_q + 2'd2 == {1'b0, ratio_q});
 
   always_comb begin
     ratio_d = ratio_q;
     position_d = position_q;
+    due_d = due_q;
     if (take_i) begin
       if (reload) begin
         ratio_d = service_ratio_i;
         position_d = '0;
+        due_d = due_after_reload;
       end else begin
         position_d = position_q + 1'b1;
+        due_d = due_after_step;
       end
     end
   end
-
-  assign due_d = (ratio_d != '0) && (position_d == ratio_d - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

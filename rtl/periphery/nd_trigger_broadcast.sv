@@ -133,6 +133,8 @@ module nd_trigger_broadcast
   logic [TagWidth:0] open_count_q;
   logic [StampWidth-1:0] stamp_next;
   logic [StampWidth-1:0] window_first;
+  logic [Candidates-1:0][StampWidth-1:0] candidate_q;
+  logic [TagWidth:0] open_seen_q;
   logic [Candidates-1:0][StampWidth-1:0] distance;
   logic [Candidates-1:0] in_window;
   logic close;
@@ -141,10 +143,27 @@ module nd_trigger_broadcast
   assign stamp_next   = stamp_i + StampWidth'(1);
   assign window_first = stamp_next - span_q;
 
+  // Candidates, selected a cycle early
+  // The select of the four targets from the close pointer has a large fan-out,
+  // so we register it, with the open count of the same cycle. A trigger taken
+  // in the cycle before a strobe is then not seen, which is safe because its
+  // window lies more than D_DEC crossings after the decision.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      candidate_q <= '0;
+      open_seen_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < Candidates; j++) begin
+        candidate_q[j] <= targets_i[close_ptr+TagWidth'(j)];
+      end
+      open_seen_q <= open_count_q;
+    end
+  end
+
   always_comb begin
     for (int unsigned j = 0; j < Candidates; j++) begin
-      distance[j] = targets_i[close_ptr+TagWidth'(j)] - window_first;
-      in_window[j] = (open_count_q > (TagWidth + 1)'(j)) &&
+      distance[j] = candidate_q[j] - window_first;
+      in_window[j] = (open_seen_q > (TagWidth + 1)'(j)) &&
           (distance[j] <= StampWidth'(window_code_q));
     end
   end
@@ -311,7 +330,7 @@ module nd_trigger_broadcast
   `ND_ASSERT(window_is_prefix_a, crossing_stb_i |-> ((in_window >> 1) & ~in_window) == '0, clk_i,
              rst_ni)
   `ND_ASSERT(open_trigger_not_passed_a,
-             crossing_stb_i && (open_count_q != '0) |-> distance[0] <= TargetReachMax, clk_i,
+             crossing_stb_i && (open_seen_q != '0) |-> distance[0] <= TargetReachMax, clk_i,
              rst_ni)
   `ND_ASSERT(open_count_bounded_a, open_count_q <= (TagWidth + 1)'(NumTags), clk_i, rst_ni)
   `ND_ASSERT(flush_only_empty_a, apply |-> open_count_q == '0, clk_i, rst_ni)
