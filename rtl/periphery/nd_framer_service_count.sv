@@ -28,6 +28,7 @@ module nd_framer_service_count
   logic reload;
   logic due_after_reload;
   logic due_after_step;
+  logic [ServiceRatioWidth:0] position_after_next;
 
   // The frame chosen at this take is a service frame when the flag is set.
   // The flag is registered, which keeps the ratio off the path from a pull
@@ -35,7 +36,8 @@ module nd_framer_service_count
   // pull, which then only selects.
   assign reload = due_q || (ratio_q == '0);
   assign due_after_reload = (service_ratio_i == ServiceRatioWidth'(1));
-  assign due_after_step = (ratio_q != '0) && (position_q + 2'd2 == {1'b0, ratio_q});
+  assign position_after_next = {1'b0, position_q} + (ServiceRatioWidth + 1)'(2);
+  assign due_after_step = (ratio_q != '0) && (position_after_next == {1'b0, ratio_q});
 
   always_comb begin
     ratio_d = ratio_q;
