@@ -638,18 +638,19 @@ closed      10:5           K (0 to 32), the number of tags from R on, in tag
 =========== ============== ====================================================
 
 K is 0 when the trigger of R has not closed, or has not been accepted yet.
-K = 32 means that the table holds 32 closed triggers starting with R. In both
-cases R is the next tag to close, and only K tells them apart. The trigger
-unit counts closes and the builder counts finished events, each as a tag with
-two lap bits above it. K is the closes minus R, or 0 when R lies ahead of
-the closes, and the two never differ by more than 32 either way.
+K = 32 means that the table holds 32 closed triggers starting with R. Then,
+as when K is 0, R is also the next tag to close, so only K tells the two cases
+apart. The trigger unit counts closes and the builder counts finished events,
+each as a tag with two lap bits above it. K is the count of closes minus R,
+or 0 when R lies ahead of the closes, and the two counts never differ by more
+than 32 either way.
 
 At the crossing edge that applies the word, every core of the column drops its
 queue, its token state and its matched slots, and takes R as the next tag to
 gather and to pass down the chain. It then treats R, R+1, ..., R+K-1 as
 closed and not yet gathered, and handles them in order as it would after a
 normal close. Their slots were dropped, so each comes out as an empty done
-marker. Later closes in the word are handled as usual. The end-of-column
+marker. Closes in later words are handled as usual. The end-of-column
 buffer is flushed at the same edge.
 
 For example, tags 7 to 31 and 0 to 6 are all held and closed, the builder
