@@ -588,8 +588,12 @@ for that tag that arrive later are discarded and counted in
 ``LATE_DISCARDS``. The table entry of the tag is held until the late done
 marker has been discarded.
 
-A column that owes a late done marker for longer than ``RESYNC_BOUND`` x 64
+A column that owes late done markers for longer than ``RESYNC_BOUND`` x 64
 cycles is resynchronized, and so is a column that is disabled or enabled. The
+owed time of a column runs in every cycle in which it owes a late done marker.
+A late done marker does not restart it, because a column whose token was lost
+can deliver every marker late without owing any single one for long. Only a
+done marker of that column taken on time, or a resync, clears it. The
 column's queued data, token state and matched slots are dropped without
 being counted (the resync itself is counted), and it restarts at the next tag
 the builder expects from it. That tag is taken when the resync is applied,
@@ -610,10 +614,10 @@ of crossings from ``s+1`` on follow the new ones, and crossing ``s`` may follow
 either. The resync of a column whose enable changed is applied at a crossing
 edge no later than crossing ``s+3``.
 
-A column that owes a late done marker is marked for resync once it has owed
-it for more than ``RESYNC_BOUND`` x 64 cycles, counted from its column timeout
-or from its last late done marker, and at most 64 cycles after that. The
-resync is then applied within three crossings.
+A column that owes late done markers is marked for resync once its owed time
+passes ``RESYNC_BOUND`` x 64 cycles, and at most 64 cycles after that, because
+the owed time advances in steps of 64 cycles. The resync is then applied within
+three crossings.
 
 Resyncs are applied one column at a time, lowest column first, and each one
 takes two crossings, so the k-th of several columns marked together is

@@ -25,6 +25,7 @@ module nd_builder_skip
     input logic                    timeout_i,
     input logic [CoreColWidth-1:0] timeout_column_i,
     input logic [    TagWidth-1:0] timeout_tag_i,
+    input logic [ NUM_COLUMNS-1:0] ontime_done_i,
 
     input  logic                    apply_i,
     input  logic [CoreColWidth-1:0] apply_column_i,
@@ -129,10 +130,13 @@ module nd_builder_skip
         oldest_d[column] = oldest_q[column] + 1'b1;
       end
 
-      // Each late done marker restarts the owed time of the next one
-      if (skip_down || (skip_d[column] == '0)) begin
+      // Owed time runs while the column owes a late done marker, and only a
+      // done marker taken on time ends it. A column that lost a token can
+      // deliver every marker late and never owe one for long, so a late
+      // marker must not restart the count.
+      if (ontime_done_i[column]) begin
         owed_d[column] = '0;
-      end else if (tick && (owed_q[column] != '1)) begin
+      end else if ((skip_q[column] != '0) && tick && (owed_q[column] != '1)) begin
         owed_d[column] = owed_q[column] + 1'b1;
       end
 

@@ -337,6 +337,7 @@ module nd_event_builder
       .timeout_i        (send_timeout),
       .timeout_column_i (stop_column),
       .timeout_tag_i    (tag_q),
+      .ontime_done_i    (group_pop),
       .apply_i          (apply),
       .apply_column_i   (apply_column),
       .apply_first_tag_o(apply_first_tag),
