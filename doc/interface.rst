@@ -250,9 +250,11 @@ with ``inject_enable`` set whose row ``r`` and column ``c`` satisfy
 row mask rotates left by one place after each injection. A write to either
 mask register reloads it.
 
-* Analog (digital bit 0): ``inject_o`` of the injected pixels rises in
-  crossing ``f-1``, at a fixed phase between 6 and 11, and stays high for 12
-  cycles. The front end may answer with a hit.
+* Analog (digital bit 0): ``inject_o`` of the injected pixels is high for
+  exactly 12 cycles, from phase 9 of crossing ``f-1`` to phase 8 of crossing
+  ``f``, and every other ``inject_o`` stays low. Each ``inject_o`` comes
+  straight from a register, so it never glitches. The front end may answer
+  with a hit.
 * Digital (digital bit 1): the discriminator of each injected pixel is forced
   high inside the chip for ``CAL_CONTROL.width`` crossings (0 is taken as 1)
   from ``f``, ORed with ``disc_i``.
@@ -446,17 +448,17 @@ child pattern is sent as one codeword. The pattern is ``10`` for first child
 only, ``01`` for second child only and ``11`` for both. ``prefix_table``
 assigns the three codewords:
 
-=========== ========= ========= =========
-prefix_table  ``0``    ``10``    ``11``
-=========== ========= ========= =========
-0           01        10        11
-1           01        11        10
-2           10        01        11
-3           10        11        01
-4           11        01        10
-5           11        10        01
-6, 7        as 0
-=========== ========= ========= =========
+============ ========= ========= =========
+prefix_table ``0``     ``10``    ``11``
+============ ========= ========= =========
+0            01        10        11
+1            01        11        10
+2            10        01        11
+3            10        11        01
+4            11        01        10
+5            11        10        01
+6, 7         as 0
+============ ========= ========= =========
 
 With ToT on, the ToT of every hit pixel follows the map, 4 bits each, in the
 raw map's pixel order.
@@ -518,9 +520,24 @@ frames.
 Service frames
 ~~~~~~~~~~~~~~
 
-Frames of each lane are counted from reset, and frame ``n`` is a service frame
-when ``n mod N = N-1`` for ``SERVICE_RATIO`` N. A new ratio reaches the lanes
-within 128 cycles of the write, and each lane keeps the old one until then.
+Each lane keeps its own ratio in use M and counts the position of every frame
+it sends. The frame after a service frame has position 0, and so does the
+frame after one sent while M is 0. Every other frame has the position of the
+frame before it plus one. A frame is a service frame when M is not 0 and its
+position is M-1, so with M = N every N-th frame is a service frame. After
+reset M is 50 (the reset value of ``SERVICE_RATIO``), frame 0 has position 0,
+and the first service frame is frame 49.
+
+A lane loads M from ``SERVICE_RATIO`` in the cycle in which it chooses a
+service frame, and in every cycle in which it chooses a frame while M is 0.
+The new value counts from the next frame. A new ratio therefore takes effect
+from each lane's next service frame, and from the lane's next frame if its
+ratio was 0. A write reaches the lanes within 8 cycles of the strobe of its
+last symbol, so a lane that chooses a service frame in those cycles may load
+either value. For example, with M = 50 on lane 0 and a write of 10 while
+lane 0 is at position 20, lane 0 still sends its service frame at position
+49, and then one every 10 frames.
+
 When several lanes make a service frame in the same cycle, the lowest lane
 takes the readback entry and the others send monitor counters in lane order. A service frame carries the
 oldest readback entry if one is queued, otherwise the next monitor counter in
@@ -571,14 +588,81 @@ for that tag that arrive later are discarded and counted in
 ``LATE_DISCARDS``. The table entry of the tag is held until the late done
 marker has been discarded.
 
-A column that owes a late done marker for longer than ``RESYNC_BOUND`` x 64
+A column that owes late done markers for longer than ``RESYNC_BOUND`` x 64
 cycles is resynchronized, and so is a column that is disabled or enabled. The
+owed time of a column runs in every cycle in which it owes a late done marker.
+A late done marker does not restart it, because a column whose token was lost
+can deliver every marker late without owing any single one for long. Only a
+done marker of that column taken on time, or a resync, clears it. The
 column's queued data, token state and matched slots are dropped without
 being counted (the resync itself is counted), and it restarts at the next tag
 the builder expects from it. That tag is taken when the resync is applied,
 not when it is requested. Every core of the column then gathers from exactly
-that tag on, because every earlier tag has closed and its slots were dropped. Table entries held for it are released. A resync counts
-``COLUMN_RESYNCS``. A disabled column takes no hits.
+that tag on, because every earlier tag has closed and its slots were dropped.
+Table entries held for it are released. A resync counts ``COLUMN_RESYNCS``. A
+disabled column takes no hits. The items dropped include readback items of
+pixel and core counter reads of that column that are still in its chain or
+end-of-column buffer, so those reads are not answered. A readback that has
+already reached the column's readback output is kept.
+
+Resync timing
+~~~~~~~~~~~~~
+
+Let crossing ``s`` hold the strobe of the last symbol of a write to
+``COL_ENABLE_n``. Hits of crossings up to ``s-1`` follow the old enables, hits
+of crossings from ``s+1`` on follow the new ones, and crossing ``s`` may follow
+either. The resync of a column whose enable changed is applied at a crossing
+edge no later than crossing ``s+3``.
+
+A column that owes late done markers is marked for resync once its owed time
+passes ``RESYNC_BOUND`` x 64 cycles, and at most 64 cycles after that, because
+the owed time advances in steps of 64 cycles. The resync is then applied within
+three crossings.
+
+Resyncs are applied one column at a time, lowest column first, and each one
+takes two crossings, so the k-th of several columns marked together is
+applied up to 2(k-1) crossings later than the figures above. Every crossing
+whose broadcast word carries an injection delays the next resync by one more
+crossing.
+
+Resync word
+~~~~~~~~~~~
+
+The resync reaches the cores as an operation of the broadcast word, which the
+trigger unit sends down every column once per crossing. Besides the column,
+the operation carries the restart tag R and a closed count K:
+
+=========== ============== ====================================================
+Field       Data bits      Meaning
+=========== ============== ====================================================
+restart_tag 4:0            R, the next tag the builder expects from the column
+closed      10:5           K (0 to 32), the number of tags from R on, in tag
+                           order, whose triggers have closed, counting the
+                           close sent in the same word
+=========== ============== ====================================================
+
+K is 0 when the trigger of R has not closed, or has not been accepted yet.
+K = 32 means that the table holds 32 closed triggers starting with R. Then,
+as when K is 0, R is also the next tag to close, so only K tells the two cases
+apart. The trigger unit counts closes and the builder counts finished events,
+each as a tag with two lap bits above it. K is the count of closes minus R,
+or 0 when R lies ahead of the closes, and the two counts never differ by more
+than 32 either way.
+
+At the crossing edge that applies the word, every core of the column drops its
+queue, its token state and its matched slots, and takes R as the next tag to
+gather and to pass down the chain. It then treats R, R+1, ..., R+K-1 as
+closed and not yet gathered, and handles them in order as it would after a
+normal close. Their slots were dropped, so each comes out as an empty done
+marker. Closes in later words are handled as usual. The end-of-column
+buffer is flushed at the same edge.
+
+For example, tags 7 to 31 and 0 to 6 are all held and closed, the builder
+waits for tag 7 from column 12, and column 12 is resynced. The word carries
+R = 7 and K = 32, and column 12 sends 32 empty done markers for tags 7 to 31
+and 0 to 6, in that order. The builder then takes them, and the held entries
+are released. With K = 0 the column would send nothing and wait for a close
+of tag 7 that cannot come while the table is full.
 
 
 Ordering and collision rules
@@ -618,6 +702,10 @@ crossing edge                                       updates made before the
                                                     new one for the next edge.
 A slot is gathered for two tags between two         Both updates are held in the
 crossing edges                                      core and applied together.
+A resync with all 32 tags closed and held           The word carries K = 32,
+                                                    and the column sends a done
+                                                    marker for every tag from
+                                                    R on.
 All 32 tags are closed and none is gathered yet     The core counts closes up to
                                                     32 and keeps its clock
                                                     running while any closed tag
@@ -625,6 +713,16 @@ All 32 tags are closed and none is gathered yet     The core counts closes up to
                                                     on work.
 A register write and a refresh in one cycle         The write wins.
 A counter count and its clear in one cycle          The clear wins.
+Reads in flight together                            Register reads enter the
+                                                    readback queue in command
+                                                    order. A pixel or core
+                                                    counter read enters when
+                                                    its item leaves the column,
+                                                    so it may come after later
+                                                    register reads, and reads
+                                                    of different cores come in
+                                                    any order. Reads of one
+                                                    core keep command order.
 A CAL command before the previous injection fired   The new one replaces it.
 Two readback entries in one cycle                   Register reads go first.
 =================================================== ===========================
@@ -662,7 +760,11 @@ short. To stay within five minutes, it allows at most two timeouts and one
 resync, both on the last column. It found that a resync must restart the
 cores' gathering at exactly the restart tag (see `Column timeout and
 resync`_), and it fails when the restart tag is taken at the request instead
-of at the apply.
+of at the apply. Its cores count triggers by their true index, so a restarted
+core always knows how many triggers from the restart have closed, which is
+what the closed count of the resync word gives the RTL. The model does not
+encode tags with lap bits, so the all-closed case of a full table is left to
+the column unit test.
 
 The slot model has one region of two slots, tags modulo four, windows of one
 and two crossings and three core cycles per crossing. It checks that no slot

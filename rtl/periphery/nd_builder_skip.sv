@@ -25,6 +25,7 @@ module nd_builder_skip
     input logic                    timeout_i,
     input logic [CoreColWidth-1:0] timeout_column_i,
     input logic [    TagWidth-1:0] timeout_tag_i,
+    input logic [ NUM_COLUMNS-1:0] ontime_done_i,
 
     input  logic                    apply_i,
     input  logic [CoreColWidth-1:0] apply_column_i,
@@ -33,9 +34,9 @@ module nd_builder_skip
 
     output logic                late_done_o,
     output logic [TagWidth-1:0] late_done_tag_o,
-    output logic [         2:0] late_discard_o,
+    output logic [MonitorStepWidth-1:0] late_discard_o,
 
-    input  logic [           15:0] resync_bound_i,
+    input  logic [ResyncBoundWidth-1:0] resync_bound_i,
     output logic [NUM_COLUMNS-1:0] bound_hit_o
 );
 
@@ -51,17 +52,17 @@ module nd_builder_skip
   logic [NUM_COLUMNS-1:0] candidate;
   logic [NUM_COLUMNS-1:0] chosen;
   logic [NUM_COLUMNS-1:0] chosen_done;
-  logic [2:0] chosen_hits;
+  logic [RegionHitCountWidth-1:0] chosen_hits;
   logic chosen_record;
   logic [TagWidth-1:0] chosen_oldest;
   logic [TagWidth-1:0] chosen_tag;
-  logic [2:0] late_discard_q;
+  logic [MonitorStepWidth-1:0] late_discard_q;
 
-  function automatic logic [2:0] record_hits(input logic [RegionPixels-1:0][TotWidth-1:0] tot);
-    logic [2:0] hits;
+  function automatic logic [RegionHitCountWidth-1:0] record_hits(input logic [RegionPixels-1:0][TotWidth-1:0] tot);
+    logic [RegionHitCountWidth-1:0] hits;
     hits = '0;
     for (int pixel = 0; pixel < int'(RegionPixels); pixel++) begin
-      hits = hits + 3'(tot[pixel] != '0);
+      hits = hits + RegionHitCountWidth'(tot[pixel] != '0);
     end
     return hits;
   endfunction
@@ -129,10 +130,13 @@ module nd_builder_skip
         oldest_d[column] = oldest_q[column] + 1'b1;
       end
 
-      // Each late done marker restarts the owed time of the next one
-      if (skip_down || (skip_d[column] == '0)) begin
+      // Owed time runs while the column owes a late done marker, and only a
+      // done marker taken on time ends it. A column that lost a token can
+      // deliver every marker late and never owe one for long, so a late
+      // marker must not restart the count.
+      if (ontime_done_i[column]) begin
         owed_d[column] = '0;
-      end else if (tick && (owed_q[column] != '1)) begin
+      end else if ((skip_q[column] != '0) && tick && (owed_q[column] != '1)) begin
         owed_d[column] = owed_q[column] + 1'b1;
       end
 

@@ -19,6 +19,7 @@ int unsigned traffic_crossings;
 int unsigned quiet_crossings;
 int unsigned hits_per_crossing;
 int unsigned trigger_percent;
+bit full_table_phase;
 
 // Pixel model, index (column*CoreRows + core_row)*64 + pixel
 bit disc_model[NumPixels];
@@ -59,6 +60,8 @@ int expected_lost[int][NumColumns];
 int core_stored[NumColumns][CoreRows];
 int core_lost[NumColumns][CoreRows];
 int expected_readbacks[NumColumns][$];
+// Reads still in the column at a resync, which may be dropped with its items
+int optional_readbacks[NumColumns][$];
 
 // Results
 int unsigned errors;
@@ -187,7 +190,7 @@ task automatic make_trigger(input int crossing);
   for (int column = 0; column < NumColumns; column++) begin
     if (column_serial[column] < oldest) oldest = column_serial[column];
   end
-  if (next_serial - oldest >= OutstandingTagsMax) return;
+  if (next_serial - oldest >= int'(full_table_phase ? NumTags : OutstandingTagsMax)) return;
   if (crossing < int'(StartCrossing + latency + window)) return;
   if ($urandom_range(99, 0) >= trigger_percent) return;
 
@@ -256,13 +259,31 @@ function automatic nd_bcast_op_t make_op(input int crossing);
   end else if (resync_pending) begin
     // Every tag from the restart on has closed, so each comes back as an empty done marker
     int restart = column_serial[0];
+    int closed = 0;
+    nd_resync_data_t resync_data = '0;
+    for (int serial = restart; serial < next_serial; serial++) begin
+      if (trigger_crossing[serial] <= crossing - int'(window) + 1 - int'(DecideDelayCrossings)) begin
+        closed++;
+      end
+    end
+    if (closed != next_serial - restart) begin
+      errors++;
+      $error("resync before every tag has closed");
+    end
+    resync_data.restart_tag = TagWidth'(restart);
+    resync_data.closed = ClosedCountWidth'(closed);
     op.op = BcastResync;
     op.column = CoreColWidth'(ColumnBase);
-    op.data = RegDataWidth'(restart % NumTags);
+    op.data = resync_data;
+    $display("resync at crossing %0d, restart tag %0d, %0d tags closed", crossing,
+             restart % NumTags, closed);
     for (int serial = restart; serial < next_serial; serial++) begin
       for (int core_row = 0; core_row < CoreRows; core_row++) begin
         expected_records.delete(record_key(serial, 0, core_row));
       end
+    end
+    while (expected_readbacks[0].size() != 0) begin
+      optional_readbacks[0].push_back(expected_readbacks[0].pop_front());
     end
     resync_pending = 1'b0;
     resyncs_done++;
@@ -386,13 +407,35 @@ task automatic check_readback(input int column, input nd_chain_item_t item);
   int value = (int'(item.core_row) << 20) | (int'(item.tag[1:0]) << 16) | int'(item.tot);
   if (item.kind != ItemReadback) begin
     fail($sformatf("column %0d: %s on the readback port", column, item.kind.name()));
-  end else if (expected_readbacks[column].size() == 0) begin
-    fail($sformatf("column %0d: unexpected readback %h", column, value));
   end else begin
-    int expected = expected_readbacks[column].pop_front();
-    if (value != expected) begin
-      fail($sformatf("column %0d: readback %h, expected %h", column, value, expected));
+    // Reads of different cores may overtake one another in the chain, so the
+    // oldest read of the same core is the one that must come back
+    int found = -1;
+    for (int index = 0; index < expected_readbacks[column].size(); index++) begin
+      if ((expected_readbacks[column][index] >> 20) == int'(item.core_row)) begin
+        found = index;
+        break;
+      end
+    end
+    if (found < 0) begin
+      for (int index = 0; index < optional_readbacks[column].size(); index++) begin
+        if (optional_readbacks[column][index] == value) begin
+          found = index;
+          break;
+        end
+      end
+      if (found < 0) begin
+        fail($sformatf("column %0d: unexpected readback %h", column, value));
+      end else begin
+        optional_readbacks[column].delete(found);
+        readbacks_checked++;
+      end
+    end else if (value != expected_readbacks[column][found]) begin
+      fail($sformatf("column %0d: readback %h, expected %h", column, value,
+                     expected_readbacks[column][found]));
+      expected_readbacks[column].delete(found);
     end else begin
+      expected_readbacks[column].delete(found);
       readbacks_checked++;
     end
   end
@@ -501,11 +544,20 @@ task automatic report_results();
     if (expected_readbacks[column].size() != 0) begin
       fail($sformatf(
            "column %0d: %0d readbacks never arrived", column, expected_readbacks[column].size()));
+      foreach (expected_readbacks[column][index]) begin
+        $display("  missing readback %h", expected_readbacks[column][index]);
+      end
     end
   end
   $display("triggers %0d, records %0d, done markers %0d, sums %0d, readbacks %0d, resyncs %0d",
            next_serial, records_checked, done_checked, sums_checked, readbacks_checked,
            resyncs_done);
+  for (int column = 0; column < NumColumns; column++) begin
+    if (optional_readbacks[column].size() != 0) begin
+      $display("column %0d: %0d reads in flight at a resync were dropped with it", column,
+               optional_readbacks[column].size());
+    end
+  end
   if (latency_samples != 0) begin
     $display(
         "close to done marker at the buffer head, empty column: min %0d max %0d mean %0.1f cycles over %0d tags",
