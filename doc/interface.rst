@@ -521,12 +521,24 @@ Service frames
 Frames of each lane are counted from reset, and frame ``n`` is a service frame
 when ``n mod N = N-1`` for ``SERVICE_RATIO`` N. A new ratio reaches the lanes
 within 128 cycles of the write, and each lane keeps the old one until then.
-When several lanes make a service frame in the same cycle, the lowest lane
-takes the readback entry and the others send monitor counters in lane order. A service frame carries the
-oldest readback entry if one is queued, otherwise the next monitor counter in
-a rotation over counters 0 to 19 shared by all lanes. The readback queue holds
-16 entries. An entry that finds it full is dropped and counts
-``READBACK_DROPPED``.
+A service frame carries the oldest readback entry if one is queued, otherwise
+the next monitor counter in a rotation over counters 0 to 19 shared by all
+lanes. The readback queue holds 16 entries. An entry that finds it full is
+dropped and counts ``READBACK_DROPPED``. Every other entry leaves on exactly
+one service frame.
+
+The content of a service frame is fixed when the lane chooses it, which is at
+the take of the lane's frame before it, and a readback entry leaves the queue
+at that moment. Readback entries therefore leave in the order in which the
+lanes chose their service frames. When several lanes choose a service frame in
+the same cycle, the lowest lane takes the readback entry and the others send
+monitor counters in lane order. The serializers may pull the chosen frames in
+another order, so readback frames can be seen out of queue order across
+lanes. For example, with entries A and B queued, lane 2 chooses a service
+frame in cycle 100 and gets A, and lane 0 chooses one in cycle 103 and gets B.
+If lane 0's serializer pulls before lane 2's, B is seen first. A receiver that
+needs the queue order sorts the readback frames by the take before each of
+them on its own lane. On one lane, readback frames are always in queue order.
 
 ============= ========================================= =========================
 Source        Address                                   Data
@@ -627,6 +639,13 @@ A register write and a refresh in one cycle         The write wins.
 A counter count and its clear in one cycle          The clear wins.
 A CAL command before the previous injection fired   The new one replaces it.
 Two readback entries in one cycle                   Register reads go first.
+Two lanes choose service frames close together      Entries go in the order of
+                                                    the choices (the take
+                                                    before each service frame
+                                                    on its lane), lowest lane
+                                                    first in one cycle. The
+                                                    frames may be taken in the
+                                                    other order.
 =================================================== ===========================
 
 

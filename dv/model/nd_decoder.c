@@ -41,6 +41,8 @@ static void start_epoch(nd_decoder_t *decoder) {
     decoder->frames[lane] = 0;
     decoder->words[lane].size = 0;
     decoder->next_word[lane] = 0;
+    decoder->last_take[lane] = -1;
+    decoder->last_take_crossing[lane] = -1;
   }
   decoder->next_stream_number = 0;
   decoder->synchronized = 1;
@@ -80,6 +82,12 @@ void nd_decoder_frame(nd_decoder_t *decoder, int lane, unsigned sync, unsigned l
   plain = nd_descramble(&decoder->scrambler[lane], payload);
   decoder->frames[lane]++;
   nd_check();
+
+  /* A lane chooses a frame when it hands over the one before */
+  service.chosen = decoder->last_take[lane];
+  service.chosen_crossing = decoder->last_take_crossing[lane];
+  decoder->last_take[lane] = decoder->takes++;
+  decoder->last_take_crossing[lane] = crossing;
 
   if (sync == ND_SYNC_DATA) {
     word.payload = plain;

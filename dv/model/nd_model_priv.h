@@ -95,6 +95,8 @@ typedef struct {
   unsigned type;
   unsigned long long payload;
   long crossing;
+  long chosen;  /* take on the same lane at which this frame was chosen, -1 at reset */
+  long chosen_crossing;
 } nd_service_t;
 
 typedef struct {
@@ -119,6 +121,11 @@ typedef struct {
   ND_VEC(nd_service_t) services;
   long streams;
   long bad_frames;
+
+  /* Takes numbered over all lanes in the order they happened */
+  long takes;
+  long last_take[ND_LANES];
+  long last_take_crossing[ND_LANES];
 } nd_decoder_t;
 
 /* Descrambles one payload, bit 0 first, with a 58-bit state */
@@ -202,6 +209,7 @@ typedef struct {
   unsigned address;
   unsigned data;
   unsigned mask;   /* data bits with a known value */
+  int dropped;     /* 1 dropped with the queue full, -1 unknown (cut by a reset) */
 } nd_readback_t;
 
 typedef struct {

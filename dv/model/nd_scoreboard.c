@@ -8,7 +8,10 @@
 #include "nd_model_priv.h"
 
 enum { TABLE_ENTRIES = 32, SETTLE_CROSSINGS = 1024, RESYNC_REACH = 40 };
-enum { MONITOR_BASE = 0x40, MON_HITS_LOST = 5, MON_HITS_STORED = 18 };
+enum { MONITOR_BASE = 0x40, MON_HITS_LOST = 5, MON_HITS_STORED = 18, MON_READBACK_DROPPED = 19 };
+
+/* Crossings from a read command to its entry in the readback queue, at most */
+enum { REGISTER_READ_REACH = 64, MATRIX_READ_REACH = 200 };
 
 /* Crossings around a counter read in which a leading edge may or may not be counted */
 enum { COUNT_MARGIN = 64 };
@@ -453,11 +456,54 @@ static void predict_hit_counters(nd_epoch_t *state) {
   }
 }
 
+/* Service frames in the order the lanes chose them, lowest lane first on a tie */
+static const nd_service_t *sort_services;
+
+static int compare_choice(const void *a, const void *b) {
+  long x = *(const long *)a, y = *(const long *)b;
+  const nd_service_t *p = &sort_services[x], *q = &sort_services[y];
+  if (p->chosen != q->chosen) return p->chosen < q->chosen ? -1 : 1;
+  if (p->lane != q->lane) return p->lane - q->lane;
+  return x < y ? -1 : x > y;
+}
+
+/* READBACK_DROPPED in monitor frames against the reads that never came back */
+static void check_dropped_count(nd_epoch_t *state, nd_decoder_t *decoder, const long *order,
+                                long count) {
+  for (long n = 0; n < count; n++) {
+    const nd_service_t *service = &decoder->services.data[order[n]];
+    long low = 0, high = 0;
+    long value;
+    if (service->type != ND_BLOCK_MONITOR || service->crossing < state->start ||
+        service->crossing >= state->end || service->crossing >= state->monitor_clear)
+      continue;
+    if (((service->payload >> 51) & 0x1F) != MON_READBACK_DROPPED) continue;
+    value = (long)(service->payload & 0xFFFFFFFFULL);
+    for (long d = 0; d < state->reads.size; d++) {
+      const nd_readback_t *read = &state->reads.data[d];
+      long reach = read->source == 0 ? REGISTER_READ_REACH : MATRIX_READ_REACH;
+      if (read->dropped == 0 || read->crossing > service->crossing) continue;
+      high++;
+      if (read->dropped > 0 && read->crossing + reach < service->chosen_crossing) low++;
+    }
+    nd_check();
+    if (value < low || value > high) {
+      nd_error("lane %d crossing %ld: READBACK_DROPPED %ld, but %ld to %ld reads had been dropped",
+               service->lane, service->crossing, value, low, high);
+    }
+  }
+}
+
 /* Readback and monitor service frames */
 static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   long next = 0;
-  for (long i = 0; i < decoder->services.size; i++) {
-    const nd_service_t *service = &decoder->services.data[i];
+  long count = decoder->services.size;
+  long *order = malloc((size_t)(count + 1) * sizeof(long));
+  for (long i = 0; i < count; i++) order[i] = i;
+  sort_services = decoder->services.data;
+  if (count > 1) qsort(order, (size_t)count, sizeof(long), compare_choice);
+  for (long n = 0; n < count; n++) {
+    const nd_service_t *service = &decoder->services.data[order[n]];
     unsigned long long payload = service->payload;
     if (service->crossing < state->start || service->crossing >= state->end) continue;
     nd_check();
@@ -499,9 +545,13 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
                  source, address, state->reads.data[k].crossing, data, state->reads.data[k].data,
                  state->reads.data[k].mask);
       }
+      for (long d = next; d < k; d++) state->reads.data[d].dropped = 1;
       next = k + 1;
     }
   }
+  for (long d = next; d < state->reads.size; d++) state->reads.data[d].dropped = cut ? -1 : 0;
+  check_dropped_count(state, decoder, order, count);
+  free(order);
   if (!cut && next < state->reads.size) {
     nd_error("%ld register reads never came back (first: source %u address 0x%05x)",
              state->reads.size - next, state->reads.data[next].source,

@@ -194,7 +194,63 @@ static int run_scenario(int fault) {
   return errors;
 }
 
+/*
+ * Readback order over two lanes: lane 1 chooses its service frame before lane 0
+ * does, but lane 0's is taken first. Reads of TRIG_LATENCY (500) and
+ * TRIG_WINDOW (0) are queued, so lane 1 carries TRIG_LATENCY.
+ */
+enum { ORDER_CLEAN, ORDER_BY_TAKE, ORDER_DROP_COUNT, ORDER_COUNT };
+
+static const char *const order_name[ORDER_COUNT] = {
+    "none", "readbacks in take order", "drop counted with none dropped"};
+
+static int run_readback_order(int fault) {
+  unsigned long long state[2] = {(1ULL << 58) - 1, (1ULL << 58) - 1};
+  unsigned long long idle = (unsigned long long)ND_BLOCK_IDLE << 56;
+  unsigned long long latency = (unsigned long long)ND_BLOCK_READBACK << 56 | 1ULL << 32 | 500;
+  unsigned long long window = (unsigned long long)ND_BLOCK_READBACK << 56 | 2ULL << 32;
+  unsigned long long dropped = (unsigned long long)ND_BLOCK_MONITOR << 56 | 19ULL << 51 | 1;
+  int errors;
+  nd_model_init(ROWS, COLS, CHIP);
+
+  for (long s = 4; s < 400; s += 4) {
+    if (s == 100 || s == 108) {
+      symbol(s, 6, CHIP << 6);
+    } else if (s == 104) {
+      symbol(s, 0, 1 << 7);
+    } else if (s == 112) {
+      symbol(s, 0, 2 << 7);
+    } else {
+      symbol(s, 4, 0);
+    }
+  }
+
+  /* Choices at the idle takes: lane 1 first, then lane 0 */
+  nd_model_frame(1, ND_SYNC_CONTROL, nd_scramble(&state[1], idle), 200);
+  nd_model_frame(0, ND_SYNC_CONTROL, nd_scramble(&state[0], idle), 201);
+  nd_model_frame(0, ND_SYNC_CONTROL,
+                 nd_scramble(&state[0], fault == ORDER_BY_TAKE ? latency : window), 202);
+  nd_model_frame(1, ND_SYNC_CONTROL,
+                 nd_scramble(&state[1], fault == ORDER_BY_TAKE ? window : latency), 203);
+  if (fault == ORDER_DROP_COUNT) {
+    nd_model_frame(1, ND_SYNC_CONTROL, nd_scramble(&state[1], dropped), 300);
+  }
+  nd_model_frame(0, ND_SYNC_CONTROL, nd_scramble(&state[0], idle), 390);
+
+  errors = nd_model_finish();
+  printf("readback order with fault '%s': %d errors, %ld checks\n", order_name[fault], errors,
+         nd_model_checks());
+  return errors;
+}
+
 int main(void) {
+  expect(run_readback_order(ORDER_CLEAN) == 0, "readbacks in choice order must pass");
+  for (int fault = 1; fault < ORDER_COUNT; fault++) {
+    char what[96];
+    snprintf(what, sizeof(what), "readback fault '%s' must be reported", order_name[fault]);
+    expect(run_readback_order(fault) > 0, what);
+  }
+
   int clean = run_scenario(FAULT_NONE);
   expect(clean == 0, "the clean scenario must pass");
   expect(nd_model_checks() > 20, "the clean scenario must make checks");
