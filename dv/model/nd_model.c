@@ -44,6 +44,9 @@ enum {
 
 enum { DECIDE_DELAY = 6, HIT_OR_DELAY = 8, CONFIG_DELAY = 8, CORE_COLUMNS = 50 };
 
+/* Crossings around a column enable write in which a leading edge may or may not be taken */
+enum { COLUMN_REACH = 16 };
+
 /* Read-write registers and the bits they define */
 static const unsigned field_mask[REG_INJECT_COL_MASK + 1] = {
     [REG_TRIG_LATENCY] = 0x03FF,  [REG_TRIG_WINDOW] = 0x0003,     [REG_TRIG_CONTROL] = 0x0001,
@@ -80,6 +83,8 @@ static void count_monitor(int counter, long crossing) { ND_PUSH(epoch.counted[co
 
 static void free_epoch(void) {
   free(epoch.config);
+  free(epoch.config_written);
+  free(epoch.config_before);
   ND_FREE(epoch.pixel_events);
   ND_FREE(epoch.column_changes);
   ND_FREE(epoch.triggers);
@@ -109,6 +114,9 @@ static void start_epoch(int rows, int cols, unsigned chip_id, int index, long cr
   epoch.aligned_from = LONG_MAX;
   epoch.end = LONG_MAX;
   epoch.config = calloc((size_t)rows * (size_t)cols, 1);
+  epoch.config_before = calloc((size_t)rows * (size_t)cols, 1);
+  epoch.config_written = malloc((size_t)rows * (size_t)cols * sizeof(long));
+  for (long p = 0; p < (long)rows * cols; p++) epoch.config_written[p] = LONG_MIN;
   epoch.registers[REG_CHIP_INFO] = 0x0100 | epoch.chip_id;
   epoch.registers[REG_TRIG_LATENCY] = 500;
   epoch.registers[REG_OUTPUT_MODE] = 0x0060;
@@ -204,6 +212,8 @@ static void pixel_write(long crossing, unsigned data) {
         nd_pixel_event_t event = {crossing, pixel, 3, value};
         ND_PUSH(epoch.pixel_events, event);
       }
+      epoch.config_before[pixel] = epoch.config[pixel];
+      epoch.config_written[pixel] = crossing;
       epoch.config[pixel] = value;
     }
   }
@@ -211,7 +221,7 @@ static void pixel_write(long crossing, unsigned data) {
 
 static void push_read(long crossing, unsigned source, unsigned address, unsigned data,
                       unsigned mask) {
-  nd_readback_t read = {crossing, source, address, data & mask, mask};
+  nd_readback_t read = {crossing, source, address, data & mask, mask, 0};
   ND_PUSH(epoch.reads, read);
 }
 
@@ -365,6 +375,7 @@ void nd_model_init(int rows, int cols, unsigned chip_id) {
   }
   initialized = 1;
   nd_error_clear();
+  memset(&nd_options, 0, sizeof(nd_options));
   nd_decoder_init(&decoder);
   lock_changes.size = 0;
   lock_next = 0;
@@ -499,6 +510,7 @@ int nd_model_finish(void) {
     return 1;
   }
   close_epoch(latest_crossing + 1, 0);
+  nd_scoreboard_final();
   printf("nd_model: %ld checks, %ld errors\n", nd_check_count(), nd_error_count());
   return (int)nd_error_count();
 }
@@ -508,6 +520,55 @@ long nd_model_checks(void) { return nd_check_count(); }
 void nd_model_stats(FILE *out) { nd_scoreboard_stats(out); }
 
 void nd_model_report(void) { nd_scoreboard_stats(stdout); }
+
+void nd_model_trim(long crossing, int pixel, unsigned value) {
+  unsigned expected, before;
+  long written;
+  seen_crossing(crossing);
+  if (crossing < epoch.release) return;
+  if (pixel < 0 || pixel >= epoch.rows * epoch.cols) {
+    nd_error("trim_o of pixel %d outside the %d x %d matrix", pixel, epoch.rows, epoch.cols);
+    return;
+  }
+  expected = epoch.config[pixel] & 0xFu;
+  before = epoch.config_before[pixel] & 0xFu;
+  written = epoch.config_written[pixel];
+  nd_check();
+
+  /* A pixel write reaches the matrix within two symbol periods */
+  if (value == expected) return;
+  if (written != LONG_MIN && crossing - written <= CONFIG_DELAY && value == before) return;
+  nd_error("crossing %ld: trim_o of pixel %d (row %d col %d) is %u, expected %u", crossing, pixel,
+           pixel / epoch.cols, pixel % epoch.cols, value, expected);
+}
+
+nd_options_t nd_options;
+
+void nd_model_option(const char *name, long value) {
+  int counter;
+  if (strcmp(name, "no_timeouts") == 0) {
+    nd_options.no_timeouts = value != 0;
+  } else if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 &&
+             counter < ND_MONITORS) {
+    nd_options.counter_floor[counter] = value;
+  } else {
+    nd_error("unknown model option '%s'", name);
+  }
+}
+
+long nd_model_column_change_after(const nd_epoch_t *state, int column, long from, int *enable) {
+  int level = 1;
+  for (long i = 0; i < state->column_changes.size; i++) {
+    const nd_column_change_t *change = &state->column_changes.data[i];
+    if (change->column != column) continue;
+    if (change->enable != level && change->crossing >= from) {
+      if (enable) *enable = change->enable;
+      return change->crossing;
+    }
+    level = change->enable;
+  }
+  return LONG_MAX;
+}
 
 unsigned nd_model_make_symbol(unsigned code, unsigned data) {
   unsigned bits = (code & 7) << 9 | (data & 0x1FF);
@@ -524,14 +585,6 @@ static int compare_event_index(const void *a, const void *b) {
   if (p->pixel != q->pixel) return p->pixel < q->pixel ? -1 : 1;
   if (p->crossing != q->crossing) return p->crossing < q->crossing ? -1 : 1;
   return x < y ? -1 : x > y;
-}
-
-static int column_changed_near(const nd_epoch_t *state, int column, long from, long to) {
-  for (long i = 0; i < state->column_changes.size; i++) {
-    const nd_column_change_t *change = &state->column_changes.data[i];
-    if (change->column == column && change->crossing >= from && change->crossing <= to) return 1;
-  }
-  return 0;
 }
 
 static int column_enabled_at(const nd_epoch_t *state, int column, long crossing) {
@@ -578,7 +631,8 @@ static void add_edge(nd_epoch_t *state, int pixel, long start, long stop, int cu
   edge.tot = length > 15 ? 15 : (int)length;
   edge.uncertain = edge_uncertain(state, pixel, start) || (cut && length < 15);
   edge.region = (row / 2) * (state->cols / 2) + col / 2;
-  if (column_changed_near(state, column, start - 16, start + 1100)) {
+  if (nd_model_column_change_after(state, column, start - COLUMN_REACH, NULL) <=
+      start + COLUMN_REACH) {
     edge.uncertain = 1;
   } else if (!column_enabled_at(state, column, start)) {
     return;

@@ -53,6 +53,13 @@ void nd_model_stats(FILE *out);
 /* Same as nd_model_stats(stdout), for DPI callers */
 void nd_model_report(void);
 
+/* trim_o of one pixel as seen at the end of this crossing */
+void nd_model_trim(long crossing, int pixel, unsigned value);
+
+/* Scenario expectations: "no_timeouts" (1: a column-timeout token is an error)
+   and "counter_floor_K" (the last monitor frame of counter K shows at least this) */
+void nd_model_option(const char *name, long value);
+
 /* Symbol with its check field, code in bits 2:0 and data in bits 8:0 */
 unsigned nd_model_make_symbol(unsigned code, unsigned data);
 

@@ -296,6 +296,10 @@ typedef struct {
   ND_VEC(long) selects;
   ND_VEC(nd_expect_t) expects;
   long symbols_taken;
+
+  /* Last pixel write of each pixel and the byte before it, for trim_o */
+  long *config_written;
+  unsigned char *config_before;
 } nd_epoch_t;
 
 /* Scoreboard over one finished epoch, with the decoder's items of it */
@@ -307,5 +311,17 @@ void nd_model_edges(nd_epoch_t *epoch);
 void nd_model_self_triggers(nd_epoch_t *epoch);
 void nd_model_groups(nd_epoch_t *epoch, nd_decoder_t *decoder);
 int nd_model_params_at(const nd_epoch_t *epoch, long crossing, int *latency, int *window);
+
+/* First write from a crossing on that disables or enables a column, LONG_MAX without one */
+long nd_model_column_change_after(const nd_epoch_t *epoch, int column, long from, int *enable);
+
+/* Scenario expectations set through nd_model_option */
+typedef struct {
+  int no_timeouts;
+  long counter_floor[ND_MONITORS];
+} nd_options_t;
+
+extern nd_options_t nd_options;
+void nd_scoreboard_final(void);
 
 #endif

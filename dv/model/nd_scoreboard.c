@@ -7,7 +7,14 @@
 
 #include "nd_model_priv.h"
 
-enum { TABLE_ENTRIES = 32, SETTLE_CROSSINGS = 1024, RESYNC_REACH = 40 };
+enum { TABLE_ENTRIES = 32, SETTLE_CROSSINGS = 1024 };
+
+/* A resync is applied at most this many crossings after its bound ran out */
+enum { RESYNC_APPLY_MARGIN = 32, DECIDE_DELAY = 6, COLUMN_REACH = 16, REG_RESYNC_BOUND = 0x08 };
+
+/* Expected hit kinds: required, optional, lost in a full region, or taken after its column was
+   disabled */
+enum { HIT_REQUIRED, HIT_OPTIONAL, HIT_FULL_REGION, HIT_COLUMN_OFF };
 enum { MONITOR_BASE = 0x40, MON_HITS_LOST = 5, MON_HITS_STORED = 18, MON_READBACK_DROPPED = 19 };
 
 /* Crossings from a read command to its entry in the readback queue, at most */
@@ -35,6 +42,7 @@ static struct {
   int monitor_seen[ND_MONITORS];
   long readbacks;
   long hit_counter_reads;
+  long core_counter_reads;
 } stats;
 
 static int compare_hit(const void *a, const void *b) {
@@ -212,6 +220,7 @@ typedef struct {
   int row, col, tot;
   int optional;
   int used;
+  long crossing;
 } expected_hit_t;
 
 static int compare_expected(const void *a, const void *b) {
@@ -243,7 +252,7 @@ static void compare_event(const nd_epoch_t *state, long event_index, const nd_tr
   if (count > 1) qsort(expected, (size_t)count, sizeof(expected_hit_t), compare_expected);
 
   /* Required hits with their ToT, then optional ones by position, then forbidden */
-  for (int pass = 0; pass < 3; pass++) {
+  for (int pass = HIT_REQUIRED; pass <= HIT_COLUMN_OFF; pass++) {
     for (long e = 0; e < count; e++) {
       expected_hit_t *hit = &expected[e];
       long k;
@@ -258,9 +267,14 @@ static void compare_event(const nd_epoch_t *state, long event_index, const nd_tr
         hit->used = 1;
         break;
       }
-      if (hit->used && pass == 2) {
+      if (hit->used && pass == HIT_FULL_REGION) {
         nd_error("event %ld (tag 0x%02x, trigger crossing %ld): hit row %d col %d seen, but its "
                  "region had all eight slots occupied",
+                 event_index, item->ext_tag, trigger->crossing, hit->row, hit->col);
+      }
+      if (hit->used && pass == HIT_COLUMN_OFF) {
+        nd_error("event %ld (tag 0x%02x, trigger crossing %ld): hit row %d col %d seen, but its "
+                 "column was disabled before the trigger",
                  event_index, item->ext_tag, trigger->crossing, hit->row, hit->col);
       }
       if (!hit->used && pass == 0) {
@@ -304,16 +318,32 @@ static void compare_event(const nd_epoch_t *state, long event_index, const nd_tr
   free(used);
 }
 
+/* A hit stored before its column is disabled is sent only with events that left before the
+   disable, may be sent with those in flight, and is never sent for a trigger after it */
+static void column_rules(const nd_epoch_t *state, const nd_trigger_t *trigger,
+                         const nd_item_t *item, expected_hit_t *expected, long count) {
+  for (long e = 0; e < count; e++) {
+    expected_hit_t *hit = &expected[e];
+    long change;
+    if (hit->optional > HIT_OPTIONAL) continue;
+    change = nd_model_column_change_after(state, hit->col / 8, hit->crossing + COLUMN_REACH + 1,
+                                          NULL);
+    if (change == LONG_MAX || item->last_crossing < change) continue;
+    hit->optional = trigger->arrival >= change + COLUMN_REACH ? HIT_COLUMN_OFF : HIT_OPTIONAL;
+  }
+}
+
 static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
   long triggers = state->triggers.size;
   long *first = calloc((size_t)triggers + 1, sizeof(long));
   long *fill = calloc((size_t)triggers + 1, sizeof(long));
   expected_hit_t *expected;
   long total = 0;
-  unsigned long long recent_timeouts[RESYNC_REACH];
   long event_number = 0;
+  long resync_reach = (long)state->registers[REG_RESYNC_BOUND] * 64 / 12 + RESYNC_APPLY_MARGIN;
+  ND_VEC(long) timed_out; /* pairs: last crossing of the event, columns */
 
-  memset(recent_timeouts, 0, sizeof(recent_timeouts));
+  memset(&timed_out, 0, sizeof(timed_out));
   for (long g = 0; g < state->groups.size; g++) {
     const nd_group_t *group = &state->groups.data[g];
     if (group->status == ND_GROUP_STORED) stats.hits_stored += group->edge_count;
@@ -340,6 +370,7 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
         hit->row = edge->pixel / state->cols;
         hit->col = edge->pixel % state->cols;
         hit->tot = edge->tot;
+        hit->crossing = edge->crossing;
         hit->optional = group->status == ND_GROUP_LOST ? (group->forced ? 2 : 1)
                         : edge->uncertain             ? 1
                                                       : 0;
@@ -353,16 +384,31 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
     unsigned long long relaxed = 0;
     if (!trigger->accepted || trigger->item < 0) continue;
     item = &decoder->items.data[trigger->item];
-    for (int r = 0; r < RESYNC_REACH; r++) relaxed |= recent_timeouts[r];
+
+    /* A column that timed out may be resynced, dropping data decided before that */
+    for (long r = 0; r + 1 < timed_out.size; r += 2) {
+      if (trigger->crossing + trigger->window - 1 + DECIDE_DELAY <= timed_out.data[r] + resync_reach)
+        relaxed |= (unsigned long long)timed_out.data[r + 1];
+    }
     if (item->mode.tot_off) {
       for (long e = 0; e < fill[j]; e++) expected[first[j] + e].tot = -1;
     }
+    column_rules(state, trigger, item, &expected[first[j]], fill[j]);
     compare_event(state, event_number, trigger, item, &expected[first[j]], fill[j], relaxed);
     {
       unsigned long long columns = 0;
       for (long t = 0; t < item->timeouts.size; t++) columns |= 1ULL << item->timeouts.data[t];
-      recent_timeouts[event_number % RESYNC_REACH] = columns;
+      if (columns) {
+        ND_PUSH(timed_out, item->last_crossing);
+        ND_PUSH(timed_out, (long)columns);
+      }
       stats.timeouts += item->timeouts.size;
+      nd_check();
+      if (nd_options.no_timeouts && item->timeouts.size > 0) {
+        nd_error("event %ld (tag 0x%02x, trigger crossing %ld): column-timeout token for column "
+                 "%d, where the scenario expects none",
+                 event_number, item->ext_tag, trigger->crossing, item->timeouts.data[0]);
+      }
     }
     stats.records += item->records;
     stats.address_bits += item->address_bits;
@@ -375,6 +421,7 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
   free(expected);
   free(first);
   free(fill);
+  ND_FREE(timed_out);
 }
 
 /* Analog injections seen against expected */
@@ -465,6 +512,41 @@ static int compare_choice(const void *a, const void *b) {
   if (p->chosen != q->chosen) return p->chosen < q->chosen ? -1 : 1;
   if (p->lane != q->lane) return p->lane - q->lane;
   return x < y ? -1 : x > y;
+}
+
+/* Per-core counter reads, exact while every slot outcome of the core is forced and no leading
+   edge of it is near the read */
+static void predict_core_counters(nd_epoch_t *state) {
+  int region_cols = state->cols / 2;
+  for (long k = 0; k < state->reads.size; k++) {
+    nd_readback_t *read = &state->reads.data[k];
+    int core_column, core_row, known = 1;
+    unsigned long value = 0;
+    if (read->source != 2 && read->source != 3) continue;
+    core_column = (int)(read->address >> 6) & 0x3F;
+    core_row = (int)read->address & 0x3F;
+    if (core_column >= state->cols / 8 || core_row >= state->rows / 8) continue;
+    if (nd_model_column_change_after(state, core_column, LONG_MIN, NULL) <
+        read->crossing + COUNT_MARGIN)
+      continue;
+    for (long g = 0; g < state->groups.size && known; g++) {
+      const nd_group_t *group = &state->groups.data[g];
+      int region_row = group->region / region_cols, region_col = group->region % region_cols;
+      if (region_row / 4 != core_row || region_col / 4 != core_column) continue;
+      if (group->crossing >= read->crossing + COUNT_MARGIN) continue;
+      if (group->crossing > read->crossing - COUNT_MARGIN || !group->forced) known = 0;
+      for (int e = 0; e < group->edge_count; e++) {
+        if (state->edges.data[group->first_edge + e].uncertain) known = 0;
+      }
+      if ((read->source == 2 && group->status == ND_GROUP_STORED) ||
+          (read->source == 3 && group->status == ND_GROUP_LOST))
+        value += (unsigned long)group->edge_count;
+    }
+    if (!known) continue;
+    read->data = (unsigned)value & 0xFFFF;
+    read->mask = 0xFFFF;
+    stats.core_counter_reads++;
+  }
 }
 
 /* READBACK_DROPPED in monitor frames against the reads that never came back */
@@ -580,6 +662,7 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   check_events(state, decoder);
   check_injections(state);
   predict_hit_counters(state);
+  predict_core_counters(state);
   check_services(state, decoder, cut);
 }
 
@@ -614,7 +697,22 @@ void nd_scoreboard_stats(FILE *out) {
   }
   fprintf(out, "readback frames        %ld\n", stats.readbacks);
   fprintf(out, "hit counter reads      %ld compared exactly\n", stats.hit_counter_reads);
+  fprintf(out, "core counter reads     %ld compared exactly\n", stats.core_counter_reads);
   for (int k = 0; k < ND_MONITORS; k++) {
     if (stats.monitor_seen[k]) fprintf(out, "monitor %-2d last value %ld\n", k, stats.monitor[k]);
+  }
+}
+
+/* Counters the scenario must have moved, from the last monitor frame of each */
+void nd_scoreboard_final(void) {
+  for (int k = 0; k < ND_MONITORS; k++) {
+    if (nd_options.counter_floor[k] <= 0) continue;
+    nd_check();
+    if (!stats.monitor_seen[k]) {
+      nd_error("monitor counter %d was never seen in a service frame", k);
+    } else if (stats.monitor[k] < nd_options.counter_floor[k]) {
+      nd_error("monitor counter %d ends at %ld, the scenario expects at least %ld", k,
+               stats.monitor[k], nd_options.counter_floor[k]);
+    }
   }
 }

@@ -66,6 +66,11 @@
  *   hold = X Y            no frame is taken in crossings X to Y-1 (list)
  *   quiet                 cycles without data frames that end the drain
  *   max_cycles            watchdog limit
+ *
+ * Checks beyond the events:
+ *   check_trim            1: compare trim_o of every pixel with the model
+ *   no_timeouts           1: a column-timeout token is an error
+ *   counter_floor = K MIN the last monitor frame of counter K shows at least MIN (list)
  */
 
 #include "nd_stim.h"
@@ -194,6 +199,9 @@ static struct {
   int stall_max;
   long quiet;
   long max_cycles;
+  int check_trim;
+  int no_timeouts;
+  long counter_floor[20];
 } cfg;
 
 /* Lists from the scenario */
@@ -460,6 +468,8 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   NUMBER("stall_max", cfg.stall_max)
   NUMBER("quiet", cfg.quiet)
   NUMBER("max_cycles", cfg.max_cycles)
+  NUMBER("check_trim", cfg.check_trim)
+  NUMBER("no_timeouts", cfg.no_timeouts)
 #undef NUMBER
 #undef SETTING
 
@@ -546,6 +556,13 @@ static int set_key(const char *key, char *value, const char *path, int line) {
     int count = hit_all_count;
     PUSH(hit_all_at, hit_all_count, hit_all_size, at);
     PUSH(hit_all_tot, count, hit_all_tot_size, tot);
+    return 0;
+  }
+  if (strcmp(key, "counter_floor") == 0) {
+    int counter;
+    long floor;
+    if (sscanf(value, "%d %ld", &counter, &floor) != 2 || counter < 0 || counter >= 20) goto bad;
+    cfg.counter_floor[counter] = floor;
     return 0;
   }
   if (strcmp(key, "pixel") == 0) {
@@ -993,6 +1010,13 @@ int nd_stim_value(const char *name) {
   if (strcmp(name, "quiet") == 0) return (int)cfg.quiet;
   if (strcmp(name, "max_cycles") == 0) return (int)cfg.max_cycles;
   if (strcmp(name, "inject_tot") == 0) return cfg.inject_tot;
+  if (strcmp(name, "check_trim") == 0) return cfg.check_trim;
+  if (strcmp(name, "no_timeouts") == 0) return cfg.no_timeouts;
+  {
+    int counter;
+    if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 && counter < 20)
+      return (int)cfg.counter_floor[counter];
+  }
   fprintf(stderr, "nd_stim: unknown value '%s'\n", name);
   return -1;
 }

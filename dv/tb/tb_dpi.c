@@ -43,6 +43,12 @@ void tb_model_stats(void) {
 
 void tb_model_reset_release(int64_t crossing) { nd_model_reset_release((long)crossing); }
 
+void tb_model_trim(int64_t crossing, int pixel, int value) {
+  nd_model_trim((long)crossing, pixel, (unsigned)value & 0xFu);
+}
+
+void tb_model_option(const char *name, int value) { nd_model_option(name, (long)value); }
+
 #ifdef __cplusplus
 }
 #endif

@@ -77,6 +77,15 @@ module tb_top;
   import "DPI-C" function int tb_model_finish();
   import "DPI-C" function longint tb_model_checks();
   import "DPI-C" function void tb_model_stats();
+  import "DPI-C" function void tb_model_trim(
+    input longint crossing,
+    input int pixel,
+    input int value
+  );
+  import "DPI-C" function void tb_model_option(
+    input string name,
+    input int value
+  );
 
   // Chip ports
   logic clk;
@@ -156,6 +165,8 @@ module tb_top;
   bit hold;
   int cycles_since_release;
   int frame_dump;
+  int check_trim;
+  logic [TrimWidth*Pixels-1:0] trim_checked;
 
   // Serializer models
   int credit[NumLanes];
@@ -320,6 +331,21 @@ module tb_top;
     @(posedge clk);
     cmd_valid <= 1'b0;
     repeat (CyclesPerCrossing - 1) @(posedge clk);
+    if (check_trim != 0) compare_trim(number);
+  endtask
+
+  // Trim outputs, on every change and every 16 crossings
+  task automatic compare_trim(input longint number);
+    if (!rst_n || (trim === trim_checked && number % 16 != 0)) return;
+    for (int pixel = 0; pixel < Pixels; pixel++) begin
+      if ($isunknown(trim[TrimWidth*pixel+:TrimWidth])) begin
+        $error("trim_o of pixel %0d is unknown in crossing %0d", pixel, number);
+        errors++;
+      end else begin
+        tb_model_trim(number, pixel, int'(trim[TrimWidth*pixel+:TrimWidth]));
+      end
+    end
+    trim_checked = trim;
   endtask
 
   task automatic finish_run();
@@ -393,6 +419,14 @@ module tb_top;
     end
     tb_model_init(Rows, Cols, int'(chip_id));
     tb_model_lock(0, 1);
+    check_trim = nd_stim_value("check_trim");
+    trim_checked = 'x;
+    if (nd_stim_value("no_timeouts") != 0) tb_model_option("no_timeouts", 1);
+    for (int counter = 0; counter < 20; counter++) begin
+      string name;
+      name = $sformatf("counter_floor_%0d", counter);
+      if (nd_stim_value(name) > 0) tb_model_option(name, nd_stim_value(name));
+    end
 
     // Power-up. In a two-state run from a random start, an asynchronous reset
     // that is low from time 0 never gives the flops an edge, so flops behind
