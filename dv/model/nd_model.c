@@ -685,7 +685,7 @@ void nd_model_edges(nd_epoch_t *state) {
         hitor_config = config;
       } else if (!next && level) {
         add_edge(state, pixel, high_from, crossing, 0);
-        if ((hitor_config >> 6) & 1) {
+        if ((hitor_config >> 6) & 1 && column_enabled_at(state, pixel % state->cols / 8, high_from)) {
           ND_PUSH(hitor_intervals, high_from);
           ND_PUSH(hitor_intervals, crossing);
         }
@@ -694,7 +694,7 @@ void nd_model_edges(nd_epoch_t *state) {
     }
     if (level) {
       add_edge(state, pixel, high_from, state->end, 1);
-      if ((hitor_config >> 6) & 1) {
+      if ((hitor_config >> 6) & 1 && column_enabled_at(state, pixel % state->cols / 8, high_from)) {
         ND_PUSH(hitor_intervals, high_from);
         ND_PUSH(hitor_intervals, state->end);
       }
