@@ -43,6 +43,7 @@ static struct {
   long readbacks;
   long hit_counter_reads;
   long core_counter_reads;
+  long expected_kind[HIT_COLUMN_OFF + 1];
 } stats;
 
 static int compare_hit(const void *a, const void *b) {
@@ -394,6 +395,12 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
       for (long e = 0; e < fill[j]; e++) expected[first[j] + e].tot = -1;
     }
     column_rules(state, trigger, item, &expected[first[j]], fill[j]);
+    for (long e = 0; e < fill[j]; e++) {
+      int kind = expected[first[j] + e].optional;
+      if (kind == HIT_REQUIRED && ((relaxed >> (expected[first[j] + e].col / 8)) & 1))
+        kind = HIT_OPTIONAL;
+      stats.expected_kind[kind]++;
+    }
     compare_event(state, event_number, trigger, item, &expected[first[j]], fill[j], relaxed);
     {
       unsigned long long columns = 0;
@@ -677,6 +684,9 @@ void nd_scoreboard_stats(FILE *out) {
   fprintf(out, "markers                %ld for %ld rejected triggers\n", stats.markers,
           stats.rejected);
   fprintf(out, "column timeout tokens  %ld\n", stats.timeouts);
+  fprintf(out, "hits expected          %ld required, %ld optional, %ld lost, %ld after a disable\n",
+          stats.expected_kind[HIT_REQUIRED], stats.expected_kind[HIT_OPTIONAL],
+          stats.expected_kind[HIT_FULL_REGION], stats.expected_kind[HIT_COLUMN_OFF]);
   if (stats.tree_records > 0) {
     fprintf(out, "tree map bits          %ld for %ld records, %.1f %% of raw maps\n",
             stats.tree_bits, stats.tree_records,
