@@ -1,7 +1,9 @@
 # Tests that fail on the design as it stands. Each one is listed with its
 # reason in the known issues of the README, still runs in every test target,
 # and has its failures reported, but does not fail the run.
-KNOWN_FAILING :=
+# top_resync_full_table: a column resync with all 32 tags closed restarts the
+# column as if none had closed, so the held events time out on that column
+KNOWN_FAILING := top_resync_full_table
 
 # Mutants that survive their test or run it past its limit
 # (dv/mutants/mutants.tsv). Each needs a new test or an equivalence proof, and

@@ -628,6 +628,10 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
                  service->lane, service->crossing, source, address);
         continue;
       }
+      if (source == 0 && address == 0x17) {
+        nd_note("STATUS read in crossing %ld: %u table entries held, settling %u, aligned %u",
+                state->reads.data[k].crossing, data & 0x3F, (data >> 6) & 1, (data >> 7) & 1);
+      }
       if ((data & state->reads.data[k].mask) != state->reads.data[k].data) {
         nd_error("readback source %u address 0x%05x (read in crossing %ld): data 0x%04x, expected "
                  "0x%04x in bits 0x%04x",
