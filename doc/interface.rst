@@ -527,6 +527,16 @@ lanes. The readback queue holds 16 entries. An entry that finds it full is
 dropped and counts ``READBACK_DROPPED``. Every other entry leaves on exactly
 one service frame.
 
+============= ========================================= =========================
+Source        Address                                   Data
+============= ========================================= =========================
+0 register    register address                          register value
+1 pixel       ``{row[8:0], pair[7:0]}``                 pixel 2j+1 byte, pixel 2j
+                                                        byte
+2 stored      ``{core column[5:0], core row[5:0]}``     core counter
+3 lost        ``{core column[5:0], core row[5:0]}``     core counter
+============= ========================================= =========================
+
 The content of a service frame is fixed when the lane chooses it, which is at
 the take of the lane's frame before it, and a readback entry leaves the queue
 at that moment. Readback entries therefore leave in the order in which the
@@ -539,16 +549,6 @@ frame in cycle 100 and gets A, and lane 0 chooses one in cycle 103 and gets B.
 If lane 0's serializer pulls before lane 2's, B is seen first. A receiver that
 needs the queue order sorts the readback frames by the take before each of
 them on its own lane. On one lane, readback frames are always in queue order.
-
-============= ========================================= =========================
-Source        Address                                   Data
-============= ========================================= =========================
-0 register    register address                          register value
-1 pixel       ``{row[8:0], pair[7:0]}``                 pixel 2j+1 byte, pixel 2j
-                                                        byte
-2 stored      ``{core column[5:0], core row[5:0]}``     core counter
-3 lost        ``{core column[5:0], core row[5:0]}``     core counter
-============= ========================================= =========================
 
 Lane count
 ~~~~~~~~~~
