@@ -664,22 +664,32 @@ void nd_model_edges(nd_epoch_t *state) {
 
   while (i < count) {
     int pixel = state->pixel_events.data[order[i]].pixel;
-    int disc = 0, forced = 0, config = 0, level = 0;
+    int disc = 0, forced = 0, config = 0, level = 0, raw = 0;
     long high_from = 0;
+    long mask_set_at = LONG_MIN;
     int hitor_config = 0;
     while (i < count && state->pixel_events.data[order[i]].pixel == pixel) {
       long crossing = state->pixel_events.data[order[i]].crossing;
-      int next;
+      int next, raw_before = raw;
       while (i < count && state->pixel_events.data[order[i]].pixel == pixel &&
              state->pixel_events.data[order[i]].crossing == crossing) {
         const nd_pixel_event_t *event = &state->pixel_events.data[order[i]];
         if (event->kind == 0) disc = event->value;
         if (event->kind == 1) forced++;
         if (event->kind == 2) forced--;
-        if (event->kind == 3) config = event->value;
+        if (event->kind == 3) {
+          if ((event->value >> 4) & 1 & ~(config >> 4)) mask_set_at = crossing;
+          config = event->value;
+        }
         i++;
       }
-      next = (disc || forced > 0) && !((config >> 4) & 1);
+      raw = disc || forced > 0;
+      next = raw && !((config >> 4) & 1);
+
+      /* The matrix may not have the new mask yet, so the edge may or may not be taken */
+      if (raw && !raw_before && !next && crossing - mask_set_at <= CONFIG_DELAY) {
+        add_edge(state, pixel, crossing, crossing + 1, 1);
+      }
       if (next && !level) {
         high_from = crossing;
         hitor_config = config;
