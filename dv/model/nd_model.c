@@ -548,6 +548,8 @@ void nd_model_option(const char *name, long value) {
   int counter;
   if (strcmp(name, "no_timeouts") == 0) {
     nd_options.no_timeouts = value != 0;
+  } else if (strcmp(name, "status_held_floor") == 0) {
+    nd_options.status_held_floor = value;
   } else if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 &&
              counter < ND_MONITORS) {
     nd_options.counter_floor[counter] = value;

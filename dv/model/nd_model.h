@@ -56,8 +56,9 @@ void nd_model_report(void);
 /* trim_o of one pixel as seen at the end of this crossing */
 void nd_model_trim(long crossing, int pixel, unsigned value);
 
-/* Scenario expectations: "no_timeouts" (1: a column-timeout token is an error)
-   and "counter_floor_K" (the last monitor frame of counter K shows at least this) */
+/* Scenario expectations: "no_timeouts" (1: a column-timeout token is an error),
+   "counter_floor_K" (the last monitor frame of counter K shows at least this) and
+   "status_held_floor" (every STATUS readback shows at least this many entries held) */
 void nd_model_option(const char *name, long value);
 
 /* Symbol with its check field, code in bits 2:0 and data in bits 8:0 */

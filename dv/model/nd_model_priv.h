@@ -319,6 +319,7 @@ long nd_model_column_change_after(const nd_epoch_t *epoch, int column, long from
 typedef struct {
   int no_timeouts;
   long counter_floor[ND_MONITORS];
+  long status_held_floor;
 } nd_options_t;
 
 extern nd_options_t nd_options;

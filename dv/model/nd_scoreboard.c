@@ -631,6 +631,12 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       if (source == 0 && address == 0x17) {
         nd_note("STATUS read in crossing %ld: %u table entries held, settling %u, aligned %u",
                 state->reads.data[k].crossing, data & 0x3F, (data >> 6) & 1, (data >> 7) & 1);
+        nd_check();
+        if ((long)(data & 0x3F) < nd_options.status_held_floor) {
+          nd_error("STATUS read in crossing %ld shows %u table entries held, the scenario needs "
+                   "at least %ld",
+                   state->reads.data[k].crossing, data & 0x3F, nd_options.status_held_floor);
+        }
       }
       if ((data & state->reads.data[k].mask) != state->reads.data[k].data) {
         nd_error("readback source %u address 0x%05x (read in crossing %ld): data 0x%04x, expected "

@@ -71,6 +71,7 @@
  *   check_trim            1: compare trim_o of every pixel with the model
  *   no_timeouts           1: a column-timeout token is an error
  *   counter_floor = K MIN the last monitor frame of counter K shows at least MIN (list)
+ *   status_held_floor     every STATUS readback shows at least this many entries held
  */
 
 #include "nd_stim.h"
@@ -202,6 +203,7 @@ static struct {
   int check_trim;
   int no_timeouts;
   long counter_floor[20];
+  int status_held_floor;
 } cfg;
 
 /* Lists from the scenario */
@@ -470,6 +472,7 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   NUMBER("max_cycles", cfg.max_cycles)
   NUMBER("check_trim", cfg.check_trim)
   NUMBER("no_timeouts", cfg.no_timeouts)
+  NUMBER("status_held_floor", cfg.status_held_floor)
 #undef NUMBER
 #undef SETTING
 
@@ -1012,6 +1015,7 @@ int nd_stim_value(const char *name) {
   if (strcmp(name, "inject_tot") == 0) return cfg.inject_tot;
   if (strcmp(name, "check_trim") == 0) return cfg.check_trim;
   if (strcmp(name, "no_timeouts") == 0) return cfg.no_timeouts;
+  if (strcmp(name, "status_held_floor") == 0) return cfg.status_held_floor;
   {
     int counter;
     if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 && counter < 20)

@@ -422,6 +422,8 @@ module tb_top;
     check_trim = nd_stim_value("check_trim");
     trim_checked = 'x;
     if (nd_stim_value("no_timeouts") != 0) tb_model_option("no_timeouts", 1);
+    if (nd_stim_value("status_held_floor") > 0)
+      tb_model_option("status_held_floor", nd_stim_value("status_held_floor"));
     for (int counter = 0; counter < 20; counter++) begin
       string name;
       name = $sformatf("counter_floor_%0d", counter);
