@@ -589,8 +589,12 @@ column's queued data, token state and matched slots are dropped without
 being counted (the resync itself is counted), and it restarts at the next tag
 the builder expects from it. That tag is taken when the resync is applied,
 not when it is requested. Every core of the column then gathers from exactly
-that tag on, because every earlier tag has closed and its slots were dropped. Table entries held for it are released. A resync counts
-``COLUMN_RESYNCS``. A disabled column takes no hits.
+that tag on, because every earlier tag has closed and its slots were dropped.
+Table entries held for it are released. A resync counts ``COLUMN_RESYNCS``. A
+disabled column takes no hits. The items dropped include readback items of
+pixel and core counter reads of that column that are still in its chain or
+end-of-column buffer, so those reads are not answered. A readback that has
+already reached the column's readback output is kept.
 
 
 Ordering and collision rules
@@ -646,6 +650,16 @@ Two lanes choose service frames close together      Entries go in the order of
                                                     first in one cycle. The
                                                     frames may be taken in the
                                                     other order.
+Reads in flight together                            Register reads enter the
+                                                    readback queue in command
+                                                    order. A pixel or core
+                                                    counter read enters when
+                                                    its item leaves the column,
+                                                    so it may come after later
+                                                    register reads, and reads
+                                                    of different cores come in
+                                                    any order. Reads of one
+                                                    core keep command order.
 =================================================== ===========================
 
 
