@@ -446,17 +446,17 @@ child pattern is sent as one codeword. The pattern is ``10`` for first child
 only, ``01`` for second child only and ``11`` for both. ``prefix_table``
 assigns the three codewords:
 
-=========== ========= ========= =========
-prefix_table  ``0``    ``10``    ``11``
-=========== ========= ========= =========
-0           01        10        11
-1           01        11        10
-2           10        01        11
-3           10        11        01
-4           11        01        10
-5           11        10        01
-6, 7        as 0
-=========== ========= ========= =========
+============ ====== ====== ======
+prefix_table ``0``  ``10`` ``11``
+============ ====== ====== ======
+0            01     10     11
+1            01     11     10
+2            10     01     11
+3            10     11     01
+4            11     01     10
+5            11     10     01
+6, 7         as 0
+============ ====== ====== ======
 
 With ToT on, the ToT of every hit pixel follows the map, 4 bits each, in the
 raw map's pixel order.
