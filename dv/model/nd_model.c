@@ -221,7 +221,7 @@ static void pixel_write(long crossing, unsigned data) {
 
 static void push_read(long crossing, unsigned source, unsigned address, unsigned data,
                       unsigned mask) {
-  nd_readback_t read = {crossing, source, address, data & mask, mask, 0};
+  nd_readback_t read = {crossing, source, address, data & mask, mask, 0, 0};
   ND_PUSH(epoch.reads, read);
 }
 

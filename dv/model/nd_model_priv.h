@@ -209,7 +209,8 @@ typedef struct {
   unsigned address;
   unsigned data;
   unsigned mask;   /* data bits with a known value */
-  int dropped;     /* 1 dropped with the queue full, -1 unknown (cut by a reset) */
+  int dropped;     /* 1 dropped, -1 unknown (cut by a reset, or a resync of its column) */
+  long proof;      /* crossing by which a drop had certainly happened */
 } nd_readback_t;
 
 typedef struct {

@@ -17,8 +17,11 @@ enum { RESYNC_APPLY_MARGIN = 32, DECIDE_DELAY = 6, COLUMN_REACH = 16, REG_RESYNC
 enum { HIT_REQUIRED, HIT_OPTIONAL, HIT_FULL_REGION, HIT_COLUMN_OFF };
 enum { MONITOR_BASE = 0x40, MON_HITS_LOST = 5, MON_HITS_STORED = 18, MON_READBACK_DROPPED = 19 };
 
-/* Crossings from a read command to its entry in the readback queue, at most */
-enum { REGISTER_READ_REACH = 64, MATRIX_READ_REACH = 200 };
+/* Crossings from a register read command to its entry in the readback queue, at most */
+enum { REGISTER_READ_REACH = 64 };
+
+/* Readback classes: register reads, then one per core (core column * 64 + core row) */
+enum { READ_CLASSES = 1 + 64 * 64 };
 
 /* Crossings around a counter read in which a leading edge may or may not be counted */
 enum { COUNT_MARGIN = 64 };
@@ -570,10 +573,9 @@ static void check_dropped_count(nd_epoch_t *state, nd_decoder_t *decoder, const 
     value = (long)(service->payload & 0xFFFFFFFFULL);
     for (long d = 0; d < state->reads.size; d++) {
       const nd_readback_t *read = &state->reads.data[d];
-      long reach = read->source == 0 ? REGISTER_READ_REACH : MATRIX_READ_REACH;
       if (read->dropped == 0 || read->crossing > service->crossing) continue;
       high++;
-      if (read->dropped > 0 && read->crossing + reach < service->chosen_crossing) low++;
+      if (read->dropped > 0 && read->proof < service->chosen_crossing) low++;
     }
     nd_check();
     if (value < low || value > high) {
@@ -583,11 +585,56 @@ static void check_dropped_count(nd_epoch_t *state, nd_decoder_t *decoder, const 
   }
 }
 
+/* Class of a read: 0 for a register, else 1 + core column * 64 + core row */
+static int read_class(const nd_epoch_t *state, unsigned source, unsigned address) {
+  int core_column, core_row;
+  if (source == 1) {
+    core_column = (int)(address & 0xFF) * 2 / 8;
+    core_row = (int)(address >> 8) / 8;
+  } else if (source == 2 || source == 3) {
+    core_column = (int)(address >> 6) & 0x3F;
+    core_row = (int)address & 0x3F;
+  } else {
+    return 0;
+  }
+  (void)state;
+  return 1 + core_column * 64 + core_row;
+}
+
+/* A resync of a core column may have been applied between two crossings: the column was
+   disabled, its enable changed, or one of its timeouts may have run into the second bound */
+static int resync_possible(const nd_epoch_t *state, const nd_decoder_t *decoder, int column,
+                           long from, long to) {
+  long resync_reach = (long)state->registers[REG_RESYNC_BOUND] * 64 / 12 + RESYNC_APPLY_MARGIN;
+  int level = 1;
+  for (long i = 0; i < state->column_changes.size; i++) {
+    const nd_column_change_t *change = &state->column_changes.data[i];
+    if (change->column != column) continue;
+    if (change->crossing < from - COLUMN_REACH) {
+      level = change->enable;
+    } else if (change->crossing <= to && change->enable != level) {
+      return 1;
+    }
+  }
+  if (!level) return 1;
+  for (long i = 0; i < decoder->items.size; i++) {
+    const nd_item_t *item = &decoder->items.data[i];
+    if (item->epoch != state->index || item->kind != ND_ITEM_EVENT) continue;
+    if (item->last_crossing + resync_reach < from) continue;
+    for (long t = 0; t < item->timeouts.size; t++) {
+      if (item->timeouts.data[t] == column) return 1;
+    }
+  }
+  return 0;
+}
+
 /* Readback and monitor service frames */
 static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
-  long next = 0;
   long count = decoder->services.size;
   long *order = malloc((size_t)(count + 1) * sizeof(long));
+  long *class_next = calloc(READ_CLASSES, sizeof(long));
+  char *answered = calloc((size_t)state->reads.size + 1, 1);
+  long unanswered = 0, first_unanswered = -1;
   for (long i = 0; i < count; i++) order[i] = i;
   sort_services = decoder->services.data;
   if (count > 1) qsort(order, (size_t)count, sizeof(long), compare_choice);
@@ -612,15 +659,23 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       unsigned source = (unsigned)(payload >> 52) & 0xF;
       unsigned address = (unsigned)(payload >> 32) & 0xFFFFF;
       unsigned data = (unsigned)payload & 0xFFFF;
+      int class = read_class(state, source, address);
       long k;
       stats.readbacks++;
       if (((payload >> 16) & 0xFFFF) != 0) {
         nd_error("lane %d crossing %ld: readback frame 0x%016llx with nonzero bits 31:16",
                  service->lane, service->crossing, payload);
       }
-      /* Entries leave in order; a skipped one was dropped with the queue full */
-      for (k = next; k < state->reads.size; k++) {
+
+      /* Register reads leave in command order, and so do the reads of one core. A skipped
+         read was dropped with the queue full, or lost in a resync of its column. */
+      for (k = class_next[class]; k < state->reads.size; k++) {
         const nd_readback_t *read = &state->reads.data[k];
+        if (read_class(state, read->source, read->address) != class) continue;
+        if (read->crossing > service->chosen_crossing) {
+          k = state->reads.size;
+          break;
+        }
         if (read->source == source && read->address == address) break;
       }
       if (k == state->reads.size) {
@@ -644,18 +699,56 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
                  source, address, state->reads.data[k].crossing, data, state->reads.data[k].data,
                  state->reads.data[k].mask);
       }
-      for (long d = next; d < k; d++) state->reads.data[d].dropped = 1;
-      next = k + 1;
+      for (long d = class_next[class]; d < k; d++) {
+        nd_readback_t *read = &state->reads.data[d];
+        if (read_class(state, read->source, read->address) != class) continue;
+        if (class == 0) {
+          read->dropped = 1;
+          read->proof = read->crossing + REGISTER_READ_REACH;
+          if (service->chosen_crossing < read->proof) read->proof = service->chosen_crossing;
+        } else {
+          read->dropped = resync_possible(state, decoder, (class - 1) / 64, read->crossing,
+                                          service->chosen_crossing)
+                              ? -1
+                              : 1;
+          read->proof = service->chosen_crossing;
+        }
+      }
+      answered[k] = 1;
+      class_next[class] = k + 1;
     }
   }
-  for (long d = next; d < state->reads.size; d++) state->reads.data[d].dropped = cut ? -1 : 0;
-  check_dropped_count(state, decoder, order, count);
-  free(order);
-  if (!cut && next < state->reads.size) {
-    nd_error("%ld register reads never came back (first: source %u address 0x%05x)",
-             state->reads.size - next, state->reads.data[next].source,
-             state->reads.data[next].address);
+
+  /* Reads with no readback after them in their class */
+  for (long d = 0; d < state->reads.size; d++) {
+    nd_readback_t *read = &state->reads.data[d];
+    int class = read_class(state, read->source, read->address);
+    if (answered[d] || d < class_next[class]) continue;
+    read->dropped = 0;
+    if (cut) {
+      read->dropped = -1;
+    } else if (class > 0 && resync_possible(state, decoder, (class - 1) / 64, read->crossing,
+                                            state->end)) {
+      read->dropped = -1;
+      nd_note("read of source %u address 0x%05x in crossing %ld not answered, its column may "
+              "have been resynced",
+              read->source, read->address, read->crossing);
+    } else {
+      if (first_unanswered < 0) first_unanswered = d;
+      unanswered++;
+    }
   }
+  check_dropped_count(state, decoder, order, count);
+  nd_check();
+  if (unanswered > 0) {
+    nd_error("%ld reads never came back (first: source %u address 0x%05x in crossing %ld)",
+             unanswered, state->reads.data[first_unanswered].source,
+             state->reads.data[first_unanswered].address,
+             state->reads.data[first_unanswered].crossing);
+  }
+  free(order);
+  free(class_next);
+  free(answered);
 }
 
 void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {

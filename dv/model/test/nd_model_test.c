@@ -179,7 +179,8 @@ static int run_scenario(int fault) {
     send_stream(4, items, 1, 1190);
   }
 
-  /* Readback of TRIG_LATENCY, then BAD_CHECK low half */
+  /* Readback of TRIG_LATENCY, then BAD_CHECK low half, chosen after the reads */
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 1249);
   send_payload(ND_SYNC_CONTROL,
                (unsigned long long)ND_BLOCK_READBACK << 56 | 0ULL << 52 | 1ULL << 32 |
                    (fault == FAULT_READBACK ? 499 : 500),
@@ -243,12 +244,126 @@ static int run_readback_order(int fault) {
   return errors;
 }
 
+/*
+ * Matrix readback order on one lane. Commands, in order: core counter reads of
+ * core (column 0, row 0), stored then lost, reads of TRIG_LATENCY and
+ * TRIG_WINDOW, then a stored read of core (column 1, row 0). The clean order
+ * lets the register reads and core 1 overtake core 0. With a resync, core 0's
+ * lost read may go unanswered.
+ */
+enum {
+  MATRIX_CLEAN,
+  MATRIX_RESYNC_CLEAN,
+  MATRIX_ONE_CORE_SWAPPED,
+  MATRIX_REGISTERS_SWAPPED,
+  MATRIX_BEFORE_COMMAND,
+  MATRIX_UNANSWERED,
+  MATRIX_COUNT
+};
+
+static const char *const matrix_name[MATRIX_COUNT] = {
+    "none", "read lost in a resync", "reads of one core swapped", "register reads swapped",
+    "readback before its read", "read lost with no resync"};
+
+static void queue_symbol(unsigned *symbols, int *count, unsigned code, unsigned data) {
+  symbols[(*count)++] = nd_model_make_symbol(code, data);
+}
+
+static void queue_write(unsigned *symbols, int *count, unsigned address, unsigned value) {
+  queue_symbol(symbols, count, 5, CHIP << 6 | address >> 2);
+  queue_symbol(symbols, count, 0, (address & 3) << 7 | (value >> 9 & 0x7F));
+  queue_symbol(symbols, count, 0, value & 0x1FF);
+}
+
+static void queue_read(unsigned *symbols, int *count, unsigned address) {
+  queue_symbol(symbols, count, 6, CHIP << 6 | address >> 2);
+  queue_symbol(symbols, count, 0, (address & 3) << 7);
+}
+
+static unsigned long long readback(unsigned source, unsigned address, unsigned data) {
+  return (unsigned long long)ND_BLOCK_READBACK << 56 | (unsigned long long)source << 52 |
+         (unsigned long long)address << 32 | data;
+}
+
+static int run_matrix_order(int fault) {
+  unsigned symbols[64];
+  int count = 0;
+  unsigned long long frames[8];
+  int frame_count = 0;
+  unsigned long long core0_stored = readback(2, 0x000, 0), core0_lost = readback(3, 0x000, 0);
+  unsigned long long core1_stored = readback(2, 0x040, 0);
+  unsigned long long latency = readback(0, 0x01, 500), window = readback(0, 0x02, 0);
+  int errors;
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+
+  queue_write(symbols, &count, 0x14, 0x000);
+  queue_write(symbols, &count, 0x15, 0);
+  queue_write(symbols, &count, 0x15, 1);
+  queue_read(symbols, &count, 0x01);
+  queue_read(symbols, &count, 0x02);
+  queue_write(symbols, &count, 0x14, 0x001);
+  queue_write(symbols, &count, 0x15, 0);
+  if (fault == MATRIX_RESYNC_CLEAN) {
+    queue_write(symbols, &count, 0x09, 0xFFFE);
+    queue_write(symbols, &count, 0x09, 0xFFFF);
+  }
+
+  /* Commands from crossing 100, done by crossing 100 + 4 * 28 */
+  for (long s = 4, next = 0; s < 500; s += 4) {
+    if (s >= 100 && next < count) {
+      nd_model_symbol(s, symbols[next++]);
+    } else {
+      symbol(s, 4, 0);
+    }
+  }
+  if (fault == MATRIX_BEFORE_COMMAND) {
+    send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 110);
+    send_payload(ND_SYNC_CONTROL, core1_stored, 111);
+  }
+
+  /* Readbacks after every command, each chosen at the take before it */
+  if (fault == MATRIX_REGISTERS_SWAPPED) {
+    frames[frame_count++] = window;
+    frames[frame_count++] = latency;
+  } else {
+    frames[frame_count++] = latency;
+    frames[frame_count++] = window;
+  }
+  if (fault != MATRIX_BEFORE_COMMAND) frames[frame_count++] = core1_stored;
+  if (fault == MATRIX_ONE_CORE_SWAPPED) {
+    frames[frame_count++] = core0_lost;
+    frames[frame_count++] = core0_stored;
+  } else {
+    frames[frame_count++] = core0_stored;
+    if (fault != MATRIX_RESYNC_CLEAN && fault != MATRIX_UNANSWERED)
+      frames[frame_count++] = core0_lost;
+  }
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 300);
+  for (int f = 0; f < frame_count; f++) send_payload(ND_SYNC_CONTROL, frames[f], 301 + f);
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 490);
+
+  errors = nd_model_finish();
+  printf("matrix readback order with fault '%s': %d errors, %ld checks\n", matrix_name[fault],
+         errors, nd_model_checks());
+  return errors;
+}
+
 int main(void) {
   expect(run_readback_order(ORDER_CLEAN) == 0, "readbacks in choice order must pass");
   for (int fault = 1; fault < ORDER_COUNT; fault++) {
     char what[96];
     snprintf(what, sizeof(what), "readback fault '%s' must be reported", order_name[fault]);
     expect(run_readback_order(fault) > 0, what);
+  }
+
+  expect(run_matrix_order(MATRIX_CLEAN) == 0, "matrix reads overtaking across cores must pass");
+  expect(run_matrix_order(MATRIX_RESYNC_CLEAN) == 0,
+         "a matrix read lost in a resync of its column must pass");
+  for (int fault = MATRIX_ONE_CORE_SWAPPED; fault < MATRIX_COUNT; fault++) {
+    char what[96];
+    snprintf(what, sizeof(what), "matrix readback fault '%s' must be reported", matrix_name[fault]);
+    expect(run_matrix_order(fault) > 0, what);
   }
 
   int clean = run_scenario(FAULT_NONE);
