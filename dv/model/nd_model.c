@@ -96,6 +96,7 @@ static void free_epoch(void) {
   ND_FREE(epoch.injections_seen);
   ND_FREE(epoch.unaligned);
   ND_FREE(epoch.mask_writes);
+  ND_FREE(epoch.upsets);
   for (int k = 0; k < ND_MONITORS; k++) ND_FREE(epoch.counted[k]);
   ND_FREE(epoch.edges);
   ND_FREE(epoch.groups);
@@ -550,12 +551,22 @@ void nd_model_option(const char *name, long value) {
     nd_options.no_timeouts = value != 0;
   } else if (strcmp(name, "status_held_floor") == 0) {
     nd_options.status_held_floor = value;
+  } else if (strcmp(name, "overtake_floor") == 0) {
+    nd_options.overtake_floor = value;
+  } else if (strcmp(name, "exact_counters") == 0) {
+    nd_options.exact_counters = value != 0;
   } else if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 &&
              counter < ND_MONITORS) {
     nd_options.counter_floor[counter] = value;
   } else {
     nd_error("unknown model option '%s'", name);
   }
+}
+
+void nd_model_upset(long crossing, int column) {
+  seen_crossing(crossing);
+  ND_PUSH(epoch.upsets, crossing);
+  ND_PUSH(epoch.upsets, (long)column);
 }
 
 long nd_model_column_change_after(const nd_epoch_t *state, int column, long from, int *enable) {

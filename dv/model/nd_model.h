@@ -56,9 +56,16 @@ void nd_model_report(void);
 /* trim_o of one pixel as seen at the end of this crossing */
 void nd_model_trim(long crossing, int pixel, unsigned value);
 
+/* The token state of a core in this core column was cleared in this crossing, so the token
+   it held is lost */
+void nd_model_upset(long crossing, int column);
+
 /* Scenario expectations: "no_timeouts" (1: a column-timeout token is an error),
    "counter_floor_K" (the last monitor frame of counter K shows at least this) and
-   "status_held_floor" (every STATUS readback shows at least this many entries held) */
+   "status_held_floor" (every STATUS readback shows at least this many entries held) and
+   "overtake_floor" (at least this many register and as many matrix readbacks leave ahead of
+   an earlier matrix read of another core) and "exact_counters" (1: every read of
+   HITS_LOST, COLUMN_TIMEOUTS and COLUMN_RESYNCS must be predicted exactly) */
 void nd_model_option(const char *name, long value);
 
 /* Symbol with its check field, code in bits 2:0 and data in bits 8:0 */

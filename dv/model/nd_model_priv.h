@@ -291,6 +291,7 @@ typedef struct {
   ND_VEC(nd_injection_t) injections_seen;
   ND_VEC(long) unaligned;  /* pairs: from, to */
   ND_VEC(long) mask_writes;  /* pairs: crossing, pixel */
+  ND_VEC(long) upsets;  /* pairs: crossing, core column of a forced token loss */
   ND_VEC(long) counted[ND_MONITORS];
   ND_VEC(nd_edge_t) edges;
   ND_VEC(nd_group_t) groups;
@@ -321,6 +322,8 @@ typedef struct {
   int no_timeouts;
   long counter_floor[ND_MONITORS];
   long status_held_floor;
+  long overtake_floor;
+  int exact_counters;
 } nd_options_t;
 
 extern nd_options_t nd_options;

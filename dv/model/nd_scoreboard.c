@@ -15,7 +15,17 @@ enum { RESYNC_APPLY_MARGIN = 32, DECIDE_DELAY = 6, COLUMN_REACH = 16, REG_RESYNC
 /* Expected hit kinds: required, optional, lost in a full region, or taken after its column was
    disabled */
 enum { HIT_REQUIRED, HIT_OPTIONAL, HIT_FULL_REGION, HIT_COLUMN_OFF };
-enum { MONITOR_BASE = 0x40, MON_HITS_LOST = 5, MON_HITS_STORED = 18, MON_READBACK_DROPPED = 19 };
+enum {
+  MONITOR_BASE = 0x40,
+  MON_HITS_LOST = 5,
+  MON_COLUMN_TIMEOUTS = 6,
+  MON_COLUMN_RESYNCS = 7,
+  MON_HITS_STORED = 18,
+  MON_READBACK_DROPPED = 19
+};
+
+/* Crossings from a read command to the moment its counter value is taken, at most */
+enum { COUNTER_READ_REACH = 4 };
 
 /* Crossings from a register read command to its entry in the readback queue, at most */
 enum { REGISTER_READ_REACH = 64 };
@@ -46,6 +56,8 @@ static struct {
   long readbacks;
   long hit_counter_reads;
   long core_counter_reads;
+  long register_overtakes;
+  long core_overtakes;
   long expected_kind[HIT_COLUMN_OFF + 1];
 } stats;
 
@@ -513,6 +525,165 @@ static void predict_hit_counters(nd_epoch_t *state) {
   }
 }
 
+/*
+ * Column-timeout tokens against the token upsets of the scenario. A lost token
+ * leaves its tag and every later one waiting on that column, so events time out
+ * there until the second bound resyncs the column. Every token must follow an
+ * upset of its column and come before that resync, and every upset must cost
+ * at least one token.
+ */
+typedef struct {
+  long tokens;
+  long first_last;  /* last crossing of the first event with a token for the upset */
+} upset_effect_t;
+
+static upset_effect_t *trace_upsets(nd_epoch_t *state, nd_decoder_t *decoder, int cut,
+                                    long *unexplained) {
+  long upsets = state->upsets.size / 2;
+  long resync_reach = (long)state->registers[REG_RESYNC_BOUND] * 64 / 12 + RESYNC_APPLY_MARGIN;
+  upset_effect_t *effect = calloc((size_t)upsets + 1, sizeof(upset_effect_t));
+  *unexplained = 0;
+  for (long u = 0; u < upsets; u++) effect[u].first_last = LONG_MAX;
+
+  for (long j = 0; j < state->triggers.size; j++) {
+    const nd_trigger_t *trigger = &state->triggers.data[j];
+    const nd_item_t *item;
+    if (!trigger->accepted || trigger->item < 0) continue;
+    item = &decoder->items.data[trigger->item];
+    for (long t = 0; t < item->timeouts.size; t++) {
+      int column = item->timeouts.data[t];
+      long found = -1;
+      for (long u = 0; u < upsets && found < 0; u++) {
+        long crossing = state->upsets.data[2 * u];
+        if (state->upsets.data[2 * u + 1] != column || item->last_crossing < crossing) continue;
+        if (effect[u].first_last != LONG_MAX &&
+            trigger->arrival > effect[u].first_last + resync_reach)
+          continue;
+        found = u;
+      }
+      if (found < 0) {
+        (*unexplained)++;
+        if (upsets > 0) {
+          nd_check();
+          nd_error("event of trigger crossing %ld (tag 0x%02x): column-timeout token for column "
+                   "%d, which no token upset explains",
+                   trigger->crossing, item->ext_tag, column);
+        }
+        continue;
+      }
+      effect[found].tokens++;
+      if (effect[found].first_last == LONG_MAX) effect[found].first_last = item->last_crossing;
+    }
+  }
+
+  for (long u = 0; u < upsets; u++) {
+    if (cut) continue;
+    nd_check();
+    if (effect[u].tokens == 0) {
+      nd_error("token upset in column %ld at crossing %ld cost no column-timeout token",
+               state->upsets.data[2 * u + 1], state->upsets.data[2 * u]);
+    } else {
+      nd_note("token upset in column %ld at crossing %ld: %ld column-timeout tokens, the first "
+              "in an event that left in crossing %ld",
+              state->upsets.data[2 * u + 1], state->upsets.data[2 * u], effect[u].tokens,
+              effect[u].first_last);
+    }
+  }
+  return effect;
+}
+
+/* COLUMN_TIMEOUTS and COLUMN_RESYNCS reads: timeouts from the tokens seen, resyncs from the
+   enable changes and the upsets, exact while no timeout or resync can be near the read */
+static void predict_column_counters(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
+  long unexplained;
+  long upsets = state->upsets.size / 2;
+  long resync_reach = (long)state->registers[REG_RESYNC_BOUND] * 64 / 12 + RESYNC_APPLY_MARGIN;
+  upset_effect_t *effect = trace_upsets(state, decoder, cut, &unexplained);
+  int counters[2] = {MON_COLUMN_TIMEOUTS, MON_COLUMN_RESYNCS};
+  unsigned holding[2] = {0, 0};
+  int known[2] = {0, 0};
+
+  for (long k = 0; k < state->reads.size; k++) {
+    nd_readback_t *read = &state->reads.data[k];
+    for (int c = 0; c < 2; c++) {
+      unsigned low = MONITOR_BASE + 2 * (unsigned)counters[c];
+      long value = 0;
+      if (read->source != 0 || (read->address != low && read->address != low + 1)) continue;
+      if (read->address == low + 1) {
+        if (known[c]) {
+          read->data = holding[c];
+          read->mask = 0xFFFF;
+        }
+        continue;
+      }
+      known[c] = read->crossing < state->monitor_clear;
+      if (counters[c] == MON_COLUMN_TIMEOUTS) {
+        for (long j = 0; j < state->triggers.size && known[c]; j++) {
+          const nd_trigger_t *trigger = &state->triggers.data[j];
+          const nd_item_t *item;
+          if (!trigger->accepted || trigger->item < 0) continue;
+          item = &decoder->items.data[trigger->item];
+          if (item->timeouts.size == 0) continue;
+          if (item->last_crossing < read->crossing) {
+            value += item->timeouts.size;
+          } else if (trigger->arrival <= read->crossing + COUNTER_READ_REACH) {
+            known[c] = 0;
+          }
+        }
+      } else {
+        int columns = state->cols / 8;
+        int *level = malloc((size_t)columns * sizeof(int));
+        for (int column = 0; column < columns; column++) level[column] = 1;
+        if (unexplained > 0) known[c] = 0;
+        for (long i = 0; i < state->column_changes.size && known[c]; i++) {
+          const nd_column_change_t *change = &state->column_changes.data[i];
+          if (change->column >= columns || change->enable == level[change->column]) continue;
+          level[change->column] = change->enable;
+          if (change->crossing + COLUMN_REACH < read->crossing) {
+            value++;
+          } else if (change->crossing <= read->crossing + COLUMN_REACH) {
+            known[c] = 0;
+          }
+        }
+        free(level);
+        for (long u = 0; u < upsets && known[c]; u++) {
+          if (effect[u].tokens == 0 || state->upsets.data[2 * u] >= read->crossing) continue;
+          if (effect[u].first_last + resync_reach < read->crossing) {
+            value++;
+          } else {
+            known[c] = 0;
+          }
+        }
+      }
+      if (known[c]) {
+        read->data = (unsigned)value & 0xFFFF;
+        read->mask = 0xFFFF;
+        holding[c] = (unsigned)(value >> 16) & 0xFFFF;
+      }
+    }
+  }
+  free(effect);
+}
+
+/* Reads of the counters the scenario needs exact */
+static void require_exact_counters(const nd_epoch_t *state) {
+  const int counters[3] = {MON_HITS_LOST, MON_COLUMN_TIMEOUTS, MON_COLUMN_RESYNCS};
+  if (!nd_options.exact_counters) return;
+  for (long k = 0; k < state->reads.size; k++) {
+    const nd_readback_t *read = &state->reads.data[k];
+    for (int c = 0; c < 3; c++) {
+      unsigned low = MONITOR_BASE + 2 * (unsigned)counters[c];
+      if (read->source != 0 || (read->address != low && read->address != low + 1)) continue;
+      nd_check();
+      if (read->mask != 0xFFFF) {
+        nd_error("read of monitor counter %d in crossing %ld cannot be predicted exactly, which "
+                 "the scenario needs",
+                 counters[c], read->crossing);
+      }
+    }
+  }
+}
+
 /* Service frames in the order the lanes chose them, lowest lane first on a tie */
 static const nd_service_t *sort_services;
 
@@ -634,6 +805,7 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   long *order = malloc((size_t)(count + 1) * sizeof(long));
   long *class_next = calloc(READ_CLASSES, sizeof(long));
   char *answered = calloc((size_t)state->reads.size + 1, 1);
+  long *rank = calloc((size_t)state->reads.size + 1, sizeof(long));
   long unanswered = 0, first_unanswered = -1;
   for (long i = 0; i < count; i++) order[i] = i;
   sort_services = decoder->services.data;
@@ -715,7 +887,24 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
         }
       }
       answered[k] = 1;
+      rank[k] = n;
       class_next[class] = k + 1;
+    }
+  }
+
+  /* Readbacks that left ahead of an earlier matrix read of another core */
+  for (long k = 0; k < state->reads.size; k++) {
+    int class = read_class(state, state->reads.data[k].source, state->reads.data[k].address);
+    if (!answered[k]) continue;
+    for (long j = 0; j < k; j++) {
+      int earlier = read_class(state, state->reads.data[j].source, state->reads.data[j].address);
+      if (!answered[j] || earlier == 0 || earlier == class || rank[j] < rank[k]) continue;
+      if (class == 0) {
+        stats.register_overtakes++;
+      } else {
+        stats.core_overtakes++;
+      }
+      break;
     }
   }
 
@@ -736,6 +925,8 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
     } else {
       if (first_unanswered < 0) first_unanswered = d;
       unanswered++;
+      nd_note("read of source %u address 0x%05x in crossing %ld not answered", read->source,
+              read->address, read->crossing);
     }
   }
   check_dropped_count(state, decoder, order, count);
@@ -749,6 +940,7 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   free(order);
   free(class_next);
   free(answered);
+  free(rank);
 }
 
 void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
@@ -773,6 +965,8 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   check_injections(state);
   predict_hit_counters(state);
   predict_core_counters(state);
+  predict_column_counters(state, decoder, cut);
+  require_exact_counters(state);
   check_services(state, decoder, cut);
 }
 
@@ -811,6 +1005,8 @@ void nd_scoreboard_stats(FILE *out) {
   fprintf(out, "readback frames        %ld\n", stats.readbacks);
   fprintf(out, "hit counter reads      %ld compared exactly\n", stats.hit_counter_reads);
   fprintf(out, "core counter reads     %ld compared exactly\n", stats.core_counter_reads);
+  fprintf(out, "readbacks ahead of an earlier matrix read  %ld register, %ld of another core\n",
+          stats.register_overtakes, stats.core_overtakes);
   for (int k = 0; k < ND_MONITORS; k++) {
     if (stats.monitor_seen[k]) fprintf(out, "monitor %-2d last value %ld\n", k, stats.monitor[k]);
   }
@@ -818,6 +1014,15 @@ void nd_scoreboard_stats(FILE *out) {
 
 /* Counters the scenario must have moved, from the last monitor frame of each */
 void nd_scoreboard_final(void) {
+  if (nd_options.overtake_floor > 0) {
+    nd_check();
+    if (stats.register_overtakes < nd_options.overtake_floor ||
+        stats.core_overtakes < nd_options.overtake_floor) {
+      nd_error("%ld register and %ld matrix readbacks left ahead of an earlier matrix read of "
+               "another core, the scenario expects at least %ld of each",
+               stats.register_overtakes, stats.core_overtakes, nd_options.overtake_floor);
+    }
+  }
   for (int k = 0; k < ND_MONITORS; k++) {
     if (nd_options.counter_floor[k] <= 0) continue;
     nd_check();

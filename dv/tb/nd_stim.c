@@ -72,6 +72,14 @@
  *   no_timeouts           1: a column-timeout token is an error
  *   counter_floor = K MIN the last monitor frame of counter K shows at least MIN (list)
  *   status_held_floor     every STATUS readback shows at least this many entries held
+ *   overtake_floor        at least this many register and as many pixel or core counter
+ *                         readbacks leave ahead of an earlier read of another core
+ *   exact_counters        1: every read of HITS_LOST, COLUMN_TIMEOUTS and COLUMN_RESYNCS
+ *                         must be predicted exactly
+ *
+ * Faults:
+ *   token_upset = X       from crossing X on, the first time the upset core of the
+ *                         testbench holds a token, its token state is cleared
  */
 
 #include "nd_stim.h"
@@ -204,6 +212,10 @@ static struct {
   int no_timeouts;
   long counter_floor[20];
   int status_held_floor;
+  int overtake_floor;
+  int exact_counters;
+  int has_token_upset;
+  long token_upset;
 } cfg;
 
 /* Lists from the scenario */
@@ -473,6 +485,9 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   NUMBER("check_trim", cfg.check_trim)
   NUMBER("no_timeouts", cfg.no_timeouts)
   NUMBER("status_held_floor", cfg.status_held_floor)
+  NUMBER("overtake_floor", cfg.overtake_floor)
+  NUMBER("exact_counters", cfg.exact_counters)
+  SETTING("token_upset", cfg.has_token_upset, cfg.token_upset)
 #undef NUMBER
 #undef SETTING
 
@@ -1016,6 +1031,12 @@ int nd_stim_value(const char *name) {
   if (strcmp(name, "check_trim") == 0) return cfg.check_trim;
   if (strcmp(name, "no_timeouts") == 0) return cfg.no_timeouts;
   if (strcmp(name, "status_held_floor") == 0) return cfg.status_held_floor;
+  if (strcmp(name, "overtake_floor") == 0) return cfg.overtake_floor;
+  if (strcmp(name, "exact_counters") == 0) return cfg.exact_counters;
+  if (strcmp(name, "build_timeout") == 0) return cfg.has_build_timeout ? cfg.build_timeout : 4095;
+  if (strcmp(name, "resync_bound") == 0) return cfg.has_resync_bound ? cfg.resync_bound : 1024;
+  if (strcmp(name, "token_upset") == 0)
+    return cfg.has_token_upset ? (int)(traffic_start + cfg.token_upset) : -1;
   {
     int counter;
     if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 && counter < 20)

@@ -49,6 +49,8 @@ void tb_model_trim(int64_t crossing, int pixel, int value) {
 
 void tb_model_option(const char *name, int value) { nd_model_option(name, (long)value); }
 
+void tb_model_upset(int64_t crossing, int column) { nd_model_upset((long)crossing, column); }
+
 #ifdef __cplusplus
 }
 #endif

@@ -12,6 +12,18 @@
 `define TB_COLS 16
 `endif
 
+// Chain stage and token state of the core that a token_upset line of the
+// scenario upsets, core column 1 and core row 1, which every build size has
+`ifndef TB_TOKEN_CHAIN
+`define TB_TOKEN_CHAIN tb_top.u_dut.u_matrix.gen_column[1].u_column.gen_core[1].u_core.u_ctrl.u_chain
+`endif
+`ifndef TB_TOKEN_STATE
+`define TB_TOKEN_STATE `TB_TOKEN_CHAIN.holding_q
+`endif
+`ifndef TB_TOKEN_COLUMN
+`define TB_TOKEN_COLUMN 1
+`endif
+
 module tb_top;
 
   import nd_pkg::*;
@@ -85,6 +97,10 @@ module tb_top;
   import "DPI-C" function void tb_model_option(
     input string name,
     input int value
+  );
+  import "DPI-C" function void tb_model_upset(
+    input longint crossing,
+    input int column
   );
 
   // Chip ports
@@ -162,6 +178,7 @@ module tb_top;
   int quiet;
   int end_crossing;
   bit started;
+  bit upset_done;
   bit hold;
   int cycles_since_release;
   int frame_dump;
@@ -278,6 +295,37 @@ module tb_top;
   `ND_ASSERT_KNOWN(inject_known, inject, clk, rst_n)
   `ND_ASSERT(inject_low_in_reset, !rst_n |-> inject == '0, clk, 1'b1)
 
+  // Token upset
+  // From the scenario's crossing on, the first time the core holds a token its
+  // token state is cleared between two clock edges, as an upset would, so the
+  // token it held is lost. The core's own assertions see an illegal state until
+  // the column is resynced, so they are off from the upset until the second
+  // bound and the resync must have run, and on again after that.
+`ifndef TB_STANDIN
+  initial begin : token_upset
+    int upset_crossing;
+    int settle_cycles;
+    wait (started);
+    upset_crossing = nd_stim_value("token_upset");
+    if (upset_crossing >= 0) begin
+      settle_cycles = nd_stim_value("build_timeout") + 64 * nd_stim_value("resync_bound") +
+          64 * CyclesPerCrossing;
+      wait (crossing >= longint'(upset_crossing));
+      do @(negedge clk); while (`TB_TOKEN_STATE !== 1'b1 || !rst_n);
+      $assertoff(0, `TB_TOKEN_CHAIN);
+      force `TB_TOKEN_STATE = 1'b0;
+      #0.1 release `TB_TOKEN_STATE;
+      tb_model_upset(crossing, `TB_TOKEN_COLUMN);
+      $display("tb: token state of core column %0d upset in crossing %0d (cycle %0d)",
+               `TB_TOKEN_COLUMN, crossing, cycle);
+      upset_done = 1'b1;
+      repeat (settle_cycles) @(posedge clk);
+      $asserton(0, `TB_TOKEN_CHAIN);
+      $display("tb: assertions of the upset core on again in crossing %0d", crossing);
+    end
+  end
+`endif
+
   // Command and front-end models, one crossing at a time
   task automatic run_crossing(input longint number);
     int symbol;
@@ -356,6 +404,10 @@ module tb_top;
     $display("tb: %0d cycles, %0d crossings, %0d injections seen", cycle, crossing, injections);
     for (int lane = 0; lane < NumLanes; lane++)
       $display("tb: lane %0d took %0d frames, %0d data", lane, frames[lane], data_frames[lane]);
+    if (nd_stim_value("token_upset") >= 0 && !upset_done) begin
+      $error("the token upset of the scenario was never applied: the core held no token");
+      errors++;
+    end
     model_errors = tb_model_finish();
     checks = tb_model_checks();
     tb_model_stats();
@@ -376,6 +428,7 @@ module tb_top;
     longint number;
 
     started = 1'b0;
+    upset_done = 1'b0;
     rst_n = 1'b0;
     cmd_valid = 1'b0;
     cmd_symbol = '0;
@@ -424,6 +477,9 @@ module tb_top;
     if (nd_stim_value("no_timeouts") != 0) tb_model_option("no_timeouts", 1);
     if (nd_stim_value("status_held_floor") > 0)
       tb_model_option("status_held_floor", nd_stim_value("status_held_floor"));
+    if (nd_stim_value("overtake_floor") > 0)
+      tb_model_option("overtake_floor", nd_stim_value("overtake_floor"));
+    if (nd_stim_value("exact_counters") != 0) tb_model_option("exact_counters", 1);
     for (int counter = 0; counter < 20; counter++) begin
       string name;
       name = $sformatf("counter_floor_%0d", counter);
