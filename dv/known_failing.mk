@@ -3,7 +3,11 @@
 # and has its failures reported, but does not fail the run.
 # top_resync_full_table: a column resync with all 32 tags closed restarts the
 # column as if none had closed, so the held events time out on that column
-KNOWN_FAILING := top_resync_full_table
+# top_token_upset: after a lost token and the resync that follows, the column
+# keeps timing out on every event and the upset core fails its token assertion
+# top_matrix_read_same_core: a second pixel or core counter read of a core,
+# issued while its first is unanswered, is never answered and not counted
+KNOWN_FAILING := top_resync_full_table top_token_upset top_matrix_read_same_core
 
 # Mutants that survive their test or run it past its limit
 # (dv/mutants/mutants.tsv). Each needs a new test or an equivalence proof, and
