@@ -58,6 +58,7 @@ static struct {
   long core_counter_reads;
   long register_overtakes;
   long core_overtakes;
+  long column_counter_reads;
   long expected_kind[HIT_COLUMN_OFF + 1];
 } stats;
 
@@ -613,6 +614,7 @@ static void predict_column_counters(nd_epoch_t *state, nd_decoder_t *decoder, in
         if (known[c]) {
           read->data = holding[c];
           read->mask = 0xFFFF;
+          stats.column_counter_reads++;
         }
         continue;
       }
@@ -659,6 +661,7 @@ static void predict_column_counters(nd_epoch_t *state, nd_decoder_t *decoder, in
         read->data = (unsigned)value & 0xFFFF;
         read->mask = 0xFFFF;
         holding[c] = (unsigned)(value >> 16) & 0xFFFF;
+        stats.column_counter_reads++;
       }
     }
   }
@@ -1005,6 +1008,7 @@ void nd_scoreboard_stats(FILE *out) {
   fprintf(out, "readback frames        %ld\n", stats.readbacks);
   fprintf(out, "hit counter reads      %ld compared exactly\n", stats.hit_counter_reads);
   fprintf(out, "core counter reads     %ld compared exactly\n", stats.core_counter_reads);
+  fprintf(out, "timeout, resync reads  %ld compared exactly\n", stats.column_counter_reads);
   fprintf(out, "readbacks ahead of an earlier matrix read  %ld register, %ld of another core\n",
           stats.register_overtakes, stats.core_overtakes);
   for (int k = 0; k < ND_MONITORS; k++) {

@@ -349,6 +349,85 @@ static int run_matrix_order(int fault) {
   return errors;
 }
 
+/*
+ * A token upset in core column 1 at crossing 590, with RESYNC_BOUND 4. The event
+ * of the trigger at 600 carries a column-timeout token for column 1, the one at
+ * 800 none. COLUMN_TIMEOUTS and COLUMN_RESYNCS are read at 1000 and must both
+ * be 1.
+ */
+enum {
+  UPSET_CLEAN,
+  UPSET_NO_TOKEN,
+  UPSET_OTHER_COLUMN,
+  UPSET_LATE_TOKEN,
+  UPSET_TIMEOUT_COUNT,
+  UPSET_RESYNC_COUNT,
+  UPSET_COUNT
+};
+
+static const char *const upset_name[UPSET_COUNT] = {
+    "none", "upset without a token", "token in another column", "token after the resync",
+    "wrong COLUMN_TIMEOUTS", "wrong COLUMN_RESYNCS"};
+
+static int run_upset(int fault) {
+  test_item_t items[2];
+  unsigned timeouts = fault == UPSET_LATE_TOKEN ? 2 : fault == UPSET_NO_TOKEN ? 0 : 1;
+  unsigned resyncs = fault == UPSET_NO_TOKEN || fault == UPSET_RESYNC_COUNT ? 0 : 1;
+  int errors;
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("exact_counters", 1);
+  if (fault == UPSET_TIMEOUT_COUNT) timeouts = 2;
+
+  for (long s = 4; s < 1200; s += 4) {
+    if (s == 8) {
+      symbol(s, 2, 0);
+    } else if (s == 20) {
+      symbol(s, 5, CHIP << 6 | 0x08 >> 2);
+    } else if (s == 24) {
+      symbol(s, 0, (0x08 & 3) << 7);
+    } else if (s == 28) {
+      symbol(s, 0, 4);
+    } else if (s == 604) {
+      symbol(s, 1, 0x8 << 5 | 5);
+    } else if (s == 804) {
+      symbol(s, 1, 0x8 << 5 | 6);
+    } else if (s == 1000 || s == 1008) {
+      symbol(s, 6, CHIP << 6 | 0x4C >> 2);
+    } else if (s == 1004) {
+      symbol(s, 0, (0x4C & 3) << 7);
+    } else if (s == 1012) {
+      symbol(s, 0, (0x4E & 3) << 7);
+    } else {
+      symbol(s, 4, 0);
+    }
+  }
+  nd_model_upset(590, 1);
+
+  event_header(&items[0], 5 << 2 | 3, 600 - 8, 0);
+  if (fault != UPSET_NO_TOKEN) {
+    items[0].timeout_column[0] = fault == UPSET_OTHER_COLUMN ? 0 : 1;
+    items[0].timeout_count = 1;
+  }
+  send_stream(0, items, 1, 700);
+  event_header(&items[1], 6 << 2 | 3, 800 - 8, 1);
+  if (fault == UPSET_LATE_TOKEN) {
+    items[1].timeout_column[0] = 1;
+    items[1].timeout_count = 1;
+  }
+  send_stream(1, &items[1], 1, 900);
+
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 1020);
+  send_payload(ND_SYNC_CONTROL, readback(0, 0x4C, timeouts), 1021);
+  send_payload(ND_SYNC_CONTROL, readback(0, 0x4E, resyncs), 1022);
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 1190);
+
+  errors = nd_model_finish();
+  printf("token upset with fault '%s': %d errors, %ld checks\n", upset_name[fault], errors,
+         nd_model_checks());
+  return errors;
+}
+
 int main(void) {
   expect(run_readback_order(ORDER_CLEAN) == 0, "readbacks in choice order must pass");
   for (int fault = 1; fault < ORDER_COUNT; fault++) {
@@ -364,6 +443,13 @@ int main(void) {
     char what[96];
     snprintf(what, sizeof(what), "matrix readback fault '%s' must be reported", matrix_name[fault]);
     expect(run_matrix_order(fault) > 0, what);
+  }
+
+  expect(run_upset(UPSET_CLEAN) == 0, "a token upset with its tokens and counts must pass");
+  for (int fault = UPSET_NO_TOKEN; fault < UPSET_COUNT; fault++) {
+    char what[96];
+    snprintf(what, sizeof(what), "token upset fault '%s' must be reported", upset_name[fault]);
+    expect(run_upset(fault) > 0, what);
   }
 
   int clean = run_scenario(FAULT_NONE);
