@@ -538,12 +538,11 @@ either value. For example, with M = 50 on lane 0 and a write of 10 while
 lane 0 is at position 20, lane 0 still sends its service frame at position
 49, and then one every 10 frames.
 
-When several lanes make a service frame in the same cycle, the lowest lane
-takes the readback entry and the others send monitor counters in lane order. A service frame carries the
-oldest readback entry if one is queued, otherwise the next monitor counter in
-a rotation over counters 0 to 19 shared by all lanes. The readback queue holds
-16 entries. An entry that finds it full is dropped and counts
-``READBACK_DROPPED``.
+A service frame carries the oldest readback entry if one is queued, otherwise
+the next monitor counter in a rotation over counters 0 to 19 shared by all
+lanes. The readback queue holds 16 entries. An entry that finds it full is
+dropped and counts ``READBACK_DROPPED``. Every other entry leaves on exactly
+one service frame.
 
 ============= ========================================= =========================
 Source        Address                                   Data
@@ -554,6 +553,19 @@ Source        Address                                   Data
 2 stored      ``{core column[5:0], core row[5:0]}``     core counter
 3 lost        ``{core column[5:0], core row[5:0]}``     core counter
 ============= ========================================= =========================
+
+The content of a service frame is fixed when the lane chooses it, which is at
+the take of the lane's frame before it, and a readback entry leaves the queue
+at that moment. Readback entries therefore leave in the order in which the
+lanes chose their service frames. When several lanes choose a service frame in
+the same cycle, the lowest lane takes the readback entry and the others send
+monitor counters in lane order. The serializers may pull the chosen frames in
+another order, so readback frames can be seen out of queue order across
+lanes. For example, with entries A and B queued, lane 2 chooses a service
+frame in cycle 100 and gets A, and lane 0 chooses one in cycle 103 and gets B.
+If lane 0's serializer pulls before lane 2's, B is seen first. A receiver that
+needs the queue order sorts the readback frames by the take before each of
+them on its own lane. On one lane, readback frames are always in queue order.
 
 Lane count
 ~~~~~~~~~~
@@ -713,6 +725,15 @@ All 32 tags are closed and none is gathered yet     The core counts closes up to
                                                     on work.
 A register write and a refresh in one cycle         The write wins.
 A counter count and its clear in one cycle          The clear wins.
+A CAL command before the previous injection fired   The new one replaces it.
+Two readback entries in one cycle                   Register reads go first.
+Two lanes choose service frames close together      Entries go in the order of
+                                                    the choices (the take
+                                                    before each service frame
+                                                    on its lane), lowest lane
+                                                    first in one cycle. The
+                                                    frames may be taken in the
+                                                    other order.
 Reads in flight together                            Register reads enter the
                                                     readback queue in command
                                                     order. A pixel or core
@@ -723,8 +744,6 @@ Reads in flight together                            Register reads enter the
                                                     of different cores come in
                                                     any order. Reads of one
                                                     core keep command order.
-A CAL command before the previous injection fired   The new one replaces it.
-Two readback entries in one cycle                   Register reads go first.
 =================================================== ===========================
 
 

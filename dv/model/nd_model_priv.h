@@ -95,6 +95,8 @@ typedef struct {
   unsigned type;
   unsigned long long payload;
   long crossing;
+  long chosen;  /* take on the same lane at which this frame was chosen, -1 at reset */
+  long chosen_crossing;
 } nd_service_t;
 
 typedef struct {
@@ -119,6 +121,11 @@ typedef struct {
   ND_VEC(nd_service_t) services;
   long streams;
   long bad_frames;
+
+  /* Takes numbered over all lanes in the order they happened */
+  long takes;
+  long last_take[ND_LANES];
+  long last_take_crossing[ND_LANES];
 } nd_decoder_t;
 
 /* Descrambles one payload, bit 0 first, with a 58-bit state */
@@ -202,6 +209,8 @@ typedef struct {
   unsigned address;
   unsigned data;
   unsigned mask;   /* data bits with a known value */
+  int dropped;     /* 1 dropped, -1 unknown (cut by a reset, or a resync of its column) */
+  long proof;      /* crossing by which a drop had certainly happened */
 } nd_readback_t;
 
 typedef struct {
@@ -282,12 +291,17 @@ typedef struct {
   ND_VEC(nd_injection_t) injections_seen;
   ND_VEC(long) unaligned;  /* pairs: from, to */
   ND_VEC(long) mask_writes;  /* pairs: crossing, pixel */
+  ND_VEC(long) upsets;  /* pairs: crossing, core column of a forced token loss */
   ND_VEC(long) counted[ND_MONITORS];
   ND_VEC(nd_edge_t) edges;
   ND_VEC(nd_group_t) groups;
   ND_VEC(long) selects;
   ND_VEC(nd_expect_t) expects;
   long symbols_taken;
+
+  /* Last pixel write of each pixel and the byte before it, for trim_o */
+  long *config_written;
+  unsigned char *config_before;
 } nd_epoch_t;
 
 /* Scoreboard over one finished epoch, with the decoder's items of it */
@@ -299,5 +313,20 @@ void nd_model_edges(nd_epoch_t *epoch);
 void nd_model_self_triggers(nd_epoch_t *epoch);
 void nd_model_groups(nd_epoch_t *epoch, nd_decoder_t *decoder);
 int nd_model_params_at(const nd_epoch_t *epoch, long crossing, int *latency, int *window);
+
+/* First write from a crossing on that disables or enables a column, LONG_MAX without one */
+long nd_model_column_change_after(const nd_epoch_t *epoch, int column, long from, int *enable);
+
+/* Scenario expectations set through nd_model_option */
+typedef struct {
+  int no_timeouts;
+  long counter_floor[ND_MONITORS];
+  long status_held_floor;
+  long overtake_floor;
+  int exact_counters;
+} nd_options_t;
+
+extern nd_options_t nd_options;
+void nd_scoreboard_final(void);
 
 #endif

@@ -7,8 +7,31 @@
 
 #include "nd_model_priv.h"
 
-enum { TABLE_ENTRIES = 32, SETTLE_CROSSINGS = 1024, RESYNC_REACH = 40 };
-enum { MONITOR_BASE = 0x40, MON_HITS_LOST = 5, MON_HITS_STORED = 18 };
+enum { TABLE_ENTRIES = 32, SETTLE_CROSSINGS = 1024 };
+
+/* A resync is applied at most this many crossings after its bound ran out */
+enum { RESYNC_APPLY_MARGIN = 32, DECIDE_DELAY = 6, COLUMN_REACH = 16, REG_RESYNC_BOUND = 0x08 };
+
+/* Expected hit kinds: required, optional, lost in a full region, or taken after its column was
+   disabled */
+enum { HIT_REQUIRED, HIT_OPTIONAL, HIT_FULL_REGION, HIT_COLUMN_OFF };
+enum {
+  MONITOR_BASE = 0x40,
+  MON_HITS_LOST = 5,
+  MON_COLUMN_TIMEOUTS = 6,
+  MON_COLUMN_RESYNCS = 7,
+  MON_HITS_STORED = 18,
+  MON_READBACK_DROPPED = 19
+};
+
+/* Crossings from a read command to the moment its counter value is taken, at most */
+enum { COUNTER_READ_REACH = 4 };
+
+/* Crossings from a register read command to its entry in the readback queue, at most */
+enum { REGISTER_READ_REACH = 64 };
+
+/* Readback classes: register reads, then one per core (core column * 64 + core row) */
+enum { READ_CLASSES = 1 + 64 * 64 };
 
 /* Crossings around a counter read in which a leading edge may or may not be counted */
 enum { COUNT_MARGIN = 64 };
@@ -32,6 +55,11 @@ static struct {
   int monitor_seen[ND_MONITORS];
   long readbacks;
   long hit_counter_reads;
+  long core_counter_reads;
+  long register_overtakes;
+  long core_overtakes;
+  long column_counter_reads;
+  long expected_kind[HIT_COLUMN_OFF + 1];
 } stats;
 
 static int compare_hit(const void *a, const void *b) {
@@ -209,6 +237,7 @@ typedef struct {
   int row, col, tot;
   int optional;
   int used;
+  long crossing;
 } expected_hit_t;
 
 static int compare_expected(const void *a, const void *b) {
@@ -240,7 +269,7 @@ static void compare_event(const nd_epoch_t *state, long event_index, const nd_tr
   if (count > 1) qsort(expected, (size_t)count, sizeof(expected_hit_t), compare_expected);
 
   /* Required hits with their ToT, then optional ones by position, then forbidden */
-  for (int pass = 0; pass < 3; pass++) {
+  for (int pass = HIT_REQUIRED; pass <= HIT_COLUMN_OFF; pass++) {
     for (long e = 0; e < count; e++) {
       expected_hit_t *hit = &expected[e];
       long k;
@@ -255,9 +284,14 @@ static void compare_event(const nd_epoch_t *state, long event_index, const nd_tr
         hit->used = 1;
         break;
       }
-      if (hit->used && pass == 2) {
+      if (hit->used && pass == HIT_FULL_REGION) {
         nd_error("event %ld (tag 0x%02x, trigger crossing %ld): hit row %d col %d seen, but its "
                  "region had all eight slots occupied",
+                 event_index, item->ext_tag, trigger->crossing, hit->row, hit->col);
+      }
+      if (hit->used && pass == HIT_COLUMN_OFF) {
+        nd_error("event %ld (tag 0x%02x, trigger crossing %ld): hit row %d col %d seen, but its "
+                 "column was disabled before the trigger",
                  event_index, item->ext_tag, trigger->crossing, hit->row, hit->col);
       }
       if (!hit->used && pass == 0) {
@@ -301,16 +335,32 @@ static void compare_event(const nd_epoch_t *state, long event_index, const nd_tr
   free(used);
 }
 
+/* A hit stored before its column is disabled is sent only with events that left before the
+   disable, may be sent with those in flight, and is never sent for a trigger after it */
+static void column_rules(const nd_epoch_t *state, const nd_trigger_t *trigger,
+                         const nd_item_t *item, expected_hit_t *expected, long count) {
+  for (long e = 0; e < count; e++) {
+    expected_hit_t *hit = &expected[e];
+    long change;
+    if (hit->optional > HIT_OPTIONAL) continue;
+    change = nd_model_column_change_after(state, hit->col / 8, hit->crossing + COLUMN_REACH + 1,
+                                          NULL);
+    if (change == LONG_MAX || item->last_crossing < change) continue;
+    hit->optional = trigger->arrival >= change + COLUMN_REACH ? HIT_COLUMN_OFF : HIT_OPTIONAL;
+  }
+}
+
 static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
   long triggers = state->triggers.size;
   long *first = calloc((size_t)triggers + 1, sizeof(long));
   long *fill = calloc((size_t)triggers + 1, sizeof(long));
   expected_hit_t *expected;
   long total = 0;
-  unsigned long long recent_timeouts[RESYNC_REACH];
   long event_number = 0;
+  long resync_reach = (long)state->registers[REG_RESYNC_BOUND] * 64 / 12 + RESYNC_APPLY_MARGIN;
+  ND_VEC(long) timed_out; /* pairs: last crossing of the event, columns */
 
-  memset(recent_timeouts, 0, sizeof(recent_timeouts));
+  memset(&timed_out, 0, sizeof(timed_out));
   for (long g = 0; g < state->groups.size; g++) {
     const nd_group_t *group = &state->groups.data[g];
     if (group->status == ND_GROUP_STORED) stats.hits_stored += group->edge_count;
@@ -337,6 +387,7 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
         hit->row = edge->pixel / state->cols;
         hit->col = edge->pixel % state->cols;
         hit->tot = edge->tot;
+        hit->crossing = edge->crossing;
         hit->optional = group->status == ND_GROUP_LOST ? (group->forced ? 2 : 1)
                         : edge->uncertain             ? 1
                                                       : 0;
@@ -350,16 +401,37 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
     unsigned long long relaxed = 0;
     if (!trigger->accepted || trigger->item < 0) continue;
     item = &decoder->items.data[trigger->item];
-    for (int r = 0; r < RESYNC_REACH; r++) relaxed |= recent_timeouts[r];
+
+    /* A column that timed out may be resynced, dropping data decided before that */
+    for (long r = 0; r + 1 < timed_out.size; r += 2) {
+      if (trigger->crossing + trigger->window - 1 + DECIDE_DELAY <= timed_out.data[r] + resync_reach)
+        relaxed |= (unsigned long long)timed_out.data[r + 1];
+    }
     if (item->mode.tot_off) {
       for (long e = 0; e < fill[j]; e++) expected[first[j] + e].tot = -1;
+    }
+    column_rules(state, trigger, item, &expected[first[j]], fill[j]);
+    for (long e = 0; e < fill[j]; e++) {
+      int kind = expected[first[j] + e].optional;
+      if (kind == HIT_REQUIRED && ((relaxed >> (expected[first[j] + e].col / 8)) & 1))
+        kind = HIT_OPTIONAL;
+      stats.expected_kind[kind]++;
     }
     compare_event(state, event_number, trigger, item, &expected[first[j]], fill[j], relaxed);
     {
       unsigned long long columns = 0;
       for (long t = 0; t < item->timeouts.size; t++) columns |= 1ULL << item->timeouts.data[t];
-      recent_timeouts[event_number % RESYNC_REACH] = columns;
+      if (columns) {
+        ND_PUSH(timed_out, item->last_crossing);
+        ND_PUSH(timed_out, (long)columns);
+      }
       stats.timeouts += item->timeouts.size;
+      nd_check();
+      if (nd_options.no_timeouts && item->timeouts.size > 0) {
+        nd_error("event %ld (tag 0x%02x, trigger crossing %ld): column-timeout token for column "
+                 "%d, where the scenario expects none",
+                 event_number, item->ext_tag, trigger->crossing, item->timeouts.data[0]);
+      }
     }
     stats.records += item->records;
     stats.address_bits += item->address_bits;
@@ -372,6 +444,7 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
   free(expected);
   free(first);
   free(fill);
+  ND_FREE(timed_out);
 }
 
 /* Analog injections seen against expected */
@@ -453,11 +526,295 @@ static void predict_hit_counters(nd_epoch_t *state) {
   }
 }
 
+/*
+ * Column-timeout tokens against the token upsets of the scenario. A lost token
+ * leaves its tag and every later one waiting on that column, so events time out
+ * there until the second bound resyncs the column. Every token must follow an
+ * upset of its column and come before that resync, and every upset must cost
+ * at least one token.
+ */
+typedef struct {
+  long tokens;
+  long first_last;  /* last crossing of the first event with a token for the upset */
+} upset_effect_t;
+
+static upset_effect_t *trace_upsets(nd_epoch_t *state, nd_decoder_t *decoder, int cut,
+                                    long *unexplained) {
+  long upsets = state->upsets.size / 2;
+  long resync_reach = (long)state->registers[REG_RESYNC_BOUND] * 64 / 12 + RESYNC_APPLY_MARGIN;
+  upset_effect_t *effect = calloc((size_t)upsets + 1, sizeof(upset_effect_t));
+  *unexplained = 0;
+  for (long u = 0; u < upsets; u++) effect[u].first_last = LONG_MAX;
+
+  for (long j = 0; j < state->triggers.size; j++) {
+    const nd_trigger_t *trigger = &state->triggers.data[j];
+    const nd_item_t *item;
+    if (!trigger->accepted || trigger->item < 0) continue;
+    item = &decoder->items.data[trigger->item];
+    for (long t = 0; t < item->timeouts.size; t++) {
+      int column = item->timeouts.data[t];
+      long found = -1;
+      for (long u = 0; u < upsets && found < 0; u++) {
+        long crossing = state->upsets.data[2 * u];
+        if (state->upsets.data[2 * u + 1] != column || item->last_crossing < crossing) continue;
+        if (effect[u].first_last != LONG_MAX &&
+            trigger->arrival > effect[u].first_last + resync_reach)
+          continue;
+        found = u;
+      }
+      if (found < 0) {
+        (*unexplained)++;
+        if (upsets > 0) {
+          nd_check();
+          nd_error("event of trigger crossing %ld (tag 0x%02x): column-timeout token for column "
+                   "%d, which no token upset explains",
+                   trigger->crossing, item->ext_tag, column);
+        }
+        continue;
+      }
+      effect[found].tokens++;
+      if (effect[found].first_last == LONG_MAX) effect[found].first_last = item->last_crossing;
+    }
+  }
+
+  for (long u = 0; u < upsets; u++) {
+    if (cut) continue;
+    nd_check();
+    if (effect[u].tokens == 0) {
+      nd_error("token upset in column %ld at crossing %ld cost no column-timeout token",
+               state->upsets.data[2 * u + 1], state->upsets.data[2 * u]);
+    } else {
+      nd_note("token upset in column %ld at crossing %ld: %ld column-timeout tokens, the first "
+              "in an event that left in crossing %ld",
+              state->upsets.data[2 * u + 1], state->upsets.data[2 * u], effect[u].tokens,
+              effect[u].first_last);
+    }
+  }
+  return effect;
+}
+
+/* COLUMN_TIMEOUTS and COLUMN_RESYNCS reads: timeouts from the tokens seen, resyncs from the
+   enable changes and the upsets, exact while no timeout or resync can be near the read */
+static void predict_column_counters(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
+  long unexplained;
+  long upsets = state->upsets.size / 2;
+  long resync_reach = (long)state->registers[REG_RESYNC_BOUND] * 64 / 12 + RESYNC_APPLY_MARGIN;
+  upset_effect_t *effect = trace_upsets(state, decoder, cut, &unexplained);
+  int counters[2] = {MON_COLUMN_TIMEOUTS, MON_COLUMN_RESYNCS};
+  unsigned holding[2] = {0, 0};
+  int known[2] = {0, 0};
+
+  for (long k = 0; k < state->reads.size; k++) {
+    nd_readback_t *read = &state->reads.data[k];
+    for (int c = 0; c < 2; c++) {
+      unsigned low = MONITOR_BASE + 2 * (unsigned)counters[c];
+      long value = 0;
+      if (read->source != 0 || (read->address != low && read->address != low + 1)) continue;
+      if (read->address == low + 1) {
+        if (known[c]) {
+          read->data = holding[c];
+          read->mask = 0xFFFF;
+          stats.column_counter_reads++;
+        }
+        continue;
+      }
+      known[c] = read->crossing < state->monitor_clear;
+      if (counters[c] == MON_COLUMN_TIMEOUTS) {
+        for (long j = 0; j < state->triggers.size && known[c]; j++) {
+          const nd_trigger_t *trigger = &state->triggers.data[j];
+          const nd_item_t *item;
+          if (!trigger->accepted || trigger->item < 0) continue;
+          item = &decoder->items.data[trigger->item];
+          if (item->timeouts.size == 0) continue;
+          if (item->last_crossing < read->crossing) {
+            value += item->timeouts.size;
+          } else if (trigger->arrival <= read->crossing + COUNTER_READ_REACH) {
+            known[c] = 0;
+          }
+        }
+      } else {
+        int columns = state->cols / 8;
+        int *level = malloc((size_t)columns * sizeof(int));
+        for (int column = 0; column < columns; column++) level[column] = 1;
+        if (unexplained > 0) known[c] = 0;
+        for (long i = 0; i < state->column_changes.size && known[c]; i++) {
+          const nd_column_change_t *change = &state->column_changes.data[i];
+          if (change->column >= columns || change->enable == level[change->column]) continue;
+          level[change->column] = change->enable;
+          if (change->crossing + COLUMN_REACH < read->crossing) {
+            value++;
+          } else if (change->crossing <= read->crossing + COLUMN_REACH) {
+            known[c] = 0;
+          }
+        }
+        free(level);
+        for (long u = 0; u < upsets && known[c]; u++) {
+          if (effect[u].tokens == 0 || state->upsets.data[2 * u] >= read->crossing) continue;
+          if (effect[u].first_last + resync_reach < read->crossing) {
+            value++;
+          } else {
+            known[c] = 0;
+          }
+        }
+      }
+      if (known[c]) {
+        read->data = (unsigned)value & 0xFFFF;
+        read->mask = 0xFFFF;
+        holding[c] = (unsigned)(value >> 16) & 0xFFFF;
+        stats.column_counter_reads++;
+      }
+    }
+  }
+  free(effect);
+}
+
+/* Reads of the counters the scenario needs exact */
+static void require_exact_counters(const nd_epoch_t *state) {
+  const int counters[3] = {MON_HITS_LOST, MON_COLUMN_TIMEOUTS, MON_COLUMN_RESYNCS};
+  if (!nd_options.exact_counters) return;
+  for (long k = 0; k < state->reads.size; k++) {
+    const nd_readback_t *read = &state->reads.data[k];
+    for (int c = 0; c < 3; c++) {
+      unsigned low = MONITOR_BASE + 2 * (unsigned)counters[c];
+      if (read->source != 0 || (read->address != low && read->address != low + 1)) continue;
+      nd_check();
+      if (read->mask != 0xFFFF) {
+        nd_error("read of monitor counter %d in crossing %ld cannot be predicted exactly, which "
+                 "the scenario needs",
+                 counters[c], read->crossing);
+      }
+    }
+  }
+}
+
+/* Service frames in the order the lanes chose them, lowest lane first on a tie */
+static const nd_service_t *sort_services;
+
+static int compare_choice(const void *a, const void *b) {
+  long x = *(const long *)a, y = *(const long *)b;
+  const nd_service_t *p = &sort_services[x], *q = &sort_services[y];
+  if (p->chosen != q->chosen) return p->chosen < q->chosen ? -1 : 1;
+  if (p->lane != q->lane) return p->lane - q->lane;
+  return x < y ? -1 : x > y;
+}
+
+/* Per-core counter reads, exact while every slot outcome of the core is forced and no leading
+   edge of it is near the read */
+static void predict_core_counters(nd_epoch_t *state) {
+  int region_cols = state->cols / 2;
+  for (long k = 0; k < state->reads.size; k++) {
+    nd_readback_t *read = &state->reads.data[k];
+    int core_column, core_row, known = 1;
+    unsigned long value = 0;
+    if (read->source != 2 && read->source != 3) continue;
+    core_column = (int)(read->address >> 6) & 0x3F;
+    core_row = (int)read->address & 0x3F;
+    if (core_column >= state->cols / 8 || core_row >= state->rows / 8) continue;
+    if (nd_model_column_change_after(state, core_column, LONG_MIN, NULL) <
+        read->crossing + COUNT_MARGIN)
+      continue;
+    for (long g = 0; g < state->groups.size && known; g++) {
+      const nd_group_t *group = &state->groups.data[g];
+      int region_row = group->region / region_cols, region_col = group->region % region_cols;
+      if (region_row / 4 != core_row || region_col / 4 != core_column) continue;
+      if (group->crossing >= read->crossing + COUNT_MARGIN) continue;
+      if (group->crossing > read->crossing - COUNT_MARGIN || !group->forced) known = 0;
+      for (int e = 0; e < group->edge_count; e++) {
+        if (state->edges.data[group->first_edge + e].uncertain) known = 0;
+      }
+      if ((read->source == 2 && group->status == ND_GROUP_STORED) ||
+          (read->source == 3 && group->status == ND_GROUP_LOST))
+        value += (unsigned long)group->edge_count;
+    }
+    if (!known) continue;
+    read->data = (unsigned)value & 0xFFFF;
+    read->mask = 0xFFFF;
+    stats.core_counter_reads++;
+  }
+}
+
+/* READBACK_DROPPED in monitor frames against the reads that never came back */
+static void check_dropped_count(nd_epoch_t *state, nd_decoder_t *decoder, const long *order,
+                                long count) {
+  for (long n = 0; n < count; n++) {
+    const nd_service_t *service = &decoder->services.data[order[n]];
+    long low = 0, high = 0;
+    long value;
+    if (service->type != ND_BLOCK_MONITOR || service->crossing < state->start ||
+        service->crossing >= state->end || service->crossing >= state->monitor_clear)
+      continue;
+    if (((service->payload >> 51) & 0x1F) != MON_READBACK_DROPPED) continue;
+    value = (long)(service->payload & 0xFFFFFFFFULL);
+    for (long d = 0; d < state->reads.size; d++) {
+      const nd_readback_t *read = &state->reads.data[d];
+      if (read->dropped == 0 || read->crossing > service->crossing) continue;
+      high++;
+      if (read->dropped > 0 && read->proof < service->chosen_crossing) low++;
+    }
+    nd_check();
+    if (value < low || value > high) {
+      nd_error("lane %d crossing %ld: READBACK_DROPPED %ld, but %ld to %ld reads had been dropped",
+               service->lane, service->crossing, value, low, high);
+    }
+  }
+}
+
+/* Class of a read: 0 for a register, else 1 + core column * 64 + core row */
+static int read_class(const nd_epoch_t *state, unsigned source, unsigned address) {
+  int core_column, core_row;
+  if (source == 1) {
+    core_column = (int)(address & 0xFF) * 2 / 8;
+    core_row = (int)(address >> 8) / 8;
+  } else if (source == 2 || source == 3) {
+    core_column = (int)(address >> 6) & 0x3F;
+    core_row = (int)address & 0x3F;
+  } else {
+    return 0;
+  }
+  (void)state;
+  return 1 + core_column * 64 + core_row;
+}
+
+/* A resync of a core column may have been applied between two crossings: the column was
+   disabled, its enable changed, or one of its timeouts may have run into the second bound */
+static int resync_possible(const nd_epoch_t *state, const nd_decoder_t *decoder, int column,
+                           long from, long to) {
+  long resync_reach = (long)state->registers[REG_RESYNC_BOUND] * 64 / 12 + RESYNC_APPLY_MARGIN;
+  int level = 1;
+  for (long i = 0; i < state->column_changes.size; i++) {
+    const nd_column_change_t *change = &state->column_changes.data[i];
+    if (change->column != column) continue;
+    if (change->crossing < from - COLUMN_REACH) {
+      level = change->enable;
+    } else if (change->crossing <= to && change->enable != level) {
+      return 1;
+    }
+  }
+  if (!level) return 1;
+  for (long i = 0; i < decoder->items.size; i++) {
+    const nd_item_t *item = &decoder->items.data[i];
+    if (item->epoch != state->index || item->kind != ND_ITEM_EVENT) continue;
+    if (item->last_crossing + resync_reach < from) continue;
+    for (long t = 0; t < item->timeouts.size; t++) {
+      if (item->timeouts.data[t] == column) return 1;
+    }
+  }
+  return 0;
+}
+
 /* Readback and monitor service frames */
 static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
-  long next = 0;
-  for (long i = 0; i < decoder->services.size; i++) {
-    const nd_service_t *service = &decoder->services.data[i];
+  long count = decoder->services.size;
+  long *order = malloc((size_t)(count + 1) * sizeof(long));
+  long *class_next = calloc(READ_CLASSES, sizeof(long));
+  char *answered = calloc((size_t)state->reads.size + 1, 1);
+  long *rank = calloc((size_t)state->reads.size + 1, sizeof(long));
+  long unanswered = 0, first_unanswered = -1;
+  for (long i = 0; i < count; i++) order[i] = i;
+  sort_services = decoder->services.data;
+  if (count > 1) qsort(order, (size_t)count, sizeof(long), compare_choice);
+  for (long n = 0; n < count; n++) {
+    const nd_service_t *service = &decoder->services.data[order[n]];
     unsigned long long payload = service->payload;
     if (service->crossing < state->start || service->crossing >= state->end) continue;
     nd_check();
@@ -477,15 +834,23 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       unsigned source = (unsigned)(payload >> 52) & 0xF;
       unsigned address = (unsigned)(payload >> 32) & 0xFFFFF;
       unsigned data = (unsigned)payload & 0xFFFF;
+      int class = read_class(state, source, address);
       long k;
       stats.readbacks++;
       if (((payload >> 16) & 0xFFFF) != 0) {
         nd_error("lane %d crossing %ld: readback frame 0x%016llx with nonzero bits 31:16",
                  service->lane, service->crossing, payload);
       }
-      /* Entries leave in order; a skipped one was dropped with the queue full */
-      for (k = next; k < state->reads.size; k++) {
+
+      /* Register reads leave in command order, and so do the reads of one core. A skipped
+         read was dropped with the queue full, or lost in a resync of its column. */
+      for (k = class_next[class]; k < state->reads.size; k++) {
         const nd_readback_t *read = &state->reads.data[k];
+        if (read_class(state, read->source, read->address) != class) continue;
+        if (read->crossing > service->chosen_crossing) {
+          k = state->reads.size;
+          break;
+        }
         if (read->source == source && read->address == address) break;
       }
       if (k == state->reads.size) {
@@ -493,20 +858,92 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
                  service->lane, service->crossing, source, address);
         continue;
       }
+      if (source == 0 && address == 0x17) {
+        nd_note("STATUS read in crossing %ld: %u table entries held, settling %u, aligned %u",
+                state->reads.data[k].crossing, data & 0x3F, (data >> 6) & 1, (data >> 7) & 1);
+        nd_check();
+        if ((long)(data & 0x3F) < nd_options.status_held_floor) {
+          nd_error("STATUS read in crossing %ld shows %u table entries held, the scenario needs "
+                   "at least %ld",
+                   state->reads.data[k].crossing, data & 0x3F, nd_options.status_held_floor);
+        }
+      }
       if ((data & state->reads.data[k].mask) != state->reads.data[k].data) {
         nd_error("readback source %u address 0x%05x (read in crossing %ld): data 0x%04x, expected "
                  "0x%04x in bits 0x%04x",
                  source, address, state->reads.data[k].crossing, data, state->reads.data[k].data,
                  state->reads.data[k].mask);
       }
-      next = k + 1;
+      for (long d = class_next[class]; d < k; d++) {
+        nd_readback_t *read = &state->reads.data[d];
+        if (read_class(state, read->source, read->address) != class) continue;
+        if (class == 0) {
+          read->dropped = 1;
+          read->proof = read->crossing + REGISTER_READ_REACH;
+          if (service->chosen_crossing < read->proof) read->proof = service->chosen_crossing;
+        } else {
+          read->dropped = resync_possible(state, decoder, (class - 1) / 64, read->crossing,
+                                          service->chosen_crossing)
+                              ? -1
+                              : 1;
+          read->proof = service->chosen_crossing;
+        }
+      }
+      answered[k] = 1;
+      rank[k] = n;
+      class_next[class] = k + 1;
     }
   }
-  if (!cut && next < state->reads.size) {
-    nd_error("%ld register reads never came back (first: source %u address 0x%05x)",
-             state->reads.size - next, state->reads.data[next].source,
-             state->reads.data[next].address);
+
+  /* Readbacks that left ahead of an earlier matrix read of another core */
+  for (long k = 0; k < state->reads.size; k++) {
+    int class = read_class(state, state->reads.data[k].source, state->reads.data[k].address);
+    if (!answered[k]) continue;
+    for (long j = 0; j < k; j++) {
+      int earlier = read_class(state, state->reads.data[j].source, state->reads.data[j].address);
+      if (!answered[j] || earlier == 0 || earlier == class || rank[j] < rank[k]) continue;
+      if (class == 0) {
+        stats.register_overtakes++;
+      } else {
+        stats.core_overtakes++;
+      }
+      break;
+    }
   }
+
+  /* Reads with no readback after them in their class */
+  for (long d = 0; d < state->reads.size; d++) {
+    nd_readback_t *read = &state->reads.data[d];
+    int class = read_class(state, read->source, read->address);
+    if (answered[d] || d < class_next[class]) continue;
+    read->dropped = 0;
+    if (cut) {
+      read->dropped = -1;
+    } else if (class > 0 && resync_possible(state, decoder, (class - 1) / 64, read->crossing,
+                                            state->end)) {
+      read->dropped = -1;
+      nd_note("read of source %u address 0x%05x in crossing %ld not answered, its column may "
+              "have been resynced",
+              read->source, read->address, read->crossing);
+    } else {
+      if (first_unanswered < 0) first_unanswered = d;
+      unanswered++;
+      nd_note("read of source %u address 0x%05x in crossing %ld not answered", read->source,
+              read->address, read->crossing);
+    }
+  }
+  check_dropped_count(state, decoder, order, count);
+  nd_check();
+  if (unanswered > 0) {
+    nd_error("%ld reads never came back (first: source %u address 0x%05x in crossing %ld)",
+             unanswered, state->reads.data[first_unanswered].source,
+             state->reads.data[first_unanswered].address,
+             state->reads.data[first_unanswered].crossing);
+  }
+  free(order);
+  free(class_next);
+  free(answered);
+  free(rank);
 }
 
 void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
@@ -530,6 +967,9 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   check_events(state, decoder);
   check_injections(state);
   predict_hit_counters(state);
+  predict_core_counters(state);
+  predict_column_counters(state, decoder, cut);
+  require_exact_counters(state);
   check_services(state, decoder, cut);
 }
 
@@ -544,6 +984,9 @@ void nd_scoreboard_stats(FILE *out) {
   fprintf(out, "markers                %ld for %ld rejected triggers\n", stats.markers,
           stats.rejected);
   fprintf(out, "column timeout tokens  %ld\n", stats.timeouts);
+  fprintf(out, "hits expected          %ld required, %ld optional, %ld lost, %ld after a disable\n",
+          stats.expected_kind[HIT_REQUIRED], stats.expected_kind[HIT_OPTIONAL],
+          stats.expected_kind[HIT_FULL_REGION], stats.expected_kind[HIT_COLUMN_OFF]);
   if (stats.tree_records > 0) {
     fprintf(out, "tree map bits          %ld for %ld records, %.1f %% of raw maps\n",
             stats.tree_bits, stats.tree_records,
@@ -564,7 +1007,34 @@ void nd_scoreboard_stats(FILE *out) {
   }
   fprintf(out, "readback frames        %ld\n", stats.readbacks);
   fprintf(out, "hit counter reads      %ld compared exactly\n", stats.hit_counter_reads);
+  fprintf(out, "core counter reads     %ld compared exactly\n", stats.core_counter_reads);
+  fprintf(out, "timeout, resync reads  %ld compared exactly\n", stats.column_counter_reads);
+  fprintf(out, "readbacks ahead of an earlier matrix read  %ld register, %ld of another core\n",
+          stats.register_overtakes, stats.core_overtakes);
   for (int k = 0; k < ND_MONITORS; k++) {
     if (stats.monitor_seen[k]) fprintf(out, "monitor %-2d last value %ld\n", k, stats.monitor[k]);
+  }
+}
+
+/* Counters the scenario must have moved, from the last monitor frame of each */
+void nd_scoreboard_final(void) {
+  if (nd_options.overtake_floor > 0) {
+    nd_check();
+    if (stats.register_overtakes < nd_options.overtake_floor ||
+        stats.core_overtakes < nd_options.overtake_floor) {
+      nd_error("%ld register and %ld matrix readbacks left ahead of an earlier matrix read of "
+               "another core, the scenario expects at least %ld of each",
+               stats.register_overtakes, stats.core_overtakes, nd_options.overtake_floor);
+    }
+  }
+  for (int k = 0; k < ND_MONITORS; k++) {
+    if (nd_options.counter_floor[k] <= 0) continue;
+    nd_check();
+    if (!stats.monitor_seen[k]) {
+      nd_error("monitor counter %d was never seen in a service frame", k);
+    } else if (stats.monitor[k] < nd_options.counter_floor[k]) {
+      nd_error("monitor counter %d ends at %ld, the scenario expects at least %ld", k,
+               stats.monitor[k], nd_options.counter_floor[k]);
+    }
   }
 }

@@ -66,6 +66,20 @@
  *   hold = X Y            no frame is taken in crossings X to Y-1 (list)
  *   quiet                 cycles without data frames that end the drain
  *   max_cycles            watchdog limit
+ *
+ * Checks beyond the events:
+ *   check_trim            1: compare trim_o of every pixel with the model
+ *   no_timeouts           1: a column-timeout token is an error
+ *   counter_floor = K MIN the last monitor frame of counter K shows at least MIN (list)
+ *   status_held_floor     every STATUS readback shows at least this many entries held
+ *   overtake_floor        at least this many register and as many pixel or core counter
+ *                         readbacks leave ahead of an earlier read of another core
+ *   exact_counters        1: every read of HITS_LOST, COLUMN_TIMEOUTS and COLUMN_RESYNCS
+ *                         must be predicted exactly
+ *
+ * Faults:
+ *   token_upset = X       from crossing X on, the first time the upset core of the
+ *                         testbench holds a token, its token state is cleared
  */
 
 #include "nd_stim.h"
@@ -194,6 +208,14 @@ static struct {
   int stall_max;
   long quiet;
   long max_cycles;
+  int check_trim;
+  int no_timeouts;
+  long counter_floor[20];
+  int status_held_floor;
+  int overtake_floor;
+  int exact_counters;
+  int has_token_upset;
+  long token_upset;
 } cfg;
 
 /* Lists from the scenario */
@@ -460,6 +482,12 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   NUMBER("stall_max", cfg.stall_max)
   NUMBER("quiet", cfg.quiet)
   NUMBER("max_cycles", cfg.max_cycles)
+  NUMBER("check_trim", cfg.check_trim)
+  NUMBER("no_timeouts", cfg.no_timeouts)
+  NUMBER("status_held_floor", cfg.status_held_floor)
+  NUMBER("overtake_floor", cfg.overtake_floor)
+  NUMBER("exact_counters", cfg.exact_counters)
+  SETTING("token_upset", cfg.has_token_upset, cfg.token_upset)
 #undef NUMBER
 #undef SETTING
 
@@ -546,6 +574,13 @@ static int set_key(const char *key, char *value, const char *path, int line) {
     int count = hit_all_count;
     PUSH(hit_all_at, hit_all_count, hit_all_size, at);
     PUSH(hit_all_tot, count, hit_all_tot_size, tot);
+    return 0;
+  }
+  if (strcmp(key, "counter_floor") == 0) {
+    int counter;
+    long floor;
+    if (sscanf(value, "%d %ld", &counter, &floor) != 2 || counter < 0 || counter >= 20) goto bad;
+    cfg.counter_floor[counter] = floor;
     return 0;
   }
   if (strcmp(key, "pixel") == 0) {
@@ -993,6 +1028,20 @@ int nd_stim_value(const char *name) {
   if (strcmp(name, "quiet") == 0) return (int)cfg.quiet;
   if (strcmp(name, "max_cycles") == 0) return (int)cfg.max_cycles;
   if (strcmp(name, "inject_tot") == 0) return cfg.inject_tot;
+  if (strcmp(name, "check_trim") == 0) return cfg.check_trim;
+  if (strcmp(name, "no_timeouts") == 0) return cfg.no_timeouts;
+  if (strcmp(name, "status_held_floor") == 0) return cfg.status_held_floor;
+  if (strcmp(name, "overtake_floor") == 0) return cfg.overtake_floor;
+  if (strcmp(name, "exact_counters") == 0) return cfg.exact_counters;
+  if (strcmp(name, "build_timeout") == 0) return cfg.has_build_timeout ? cfg.build_timeout : 4095;
+  if (strcmp(name, "resync_bound") == 0) return cfg.has_resync_bound ? cfg.resync_bound : 1024;
+  if (strcmp(name, "token_upset") == 0)
+    return cfg.has_token_upset ? (int)(traffic_start + cfg.token_upset) : -1;
+  {
+    int counter;
+    if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 && counter < 20)
+      return (int)cfg.counter_floor[counter];
+  }
   fprintf(stderr, "nd_stim: unknown value '%s'\n", name);
   return -1;
 }

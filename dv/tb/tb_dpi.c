@@ -43,6 +43,14 @@ void tb_model_stats(void) {
 
 void tb_model_reset_release(int64_t crossing) { nd_model_reset_release((long)crossing); }
 
+void tb_model_trim(int64_t crossing, int pixel, int value) {
+  nd_model_trim((long)crossing, pixel, (unsigned)value & 0xFu);
+}
+
+void tb_model_option(const char *name, int value) { nd_model_option(name, (long)value); }
+
+void tb_model_upset(int64_t crossing, int column) { nd_model_upset((long)crossing, column); }
+
 #ifdef __cplusplus
 }
 #endif

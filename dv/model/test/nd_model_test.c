@@ -179,7 +179,8 @@ static int run_scenario(int fault) {
     send_stream(4, items, 1, 1190);
   }
 
-  /* Readback of TRIG_LATENCY, then BAD_CHECK low half */
+  /* Readback of TRIG_LATENCY, then BAD_CHECK low half, chosen after the reads */
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 1249);
   send_payload(ND_SYNC_CONTROL,
                (unsigned long long)ND_BLOCK_READBACK << 56 | 0ULL << 52 | 1ULL << 32 |
                    (fault == FAULT_READBACK ? 499 : 500),
@@ -194,7 +195,263 @@ static int run_scenario(int fault) {
   return errors;
 }
 
+/*
+ * Readback order over two lanes: lane 1 chooses its service frame before lane 0
+ * does, but lane 0's is taken first. Reads of TRIG_LATENCY (500) and
+ * TRIG_WINDOW (0) are queued, so lane 1 carries TRIG_LATENCY.
+ */
+enum { ORDER_CLEAN, ORDER_BY_TAKE, ORDER_DROP_COUNT, ORDER_COUNT };
+
+static const char *const order_name[ORDER_COUNT] = {
+    "none", "readbacks in take order", "drop counted with none dropped"};
+
+static int run_readback_order(int fault) {
+  unsigned long long state[2] = {(1ULL << 58) - 1, (1ULL << 58) - 1};
+  unsigned long long idle = (unsigned long long)ND_BLOCK_IDLE << 56;
+  unsigned long long latency = (unsigned long long)ND_BLOCK_READBACK << 56 | 1ULL << 32 | 500;
+  unsigned long long window = (unsigned long long)ND_BLOCK_READBACK << 56 | 2ULL << 32;
+  unsigned long long dropped = (unsigned long long)ND_BLOCK_MONITOR << 56 | 19ULL << 51 | 1;
+  int errors;
+  nd_model_init(ROWS, COLS, CHIP);
+
+  for (long s = 4; s < 400; s += 4) {
+    if (s == 100 || s == 108) {
+      symbol(s, 6, CHIP << 6);
+    } else if (s == 104) {
+      symbol(s, 0, 1 << 7);
+    } else if (s == 112) {
+      symbol(s, 0, 2 << 7);
+    } else {
+      symbol(s, 4, 0);
+    }
+  }
+
+  /* Choices at the idle takes: lane 1 first, then lane 0 */
+  nd_model_frame(1, ND_SYNC_CONTROL, nd_scramble(&state[1], idle), 200);
+  nd_model_frame(0, ND_SYNC_CONTROL, nd_scramble(&state[0], idle), 201);
+  nd_model_frame(0, ND_SYNC_CONTROL,
+                 nd_scramble(&state[0], fault == ORDER_BY_TAKE ? latency : window), 202);
+  nd_model_frame(1, ND_SYNC_CONTROL,
+                 nd_scramble(&state[1], fault == ORDER_BY_TAKE ? window : latency), 203);
+  if (fault == ORDER_DROP_COUNT) {
+    nd_model_frame(1, ND_SYNC_CONTROL, nd_scramble(&state[1], dropped), 300);
+  }
+  nd_model_frame(0, ND_SYNC_CONTROL, nd_scramble(&state[0], idle), 390);
+
+  errors = nd_model_finish();
+  printf("readback order with fault '%s': %d errors, %ld checks\n", order_name[fault], errors,
+         nd_model_checks());
+  return errors;
+}
+
+/*
+ * Matrix readback order on one lane. Commands, in order: core counter reads of
+ * core (column 0, row 0), stored then lost, reads of TRIG_LATENCY and
+ * TRIG_WINDOW, then a stored read of core (column 1, row 0). The clean order
+ * lets the register reads and core 1 overtake core 0. With a resync, core 0's
+ * lost read may go unanswered.
+ */
+enum {
+  MATRIX_CLEAN,
+  MATRIX_RESYNC_CLEAN,
+  MATRIX_ONE_CORE_SWAPPED,
+  MATRIX_REGISTERS_SWAPPED,
+  MATRIX_BEFORE_COMMAND,
+  MATRIX_UNANSWERED,
+  MATRIX_COUNT
+};
+
+static const char *const matrix_name[MATRIX_COUNT] = {
+    "none", "read lost in a resync", "reads of one core swapped", "register reads swapped",
+    "readback before its read", "read lost with no resync"};
+
+static void queue_symbol(unsigned *symbols, int *count, unsigned code, unsigned data) {
+  symbols[(*count)++] = nd_model_make_symbol(code, data);
+}
+
+static void queue_write(unsigned *symbols, int *count, unsigned address, unsigned value) {
+  queue_symbol(symbols, count, 5, CHIP << 6 | address >> 2);
+  queue_symbol(symbols, count, 0, (address & 3) << 7 | (value >> 9 & 0x7F));
+  queue_symbol(symbols, count, 0, value & 0x1FF);
+}
+
+static void queue_read(unsigned *symbols, int *count, unsigned address) {
+  queue_symbol(symbols, count, 6, CHIP << 6 | address >> 2);
+  queue_symbol(symbols, count, 0, (address & 3) << 7);
+}
+
+static unsigned long long readback(unsigned source, unsigned address, unsigned data) {
+  return (unsigned long long)ND_BLOCK_READBACK << 56 | (unsigned long long)source << 52 |
+         (unsigned long long)address << 32 | data;
+}
+
+static int run_matrix_order(int fault) {
+  unsigned symbols[64];
+  int count = 0;
+  unsigned long long frames[8];
+  int frame_count = 0;
+  unsigned long long core0_stored = readback(2, 0x000, 0), core0_lost = readback(3, 0x000, 0);
+  unsigned long long core1_stored = readback(2, 0x040, 0);
+  unsigned long long latency = readback(0, 0x01, 500), window = readback(0, 0x02, 0);
+  int errors;
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+
+  queue_write(symbols, &count, 0x14, 0x000);
+  queue_write(symbols, &count, 0x15, 0);
+  queue_write(symbols, &count, 0x15, 1);
+  queue_read(symbols, &count, 0x01);
+  queue_read(symbols, &count, 0x02);
+  queue_write(symbols, &count, 0x14, 0x001);
+  queue_write(symbols, &count, 0x15, 0);
+  if (fault == MATRIX_RESYNC_CLEAN) {
+    queue_write(symbols, &count, 0x09, 0xFFFE);
+    queue_write(symbols, &count, 0x09, 0xFFFF);
+  }
+
+  /* Commands from crossing 100, done by crossing 100 + 4 * 28 */
+  for (long s = 4, next = 0; s < 500; s += 4) {
+    if (s >= 100 && next < count) {
+      nd_model_symbol(s, symbols[next++]);
+    } else {
+      symbol(s, 4, 0);
+    }
+  }
+  if (fault == MATRIX_BEFORE_COMMAND) {
+    send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 110);
+    send_payload(ND_SYNC_CONTROL, core1_stored, 111);
+  }
+
+  /* Readbacks after every command, each chosen at the take before it */
+  if (fault == MATRIX_REGISTERS_SWAPPED) {
+    frames[frame_count++] = window;
+    frames[frame_count++] = latency;
+  } else {
+    frames[frame_count++] = latency;
+    frames[frame_count++] = window;
+  }
+  if (fault != MATRIX_BEFORE_COMMAND) frames[frame_count++] = core1_stored;
+  if (fault == MATRIX_ONE_CORE_SWAPPED) {
+    frames[frame_count++] = core0_lost;
+    frames[frame_count++] = core0_stored;
+  } else {
+    frames[frame_count++] = core0_stored;
+    if (fault != MATRIX_RESYNC_CLEAN && fault != MATRIX_UNANSWERED)
+      frames[frame_count++] = core0_lost;
+  }
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 300);
+  for (int f = 0; f < frame_count; f++) send_payload(ND_SYNC_CONTROL, frames[f], 301 + f);
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 490);
+
+  errors = nd_model_finish();
+  printf("matrix readback order with fault '%s': %d errors, %ld checks\n", matrix_name[fault],
+         errors, nd_model_checks());
+  return errors;
+}
+
+/*
+ * A token upset in core column 1 at crossing 590, with RESYNC_BOUND 4. The event
+ * of the trigger at 600 carries a column-timeout token for column 1, the one at
+ * 800 none. COLUMN_TIMEOUTS and COLUMN_RESYNCS are read at 1000 and must both
+ * be 1.
+ */
+enum {
+  UPSET_CLEAN,
+  UPSET_NO_TOKEN,
+  UPSET_OTHER_COLUMN,
+  UPSET_LATE_TOKEN,
+  UPSET_TIMEOUT_COUNT,
+  UPSET_RESYNC_COUNT,
+  UPSET_COUNT
+};
+
+static const char *const upset_name[UPSET_COUNT] = {
+    "none", "upset without a token", "token in another column", "token after the resync",
+    "wrong COLUMN_TIMEOUTS", "wrong COLUMN_RESYNCS"};
+
+static int run_upset(int fault) {
+  test_item_t items[2];
+  unsigned timeouts = fault == UPSET_LATE_TOKEN ? 2 : fault == UPSET_NO_TOKEN ? 0 : 1;
+  unsigned resyncs = fault == UPSET_NO_TOKEN || fault == UPSET_RESYNC_COUNT ? 0 : 1;
+  int errors;
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("exact_counters", 1);
+  if (fault == UPSET_TIMEOUT_COUNT) timeouts = 2;
+
+  for (long s = 4; s < 1200; s += 4) {
+    if (s == 8) {
+      symbol(s, 2, 0);
+    } else if (s == 20) {
+      symbol(s, 5, CHIP << 6 | 0x08 >> 2);
+    } else if (s == 24) {
+      symbol(s, 0, (0x08 & 3) << 7);
+    } else if (s == 28) {
+      symbol(s, 0, 4);
+    } else if (s == 604) {
+      symbol(s, 1, 0x8 << 5 | 5);
+    } else if (s == 804) {
+      symbol(s, 1, 0x8 << 5 | 6);
+    } else if (s == 1000 || s == 1008) {
+      symbol(s, 6, CHIP << 6 | 0x4C >> 2);
+    } else if (s == 1004) {
+      symbol(s, 0, (0x4C & 3) << 7);
+    } else if (s == 1012) {
+      symbol(s, 0, (0x4E & 3) << 7);
+    } else {
+      symbol(s, 4, 0);
+    }
+  }
+  nd_model_upset(590, 1);
+
+  event_header(&items[0], 5 << 2 | 3, 600 - 8, 0);
+  if (fault != UPSET_NO_TOKEN) {
+    items[0].timeout_column[0] = fault == UPSET_OTHER_COLUMN ? 0 : 1;
+    items[0].timeout_count = 1;
+  }
+  send_stream(0, items, 1, 700);
+  event_header(&items[1], 6 << 2 | 3, 800 - 8, 1);
+  if (fault == UPSET_LATE_TOKEN) {
+    items[1].timeout_column[0] = 1;
+    items[1].timeout_count = 1;
+  }
+  send_stream(1, &items[1], 1, 900);
+
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 1020);
+  send_payload(ND_SYNC_CONTROL, readback(0, 0x4C, timeouts), 1021);
+  send_payload(ND_SYNC_CONTROL, readback(0, 0x4E, resyncs), 1022);
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 1190);
+
+  errors = nd_model_finish();
+  printf("token upset with fault '%s': %d errors, %ld checks\n", upset_name[fault], errors,
+         nd_model_checks());
+  return errors;
+}
+
 int main(void) {
+  expect(run_readback_order(ORDER_CLEAN) == 0, "readbacks in choice order must pass");
+  for (int fault = 1; fault < ORDER_COUNT; fault++) {
+    char what[96];
+    snprintf(what, sizeof(what), "readback fault '%s' must be reported", order_name[fault]);
+    expect(run_readback_order(fault) > 0, what);
+  }
+
+  expect(run_matrix_order(MATRIX_CLEAN) == 0, "matrix reads overtaking across cores must pass");
+  expect(run_matrix_order(MATRIX_RESYNC_CLEAN) == 0,
+         "a matrix read lost in a resync of its column must pass");
+  for (int fault = MATRIX_ONE_CORE_SWAPPED; fault < MATRIX_COUNT; fault++) {
+    char what[96];
+    snprintf(what, sizeof(what), "matrix readback fault '%s' must be reported", matrix_name[fault]);
+    expect(run_matrix_order(fault) > 0, what);
+  }
+
+  expect(run_upset(UPSET_CLEAN) == 0, "a token upset with its tokens and counts must pass");
+  for (int fault = UPSET_NO_TOKEN; fault < UPSET_COUNT; fault++) {
+    char what[96];
+    snprintf(what, sizeof(what), "token upset fault '%s' must be reported", upset_name[fault]);
+    expect(run_upset(fault) > 0, what);
+  }
+
   int clean = run_scenario(FAULT_NONE);
   expect(clean == 0, "the clean scenario must pass");
   expect(nd_model_checks() > 20, "the clean scenario must make checks");
