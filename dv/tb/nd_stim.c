@@ -55,6 +55,12 @@
  *   bad_symbol = X CODE DATA          the same with a bad check field
  *   read_counters = X                 read every monitor counter
  *   read_registers = X                read registers 0x00 to 0x17
+ *   read_cores = X                    read the stored and lost counters of every core
+ *
+ * Output modes and trigger parameters at random, one write set every PERIOD
+ * crossings from X to Y, drawn from the generator:
+ *   mode_sweep = X Y PERIOD           OUTPUT_MODE and STREAM_EVENTS
+ *   latency_sweep = X Y PERIOD        TRIG_LATENCY (16 to 1,000) and TRIG_WINDOW
  *
  * Line and reset:
  *   lock = X 0|1          deserializer lock (list)
@@ -64,6 +70,23 @@
  *   stall                 chance per cycle and lane of a stall, per mille
  *   stall_max             longest stall in cycles (default 64)
  *   hold = X Y            no frame is taken in crossings X to Y-1 (list)
+ *
+ * Resets and lock drops at a cycle offset, with hits and triggers running through
+ * them. FALL and RISE count cycles from the strobe of the symbol period that
+ * holds crossing X, and the first symbol the chip takes afterwards is fixed:
+ *   reset_phase = X FALL RISE
+ *                         rst_ni pulse (list). The first symbol taken reads
+ *                         TRIG_LATENCY. Then 16 probe hits follow, one a crossing
+ *                         from 8 crossings after it, each alone in the window of
+ *                         a trigger at the reset latency of 500
+ *   reset_sweep = X SPACING COUNT FIRST
+ *                         COUNT reset_phase pulses SPACING crossings apart, the
+ *                         i-th rising at cycle 96 + (FIRST + i) mod 48 and falling
+ *                         at cycle (7 + 13 i) mod 48
+ *   lock_phase = X FALL RISE
+ *                         cmd_lock_i drop (list). The first symbol taken after it
+ *                         triggers the four crossings before it, and each of their
+ *                         windows holds one probe hit
  *   quiet                 cycles without data frames that end the drain
  *   max_cycles            watchdog limit
  */
@@ -98,6 +121,8 @@ enum {
   REG_PIX_ROW = 0x10,
   REG_PIX_PAIR = 0x11,
   REG_PIX_WRITE = 0x12,
+  REG_CORE_SELECT = 0x14,
+  REG_CORE_READ = 0x15,
   REG_STATUS = 0x17,
   REG_MONITOR_BASE = 0x40
 };
@@ -215,6 +240,24 @@ static int hold_count, hold_size;
 static span_t *blackouts;
 static int blackout_count, blackout_size;
 static int *pixel_entries; /* row, col, byte */
+
+/* Resets and lock drops at a cycle offset */
+typedef struct {
+  long at;
+  int fall;
+  int rise;
+  long first;        /* first symbol crossing the chip takes afterwards */
+  long fall_effect;  /* lock: crossing before the first symbol not taken */
+} phase_t;
+static phase_t *reset_phases;
+static int reset_phase_count, reset_phase_size;
+static phase_t *lock_phases;
+static int lock_phase_count, lock_phase_size;
+static span_t *trigger_gaps;
+static int trigger_gap_count, trigger_gap_size;
+static int core_read_lines;
+static long mode_sweep[3], latency_sweep[3];
+static int has_mode_sweep, has_latency_sweep;
 static int pixel_entry_count, pixel_entry_size;
 
 /* Timed command lines, kept until the timeline is known */
@@ -570,10 +613,45 @@ static int set_key(const char *key, char *value, const char *path, int line) {
     else PUSH(holds, hold_count, hold_size, span);
     return 0;
   }
+  if (strcmp(key, "reset_phase") == 0 || strcmp(key, "lock_phase") == 0) {
+    phase_t phase;
+    memset(&phase, 0, sizeof(phase));
+    if (sscanf(value, "%ld %d %d", &phase.at, &phase.fall, &phase.rise) != 3 || phase.fall < 0 ||
+        phase.rise <= phase.fall)
+      goto bad;
+    if (key[0] == 'r') PUSH(reset_phases, reset_phase_count, reset_phase_size, phase);
+    else PUSH(lock_phases, lock_phase_count, lock_phase_size, phase);
+    return 0;
+  }
+  if (strcmp(key, "reset_sweep") == 0) {
+    long at, spacing;
+    int count, first;
+    if (sscanf(value, "%ld %ld %d %d", &at, &spacing, &count, &first) != 4 || count < 1 ||
+        spacing < 1)
+      goto bad;
+    for (int i = 0; i < count; i++) {
+      phase_t phase;
+      memset(&phase, 0, sizeof(phase));
+      phase.at = at + i * spacing;
+      phase.fall = (7 + 13 * i) % 48;
+      phase.rise = 96 + (first + i) % 48;
+      PUSH(reset_phases, reset_phase_count, reset_phase_size, phase);
+    }
+    return 0;
+  }
+  if (strcmp(key, "mode_sweep") == 0 || strcmp(key, "latency_sweep") == 0) {
+    long *sweep = key[0] == 'm' ? mode_sweep : latency_sweep;
+    if (sscanf(value, "%ld %ld %ld", &sweep[0], &sweep[1], &sweep[2]) != 3 || sweep[2] < 1)
+      goto bad;
+    if (key[0] == 'm') has_mode_sweep = 1;
+    else has_latency_sweep = 1;
+    return 0;
+  }
+  if (strcmp(key, "read_cores") == 0) core_read_lines++;
   if (strcmp(key, "write") == 0 || strcmp(key, "read") == 0 || strcmp(key, "cal") == 0 ||
       strcmp(key, "bcr") == 0 || strcmp(key, "ecr") == 0 || strcmp(key, "symbol") == 0 ||
       strcmp(key, "bad_symbol") == 0 || strcmp(key, "read_counters") == 0 ||
-      strcmp(key, "read_registers") == 0) {
+      strcmp(key, "read_registers") == 0 || strcmp(key, "read_cores") == 0) {
     timed_line_t entry;
     snprintf(entry.key, sizeof(entry.key), "%s", key);
     snprintf(entry.text, sizeof(entry.text), "%s", value);
@@ -623,6 +701,13 @@ static int queue_timed_line(const char *key, char *text) {
     for (unsigned k = 0; k < 40; k++) queue_read(at, &order, cfg.chip_id, 0, REG_MONITOR_BASE + k);
   } else if (strcmp(key, "read_registers") == 0) {
     for (unsigned addr = 0; addr <= REG_STATUS; addr++) queue_read(at, &order, cfg.chip_id, 0, addr);
+  } else if (strcmp(key, "read_cores") == 0) {
+    for (int row = 0; row < cfg.rows / 8; row++)
+      for (int col = 0; col < cfg.cols / 8; col++) {
+        queue_write(at, &order, cfg.chip_id, 0, REG_CORE_SELECT, (unsigned)col | (unsigned)row << 6);
+        queue_write(at, &order, cfg.chip_id, 0, REG_CORE_READ, 0);
+        queue_write(at, &order, cfg.chip_id, 0, REG_CORE_READ, 1);
+      }
   }
   command_order = order;
   return 0;
@@ -773,8 +858,11 @@ static void build_hits(void) {
 }
 
 /* Triggers */
+static int in_trigger_gap(long crossing);
+
 static void set_trigger(long crossing) {
   if (crossing < traffic_start || crossing + 4 >= horizon) return;
+  if (in_trigger_gap(crossing)) return;
   if (!triggered[crossing]) total_triggers++;
   triggered[crossing] = 1;
 }
@@ -816,6 +904,114 @@ static void build_triggers(void) {
     default:
       break;
   }
+}
+
+/* Resets and lock drops at a cycle offset: symbol crossings, probes, trigger gaps */
+static long ceil_periods(long cycles) { return (cycles + 47) / 48; }
+
+static int plan_phases(void) {
+  for (int i = 0; i < reset_phase_count; i++) {
+    phase_t *phase = &reset_phases[i];
+    phase->at = (traffic_start + phase->at + 3) / 4 * 4;
+    /* The internal reset ends at the second edge after the rise */
+    phase->first = phase->at + 4 * ceil_periods(phase->rise + 2);
+    if (phase->first + 600 > end_crossing) end_crossing = phase->first + 600;
+  }
+  for (int i = 0; i < lock_phase_count; i++) {
+    phase_t *phase = &lock_phases[i];
+    int fall = phase->fall % 48, rise = phase->rise % 48;
+    /* A lock change one or two cycles before a strobe is left out, because the
+       specification fixes the outcome only from three cycles on */
+    if (fall == 0 || fall == 47 || rise == 46) {
+      fprintf(stderr, "nd_stim: lock_phase offsets %d and %d fall next to a strobe\n", phase->fall,
+              phase->rise);
+      return -1;
+    }
+    phase->at = (traffic_start + phase->at + 3) / 4 * 4;
+    phase->fall_effect = phase->at + 4 * ceil_periods(phase->fall + 2) - 1;
+    phase->first = phase->at + 4 * ceil_periods(phase->rise + 3);
+    if (phase->first + 256 > end_crossing) end_crossing = phase->first + 256;
+  }
+  return 0;
+}
+
+static void queue_phases(void) {
+  int latency = cfg.has_latency ? cfg.latency : 500;
+  for (int i = 0; i < reset_phase_count; i++) {
+    phase_t *phase = &reset_phases[i];
+    long order = -900000 + i * 10000;
+    span_t gap = {phase->first - 4, phase->first - 1};
+    queue_read(phase->first, &order, cfg.chip_id, 0, REG_TRIG_LATENCY);
+    queue_config(phase->first, order);
+    PUSH(trigger_gaps, trigger_gap_count, trigger_gap_size, gap);
+    for (int j = 0; j < 16 && !cfg.has_latency && !cfg.has_window; j++) {
+      hit_t hit;
+      int pixel = (j * 37 + i * 11) % (cfg.rows * cfg.cols);
+      hit.crossing = phase->first + 8 + j - traffic_start;
+      hit.row = pixel / cfg.cols;
+      hit.col = pixel % cfg.cols;
+      hit.tot = 1 + j % 4;
+      PUSH(hits, hit_count, hit_size, hit);
+      long at = hit.crossing + 500;
+      PUSH(trigger_at, trigger_count, trigger_size, at);
+    }
+  }
+  for (int i = 0; i < lock_phase_count; i++) {
+    phase_t *phase = &lock_phases[i];
+    for (int j = 0; j < 4; j++) {
+      long t = phase->first - 4 + j;
+      long at = t - traffic_start;
+      PUSH(trigger_at, trigger_count, trigger_size, at);
+      if (t - latency < traffic_start) continue;
+      hit_t hit;
+      int pixel = (j * 53 + i * 7 + 3) % (cfg.rows * cfg.cols);
+      hit.crossing = t - latency - traffic_start;
+      hit.row = pixel / cfg.cols;
+      hit.col = pixel % cfg.cols;
+      hit.tot = 2 + j;
+      PUSH(hits, hit_count, hit_size, hit);
+    }
+  }
+}
+
+static int in_trigger_gap(long crossing) {
+  for (int i = 0; i < trigger_gap_count; i++)
+    if (crossing >= trigger_gaps[i].start && crossing <= trigger_gaps[i].end) return 1;
+  return 0;
+}
+
+/* Random mode and latency writes */
+static void queue_sweeps(void) {
+  static const int events[] = {0, 1, 2, 3, 5, 8, 16, 64, 255};
+  long order = 2000000;
+  if (has_mode_sweep) {
+    for (long at = mode_sweep[0]; at < mode_sweep[1]; at += mode_sweep[2]) {
+      unsigned lanes = (unsigned)rng_below(3);
+      unsigned prefix = (unsigned)rng_below(8);
+      unsigned mode = (unsigned)rng_below(2) | (unsigned)rng_below(2) << 1 | prefix << 2 |
+                      (unsigned)rng_below(2) << 5 | (unsigned)rng_below(2) << 6 | lanes << 7;
+      int count = rng_below(2) ? events[rng_below(9)] : 1 + rng_below(255);
+      queue_write(traffic_start + at, &order, cfg.chip_id, 0, REG_OUTPUT_MODE, mode);
+      queue_write(traffic_start + at, &order, cfg.chip_id, 0, REG_STREAM_EVENTS, (unsigned)count);
+    }
+  }
+  if (has_latency_sweep) {
+    int step = 0;
+    for (long at = latency_sweep[0]; at < latency_sweep[1]; at += latency_sweep[2], step++) {
+      int latency = step % 4 == 0 ? 1000 : step % 4 == 2 ? 16 : 16 + rng_below(985);
+      int window = 1 + rng_below(4);
+      queue_write(traffic_start + at, &order, cfg.chip_id, 0, REG_TRIG_LATENCY, (unsigned)latency);
+      queue_write(traffic_start + at, &order, cfg.chip_id, 0, REG_TRIG_WINDOW, (unsigned)window - 1);
+    }
+  }
+}
+
+static long sweep_symbols(void) {
+  long symbols = 0;
+  if (has_mode_sweep) symbols += 6 * ((mode_sweep[1] - mode_sweep[0]) / mode_sweep[2] + 1);
+  if (has_latency_sweep)
+    symbols += 6 * ((latency_sweep[1] - latency_sweep[0]) / latency_sweep[2] + 1);
+  return symbols;
 }
 
 static void defaults(void) {
@@ -924,8 +1120,11 @@ int nd_stim_open(const char *path, int rows, int cols, int run_seed) {
     long at = traffic_start + strtol(timed[i].text, NULL, 0) + 256;
     if (at > end_crossing) end_crossing = at;
   }
+  if (plan_phases()) return -1;
   end_crossing = (end_crossing + 64 + 3) / 4 * 4;
   horizon = end_crossing + 4096 + 4L * (3L * timed_count + 3L * config_symbols + 200L * timed_count);
+  horizon += 4L * (9L * (rows / 8) * (cols / 8) * core_read_lines + sweep_symbols() +
+                   (2L + config_symbols) * reset_phase_count);
 
   /* Reset and lock gaps, with the configuration again after each reset */
   for (int i = 0; i < reset_count; i++) {
@@ -945,6 +1144,8 @@ int nd_stim_open(const char *path, int rows, int cols, int run_seed) {
     holds[i].start += traffic_start;
     holds[i].end += traffic_start;
   }
+  queue_phases();
+  queue_sweeps();
   command_order = 0;
   if (queue_timed()) return -1;
   qsort(commands, (size_t)command_count, sizeof(command_t), compare_commands);
@@ -1022,6 +1223,31 @@ int nd_stim_reset(int64_t crossing) {
   for (int i = 0; i < reset_count; i++)
     if (reset_at[i] == crossing) return 1;
   return 0;
+}
+
+int nd_stim_phase(int64_t crossing, int what) {
+  phase_t *list = what < 4 ? reset_phases : lock_phases;
+  int count = what < 4 ? reset_phase_count : lock_phase_count;
+  for (int i = 0; i < count; i++) {
+    if (list[i].at != crossing) continue;
+    switch (what) {
+      case 0:
+      case 4:
+        return list[i].fall;
+      case 1:
+      case 5:
+        return list[i].rise;
+      case 2:
+        return (int)list[i].first;
+      case 6:
+        return (int)list[i].fall_effect;
+      case 7:
+        return (int)list[i].first - 1;
+      default:
+        return -1;
+    }
+  }
+  return -1;
 }
 
 int nd_stim_hold(int64_t crossing) {

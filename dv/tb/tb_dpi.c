@@ -43,6 +43,10 @@ void tb_model_stats(void) {
 
 void tb_model_reset_release(int64_t crossing) { nd_model_reset_release((long)crossing); }
 
+void tb_model_lock_exact(int64_t crossing, int64_t effect, int lock) {
+  nd_model_lock_exact((long)crossing, (long)effect, lock);
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -35,6 +35,10 @@ module tb_top;
   import "DPI-C" function int nd_stim_lock(input longint crossing);
   import "DPI-C" function int nd_stim_reset(input longint crossing);
   import "DPI-C" function int nd_stim_hold(input longint crossing);
+  import "DPI-C" function int nd_stim_phase(
+    input longint crossing,
+    input int what
+  );
   import "DPI-C" function int nd_stim_changes(input longint crossing);
   import "DPI-C" function int nd_stim_change(input int index);
   import "DPI-C" function void nd_stim_inject(
@@ -53,6 +57,11 @@ module tb_top;
   import "DPI-C" function void tb_model_reset_release(input longint crossing);
   import "DPI-C" function void tb_model_lock(
     input longint crossing,
+    input int lock
+  );
+  import "DPI-C" function void tb_model_lock_exact(
+    input longint crossing,
+    input longint effect,
     input int lock
   );
   import "DPI-C" function void tb_model_symbol(
@@ -156,6 +165,7 @@ module tb_top;
   bit hold;
   int cycles_since_release;
   int frame_dump;
+  bit lock_forced;
 
   // Serializer models
   int credit[NumLanes];
@@ -285,6 +295,8 @@ module tb_top;
       repeat (2) @(posedge clk);
     end
 
+    if (number % SymbolCrossings == 0) start_phases(number);
+
     crossing <= number;
     hold <= nd_stim_hold(number) != 0;
 
@@ -308,7 +320,7 @@ module tb_top;
     end
     disc <= disc_next;
 
-    if (number % SymbolCrossings == 2) begin
+    if (number % SymbolCrossings == 2 && !lock_forced) begin
       lock = nd_stim_lock(number);
       if (lock != int'(cmd_lock)) begin
         $display("tb: lock %0d from crossing %0d", lock, number);
@@ -320,6 +332,69 @@ module tb_top;
     @(posedge clk);
     cmd_valid <= 1'b0;
     repeat (CyclesPerCrossing - 1) @(posedge clk);
+  endtask
+
+  // Resets and lock drops at a cycle offset, run beside the crossings. A
+  // change is made 0.3 ns after a clock edge, well clear of the next one.
+  task automatic phase_reset(input longint number, input int fall, input int rise,
+                             input longint first);
+    repeat (fall) @(posedge clk);
+    #0.3 rst_n = 1'b0;
+    if (fall > 0) begin
+      tb_model_reset(number + longint'(fall / CyclesPerCrossing));
+      tb_model_reset_release(first);
+    end
+    repeat (rise - fall) @(posedge clk);
+    #0.3 rst_n = 1'b1;
+  endtask
+
+  task automatic phase_lock(input int fall, input int rise);
+    repeat (fall) @(posedge clk);
+    #0.3 cmd_lock = 1'b0;
+    repeat (rise - fall) @(posedge clk);
+    #0.3 cmd_lock = 1'b1;
+    lock_forced = 1'b0;
+  endtask
+
+  task automatic start_phases(input longint number);
+    int reset_fall;
+    int reset_rise;
+    longint first;
+    int lock_fall;
+    int lock_rise;
+
+    // The forked tasks read these variables when they start, so none is
+    // written again after its fork
+    reset_fall = nd_stim_phase(number, 0);
+    if (reset_fall >= 0) begin
+      reset_rise = nd_stim_phase(number, 1);
+      first = longint'(nd_stim_phase(number, 2));
+      $display("tb: rst_ni falls at cycle %0d and rises at cycle %0d after the strobe of crossing %0d, first symbol at crossing %0d",
+               reset_fall, reset_rise, number, first);
+      // A fall in the strobe cycle itself keeps the chip from taking that strobe
+      if (reset_fall == 0) begin
+        tb_model_reset(number);
+        tb_model_reset_release(first);
+      end
+      fork
+        phase_reset(number, reset_fall, reset_rise, first);
+      join_none
+    end
+
+    lock_fall = nd_stim_phase(number, 4);
+    if (lock_fall >= 0) begin
+      lock_rise = nd_stim_phase(number, 5);
+      $display("tb: cmd_lock_i falls at cycle %0d and rises at cycle %0d after the strobe of crossing %0d",
+               lock_fall, lock_rise, number);
+      tb_model_lock_exact(number + longint'(lock_fall / CyclesPerCrossing),
+                          longint'(nd_stim_phase(number, 6)), 0);
+      tb_model_lock_exact(number + longint'(lock_rise / CyclesPerCrossing),
+                          longint'(nd_stim_phase(number, 7)), 1);
+      lock_forced = 1'b1;
+      fork
+        phase_lock(lock_fall, lock_rise);
+      join_none
+    end
   endtask
 
   task automatic finish_run();
@@ -354,6 +429,7 @@ module tb_top;
     cmd_valid = 1'b0;
     cmd_symbol = '0;
     cmd_lock = 1'b1;
+    lock_forced = 1'b0;
     disc = '0;
     want = '0;
     hold = 1'b0;
