@@ -57,7 +57,9 @@ static nd_epoch_t epoch;
 static nd_decoder_t decoder;
 static int initialized;
 static ND_VEC(long) lock_changes; /* pairs: crossing, level */
+static ND_VEC(long) lock_actual;  /* crossing in which each change was made */
 static long lock_next;
+static unsigned char *disc_level;  /* disc_i of every pixel, across resets */
 static int lock_level = 1;
 static unsigned monitor_holding[ND_MONITORS];
 static long latest_crossing;
@@ -96,6 +98,7 @@ static void free_epoch(void) {
   ND_FREE(epoch.groups);
   ND_FREE(epoch.selects);
   ND_FREE(epoch.expects);
+  ND_FREE(epoch.mode_writes);
 }
 
 static void start_epoch(int rows, int cols, unsigned chip_id, int index, long crossing) {
@@ -256,6 +259,11 @@ static void register_write(long crossing, unsigned address, unsigned data) {
   } else if (address == REG_PIX_ROW || address == REG_PIX_PAIR || address == REG_CORE_SELECT) {
     epoch.registers[address] = data;
   }
+  if (address == REG_OUTPUT_MODE || address == REG_STREAM_EVENTS) {
+    ND_PUSH(epoch.mode_writes, crossing);
+    ND_PUSH(epoch.mode_writes, (long)epoch.registers[REG_OUTPUT_MODE]);
+    ND_PUSH(epoch.mode_writes, (long)epoch.registers[REG_STREAM_EVENTS]);
+  }
   switch (address) {
     case REG_TRIG_LATENCY:
     case REG_TRIG_WINDOW: {
@@ -349,7 +357,7 @@ static void apply_lock(long upto) {
     if (lock_level && !level && crossing >= epoch.release) {
       count_monitor(MON_LOCK_LOSS, crossing);
       break_command(crossing);
-      epoch.unaligned_from = crossing;
+      epoch.unaligned_from = lock_next / 2 < lock_actual.size ? lock_actual.data[lock_next / 2] : crossing;
     }
     lock_level = level;
     lock_next += 2;
@@ -366,6 +374,9 @@ void nd_model_init(int rows, int cols, unsigned chip_id) {
   initialized = 1;
   nd_error_clear();
   nd_decoder_init(&decoder);
+  free(disc_level);
+  disc_level = calloc((size_t)rows * (size_t)cols, 1);
+  lock_actual.size = 0;
   lock_changes.size = 0;
   lock_next = 0;
   lock_level = 1;
@@ -390,14 +401,24 @@ void nd_model_reset(long crossing) {
   nd_decoder_reset(&decoder);
   free_epoch();
   start_epoch(rows, cols, chip_id, index + 1, crossing);
+
+  /* Pixels still high go on into the new epoch */
+  for (int pixel = 0; disc_level && pixel < rows * cols; pixel++) {
+    if (!disc_level[pixel]) continue;
+    nd_pixel_event_t event = {crossing, pixel, 0, 1};
+    ND_PUSH(epoch.pixel_events, event);
+  }
 }
 
 void nd_model_reset_release(long crossing) { epoch.release = crossing; }
 
-void nd_model_lock(long crossing, int lock) {
+void nd_model_lock(long crossing, int lock) { nd_model_lock_exact(crossing, crossing, lock); }
+
+void nd_model_lock_exact(long crossing, long effect, int lock) {
   seen_crossing(crossing);
-  ND_PUSH(lock_changes, crossing);
+  ND_PUSH(lock_changes, effect);
   ND_PUSH(lock_changes, (long)(lock != 0));
+  ND_PUSH(lock_actual, crossing);
 }
 
 void nd_model_symbol(long crossing, unsigned symbol) {
@@ -480,6 +501,7 @@ void nd_model_disc(long crossing, int pixel, int value) {
     return;
   }
   ND_PUSH(epoch.pixel_events, event);
+  disc_level[pixel] = (unsigned char)(value != 0);
 }
 
 void nd_model_inject_seen(long crossing, int pixel) {
@@ -578,6 +600,10 @@ static void add_edge(nd_epoch_t *state, int pixel, long start, long stop, int cu
   edge.tot = length > 15 ? 15 : (int)length;
   edge.uncertain = edge_uncertain(state, pixel, start) || (cut && length < 15);
   edge.region = (row / 2) * (state->cols / 2) + col / 2;
+  /* After a reset the stamp holds until the first strobe, so an edge before it
+     can only be stored under the stamp of that strobe's crossing */
+  if (state->index > 0 && start < state->aligned_from && state->aligned_from != LONG_MAX)
+    edge.crossing = state->aligned_from;
   if (column_changed_near(state, column, start - 16, start + 1100)) {
     edge.uncertain = 1;
   } else if (!column_enabled_at(state, column, start)) {

@@ -29,6 +29,9 @@ void nd_model_reset_release(long crossing);
 /* Lock level seen by the chip from this crossing on */
 void nd_model_lock(long crossing, int lock);
 
+/* Lock changed in one crossing, and the strobes after the effect crossing see it */
+void nd_model_lock_exact(long crossing, long effect, int lock);
+
 /* Symbol whose strobe is at phase 0 of this crossing */
 void nd_model_symbol(long crossing, unsigned symbol);
 

@@ -288,6 +288,7 @@ typedef struct {
   ND_VEC(long) selects;
   ND_VEC(nd_expect_t) expects;
   long symbols_taken;
+  ND_VEC(long) mode_writes;  /* triples: crossing, OUTPUT_MODE, STREAM_EVENTS after it */
 } nd_epoch_t;
 
 /* Scoreboard over one finished epoch, with the decoder's items of it */

@@ -13,6 +13,9 @@ enum { MONITOR_BASE = 0x40, MON_HITS_LOST = 5, MON_HITS_STORED = 18 };
 /* Crossings around a counter read in which a leading edge may or may not be counted */
 enum { COUNT_MARGIN = 64 };
 
+/* Crossings before a reset by which every earlier read must have come back */
+enum { CUT_READ_AGE = 400 };
+
 /* Figures over the whole run */
 static struct {
   long hits_offered;
@@ -32,6 +35,9 @@ static struct {
   int monitor_seen[ND_MONITORS];
   long readbacks;
   long hit_counter_reads;
+  long core_reads;
+  long core_reads_exact;
+  long mode_checks;
 } stats;
 
 static int compare_hit(const void *a, const void *b) {
@@ -124,6 +130,9 @@ static void match_items(nd_epoch_t *state, nd_decoder_t *decoder, long first, lo
         nd_check();
         if (trigger->bcr != LONG_MIN) {
           expected = (unsigned)((trigger->crossing - trigger->bcr) & 0xFFF);
+        } else if (!trigger->self && trigger->crossing >= state->aligned_from) {
+          /* The first strobe taken after reset has BCID 0 */
+          expected = (unsigned)((trigger->crossing - state->aligned_from) & 0xFFF);
         } else {
           if (bcid_offset < 0) bcid_offset = (long)((item->bcid - (unsigned long)trigger->crossing) & 0xFFF);
           expected = (unsigned)((trigger->crossing + bcid_offset) & 0xFFF);
@@ -507,6 +516,204 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
              state->reads.size - next, state->reads.data[next].source,
              state->reads.data[next].address);
   }
+  /* A reset may cut off only the reads it came close to */
+  if (cut && next < state->reads.size && state->reads.data[next].crossing < state->end - CUT_READ_AGE) {
+    nd_error("register read of source %u address 0x%05x in crossing %ld never came back before the "
+             "reset in crossing %ld",
+             state->reads.data[next].source, state->reads.data[next].address,
+             state->reads.data[next].crossing, state->end);
+  }
+}
+
+/* Per-core stored and lost counters against the slot outcome of every hit */
+
+/* Crossings around a core counter read in which a leading edge may or may not be counted */
+enum { CORE_READ_MARGIN = 16 };
+
+typedef struct {
+  long crossing;
+  unsigned value;
+  int seen;
+} core_read_t;
+
+static int group_core(const nd_epoch_t *state, const nd_group_t *group) {
+  int region_row = group->region / (state->cols / 2);
+  int region_col = group->region % (state->cols / 2);
+  return (region_row / 4) * (state->cols / 8) + region_col / 4;
+}
+
+static int group_uncertain(const nd_epoch_t *state, const nd_group_t *group) {
+  for (int e = 0; e < group->edge_count; e++) {
+    if (state->edges.data[group->first_edge + e].uncertain) return 1;
+  }
+  return 0;
+}
+
+/* The range [low, low + span] a counter of one core may read, or the sum of both */
+static void core_range(const nd_epoch_t *state, int core, int source, long first, long last,
+                       int trust_absent, long *low, long *span) {
+  *low = 0;
+  *span = 0;
+  for (long g = 0; g < state->groups.size; g++) {
+    const nd_group_t *group = &state->groups.data[g];
+    int sure_stored, sure_lost;
+    if (group_core(state, group) != core || group->crossing >= last + CORE_READ_MARGIN) continue;
+    if (group->crossing > first - CORE_READ_MARGIN || group_uncertain(state, group)) {
+      *span += group->edge_count;
+      continue;
+    }
+    sure_stored = group->status == ND_GROUP_STORED;
+    sure_lost = group->status == ND_GROUP_LOST && (group->forced || trust_absent);
+    if (source == 4 || (source == 2 && sure_stored) || (source == 3 && sure_lost)) {
+      *low += group->edge_count;
+    } else if (!(source == 2 && sure_lost) && !(source == 3 && sure_stored)) {
+      *span += group->edge_count;
+    }
+  }
+}
+
+static void check_core_counters(nd_epoch_t *state, nd_decoder_t *decoder, int any_timeout) {
+  int cores = (state->rows / 8) * (state->cols / 8);
+  core_read_t *latest = calloc((size_t)cores * 2 + 2, sizeof(core_read_t));
+  int trust_absent = !any_timeout && state->column_changes.size == 0;
+  long next = 0;
+
+  /* Readbacks in order, matched to reads as check_services does */
+  for (long i = 0; i < decoder->services.size; i++) {
+    const nd_service_t *service = &decoder->services.data[i];
+    unsigned long long payload = service->payload;
+    unsigned source, address, value;
+    int core;
+    long k, low, span;
+    if (service->crossing < state->start || service->crossing >= state->end) continue;
+    if (service->type != ND_BLOCK_READBACK) continue;
+    source = (unsigned)(payload >> 52) & 0xF;
+    address = (unsigned)(payload >> 32) & 0xFFFFF;
+    value = (unsigned)payload & 0xFFFF;
+    for (k = next; k < state->reads.size; k++) {
+      if (state->reads.data[k].source == source && state->reads.data[k].address == address) break;
+    }
+    if (k == state->reads.size) continue;
+    next = k + 1;
+    if (source != 2 && source != 3) continue;
+    core = (int)(address & 0x3F) * (state->cols / 8) + (int)(address >> 6);
+    if ((int)(address >> 6) >= state->cols / 8 || (int)(address & 0x3F) >= state->rows / 8) {
+      nd_check();
+      nd_error("core counter readback for core column %u row %u outside the matrix", address >> 6,
+               address & 0x3F);
+      continue;
+    }
+    core_range(state, core, (int)source, state->reads.data[k].crossing,
+               state->reads.data[k].crossing, trust_absent, &low, &span);
+    nd_check();
+    stats.core_reads++;
+    if (span == 0) stats.core_reads_exact++;
+    if ((long)((value - (unsigned long)low) & 0xFFFF) > span) {
+      nd_error("core column %u row %u: %s counter read in crossing %ld is %u, expected %ld to %ld "
+               "(mod 65536)",
+               address >> 6, address & 0x3F, source == 2 ? "stored" : "lost",
+               state->reads.data[k].crossing, value, low, low + span);
+    }
+    latest[2 * core + (int)(source - 2)].crossing = state->reads.data[k].crossing;
+    latest[2 * core + (int)(source - 2)].value = value;
+    latest[2 * core + (int)(source - 2)].seen = 1;
+  }
+
+  /* Offered hits equal stored plus lost */
+  for (int core = 0; core < cores; core++) {
+    const core_read_t *stored = &latest[2 * core], *lost = &latest[2 * core + 1];
+    long first, last, low, span;
+    if (!stored->seen || !lost->seen) continue;
+    first = stored->crossing < lost->crossing ? stored->crossing : lost->crossing;
+    last = stored->crossing < lost->crossing ? lost->crossing : stored->crossing;
+    core_range(state, core, 4, first, last, trust_absent, &low, &span);
+    nd_check();
+    if ((long)((stored->value + lost->value - (unsigned long)low) & 0xFFFF) > span) {
+      nd_error("core column %d row %d: stored %u plus lost %u, but %ld to %ld hits were offered",
+               core % (state->cols / 8), core / (state->cols / 8), stored->value, lost->value, low,
+               low + span);
+    }
+  }
+  free(latest);
+}
+
+/* Output modes of events against the OUTPUT_MODE and STREAM_EVENTS writes */
+
+static int mode_matches(const nd_mode_t *mode, unsigned value) {
+  unsigned prefix = (value >> 2) & 7, seen_prefix = mode->prefix_table;
+  if (prefix >= 6) prefix = 0;
+  if (seen_prefix >= 6) seen_prefix = 0;
+  return mode->raw_map == (value & 1) && mode->tot_off == ((value >> 1) & 1) &&
+         seen_prefix == prefix && mode->bcid_enable == ((value >> 5) & 1) &&
+         mode->l1id_enable == ((value >> 6) & 1) &&
+         nd_mode_lane_count(mode->lanes) == nd_mode_lane_count((value >> 7) & 3);
+}
+
+static void check_modes(nd_epoch_t *state, nd_decoder_t *decoder) {
+  long writes = state->mode_writes.size / 3;
+  const long *write = state->mode_writes.data;
+  long floor = -1;  /* write in effect for the last event, -1 for the reset value */
+  long stream = -1, stream_events = 0, stream_first = -1, stream_arrival = 0;
+
+  if (writes == 0) return;
+  for (long j = 0; j <= state->triggers.size; j++) {
+    const nd_trigger_t *trigger = j < state->triggers.size ? &state->triggers.data[j] : NULL;
+    const nd_item_t *item = NULL;
+    long low = -1, high = -1, match = -2;
+    if (trigger && (!trigger->accepted || trigger->item < 0)) continue;
+    if (trigger) item = &decoder->items.data[trigger->item];
+
+    /* Events per stream, against the largest value that stream could have sampled */
+    if (!item || item->stream != stream) {
+      if (stream_first >= 0) {
+        long limit = 0;
+        const nd_item_t *last = &decoder->items.data[stream_first];
+        for (long w = -1; w < writes; w++) {
+          long value = w < 0 ? 16 : write[3 * w + 2] & 0xFF;
+          if (w >= 0 && write[3 * w] > last->last_crossing) break;
+          if (w + 1 < writes && write[3 * (w + 1)] < stream_arrival) continue;
+          if (value == 0) value = 1;
+          if (value > limit) limit = value;
+        }
+        nd_check();
+        if (stream_events > limit) {
+          nd_error("stream %ld holds %ld events, but STREAM_EVENTS was at most %ld", stream,
+                   stream_events, limit);
+        }
+      }
+      if (!item) break;
+      stream = item->stream;
+      stream_events = 0;
+      stream_first = trigger->item;
+      stream_arrival = trigger->arrival;
+    }
+    stream_events++;
+
+    /* Writes in effect from the trigger's arrival to the event's last frame */
+    for (long w = 0; w < writes; w++) {
+      if (write[3 * w] < trigger->arrival) low = w;
+      if (write[3 * w] <= item->last_crossing) high = w;
+    }
+    for (long w = low > floor ? low : floor; w <= high; w++) {
+      unsigned value = w < 0 ? 0x0060 : (unsigned)write[3 * w + 1];
+      if (mode_matches(&item->mode, value)) {
+        match = w;
+        break;
+      }
+    }
+    nd_check();
+    if (match == -2) {
+      nd_error("event tag 0x%02x (trigger crossing %ld): stream header lanes %u raw %u tot_off %u "
+               "prefix %u bcid %u l1id %u, which OUTPUT_MODE did not hold from the trigger to the "
+               "event, after the modes of the event before",
+               item->ext_tag, trigger->crossing, item->mode.lanes, item->mode.raw_map,
+               item->mode.tot_off, item->mode.prefix_table, item->mode.bcid_enable,
+               item->mode.l1id_enable);
+    } else {
+      floor = match;
+      stats.mode_checks++;
+    }
+  }
 }
 
 void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
@@ -531,6 +738,8 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   check_injections(state);
   predict_hit_counters(state);
   check_services(state, decoder, cut);
+  check_core_counters(state, decoder, any_timeout);
+  check_modes(state, decoder);
 }
 
 void nd_scoreboard_stats(FILE *out) {
@@ -564,6 +773,10 @@ void nd_scoreboard_stats(FILE *out) {
   }
   fprintf(out, "readback frames        %ld\n", stats.readbacks);
   fprintf(out, "hit counter reads      %ld compared exactly\n", stats.hit_counter_reads);
+  fprintf(out, "core counter reads     %ld compared, %ld of them exactly\n", stats.core_reads,
+          stats.core_reads_exact);
+  if (stats.mode_checks > 0)
+    fprintf(out, "event modes checked    %ld against OUTPUT_MODE writes\n", stats.mode_checks);
   for (int k = 0; k < ND_MONITORS; k++) {
     if (stats.monitor_seen[k]) fprintf(out, "monitor %-2d last value %ld\n", k, stats.monitor[k]);
   }
