@@ -52,3 +52,8 @@ $(eval $(call top_test,full_matrix,384x400,1,900))
 # The full-size run starts from X: with a random two-state start its
 # elaboration alone took over 600 s, so the reduced sizes carry that check.
 top_full_matrix_TWOSTATE_DUT :=
+
+# Resets and lock drops at cycle offsets of the symbol period, under traffic
+$(eval $(call top_test,reset_phase_0,16x16,1,300))
+$(eval $(call top_test,reset_phase_24,16x16,1,300))
+$(eval $(call top_test,lock_phase,16x16,1 2,300))
