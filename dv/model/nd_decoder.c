@@ -1,6 +1,7 @@
 /* Lane frames to payloads, payloads to streams, streams to events and markers */
 
 #include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "nd_model_priv.h"
@@ -41,6 +42,7 @@ static void start_epoch(nd_decoder_t *decoder) {
     decoder->frames[lane] = 0;
     decoder->words[lane].size = 0;
     decoder->next_word[lane] = 0;
+    decoder->last_take[lane] = decoder->cycle;
   }
   decoder->next_stream_number = 0;
   decoder->synchronized = 1;
@@ -79,6 +81,8 @@ void nd_decoder_frame(nd_decoder_t *decoder, int lane, unsigned sync, unsigned l
   }
   plain = nd_descramble(&decoder->scrambler[lane], payload);
   decoder->frames[lane]++;
+  service.chosen = decoder->last_take[lane];
+  decoder->last_take[lane] = decoder->cycle;
   nd_check();
 
   if (sync == ND_SYNC_DATA) {
@@ -462,4 +466,28 @@ void nd_decoder_parse(nd_decoder_t *decoder, int final) {
       }
     }
   }
+}
+
+/* A lane chooses its next frame when a frame is taken, and the lowest lane wins
+   a readback entry over others choosing in the same cycle, so readbacks leave
+   the queue in the order of choice, not of the takes the decoder sees */
+static const nd_service_t *order_services;
+
+static int compare_choice(const void *a, const void *b) {
+  long x = *(const long *)a, y = *(const long *)b;
+  const nd_service_t *p = &order_services[x], *q = &order_services[y];
+  if (p->chosen != q->chosen) return p->chosen < q->chosen ? -1 : 1;
+  if (p->lane != q->lane) return p->lane < q->lane ? -1 : 1;
+  return x < y ? -1 : x > y;
+}
+
+long *nd_decoder_readback_order(const nd_decoder_t *decoder, long *count) {
+  long *order = malloc((size_t)(decoder->services.size + 1) * sizeof(long));
+  *count = 0;
+  for (long i = 0; i < decoder->services.size; i++) {
+    if (decoder->services.data[i].type == ND_BLOCK_READBACK) order[(*count)++] = i;
+  }
+  order_services = decoder->services.data;
+  if (decoder->have_cycles && *count > 1) qsort(order, (size_t)*count, sizeof(long), compare_choice);
+  return order;
 }

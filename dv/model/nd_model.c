@@ -510,6 +510,11 @@ void nd_model_inject_seen(long crossing, int pixel) {
   ND_PUSH(epoch.injections_seen, injection);
 }
 
+void nd_model_cycle(long cycle) {
+  decoder.have_cycles = 1;
+  decoder.cycle = cycle;
+}
+
 void nd_model_frame(int lane, unsigned sync, unsigned long long payload, long crossing) {
   seen_crossing(crossing);
   nd_decoder_frame(&decoder, lane, sync, payload, crossing);

@@ -41,6 +41,10 @@ void nd_model_disc(long crossing, int pixel, int value);
 /* inject_o of one pixel rose in this crossing */
 void nd_model_inject_seen(long crossing, int pixel);
 
+/* Testbench cycle of the clock edge whose frames follow (optional; with it,
+   readbacks are ordered by the cycle in which each lane chose its frame) */
+void nd_model_cycle(long cycle);
+
 /* Frame taken from a lane, payload as sent (still scrambled) */
 void nd_model_frame(int lane, unsigned sync, unsigned long long payload, long crossing);
 

@@ -95,6 +95,7 @@ typedef struct {
   unsigned type;
   unsigned long long payload;
   long crossing;
+  long chosen;  /* cycle in which the lane chose this frame, the take before it */
 } nd_service_t;
 
 typedef struct {
@@ -119,6 +120,11 @@ typedef struct {
   ND_VEC(nd_service_t) services;
   long streams;
   long bad_frames;
+
+  /* Cycle of the frames now taken, when the caller gives it */
+  int have_cycles;
+  long cycle;
+  long last_take[ND_LANES];
 } nd_decoder_t;
 
 /* Descrambles one payload, bit 0 first, with a 58-bit state */
@@ -133,6 +139,8 @@ void nd_decoder_frame(nd_decoder_t *decoder, int lane, unsigned sync, unsigned l
 void nd_decoder_parse(nd_decoder_t *decoder, int final);
 /* Chip reset: parse what came before, then start over */
 void nd_decoder_reset(nd_decoder_t *decoder);
+/* Indices of the readback frames in the order the lanes chose them */
+long *nd_decoder_readback_order(const nd_decoder_t *decoder, long *count);
 
 /* Tree map codewords of a prefix table, index by pattern 1 (01), 2 (10), 3 (11) */
 void nd_prefix_codes(unsigned table, unsigned code[4], unsigned length[4]);

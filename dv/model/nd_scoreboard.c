@@ -465,10 +465,16 @@ static void predict_hit_counters(nd_epoch_t *state) {
 /* Readback and monitor service frames */
 static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   long next = 0;
-  for (long i = 0; i < decoder->services.size; i++) {
+  long readbacks;
+  long *order = nd_decoder_readback_order(decoder, &readbacks);
+
+  /* Monitor frames, then readback frames in the order the lanes chose them */
+  for (long n = 0; n < decoder->services.size + readbacks; n++) {
+    long i = n < decoder->services.size ? n : order[n - decoder->services.size];
     const nd_service_t *service = &decoder->services.data[i];
     unsigned long long payload = service->payload;
     if (service->crossing < state->start || service->crossing >= state->end) continue;
+    if ((n < decoder->services.size) != (service->type == ND_BLOCK_MONITOR)) continue;
     nd_check();
     if (service->type == ND_BLOCK_MONITOR) {
       int counter = (int)((payload >> 51) & 0x1F);
@@ -523,6 +529,7 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
              state->reads.data[next].source, state->reads.data[next].address,
              state->reads.data[next].crossing, state->end);
   }
+  free(order);
 }
 
 /* Per-core stored and lost counters against the slot outcome of every hit */
@@ -579,8 +586,10 @@ static void check_core_counters(nd_epoch_t *state, nd_decoder_t *decoder, int an
   long next = 0;
 
   /* Readbacks in order, matched to reads as check_services does */
-  for (long i = 0; i < decoder->services.size; i++) {
-    const nd_service_t *service = &decoder->services.data[i];
+  long readbacks;
+  long *order = nd_decoder_readback_order(decoder, &readbacks);
+  for (long n = 0; n < readbacks; n++) {
+    const nd_service_t *service = &decoder->services.data[order[n]];
     unsigned long long payload = service->payload;
     unsigned source, address, value;
     int core;
@@ -635,6 +644,7 @@ static void check_core_counters(nd_epoch_t *state, nd_decoder_t *decoder, int an
     }
   }
   free(latest);
+  free(order);
 }
 
 /* Output modes of events against the OUTPUT_MODE and STREAM_EVENTS writes */

@@ -32,6 +32,8 @@ void tb_model_frame(int lane, int sync, uint64_t payload, int64_t crossing) {
   nd_model_frame(lane, (unsigned)sync & 3u, (unsigned long long)payload, (long)crossing);
 }
 
+void tb_model_cycle(int64_t cycle) { nd_model_cycle((long)cycle); }
+
 int tb_model_finish(void) { return nd_model_finish(); }
 
 int64_t tb_model_checks(void) { return (int64_t)nd_model_checks(); }

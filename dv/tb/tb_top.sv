@@ -83,6 +83,7 @@ module tb_top;
     input longint unsigned payload,
     input longint crossing
   );
+  import "DPI-C" function void tb_model_cycle(input longint cycle);
   import "DPI-C" function int tb_model_finish();
   import "DPI-C" function longint tb_model_checks();
   import "DPI-C" function void tb_model_stats();
@@ -188,6 +189,7 @@ module tb_top;
       cycle <= cycle + 1;
 
       // Frames taken in the cycle that ends here
+      if ((lane_valid & lane_ready) != '0) tb_model_cycle(cycle);
       for (int lane = 0; lane < NumLanes; lane++) begin
         if (lane_valid[lane] && lane_ready[lane]) begin
           tb_model_frame(lane, int'(lane_frame[lane][FrameWidth-1:PayloadWidth]),
