@@ -37,7 +37,10 @@ static struct {
   long hit_counter_reads;
   long core_reads;
   long core_reads_exact;
+  long core_read_low;
+  long core_read_span;
   long mode_checks;
+  unsigned long modes_seen;  /* lanes 1, 2, 4; tree, raw; ToT on, off; prefix tables 0 to 7 */
 } stats;
 
 static int compare_hit(const void *a, const void *b) {
@@ -579,11 +582,14 @@ static void core_range(const nd_epoch_t *state, int core, int source, long first
   }
 }
 
-static void check_core_counters(nd_epoch_t *state, nd_decoder_t *decoder, int any_timeout) {
+static void check_core_counters(nd_epoch_t *state, nd_decoder_t *decoder, int any_timeout,
+                                int cut) {
   int cores = (state->rows / 8) * (state->cols / 8);
   core_read_t *latest = calloc((size_t)cores * 2 + 2, sizeof(core_read_t));
   int trust_absent = !any_timeout && state->column_changes.size == 0;
   long next = 0;
+  unsigned char *answered = calloc((size_t)state->reads.size + 1, 1);
+  int register_drops = 0;
 
   /* Readbacks in order, matched to reads as check_services does */
   long readbacks;
@@ -603,8 +609,12 @@ static void check_core_counters(nd_epoch_t *state, nd_decoder_t *decoder, int an
       if (state->reads.data[k].source == source && state->reads.data[k].address == address) break;
     }
     if (k == state->reads.size) continue;
+    for (long skipped = next; skipped < k; skipped++) {
+      if (state->reads.data[skipped].source < 2) register_drops = 1;
+    }
     next = k + 1;
     if (source != 2 && source != 3) continue;
+    answered[k] = 1;
     core = (int)(address & 0x3F) * (state->cols / 8) + (int)(address >> 6);
     if ((int)(address >> 6) >= state->cols / 8 || (int)(address & 0x3F) >= state->rows / 8) {
       nd_check();
@@ -616,6 +626,8 @@ static void check_core_counters(nd_epoch_t *state, nd_decoder_t *decoder, int an
                state->reads.data[k].crossing, trust_absent, &low, &span);
     nd_check();
     stats.core_reads++;
+    stats.core_read_span += span;
+    stats.core_read_low += low;
     if (span == 0) stats.core_reads_exact++;
     if ((long)((value - (unsigned long)low) & 0xFFFF) > span) {
       nd_error("core column %u row %u: %s counter read in crossing %ld is %u, expected %ld to %ld "
@@ -643,6 +655,16 @@ static void check_core_counters(nd_epoch_t *state, nd_decoder_t *decoder, int an
                low + span);
     }
   }
+  /* A core counter read whose readback was dropped leaves its core unchecked,
+     which only a full queue, seen from dropped register reads, excuses */
+  for (long k = 0; k < state->reads.size; k++) {
+    const nd_readback_t *read = &state->reads.data[k];
+    if ((read->source != 2 && read->source != 3) || answered[k] || cut || register_drops) continue;
+    nd_check();
+    nd_error("core column %u row %u: %s counter read in crossing %ld never came back", read->address >> 6,
+             read->address & 0x3F, read->source == 2 ? "stored" : "lost", read->crossing);
+  }
+  free(answered);
   free(latest);
   free(order);
 }
@@ -722,6 +744,10 @@ static void check_modes(nd_epoch_t *state, nd_decoder_t *decoder) {
     } else {
       floor = match;
       stats.mode_checks++;
+      stats.modes_seen |= 1UL << (nd_mode_lane_count(item->mode.lanes) == 4 ? 2 : nd_mode_lane_count(item->mode.lanes) - 1);
+      stats.modes_seen |= 1UL << (3 + item->mode.raw_map);
+      stats.modes_seen |= 1UL << (5 + item->mode.tot_off);
+      stats.modes_seen |= 1UL << (7 + item->mode.prefix_table);
     }
   }
 }
@@ -743,12 +769,19 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   nd_model_self_triggers(state);
   match_items(state, decoder, first, last, cut);
   check_rejections(state, decoder, any_timeout);
+
+  /* Latency and window again, now that every apply is bounded */
+  for (long j = 0; j < state->triggers.size; j++) {
+    nd_trigger_t *trigger = &state->triggers.data[j];
+    if (!trigger->self)
+      nd_model_params_at(state, trigger->arrival, &trigger->latency, &trigger->window);
+  }
   nd_model_groups(state, decoder);
   check_events(state, decoder);
   check_injections(state);
   predict_hit_counters(state);
   check_services(state, decoder, cut);
-  check_core_counters(state, decoder, any_timeout);
+  check_core_counters(state, decoder, any_timeout, cut);
   check_modes(state, decoder);
 }
 
@@ -785,8 +818,22 @@ void nd_scoreboard_stats(FILE *out) {
   fprintf(out, "hit counter reads      %ld compared exactly\n", stats.hit_counter_reads);
   fprintf(out, "core counter reads     %ld compared, %ld of them exactly\n", stats.core_reads,
           stats.core_reads_exact);
-  if (stats.mode_checks > 0)
+  if (stats.core_reads > 0)
+    fprintf(out, "core counter bounds    %ld hits known, %ld either way\n", stats.core_read_low,
+            stats.core_read_span);
+  if (stats.mode_checks > 0) {
     fprintf(out, "event modes checked    %ld against OUTPUT_MODE writes\n", stats.mode_checks);
+    fprintf(out, "event modes seen      ");
+    for (int lanes = 0; lanes < 3; lanes++)
+      if ((stats.modes_seen >> lanes) & 1) fprintf(out, " %d-lane", 1 << lanes);
+    if ((stats.modes_seen >> 3) & 1) fprintf(out, " tree");
+    if ((stats.modes_seen >> 4) & 1) fprintf(out, " raw");
+    if ((stats.modes_seen >> 5) & 1) fprintf(out, " tot-on");
+    if ((stats.modes_seen >> 6) & 1) fprintf(out, " tot-off");
+    for (int table = 0; table < 8; table++)
+      if ((stats.modes_seen >> (7 + table)) & 1) fprintf(out, " prefix-%d", table);
+    fprintf(out, "\n");
+  }
   for (int k = 0; k < ND_MONITORS; k++) {
     if (stats.monitor_seen[k]) fprintf(out, "monitor %-2d last value %ld\n", k, stats.monitor[k]);
   }

@@ -55,7 +55,8 @@
  *   bad_symbol = X CODE DATA          the same with a bad check field
  *   read_counters = X                 read every monitor counter
  *   read_registers = X                read registers 0x00 to 0x17
- *   read_cores = X                    read the stored and lost counters of every core
+ *   read_cores = X [SPACING]          read the stored and lost counters of every core,
+ *                                     the next core SPACING crossings after the last
  *
  * Output modes and trigger parameters at random, one write set every PERIOD
  * crossings from X to Y, drawn from the generator:
@@ -255,7 +256,7 @@ static phase_t *lock_phases;
 static int lock_phase_count, lock_phase_size;
 static span_t *trigger_gaps;
 static int trigger_gap_count, trigger_gap_size;
-static int core_read_lines;
+static long core_read_span; /* crossings a core, summed over read_cores lines */
 static long mode_sweep[3], latency_sweep[3];
 static int has_mode_sweep, has_latency_sweep;
 static int pixel_entry_count, pixel_entry_size;
@@ -647,7 +648,11 @@ static int set_key(const char *key, char *value, const char *path, int line) {
     else has_latency_sweep = 1;
     return 0;
   }
-  if (strcmp(key, "read_cores") == 0) core_read_lines++;
+  if (strcmp(key, "read_cores") == 0) {
+    long at, spacing = 0;
+    if (sscanf(value, "%ld %ld", &at, &spacing) < 1 || spacing < 0) goto bad;
+    core_read_span += spacing > 36 ? spacing : 36;
+  }
   if (strcmp(key, "write") == 0 || strcmp(key, "read") == 0 || strcmp(key, "cal") == 0 ||
       strcmp(key, "bcr") == 0 || strcmp(key, "ecr") == 0 || strcmp(key, "symbol") == 0 ||
       strcmp(key, "bad_symbol") == 0 || strcmp(key, "read_counters") == 0 ||
@@ -702,11 +707,14 @@ static int queue_timed_line(const char *key, char *text) {
   } else if (strcmp(key, "read_registers") == 0) {
     for (unsigned addr = 0; addr <= REG_STATUS; addr++) queue_read(at, &order, cfg.chip_id, 0, addr);
   } else if (strcmp(key, "read_cores") == 0) {
+    long spacing = count > 1 ? strtol(token[1], NULL, 0) : 0;
+    long core_at = at;
     for (int row = 0; row < cfg.rows / 8; row++)
-      for (int col = 0; col < cfg.cols / 8; col++) {
-        queue_write(at, &order, cfg.chip_id, 0, REG_CORE_SELECT, (unsigned)col | (unsigned)row << 6);
-        queue_write(at, &order, cfg.chip_id, 0, REG_CORE_READ, 0);
-        queue_write(at, &order, cfg.chip_id, 0, REG_CORE_READ, 1);
+      for (int col = 0; col < cfg.cols / 8; col++, core_at += spacing) {
+        queue_write(core_at, &order, cfg.chip_id, 0, REG_CORE_SELECT,
+                    (unsigned)col | (unsigned)row << 6);
+        queue_write(core_at, &order, cfg.chip_id, 0, REG_CORE_READ, 0);
+        queue_write(core_at, &order, cfg.chip_id, 0, REG_CORE_READ, 1);
       }
   }
   command_order = order;
@@ -1000,6 +1008,8 @@ static void queue_sweeps(void) {
     for (long at = latency_sweep[0]; at < latency_sweep[1]; at += latency_sweep[2], step++) {
       int latency = step % 4 == 0 ? 1000 : step % 4 == 2 ? 16 : 16 + rng_below(985);
       int window = 1 + rng_below(4);
+      printf("nd_stim: latency %d and window %d written from crossing %ld\n", latency, window,
+             traffic_start + at);
       queue_write(traffic_start + at, &order, cfg.chip_id, 0, REG_TRIG_LATENCY, (unsigned)latency);
       queue_write(traffic_start + at, &order, cfg.chip_id, 0, REG_TRIG_WINDOW, (unsigned)window - 1);
     }
@@ -1123,8 +1133,8 @@ int nd_stim_open(const char *path, int rows, int cols, int run_seed) {
   if (plan_phases()) return -1;
   end_crossing = (end_crossing + 64 + 3) / 4 * 4;
   horizon = end_crossing + 4096 + 4L * (3L * timed_count + 3L * config_symbols + 200L * timed_count);
-  horizon += 4L * (9L * (rows / 8) * (cols / 8) * core_read_lines + sweep_symbols() +
-                   (2L + config_symbols) * reset_phase_count);
+  horizon += core_read_span * (rows / 8) * (cols / 8) +
+             4L * (sweep_symbols() + (2L + config_symbols) * reset_phase_count);
 
   /* Reset and lock gaps, with the configuration again after each reset */
   for (int i = 0; i < reset_count; i++) {
