@@ -45,7 +45,7 @@ $(eval $(call top_test,readback_overflow,16x16,1,300))
 $(eval $(call top_test,pixel_readback,32x32,1,300))
 $(eval $(call top_test,hit_counters,64x64,1,300))
 $(eval $(call top_test,self_trigger,16x16,1,300))
-$(eval $(call top_test,random_mix,32x32,1 2 3 4,300))
+$(eval $(call top_test,random_mix,32x32,1 2 3 4 5 6 7 8,300))
 $(eval $(call top_test,random_mix_64,64x64,1,400))
 $(eval $(call top_test,full_matrix,384x400,1,900))
 
@@ -57,3 +57,12 @@ top_full_matrix_TWOSTATE_DUT :=
 $(eval $(call top_test,reset_phase_0,16x16,1,300))
 $(eval $(call top_test,reset_phase_24,16x16,1,300))
 $(eval $(call top_test,lock_phase,16x16,1 2,300))
+
+# Possibly lost hits against every core's counters
+$(eval $(call top_test,high_occupancy,32x32,1 2,300))
+
+# Two full-height columns under random traffic
+$(eval $(call top_test,full_height,384x16,1 2 3,300))
+
+# Output modes, events per stream, latency and window changed under traffic
+$(eval $(call top_test,mode_sweep,32x32,1 2 3 4,300))
