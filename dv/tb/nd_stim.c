@@ -56,7 +56,9 @@
  *   read_counters = X                 read every monitor counter
  *   read_registers = X                read registers 0x00 to 0x17
  *   read_cores = X [SPACING]          read the stored and lost counters of every core,
- *                                     the next core SPACING crossings after the last
+ *                                     the next core SPACING crossings after the last.
+ *                                     SERVICE_RATIO is set to 4 first, so that the
+ *                                     readback queue keeps up under lane stalls
  *
  * Output modes and trigger parameters at random, one write set every PERIOD
  * crossings from X to Y, drawn from the generator:
@@ -652,6 +654,7 @@ static int set_key(const char *key, char *value, const char *path, int line) {
     long at, spacing = 0;
     if (sscanf(value, "%ld %ld", &at, &spacing) < 1 || spacing < 0) goto bad;
     core_read_span += spacing > 36 ? spacing : 36;
+    core_read_span += 12;
   }
   if (strcmp(key, "write") == 0 || strcmp(key, "read") == 0 || strcmp(key, "cal") == 0 ||
       strcmp(key, "bcr") == 0 || strcmp(key, "ecr") == 0 || strcmp(key, "symbol") == 0 ||
@@ -709,6 +712,7 @@ static int queue_timed_line(const char *key, char *text) {
   } else if (strcmp(key, "read_cores") == 0) {
     long spacing = count > 1 ? strtol(token[1], NULL, 0) : 0;
     long core_at = at;
+    queue_write(at, &order, cfg.chip_id, 0, REG_SERVICE_RATIO, 4);
     for (int row = 0; row < cfg.rows / 8; row++)
       for (int col = 0; col < cfg.cols / 8; col++, core_at += spacing) {
         queue_write(core_at, &order, cfg.chip_id, 0, REG_CORE_SELECT,
