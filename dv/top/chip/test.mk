@@ -61,8 +61,9 @@ $(eval $(call top_test,lock_phase,16x16,1 2,300))
 # Possibly lost hits against every core's counters
 $(eval $(call top_test,high_occupancy,32x32,1 2,300))
 
-# Two full-height columns under random traffic
-$(eval $(call top_test,full_height,384x16,1 2 3,300))
+# Two full-height columns under random traffic, and with every core's counters
+$(eval $(call top_test,full_height,384x16,1 2 3,600))
+$(eval $(call top_test,full_height_counters,384x16,1,600))
 
 # Output modes, events per stream, latency and window changed under traffic
 $(eval $(call top_test,mode_sweep,32x32,1 2 3 4,300))
