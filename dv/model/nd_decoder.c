@@ -488,6 +488,7 @@ long *nd_decoder_readback_order(const nd_decoder_t *decoder, long *count) {
     if (decoder->services.data[i].type == ND_BLOCK_READBACK) order[(*count)++] = i;
   }
   order_services = decoder->services.data;
-  if (decoder->have_cycles && *count > 1) qsort(order, (size_t)*count, sizeof(long), compare_choice);
+  if (decoder->have_cycles && *count > 1)
+    qsort(order, (size_t)*count, sizeof(long), compare_choice);
   return order;
 }

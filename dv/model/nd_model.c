@@ -357,7 +357,8 @@ static void apply_lock(long upto) {
     if (lock_level && !level && crossing >= epoch.release) {
       count_monitor(MON_LOCK_LOSS, crossing);
       break_command(crossing);
-      epoch.unaligned_from = lock_next / 2 < lock_actual.size ? lock_actual.data[lock_next / 2] : crossing;
+      epoch.unaligned_from =
+          lock_next / 2 < lock_actual.size ? lock_actual.data[lock_next / 2] : crossing;
     }
     lock_level = level;
     lock_next += 2;

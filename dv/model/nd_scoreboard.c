@@ -526,7 +526,8 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
              state->reads.data[next].address);
   }
   /* A reset may cut off only the reads it came close to */
-  if (cut && next < state->reads.size && state->reads.data[next].crossing < state->end - CUT_READ_AGE) {
+  if (cut && next < state->reads.size &&
+      state->reads.data[next].crossing < state->end - CUT_READ_AGE) {
     nd_error("register read of source %u address 0x%05x in crossing %ld never came back before the "
              "reset in crossing %ld",
              state->reads.data[next].source, state->reads.data[next].address,
@@ -661,8 +662,9 @@ static void check_core_counters(nd_epoch_t *state, nd_decoder_t *decoder, int an
     const nd_readback_t *read = &state->reads.data[k];
     if ((read->source != 2 && read->source != 3) || answered[k] || cut || register_drops) continue;
     nd_check();
-    nd_error("core column %u row %u: %s counter read in crossing %ld never came back", read->address >> 6,
-             read->address & 0x3F, read->source == 2 ? "stored" : "lost", read->crossing);
+    nd_error("core column %u row %u: %s counter read in crossing %ld never came back",
+             read->address >> 6, read->address & 0x3F, read->source == 2 ? "stored" : "lost",
+             read->crossing);
   }
   free(answered);
   free(latest);
@@ -744,7 +746,8 @@ static void check_modes(nd_epoch_t *state, nd_decoder_t *decoder) {
     } else {
       floor = match;
       stats.mode_checks++;
-      stats.modes_seen |= 1UL << (nd_mode_lane_count(item->mode.lanes) == 4 ? 2 : nd_mode_lane_count(item->mode.lanes) - 1);
+      unsigned lanes = nd_mode_lane_count(item->mode.lanes);
+      stats.modes_seen |= 1UL << (lanes == 4 ? 2 : lanes - 1);
       stats.modes_seen |= 1UL << (3 + item->mode.raw_map);
       stats.modes_seen |= 1UL << (5 + item->mode.tot_off);
       stats.modes_seen |= 1UL << (7 + item->mode.prefix_table);

@@ -250,7 +250,7 @@ typedef struct {
   int fall;
   int rise;
   long first;        /* first symbol crossing the chip takes afterwards */
-  long fall_effect;  /* lock: crossing before the first symbol not taken */
+  long fall_effect;  /* crossing before the first symbol a lock drop keeps out */
 } phase_t;
 static phase_t *reset_phases;
 static int reset_phase_count, reset_phase_size;
@@ -918,7 +918,7 @@ static void build_triggers(void) {
   }
 }
 
-/* Resets and lock drops at a cycle offset: symbol crossings, probes, trigger gaps */
+/* Symbol crossings, probes and trigger gaps of the offset resets and lock drops */
 static long ceil_periods(long cycles) { return (cycles + 47) / 48; }
 
 static int plan_phases(void) {
@@ -1015,7 +1015,8 @@ static void queue_sweeps(void) {
       printf("nd_stim: latency %d and window %d written from crossing %ld\n", latency, window,
              traffic_start + at);
       queue_write(traffic_start + at, &order, cfg.chip_id, 0, REG_TRIG_LATENCY, (unsigned)latency);
-      queue_write(traffic_start + at, &order, cfg.chip_id, 0, REG_TRIG_WINDOW, (unsigned)window - 1);
+      queue_write(traffic_start + at, &order, cfg.chip_id, 0, REG_TRIG_WINDOW,
+                  (unsigned)window - 1);
     }
   }
 }

@@ -364,6 +364,8 @@ module tb_top;
     longint first;
     int lock_fall;
     int lock_rise;
+    longint lock_fall_effect;
+    longint lock_rise_effect;
 
     // The forked tasks read these variables when they start, so none is
     // written again after its fork
@@ -371,7 +373,7 @@ module tb_top;
     if (reset_fall >= 0) begin
       reset_rise = nd_stim_phase(number, 1);
       first = longint'(nd_stim_phase(number, 2));
-      $display("tb: rst_ni falls at cycle %0d and rises at cycle %0d after the strobe of crossing %0d, first symbol at crossing %0d",
+      $display("tb: rst_ni low from cycle %0d to %0d of crossing %0d, first symbol at %0d",
                reset_fall, reset_rise, number, first);
       // A fall in the strobe cycle itself keeps the chip from taking that strobe
       if (reset_fall == 0) begin
@@ -386,12 +388,12 @@ module tb_top;
     lock_fall = nd_stim_phase(number, 4);
     if (lock_fall >= 0) begin
       lock_rise = nd_stim_phase(number, 5);
-      $display("tb: cmd_lock_i falls at cycle %0d and rises at cycle %0d after the strobe of crossing %0d",
-               lock_fall, lock_rise, number);
-      tb_model_lock_exact(number + longint'(lock_fall / CyclesPerCrossing),
-                          longint'(nd_stim_phase(number, 6)), 0);
-      tb_model_lock_exact(number + longint'(lock_rise / CyclesPerCrossing),
-                          longint'(nd_stim_phase(number, 7)), 1);
+      lock_fall_effect = longint'(nd_stim_phase(number, 6));
+      lock_rise_effect = longint'(nd_stim_phase(number, 7));
+      $display("tb: cmd_lock_i low from cycle %0d to %0d of crossing %0d", lock_fall, lock_rise,
+               number);
+      tb_model_lock_exact(number + longint'(lock_fall / CyclesPerCrossing), lock_fall_effect, 0);
+      tb_model_lock_exact(number + longint'(lock_rise / CyclesPerCrossing), lock_rise_effect, 1);
       lock_forced = 1'b1;
       fork
         phase_lock(lock_fall, lock_rise);
