@@ -501,6 +501,11 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
         nd_error("lane %d crossing %ld: readback frame 0x%016llx with nonzero bits 31:16",
                  service->lane, service->crossing, payload);
       }
+      /* Core counters come down their own column's data chain, so they may
+         overtake one another and register reads, and check_core_counters
+         matches them in any order */
+      if (source == 2 || source == 3) continue;
+
       /* Entries leave in order; a skipped one was dropped with the queue full */
       for (k = next; k < state->reads.size; k++) {
         const nd_readback_t *read = &state->reads.data[k];
@@ -520,6 +525,7 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       next = k + 1;
     }
   }
+  while (next < state->reads.size && state->reads.data[next].source >= 2) next++;
   if (!cut && next < state->reads.size) {
     nd_error("%ld register reads never came back (first: source %u address 0x%05x)",
              state->reads.size - next, state->reads.data[next].source,
@@ -606,15 +612,30 @@ static void check_core_counters(nd_epoch_t *state, nd_decoder_t *decoder, int an
     source = (unsigned)(payload >> 52) & 0xF;
     address = (unsigned)(payload >> 32) & 0xFFFFF;
     value = (unsigned)payload & 0xFFFF;
-    for (k = next; k < state->reads.size; k++) {
-      if (state->reads.data[k].source == source && state->reads.data[k].address == address) break;
+    if (source < 2) {
+      for (k = next; k < state->reads.size; k++) {
+        if (state->reads.data[k].source == source && state->reads.data[k].address == address) break;
+      }
+      if (k == state->reads.size) continue;
+      for (long skipped = next; skipped < k; skipped++) {
+        if (state->reads.data[skipped].source < 2) register_drops = 1;
+      }
+      next = k + 1;
+      continue;
     }
-    if (k == state->reads.size) continue;
-    for (long skipped = next; skipped < k; skipped++) {
-      if (state->reads.data[skipped].source < 2) register_drops = 1;
-    }
-    next = k + 1;
     if (source != 2 && source != 3) continue;
+
+    /* The oldest read of this counter not yet answered */
+    for (k = 0; k < state->reads.size; k++) {
+      const nd_readback_t *read = &state->reads.data[k];
+      if (read->source == source && read->address == address && !answered[k]) break;
+    }
+    nd_check();
+    if (k == state->reads.size) {
+      nd_error("lane %d crossing %ld: readback source %u address 0x%05x with no read waiting",
+               service->lane, service->crossing, source, address);
+      continue;
+    }
     answered[k] = 1;
     core = (int)(address & 0x3F) * (state->cols / 8) + (int)(address >> 6);
     if ((int)(address >> 6) >= state->cols / 8 || (int)(address & 0x3F) >= state->rows / 8) {
@@ -773,11 +794,21 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   match_items(state, decoder, first, last, cut);
   check_rejections(state, decoder, any_timeout);
 
-  /* Latency and window again, now that every apply is bounded */
+  /* Latency and window again, now that every apply is bounded. A trigger that
+     may have met an apply keeps the values of the last write before it. */
   for (long j = 0; j < state->triggers.size; j++) {
     nd_trigger_t *trigger = &state->triggers.data[j];
-    if (!trigger->self)
-      nd_model_params_at(state, trigger->arrival, &trigger->latency, &trigger->window);
+    int latency, window;
+    if (trigger->self) continue;
+    if (nd_model_params_at(state, trigger->arrival, &latency, &window)) {
+      for (long s = 0; s < state->settles.size; s++) {
+        if (state->settles.data[s].write >= trigger->arrival) break;
+        latency = state->settles.data[s].latency;
+        window = state->settles.data[s].window;
+      }
+    }
+    trigger->latency = latency;
+    trigger->window = window;
   }
   nd_model_groups(state, decoder);
   check_events(state, decoder);

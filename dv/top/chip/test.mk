@@ -60,6 +60,7 @@ $(eval $(call top_test,lock_phase,16x16,1 2,300))
 
 # Possibly lost hits against every core's counters
 $(eval $(call top_test,high_occupancy,32x32,1 2,300))
+$(eval $(call top_test,table_full_counters,32x32,1,300))
 
 # Two full-height columns under random traffic, and with every core's counters
 $(eval $(call top_test,full_height,384x16,1 2 3,600))
