@@ -11,8 +11,12 @@
 # keeps timing out on every event and the upset core fails its token assertion
 # top_matrix_read_same_core: a second pixel or core counter read of a core,
 # issued while its first is unanswered, is never answered and not counted
+# top_table_full_counters: a core holds one waiting readback, so the lost
+# counter read that follows the stored one while the column still drains is
+# dropped without a readback or a count
 KNOWN_FAILING := top_readback_overflow top_register_readback \
-  top_resync_full_table top_token_upset top_matrix_read_same_core
+  top_resync_full_table top_token_upset top_matrix_read_same_core \
+  top_table_full_counters
 
 # Mutants that survive their test or run it past its limit
 # (dv/mutants/mutants.tsv). Each needs a new test or an equivalence proof, and

@@ -60,7 +60,9 @@ static nd_epoch_t epoch;
 static nd_decoder_t decoder;
 static int initialized;
 static ND_VEC(long) lock_changes; /* pairs: crossing, level */
+static ND_VEC(long) lock_actual;  /* crossing in which each change was made */
 static long lock_next;
+static unsigned char *disc_level;  /* disc_i of every pixel, across resets */
 static int lock_level = 1;
 static unsigned monitor_holding[ND_MONITORS];
 static long latest_crossing;
@@ -102,6 +104,7 @@ static void free_epoch(void) {
   ND_FREE(epoch.groups);
   ND_FREE(epoch.selects);
   ND_FREE(epoch.expects);
+  ND_FREE(epoch.mode_writes);
 }
 
 static void start_epoch(int rows, int cols, unsigned chip_id, int index, long crossing) {
@@ -222,7 +225,7 @@ static void pixel_write(long crossing, unsigned data) {
 
 static void push_read(long crossing, unsigned source, unsigned address, unsigned data,
                       unsigned mask) {
-  nd_readback_t read = {crossing, source, address, data & mask, mask, 0, 0};
+  nd_readback_t read = {crossing, source, address, data & mask, mask, 0, 0, 0, 0};
   ND_PUSH(epoch.reads, read);
 }
 
@@ -266,6 +269,11 @@ static void register_write(long crossing, unsigned address, unsigned data) {
     epoch.registers[address] = data;
   } else if (address == REG_PIX_ROW || address == REG_PIX_PAIR || address == REG_CORE_SELECT) {
     epoch.registers[address] = data;
+  }
+  if (address == REG_OUTPUT_MODE || address == REG_STREAM_EVENTS) {
+    ND_PUSH(epoch.mode_writes, crossing);
+    ND_PUSH(epoch.mode_writes, (long)epoch.registers[REG_OUTPUT_MODE]);
+    ND_PUSH(epoch.mode_writes, (long)epoch.registers[REG_STREAM_EVENTS]);
   }
   switch (address) {
     case REG_TRIG_LATENCY:
@@ -360,7 +368,8 @@ static void apply_lock(long upto) {
     if (lock_level && !level && crossing >= epoch.release) {
       count_monitor(MON_LOCK_LOSS, crossing);
       break_command(crossing);
-      epoch.unaligned_from = crossing;
+      epoch.unaligned_from =
+          lock_next / 2 < lock_actual.size ? lock_actual.data[lock_next / 2] : crossing;
     }
     lock_level = level;
     lock_next += 2;
@@ -378,6 +387,9 @@ void nd_model_init(int rows, int cols, unsigned chip_id) {
   nd_error_clear();
   memset(&nd_options, 0, sizeof(nd_options));
   nd_decoder_init(&decoder);
+  free(disc_level);
+  disc_level = calloc((size_t)rows * (size_t)cols, 1);
+  lock_actual.size = 0;
   lock_changes.size = 0;
   lock_next = 0;
   lock_level = 1;
@@ -402,14 +414,24 @@ void nd_model_reset(long crossing) {
   nd_decoder_reset(&decoder);
   free_epoch();
   start_epoch(rows, cols, chip_id, index + 1, crossing);
+
+  /* Pixels still high go on into the new epoch */
+  for (int pixel = 0; disc_level && pixel < rows * cols; pixel++) {
+    if (!disc_level[pixel]) continue;
+    nd_pixel_event_t event = {crossing, pixel, 0, 1};
+    ND_PUSH(epoch.pixel_events, event);
+  }
 }
 
 void nd_model_reset_release(long crossing) { epoch.release = crossing; }
 
-void nd_model_lock(long crossing, int lock) {
+void nd_model_lock(long crossing, int lock) { nd_model_lock_exact(crossing, crossing, lock); }
+
+void nd_model_lock_exact(long crossing, long effect, int lock) {
   seen_crossing(crossing);
-  ND_PUSH(lock_changes, crossing);
+  ND_PUSH(lock_changes, effect);
   ND_PUSH(lock_changes, (long)(lock != 0));
+  ND_PUSH(lock_actual, crossing);
 }
 
 void nd_model_symbol(long crossing, unsigned symbol) {
@@ -492,6 +514,7 @@ void nd_model_disc(long crossing, int pixel, int value) {
     return;
   }
   ND_PUSH(epoch.pixel_events, event);
+  disc_level[pixel] = (unsigned char)(value != 0);
 }
 
 void nd_model_inject_seen(long crossing, int pixel) {
@@ -644,6 +667,10 @@ static void add_edge(nd_epoch_t *state, int pixel, long start, long stop, int cu
   edge.tot = length > 15 ? 15 : (int)length;
   edge.uncertain = edge_uncertain(state, pixel, start) || (cut && length < 15);
   edge.region = (row / 2) * (state->cols / 2) + col / 2;
+  /* After a reset the stamp holds until the first strobe, so an edge before it
+     can only be stored under the stamp of that strobe's crossing */
+  if (state->index > 0 && start < state->aligned_from && state->aligned_from != LONG_MAX)
+    edge.crossing = state->aligned_from;
   if (nd_model_column_change_after(state, column, start - COLUMN_REACH, NULL) <=
       start + COLUMN_REACH) {
     edge.uncertain = 1;

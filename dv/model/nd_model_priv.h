@@ -211,6 +211,8 @@ typedef struct {
   unsigned mask;   /* data bits with a known value */
   int dropped;     /* 1 dropped, -1 unknown (cut by a reset, or a resync of its column) */
   long proof;      /* crossing by which a drop had certainly happened */
+  int answered;    /* a readback was matched to it */
+  unsigned value;  /* data of that readback */
 } nd_readback_t;
 
 typedef struct {
@@ -302,6 +304,7 @@ typedef struct {
   /* Last pixel write of each pixel and the byte before it, for trim_o */
   long *config_written;
   unsigned char *config_before;
+  ND_VEC(long) mode_writes;  /* triples: crossing, OUTPUT_MODE, STREAM_EVENTS after it */
 } nd_epoch_t;
 
 /* Scoreboard over one finished epoch, with the decoder's items of it */

@@ -36,6 +36,9 @@ enum { READ_CLASSES = 1 + 64 * 64 };
 /* Crossings around a counter read in which a leading edge may or may not be counted */
 enum { COUNT_MARGIN = 64 };
 
+/* Crossings before a reset by which every earlier read must have come back */
+enum { CUT_READ_AGE = 400 };
+
 /* Figures over the whole run */
 static struct {
   long hits_offered;
@@ -60,6 +63,12 @@ static struct {
   long core_overtakes;
   long column_counter_reads;
   long expected_kind[HIT_COLUMN_OFF + 1];
+  long core_reads;
+  long core_reads_exact;
+  long core_read_low;
+  long core_read_span;
+  long mode_checks;
+  unsigned long modes_seen;  /* lanes 1, 2, 4; tree, raw; ToT on, off; prefix tables 0 to 7 */
 } stats;
 
 static int compare_hit(const void *a, const void *b) {
@@ -152,6 +161,9 @@ static void match_items(nd_epoch_t *state, nd_decoder_t *decoder, long first, lo
         nd_check();
         if (trigger->bcr != LONG_MIN) {
           expected = (unsigned)((trigger->crossing - trigger->bcr) & 0xFFF);
+        } else if (!trigger->self && trigger->crossing >= state->aligned_from) {
+          /* The first strobe taken after reset has BCID 0 */
+          expected = (unsigned)((trigger->crossing - state->aligned_from) & 0xFFF);
         } else {
           if (bcid_offset < 0) bcid_offset = (long)((item->bcid - (unsigned long)trigger->crossing) & 0xFFF);
           expected = (unsigned)((trigger->crossing + bcid_offset) & 0xFFF);
@@ -890,6 +902,8 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
         }
       }
       answered[k] = 1;
+      state->reads.data[k].answered = 1;
+      state->reads.data[k].value = data;
       rank[k] = n;
       class_next[class] = k + 1;
     }
@@ -919,6 +933,16 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
     read->dropped = 0;
     if (cut) {
       read->dropped = -1;
+
+      /* A reset may cut off only the reads it came close to */
+      if (read->source < 2 && read->crossing < state->end - CUT_READ_AGE &&
+          (class == 0 || !resync_possible(state, decoder, (class - 1) / 64, read->crossing,
+                                          state->end))) {
+        nd_check();
+        nd_error("read of source %u address 0x%05x in crossing %ld never came back before the "
+                 "reset in crossing %ld",
+                 read->source, read->address, read->crossing, state->end);
+      }
     } else if (class > 0 && resync_possible(state, decoder, (class - 1) / 64, read->crossing,
                                             state->end)) {
       read->dropped = -1;
@@ -946,6 +970,192 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   free(rank);
 }
 
+/* Per-core stored and lost counters against the slot outcome of every hit */
+
+/* Crossings around a core counter read in which a leading edge may or may not be counted */
+enum { CORE_READ_MARGIN = 16 };
+
+typedef struct {
+  long crossing;
+  unsigned value;
+  int seen;
+} core_read_t;
+
+static int group_core(const nd_epoch_t *state, const nd_group_t *group) {
+  int region_row = group->region / (state->cols / 2);
+  int region_col = group->region % (state->cols / 2);
+  return (region_row / 4) * (state->cols / 8) + region_col / 4;
+}
+
+static int group_uncertain(const nd_epoch_t *state, const nd_group_t *group) {
+  for (int e = 0; e < group->edge_count; e++) {
+    if (state->edges.data[group->first_edge + e].uncertain) return 1;
+  }
+  return 0;
+}
+
+/* The range [low, low + span] a counter of one core may read, or the sum of both */
+static void core_range(const nd_epoch_t *state, int core, int source, long first, long last,
+                       int trust_absent, long *low, long *span) {
+  *low = 0;
+  *span = 0;
+  for (long g = 0; g < state->groups.size; g++) {
+    const nd_group_t *group = &state->groups.data[g];
+    int sure_stored, sure_lost;
+    if (group_core(state, group) != core || group->crossing >= last + CORE_READ_MARGIN) continue;
+    if (group->crossing > first - CORE_READ_MARGIN || group_uncertain(state, group)) {
+      *span += group->edge_count;
+      continue;
+    }
+    sure_stored = group->status == ND_GROUP_STORED;
+    sure_lost = group->status == ND_GROUP_LOST && (group->forced || trust_absent);
+    if (source == 4 || (source == 2 && sure_stored) || (source == 3 && sure_lost)) {
+      *low += group->edge_count;
+    } else if (!(source == 2 && sure_lost) && !(source == 3 && sure_stored)) {
+      *span += group->edge_count;
+    }
+  }
+}
+
+static void check_core_counters(nd_epoch_t *state, int any_timeout) {
+  int cores = (state->rows / 8) * (state->cols / 8);
+  core_read_t *latest = calloc((size_t)cores * 2 + 2, sizeof(core_read_t));
+  int trust_absent = !any_timeout && state->column_changes.size == 0;
+
+  /* Answered reads, as check_services matched them per core */
+  for (long k = 0; k < state->reads.size; k++) {
+    const nd_readback_t *read = &state->reads.data[k];
+    unsigned address = read->address, value = read->value;
+    int core;
+    long low, span;
+    if ((read->source != 2 && read->source != 3) || !read->answered) continue;
+    if ((int)(address >> 6) >= state->cols / 8 || (int)(address & 0x3F) >= state->rows / 8) {
+      nd_check();
+      nd_error("core counter readback for core column %u row %u outside the matrix", address >> 6,
+               address & 0x3F);
+      continue;
+    }
+    core = (int)(address & 0x3F) * (state->cols / 8) + (int)(address >> 6);
+    core_range(state, core, (int)read->source, read->crossing, read->crossing, trust_absent, &low,
+               &span);
+    nd_check();
+    stats.core_reads++;
+    stats.core_read_span += span;
+    stats.core_read_low += low;
+    if (span == 0) stats.core_reads_exact++;
+    if ((long)((value - (unsigned long)low) & 0xFFFF) > span) {
+      nd_error("core column %u row %u: %s counter read in crossing %ld is %u, expected %ld to %ld "
+               "(mod 65536)",
+               address >> 6, address & 0x3F, read->source == 2 ? "stored" : "lost", read->crossing,
+               value, low, low + span);
+    }
+    latest[2 * core + (int)(read->source - 2)].crossing = read->crossing;
+    latest[2 * core + (int)(read->source - 2)].value = value;
+    latest[2 * core + (int)(read->source - 2)].seen = 1;
+  }
+
+  /* Offered hits equal stored plus lost */
+  for (int core = 0; core < cores; core++) {
+    const core_read_t *stored = &latest[2 * core], *lost = &latest[2 * core + 1];
+    long first, last, low, span;
+    if (!stored->seen || !lost->seen) continue;
+    first = stored->crossing < lost->crossing ? stored->crossing : lost->crossing;
+    last = stored->crossing < lost->crossing ? lost->crossing : stored->crossing;
+    core_range(state, core, 4, first, last, trust_absent, &low, &span);
+    nd_check();
+    if ((long)((stored->value + lost->value - (unsigned long)low) & 0xFFFF) > span) {
+      nd_error("core column %d row %d: stored %u plus lost %u, but %ld to %ld hits were offered",
+               core % (state->cols / 8), core / (state->cols / 8), stored->value, lost->value, low,
+               low + span);
+    }
+  }
+  free(latest);
+}
+
+/* Output modes of events against the OUTPUT_MODE and STREAM_EVENTS writes */
+
+static int mode_matches(const nd_mode_t *mode, unsigned value) {
+  unsigned prefix = (value >> 2) & 7, seen_prefix = mode->prefix_table;
+  if (prefix >= 6) prefix = 0;
+  if (seen_prefix >= 6) seen_prefix = 0;
+  return mode->raw_map == (value & 1) && mode->tot_off == ((value >> 1) & 1) &&
+         seen_prefix == prefix && mode->bcid_enable == ((value >> 5) & 1) &&
+         mode->l1id_enable == ((value >> 6) & 1) &&
+         nd_mode_lane_count(mode->lanes) == nd_mode_lane_count((value >> 7) & 3);
+}
+
+static void check_modes(nd_epoch_t *state, nd_decoder_t *decoder) {
+  long writes = state->mode_writes.size / 3;
+  const long *write = state->mode_writes.data;
+  long floor = -1;  /* write in effect for the last event, -1 for the reset value */
+  long stream = -1, stream_events = 0, stream_first = -1, stream_arrival = 0;
+
+  if (writes == 0) return;
+  for (long j = 0; j <= state->triggers.size; j++) {
+    const nd_trigger_t *trigger = j < state->triggers.size ? &state->triggers.data[j] : NULL;
+    const nd_item_t *item = NULL;
+    long low = -1, high = -1, match = -2;
+    if (trigger && (!trigger->accepted || trigger->item < 0)) continue;
+    if (trigger) item = &decoder->items.data[trigger->item];
+
+    /* Events per stream, against the largest value that stream could have sampled */
+    if (!item || item->stream != stream) {
+      if (stream_first >= 0) {
+        long limit = 0;
+        const nd_item_t *last = &decoder->items.data[stream_first];
+        for (long w = -1; w < writes; w++) {
+          long value = w < 0 ? 16 : write[3 * w + 2] & 0xFF;
+          if (w >= 0 && write[3 * w] > last->last_crossing) break;
+          if (w + 1 < writes && write[3 * (w + 1)] < stream_arrival) continue;
+          if (value == 0) value = 1;
+          if (value > limit) limit = value;
+        }
+        nd_check();
+        if (stream_events > limit) {
+          nd_error("stream %ld holds %ld events, but STREAM_EVENTS was at most %ld", stream,
+                   stream_events, limit);
+        }
+      }
+      if (!item) break;
+      stream = item->stream;
+      stream_events = 0;
+      stream_first = trigger->item;
+      stream_arrival = trigger->arrival;
+    }
+    stream_events++;
+
+    /* Writes in effect from the trigger's arrival to the event's last frame */
+    for (long w = 0; w < writes; w++) {
+      if (write[3 * w] < trigger->arrival) low = w;
+      if (write[3 * w] <= item->last_crossing) high = w;
+    }
+    for (long w = low > floor ? low : floor; w <= high; w++) {
+      unsigned value = w < 0 ? 0x0060 : (unsigned)write[3 * w + 1];
+      if (mode_matches(&item->mode, value)) {
+        match = w;
+        break;
+      }
+    }
+    nd_check();
+    if (match == -2) {
+      nd_error("event tag 0x%02x (trigger crossing %ld): stream header lanes %u raw %u tot_off %u "
+               "prefix %u bcid %u l1id %u, which OUTPUT_MODE did not hold from the trigger to the "
+               "event, after the modes of the event before",
+               item->ext_tag, trigger->crossing, item->mode.lanes, item->mode.raw_map,
+               item->mode.tot_off, item->mode.prefix_table, item->mode.bcid_enable,
+               item->mode.l1id_enable);
+    } else {
+      floor = match;
+      stats.mode_checks++;
+      unsigned lanes = nd_mode_lane_count(item->mode.lanes);
+      stats.modes_seen |= 1UL << (lanes == 4 ? 2 : lanes - 1);
+      stats.modes_seen |= 1UL << (3 + item->mode.raw_map);
+      stats.modes_seen |= 1UL << (5 + item->mode.tot_off);
+      stats.modes_seen |= 1UL << (7 + item->mode.prefix_table);
+    }
+  }
+}
+
 void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   long first = decoder->items.size, last = decoder->items.size;
   int any_timeout = 0;
@@ -963,6 +1173,23 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   nd_model_self_triggers(state);
   match_items(state, decoder, first, last, cut);
   check_rejections(state, decoder, any_timeout);
+
+  /* Latency and window again, now that every apply is bounded. A trigger that
+     may have met an apply keeps the values of the last write before it. */
+  for (long j = 0; j < state->triggers.size; j++) {
+    nd_trigger_t *trigger = &state->triggers.data[j];
+    int latency, window;
+    if (trigger->self) continue;
+    if (nd_model_params_at(state, trigger->arrival, &latency, &window)) {
+      for (long s = 0; s < state->settles.size; s++) {
+        if (state->settles.data[s].write >= trigger->arrival) break;
+        latency = state->settles.data[s].latency;
+        window = state->settles.data[s].window;
+      }
+    }
+    trigger->latency = latency;
+    trigger->window = window;
+  }
   nd_model_groups(state, decoder);
   check_events(state, decoder);
   check_injections(state);
@@ -971,6 +1198,8 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   predict_column_counters(state, decoder, cut);
   require_exact_counters(state);
   check_services(state, decoder, cut);
+  check_core_counters(state, any_timeout);
+  check_modes(state, decoder);
 }
 
 void nd_scoreboard_stats(FILE *out) {
@@ -1011,6 +1240,24 @@ void nd_scoreboard_stats(FILE *out) {
   fprintf(out, "timeout, resync reads  %ld compared exactly\n", stats.column_counter_reads);
   fprintf(out, "readbacks ahead of an earlier matrix read  %ld register, %ld of another core\n",
           stats.register_overtakes, stats.core_overtakes);
+  fprintf(out, "core counter ranges    %ld reads, %ld of them exact\n", stats.core_reads,
+          stats.core_reads_exact);
+  if (stats.core_reads > 0)
+    fprintf(out, "core counter bounds    %ld hits known, %ld either way\n", stats.core_read_low,
+            stats.core_read_span);
+  if (stats.mode_checks > 0) {
+    fprintf(out, "event modes checked    %ld against OUTPUT_MODE writes\n", stats.mode_checks);
+    fprintf(out, "event modes seen      ");
+    for (int lanes = 0; lanes < 3; lanes++)
+      if ((stats.modes_seen >> lanes) & 1) fprintf(out, " %d-lane", 1 << lanes);
+    if ((stats.modes_seen >> 3) & 1) fprintf(out, " tree");
+    if ((stats.modes_seen >> 4) & 1) fprintf(out, " raw");
+    if ((stats.modes_seen >> 5) & 1) fprintf(out, " tot-on");
+    if ((stats.modes_seen >> 6) & 1) fprintf(out, " tot-off");
+    for (int table = 0; table < 8; table++)
+      if ((stats.modes_seen >> (7 + table)) & 1) fprintf(out, " prefix-%d", table);
+    fprintf(out, "\n");
+  }
   for (int k = 0; k < ND_MONITORS; k++) {
     if (stats.monitor_seen[k]) fprintf(out, "monitor %-2d last value %ld\n", k, stats.monitor[k]);
   }

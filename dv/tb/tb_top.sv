@@ -47,6 +47,10 @@ module tb_top;
   import "DPI-C" function int nd_stim_lock(input longint crossing);
   import "DPI-C" function int nd_stim_reset(input longint crossing);
   import "DPI-C" function int nd_stim_hold(input longint crossing);
+  import "DPI-C" function int nd_stim_phase(
+    input longint crossing,
+    input int what
+  );
   import "DPI-C" function int nd_stim_changes(input longint crossing);
   import "DPI-C" function int nd_stim_change(input int index);
   import "DPI-C" function void nd_stim_inject(
@@ -65,6 +69,11 @@ module tb_top;
   import "DPI-C" function void tb_model_reset_release(input longint crossing);
   import "DPI-C" function void tb_model_lock(
     input longint crossing,
+    input int lock
+  );
+  import "DPI-C" function void tb_model_lock_exact(
+    input longint crossing,
+    input longint effect,
     input int lock
   );
   import "DPI-C" function void tb_model_symbol(
@@ -184,6 +193,7 @@ module tb_top;
   int frame_dump;
   int check_trim;
   logic [TrimWidth*Pixels-1:0] trim_checked;
+  bit lock_forced;
 
   // Serializer models
   int credit[NumLanes];
@@ -344,6 +354,8 @@ module tb_top;
       repeat (2) @(posedge clk);
     end
 
+    if (number % SymbolCrossings == 0) start_phases(number);
+
     crossing <= number;
     hold <= nd_stim_hold(number) != 0;
 
@@ -367,7 +379,7 @@ module tb_top;
     end
     disc <= disc_next;
 
-    if (number % SymbolCrossings == 2) begin
+    if (number % SymbolCrossings == 2 && !lock_forced) begin
       lock = nd_stim_lock(number);
       if (lock != int'(cmd_lock)) begin
         $display("tb: lock %0d from crossing %0d", lock, number);
@@ -394,6 +406,71 @@ module tb_top;
       end
     end
     trim_checked = trim;
+  endtask
+
+  // Resets and lock drops at a cycle offset, run beside the crossings. A
+  // change is made 0.3 ns after a clock edge, well clear of the next one.
+  task automatic phase_reset(input longint number, input int fall, input int rise,
+                             input longint first);
+    repeat (fall) @(posedge clk);
+    #0.3 rst_n = 1'b0;
+    if (fall > 0) begin
+      tb_model_reset(number + longint'(fall / CyclesPerCrossing));
+      tb_model_reset_release(first);
+    end
+    repeat (rise - fall) @(posedge clk);
+    #0.3 rst_n = 1'b1;
+  endtask
+
+  task automatic phase_lock(input int fall, input int rise);
+    repeat (fall) @(posedge clk);
+    #0.3 cmd_lock = 1'b0;
+    repeat (rise - fall) @(posedge clk);
+    #0.3 cmd_lock = 1'b1;
+    lock_forced = 1'b0;
+  endtask
+
+  task automatic start_phases(input longint number);
+    int reset_fall;
+    int reset_rise;
+    longint first;
+    int lock_fall;
+    int lock_rise;
+    longint lock_fall_effect;
+    longint lock_rise_effect;
+
+    // The forked tasks read these variables when they start, so none is
+    // written again after its fork
+    reset_fall = nd_stim_phase(number, 0);
+    if (reset_fall >= 0) begin
+      reset_rise = nd_stim_phase(number, 1);
+      first = longint'(nd_stim_phase(number, 2));
+      $display("tb: rst_ni low from cycle %0d to %0d of crossing %0d, first symbol at %0d",
+               reset_fall, reset_rise, number, first);
+      // A fall in the strobe cycle itself keeps the chip from taking that strobe
+      if (reset_fall == 0) begin
+        tb_model_reset(number);
+        tb_model_reset_release(first);
+      end
+      fork
+        phase_reset(number, reset_fall, reset_rise, first);
+      join_none
+    end
+
+    lock_fall = nd_stim_phase(number, 4);
+    if (lock_fall >= 0) begin
+      lock_rise = nd_stim_phase(number, 5);
+      lock_fall_effect = longint'(nd_stim_phase(number, 6));
+      lock_rise_effect = longint'(nd_stim_phase(number, 7));
+      $display("tb: cmd_lock_i low from cycle %0d to %0d of crossing %0d", lock_fall, lock_rise,
+               number);
+      tb_model_lock_exact(number + longint'(lock_fall / CyclesPerCrossing), lock_fall_effect, 0);
+      tb_model_lock_exact(number + longint'(lock_rise / CyclesPerCrossing), lock_rise_effect, 1);
+      lock_forced = 1'b1;
+      fork
+        phase_lock(lock_fall, lock_rise);
+      join_none
+    end
   endtask
 
   task automatic finish_run();
@@ -433,6 +510,7 @@ module tb_top;
     cmd_valid = 1'b0;
     cmd_symbol = '0;
     cmd_lock = 1'b1;
+    lock_forced = 1'b0;
     disc = '0;
     want = '0;
     hold = 1'b0;
