@@ -24,3 +24,6 @@ EQUIV_VERSION = $(EQUIV) --version
 
 # Modules that synthesis must keep whole, so the three copies of a TMR register stay apart
 SYNTH_KEEP_MODULES := nd_tmr_copy
+
+# Simulation threads of one run, appended to the plusargs of sim_command
+sim_threads_option = --threads $(1)
