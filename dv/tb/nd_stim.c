@@ -26,6 +26,7 @@
  * Hits:
  *   hit_rate              pixel hits per cm2 and second, in GHz (default 0)
  *   cluster               square, random or line (default random)
+ *   line_direction        both, vertical (along a column) or horizontal
  *   cluster_size          mean pixels per cluster (default 4)
  *   tot_max               largest random ToT (default 15)
  *   long_fraction         share of random hits longer than 15 (default 0.05)
@@ -45,10 +46,14 @@
  *   trigger_start         first trigger crossing (default latency + window)
  *   trigger_end           end of triggers (default crossings + latency + window)
  *   trigger = X           one trigger for crossing X (list)
+ *   trigger_limit         Poisson triggers drawn until this many, and the hit
+ *                         traffic ends just after the last (default 0, no limit)
  *
  * Commands, each sent in the first free symbol from crossing X (list):
  *   write = X ADDR VALUE [CHIP|b]     register write, b for broadcast
  *   read = X ADDR [CHIP|b]            register read
+ *   read_after = X ADDR [CHIP|b]      register read X crossings after the hit
+ *                                     traffic ends
  *   cal = X DELAY analog|digital [CHIP|b]
  *   bcr = X, ecr = X                  counter resets
  *   symbol = X CODE DATA              any symbol with a good check field
@@ -187,6 +192,8 @@ static struct {
   int trigger_every;
   long trigger_start, trigger_end;
   int has_trigger_start, has_trigger_end;
+  long trigger_limit;
+  int line_direction;
 
   double pace;
   double jitter;
@@ -460,6 +467,7 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   NUMBER("stall_max", cfg.stall_max)
   NUMBER("quiet", cfg.quiet)
   NUMBER("max_cycles", cfg.max_cycles)
+  NUMBER("trigger_limit", cfg.trigger_limit)
 #undef NUMBER
 #undef SETTING
 
@@ -497,6 +505,13 @@ static int set_key(const char *key, char *value, const char *path, int line) {
     if (strcmp(value, "random") == 0) cfg.shape = SHAPE_RANDOM;
     else if (strcmp(value, "square") == 0) cfg.shape = SHAPE_SQUARE;
     else if (strcmp(value, "line") == 0) cfg.shape = SHAPE_LINE;
+    else goto bad;
+    return 0;
+  }
+  if (strcmp(key, "line_direction") == 0) {
+    if (strcmp(value, "both") == 0) cfg.line_direction = 0;
+    else if (strcmp(value, "vertical") == 0) cfg.line_direction = 1;
+    else if (strcmp(value, "horizontal") == 0) cfg.line_direction = 2;
     else goto bad;
     return 0;
   }
@@ -573,7 +588,7 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   if (strcmp(key, "write") == 0 || strcmp(key, "read") == 0 || strcmp(key, "cal") == 0 ||
       strcmp(key, "bcr") == 0 || strcmp(key, "ecr") == 0 || strcmp(key, "symbol") == 0 ||
       strcmp(key, "bad_symbol") == 0 || strcmp(key, "read_counters") == 0 ||
-      strcmp(key, "read_registers") == 0) {
+      strcmp(key, "read_registers") == 0 || strcmp(key, "read_after") == 0) {
     timed_line_t entry;
     snprintf(entry.key, sizeof(entry.key), "%s", key);
     snprintf(entry.text, sizeof(entry.text), "%s", value);
@@ -711,6 +726,7 @@ static void add_cluster(long crossing) {
         }
   } else if (cfg.shape == SHAPE_LINE) {
     int vertical = rng_below(2);
+    if (cfg.line_direction) vertical = cfg.line_direction == 1;
     for (int i = 0; i < size; i++) {
       int r = row + (vertical ? i : 0);
       int c = col + (vertical ? 0 : i);
@@ -773,6 +789,31 @@ static void build_hits(void) {
 }
 
 /* Triggers */
+
+/* A fixed number of Poisson triggers, drawn before the hits from their own
+   generator, so that the hit traffic can end with the last trigger */
+static void draw_trigger_limit(void) {
+  uint64_t saved = rng_state;
+  long start = cfg.has_trigger_start ? cfg.trigger_start : cfg.latency + cfg.window - 1;
+  double chance = cfg.trigger_rate * 0.025;
+  long at = start;
+  long drawn = 0;
+
+  rng_state ^= 0x5851F42D4C957F2DULL;
+  if (!rng_state) rng_state = 1;
+  for (; drawn < cfg.trigger_limit; at++) {
+    if (rng_unit() < chance) {
+      PUSH(trigger_at, trigger_count, trigger_size, at);
+      drawn++;
+    }
+  }
+  rng_state = saved;
+  cfg.trigger_mode = TRIG_NONE;
+  cfg.crossings = at + 16;
+  cfg.has_trigger_end = 1;
+  cfg.trigger_end = at;
+}
+
 static void set_trigger(long crossing) {
   if (crossing < traffic_start || crossing + 4 >= horizon) return;
   if (!triggered[crossing]) total_triggers++;
@@ -909,6 +950,24 @@ int nd_stim_open(const char *path, int rows, int cols, int run_seed) {
       return -1;
     }
     pixel_config[row * cols + col] = (unsigned char)pixel_entries[i + 2];
+  }
+
+  if (cfg.trigger_limit > 0) {
+    if (cfg.trigger_mode != TRIG_POISSON || cfg.trigger_rate <= 0.0) {
+      fprintf(stderr, "nd_stim: trigger_limit needs Poisson triggers\n");
+      return -1;
+    }
+    draw_trigger_limit();
+  }
+  for (int i = 0; i < timed_count; i++) {
+    char *rest;
+    long offset;
+    char text[MAX_LINE];
+    if (strcmp(timed[i].key, "read_after") != 0) continue;
+    offset = strtol(timed[i].text, &rest, 0);
+    snprintf(text, sizeof(text), "%ld%s", cfg.crossings + offset, rest);
+    snprintf(timed[i].text, sizeof(timed[i].text), "%s", text);
+    snprintf(timed[i].key, sizeof(timed[i].key), "read");
   }
 
   /* Timeline */
