@@ -32,6 +32,9 @@ static struct {
   int monitor_seen[ND_MONITORS];
   long readbacks;
   long hit_counter_reads;
+  ND_VEC(long) arrival_latency;
+  unsigned register_value[128];
+  int register_seen[128];
 } stats;
 
 static int compare_hit(const void *a, const void *b) {
@@ -134,6 +137,7 @@ static void match_items(nd_epoch_t *state, nd_decoder_t *decoder, long first, lo
         }
       }
       ND_PUSH(stats.latency, item->last_crossing - trigger->crossing);
+      ND_PUSH(stats.arrival_latency, item->last_crossing - trigger->arrival);
       t++;
     }
   }
@@ -479,6 +483,10 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       unsigned data = (unsigned)payload & 0xFFFF;
       long k;
       stats.readbacks++;
+      if (source == 0 && address < 128) {
+        stats.register_value[address] = data;
+        stats.register_seen[address] = 1;
+      }
       if (((payload >> 16) & 0xFFFF) != 0) {
         nd_error("lane %d crossing %ld: readback frame 0x%016llx with nonzero bits 31:16",
                  service->lane, service->crossing, payload);
@@ -562,9 +570,36 @@ void nd_scoreboard_stats(FILE *out) {
             sorted[count - 1]);
     free(sorted);
   }
+  if (stats.arrival_latency.size > 0) {
+    long total = stats.arrival_latency.size;
+    long *sorted = malloc((size_t)total * sizeof(long));
+    long bins[21] = {0};
+    memcpy(sorted, stats.arrival_latency.data, (size_t)total * sizeof(long));
+    qsort(sorted, (size_t)total, sizeof(long), compare_long);
+    fprintf(out, "arrival to last frame  median %ld, 99 %% %ld, max %ld crossings of %ld events\n",
+            sorted[total / 2], sorted[(total * 99) / 100 < total ? (total * 99) / 100 : total - 1],
+            sorted[total - 1], total);
+
+    /* Histogram in microseconds (40 crossings), the last bin open */
+    for (long i = 0; i < total; i++) {
+      long bin = sorted[i] / 40;
+      bins[bin < 20 ? bin : 20]++;
+    }
+    for (int b = 0; b < 21; b++) {
+      if (bins[b]) fprintf(out, "arrival latency %2d us%s %ld\n", b, b == 20 ? "+" : " ", bins[b]);
+    }
+    free(sorted);
+  }
   fprintf(out, "readback frames        %ld\n", stats.readbacks);
   fprintf(out, "hit counter reads      %ld compared exactly\n", stats.hit_counter_reads);
   for (int k = 0; k < ND_MONITORS; k++) {
     if (stats.monitor_seen[k]) fprintf(out, "monitor %-2d last value %ld\n", k, stats.monitor[k]);
+  }
+  for (int k = 0; k < ND_MONITORS; k++) {
+    unsigned low = MONITOR_BASE + 2 * (unsigned)k;
+    if (stats.register_seen[low] && stats.register_seen[low + 1]) {
+      fprintf(out, "counter %-2d read %lu\n", k,
+              (unsigned long)stats.register_value[low] | (unsigned long)stats.register_value[low + 1] << 16);
+    }
   }
 }
