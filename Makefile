@@ -42,6 +42,7 @@ include dv/mk/test.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
+include dv/targets/targets.mk
 
 .PHONY: help ci lint elab model format tool-versions clean
 
@@ -56,6 +57,7 @@ help:
 	@echo "make mutants         the mutation test"
 	@echo "make coverage        line, branch and cover-point coverage with Verilator"
 	@echo "make model           the protocol models with Rumur"
+	@echo "make targets [TR=..] the requirement target runs on the full matrix"
 	@echo "make format          Verible formatting of rtl/ and dv/"
 
 # Sequential, so that the test summary is the last line of a run

@@ -1,0 +1,7 @@
+// Target runs at 384x400 pixels, with occupancy probes
+-f dv/top/chip/tb_384x400.f
+dv/targets/tb_peak_pkg.sv
+dv/targets/tb_peak.sv
+dv/targets/tb_peak_report.sv
+dv/targets/tb_peak_bind.sv
+dv/targets/tb_progress.sv
