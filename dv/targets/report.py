@@ -50,7 +50,8 @@ PATTERNS = {
 # Figures every run must give, and those of the runs with a chip counter read
 COMMON = ["offered", "events", "markers", "checks", "peak_table", "peak_eoc", "peak_queue",
           "peak_payload", "peak_payload_queue", "crossings"]
-TARGET_SCENARIOS = ("target_tree", "target_raw", "target_window_4", "target_line", "target_small")
+TARGET_SCENARIOS = ("target_tree", "target_raw", "target_window_4", "target_line", "target_small",
+                    "target_tree_proxy")
 
 
 class Missing(Exception):
@@ -203,7 +204,8 @@ def main():
               f"lane stalls {counters[LANE_STALLS]} cycles, hits out {counters[HITS_OUT]}")
 
         # Targets, measured in the default tree-and-ToT mode at window 1
-        if figures["scenario"] == "target_tree":
+        proxy = figures["scenario"] == "target_tree_proxy"
+        if figures["scenario"] == "target_tree" or proxy:
             checks = [
                 ("hits lost to region-buffer overflow", f"{loss_pct:.3f} %", f"below {LOSS_TARGET_PCT} %",
                  loss_pct < LOSS_TARGET_PCT),
@@ -218,15 +220,18 @@ def main():
                 checks.append(("tree map bits against raw", f"{tree_pct:.1f} %", f"at most {TREE_TARGET_PCT} %",
                                tree_pct <= TREE_TARGET_PCT))
             for name, value, target, met in checks:
+                if proxy:
+                    rows.append((run, name, value, target, "proxy, under" if met else "proxy, over"))
+                    continue
                 rows.append((run, name, value, target, "met" if met else "MISSED"))
                 if not met:
                     failures.append(f"{run}: {name} {value}, target {target}")
 
     if rows:
         print()
-        print(f"{'run':<10} {'figure':<38} {'value':>10}  {'target':<16} outcome")
+        print(f"{'run':<12} {'figure':<38} {'value':>10}  {'target':<16} outcome")
         for run, name, value, target, outcome in rows:
-            print(f"{run:<10} {name:<38} {value:>10}  {target:<16} {outcome}")
+            print(f"{run:<12} {name:<38} {value:>10}  {target:<16} {outcome}")
     print()
     if failures:
         for failure in failures:

@@ -38,7 +38,11 @@ $(eval $(call target_run,raw_1,target_raw,384x400,1))
 $(eval $(call target_run,line_1,target_line,384x400,1))
 TARGET_FULL := $(TARGET_ALL)
 
-# Reduced copy of the target scenario, to check the scenario and the report
+# Proxy of the target scenario on 13 core columns and one lane, and a reduced
+# copy to check the scenario and the report. Neither measures a target.
+$(eval $(call target_run,proxy_1,target_tree_proxy,384x104,1))
+$(eval $(call target_run,proxy_2,target_tree_proxy,384x104,2))
+$(eval $(call target_run,proxy_3,target_tree_proxy,384x104,3))
 $(eval $(call target_run,small,target_small,64x64,1))
 
 TR ?= $(TARGET_FULL)
