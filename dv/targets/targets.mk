@@ -10,7 +10,7 @@
 # every run waits for, so that large runs never overlap on a shared machine.
 
 TARGET_RESULTS := $(BUILD_DIR)/targets
-TARGET_THREADS ?= 2
+TARGET_THREADS ?= 1
 TARGET_TIMEOUT ?= 14400
 TARGET_LOCK ?=
 TARGET_C = dv/tb/nd_stim.c dv/tb/tb_dpi.c dv/targets/tb_wall.c $(sort $(wildcard dv/model/*.c))
@@ -38,11 +38,11 @@ $(eval $(call target_run,raw_1,target_raw,384x400,1))
 $(eval $(call target_run,line_1,target_line,384x400,1))
 TARGET_FULL := $(TARGET_ALL)
 
-# Proxy of the target scenario on 13 core columns and one lane, and a reduced
+# Proxy of the target scenario on 6 core columns and one lane, and a reduced
 # copy to check the scenario and the report. Neither measures a target.
-$(eval $(call target_run,proxy_1,target_tree_proxy,384x104,1))
-$(eval $(call target_run,proxy_2,target_tree_proxy,384x104,2))
-$(eval $(call target_run,proxy_3,target_tree_proxy,384x104,3))
+$(eval $(call target_run,proxy_1,target_tree_proxy,384x48,1))
+$(eval $(call target_run,proxy_2,target_tree_proxy,384x48,2))
+$(eval $(call target_run,proxy_3,target_tree_proxy,384x48,3))
 $(eval $(call target_run,small,target_small,64x64,1))
 
 TR ?= $(TARGET_FULL)

@@ -1,6 +1,6 @@
-// Target proxy runs at 384x104 pixels, with occupancy probes
+// Target proxy runs at 384x48 pixels, with occupancy probes
 +define+TB_ROWS=384
-+define+TB_COLS=104
++define+TB_COLS=48
 -f dv/tb/tb_top.f
 dv/targets/tb_peak_pkg.sv
 dv/targets/tb_peak.sv
