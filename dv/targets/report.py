@@ -87,6 +87,9 @@ def parse_run(directory):
                 histogram[int(match.group(1))] = int(match.group(3))
             match = re.match(r"^progress: (\d+) crossings after ([\d.]+) s$", line)
             if match:
+                # A run that starts over prints its progress from the start again
+                if progress and int(match.group(1)) <= progress[-1][0]:
+                    progress = []
                 progress.append((int(match.group(1)), float(match.group(2))))
             match = re.match(r"^tb: \d+x\d+ pixels, scenario \S*/(\w+)\.cfg,", line)
             if match:
