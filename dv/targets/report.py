@@ -240,7 +240,10 @@ def main():
         for failure in failures:
             print(f"FAIL: {failure}")
         return 1
-    print("targets: every run passed and every target was met")
+    if not any(outcome in ("met", "MISSED") for _, _, _, _, outcome in rows):
+        print("targets: every run passed; none of them measures a target")
+    else:
+        print("targets: every run passed and every target was met")
     return 0
 
 
