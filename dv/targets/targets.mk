@@ -1,6 +1,7 @@
 # Requirement target runs on the full matrix, included by the top Makefile.
-# They are not part of make test or make ci: one run of target_tree takes
-# about an hour and over 10 GB.
+# They are not part of make test or make ci. A full-size run takes 9 to 15 GB,
+# and on a shared machine the simulator ran the full matrix at about 1.2
+# crossings a second, against about 44,000 crossings in target_tree.
 #
 # Each run is one scenario of dv/tests/cases on one seed, checked event by
 # event by the reference model, with the occupancy probes of dv/targets bound
