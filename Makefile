@@ -44,6 +44,7 @@ include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 include tools/synth.mk
 include dv/netlist/netlist.mk
+include dv/targets/targets.mk
 
 .PHONY: help ci lint elab model format tool-versions clean
 
@@ -61,6 +62,7 @@ help:
 	@echo "make netlist-test    TMR and chip tests on synthesized netlists"
 	@echo "make equiv           block netlists proved equal to their RTL"
 	@echo "make synth           hierarchical synthesis and timing of the full-size chip"
+	@echo "make targets [TR=..] the requirement target runs on the full matrix"
 	@echo "make format          Verible formatting of rtl/ and dv/"
 
 # Sequential, so that the test summary is the last line of a run

@@ -32,3 +32,5 @@ SYNTH_KEEP_MODULES := nd_tmr_copy
 NETLIST_SYNTH := tools/netlist_synth.sh
 NETLIST_SIM := tools/netlist_sim.sh
 EQUIV_CHECK := tools/equiv.sh
+# Simulation threads of one run, appended to the plusargs of sim_command
+sim_threads_option = --threads $(1)
