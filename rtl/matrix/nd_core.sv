@@ -62,21 +62,27 @@ module nd_core
   assign op_col_mask = bcast_i.op.data[2*InjectMaskWidth-1:InjectMaskWidth];
 
   // Clocks
+  // Both gates stay open while reset is asserted. Verilator disables a check
+  // only at a tick of its own clock, so without edges in reset a check begun
+  // on a gated clock before reset would outlive it.
   logic clk_bx;
   logic clk_core;
   logic core_busy;
+  logic crossing_enable;
   logic core_enable;
+
+  assign crossing_enable = crossing_stb_i || !rst_ni;
 
   nd_clock_gate u_crossing_gate (
       .clk_i    (clk_i),
-      .en_i     (crossing_stb_i),
+      .en_i     (crossing_enable),
       .test_en_i(1'b0),
       .clk_o    (clk_bx)
   );
 
   // The core clock runs for anything held in registers, and in the cycle an
   // item or an operation for this core arrives, so that it is taken at once.
-  assign core_enable = core_busy || in_valid_i
+  assign core_enable = !rst_ni || core_busy || in_valid_i
       || (crossing_stb_i && (pixel_read || count_read || resync));
 
   nd_clock_gate u_core_gate (
