@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the coverage runs and judge line, branch and cover-point coverage."""
+"""Merge the Verilator runs and judge line, branch, cover-point and covergroup coverage."""
 
 import argparse
 import fnmatch
@@ -100,25 +100,33 @@ def main():
     parser.add_argument("--results", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--skipped", default="")
+    parser.add_argument("--known-failing", default="")
     parser.add_argument("runs", nargs="+")
     options = parser.parse_args()
     results = pathlib.Path(options.results)
+    output = results / "coverage"
+    output.mkdir(parents=True, exist_ok=True)
+    known = set(options.known_failing.split())
 
     # Runs
     failed_runs = []
+    known_runs = []
     data_files = []
     for run in options.runs:
-        run_dir = results / "run" / run
+        run_dir = results / run
         result = run_dir / "result"
         verdict = result.read_text().strip() if result.exists() else "FAIL (never ran)"
         if verdict != "PASS":
-            failed_runs.append(f"{run}: {verdict}")
+            test = run.rsplit("/", 1)[0]
+            (known_runs if test in known else failed_runs).append(f"{run}: {verdict}")
         data = run_dir / "coverage.dat"
         if data.exists() and data.stat().st_size:
             data_files.append(str(data))
     print(f"runs: {len(options.runs)}, with coverage data: {len(data_files)}")
     for name in options.skipped.split():
         print(f"skipped: {name}")
+    for line in known_runs:
+        print(f"known failing run: {line}")
     for line in failed_runs:
         print(f"failed run: {line}")
     if not data_files:
@@ -127,7 +135,7 @@ def main():
         return 1
 
     # Merge
-    merged = results / "merged.dat"
+    merged = output / "merged.dat"
     subprocess.run(
         ["verilator_coverage", "--write", str(merged), *data_files],
         check=True,
@@ -137,7 +145,7 @@ def main():
         [
             "verilator_coverage",
             "--annotate",
-            str(results / "annotated"),
+            str(output / "annotated"),
             "--annotate-min",
             "1",
             str(merged),
@@ -148,8 +156,15 @@ def main():
 
     # Instances and parameter sets of one module add up to one point
     counts = {}
+    bins = {}
     for fields, count in read_points(merged):
         path = fields.get("f", "")
+        if fields.get("t") == "covergroup":
+            name = fields.get("h", "")
+            if not name:
+                raise ValueError(f"covergroup bin without a name in {path}")
+            bins[name] = bins.get(name, 0) + count
+            continue
         if not is_rtl(path):
             continue
         kind = fields.get("t")
@@ -235,9 +250,9 @@ def main():
     least = ", ".join(f"{path} {value:.1f}%" for value, path in sorted(rows)[:5])
     print(f"least covered lines: {least}")
 
-    (results / "uncovered.txt").write_text("".join(f"{item}\n" for item in uncovered))
-    print(f"uncovered points: {len(uncovered)}, listed in {results / 'uncovered.txt'}")
-    print(f"annotated sources: {results / 'annotated'}")
+    (output / "uncovered.txt").write_text("".join(f"{item}\n" for item in uncovered))
+    print(f"uncovered points: {len(uncovered)}, listed in {output / 'uncovered.txt'}")
+    print(f"annotated sources: {output / 'annotated'}")
 
     # Exclusions used
     if rules:
@@ -266,14 +281,26 @@ def main():
         if not count:
             unhit.append(f"{path} {name}")
 
+    # Covergroup bins of the chip testbench
+    print()
+    print("covergroup bins:")
+    unhit_bins = []
+    for name, count in sorted(bins.items()):
+        print(f"  {count:10d}  {name}")
+        if not count:
+            unhit_bins.append(name)
+
     # Verdict
     checks = [
+        (f"runs passed {len(options.runs) - len(failed_runs) - len(known_runs)}/{len(options.runs)}"
+         f" ({len(known_runs)} known failing)", not failed_runs),
         (f"line coverage {line_percent:.1f}% (target {LINE_TARGET:.0f}%)", line_percent >= LINE_TARGET),
         (
             f"branch coverage {branch_percent:.1f}% (target {BRANCH_TARGET:.0f}%)",
             branch_percent >= BRANCH_TARGET,
         ),
         (f"cover points hit {len(covers) - len(unhit)}/{len(covers)}", bool(covers) and not unhit),
+        (f"covergroup bins hit {len(bins) - len(unhit_bins)}/{len(bins)}", bool(bins) and not unhit_bins),
         (f"RTL files without points {len(unmeasured)}", not unmeasured),
         (f"exclusions matching nothing {len(stale)}", not stale),
     ]
@@ -282,6 +309,8 @@ def main():
         print(f"{'PASS' if passed else 'FAIL':6} {label}")
     if unhit:
         print("unhit cover points: " + ", ".join(unhit))
+    if unhit_bins:
+        print("unhit covergroup bins: " + ", ".join(unhit_bins))
     passed = sum(1 for _, ok in checks if ok)
     print(f"{passed} passed, {len(checks) - passed} failed")
     return 0 if passed == len(checks) else 1

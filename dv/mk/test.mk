@@ -56,20 +56,51 @@ $(SIM_RUN_TARGETS): sim-run/%: test-check-names
 	@dv/mk/run_one.sh $(SIM_RESULTS)/$* $(call run_timeout,$*) "$(call run_test,$*) seed $(call run_seed,$*)" -- \
 	  $(if $(filter c,$(call run_kind,$*)),dv/mk/run_c.sh $(SIM_RESULTS)/$* $(call run_seed,$*) $($(call run_test,$*)_C),$(call sim_command,$($(call run_test,$*)_TOP),$($(call run_test,$*)_FILES),$($(call run_test,$*)_C),$(call run_seed,$*),$($(call run_test,$*)_TWOSTATE_DUT),$($(call run_test,$*)_ARGS) +run_dir=$(SIM_RESULTS)/$*))
 
-# Verilator, built once a test, then run for each seed
-VERILATOR_BUILD_TARGETS := $(addprefix verilator-build/,$(HDL_TESTS))
-VERILATOR_RUN_TARGETS := $(addprefix verilator-run/,$(HDL_RUNS))
-.PHONY: $(VERILATOR_BUILD_TARGETS) $(VERILATOR_RUN_TARGETS)
+# Verilator
+# Tests that name the same top and file list share one build, and the coverage
+# report reads the runs of test-verilator. Every build carries line, branch and
+# cover counters, so each run writes its counts.
+# top_full_matrix: Verilator was killed in 24 GiB reading the full matrix,
+# which holds no module that the reduced chip sizes lack.
+VERILATOR_SKIP := top_full_matrix
+VERILATOR_TESTS := $(filter-out $(VERILATOR_SKIP),$(HDL_TESTS))
+VERILATOR_RUNS := $(foreach test,$(VERILATOR_TESTS),$(foreach seed,$($(test)_SEEDS),$(test)/$(seed)))
+verilator_build = $($(1)_TOP)-$(subst /,.,$(basename $($(1)_FILES)))
+verilator_binary = $(VERILATOR_RESULTS)/build/$(call verilator_build,$(1))/Vtb
+VERILATOR_BUILDS := $(sort $(foreach test,$(VERILATOR_TESTS),$(call verilator_build,$(test))))
+verilator_first_test = $(firstword $(foreach test,$(VERILATOR_TESTS),$(if $(filter $(1),$(call verilator_build,$(test))),$(test))))
 
-test-verilator: test-check-names $(VERILATOR_RUN_TARGETS)
-	@KNOWN_FAILING="$(KNOWN_FAILING)" dv/mk/summary.sh $(VERILATOR_RESULTS) $(HDL_RUNS)
+# A shared build links the C sources of its first test, so the others must name the same
+verilator_first_c = $(strip $($(call verilator_first_test,$(call verilator_build,$(1)))_C))
+verilator_c_differs = $(filter-out $(strip $($(1)_C)),$(call verilator_first_c,$(1)))$(filter-out $(call verilator_first_c,$(1)),$(strip $($(1)_C)))
+$(foreach test,$(VERILATOR_TESTS),$(if $(call verilator_c_differs,$(test)),$(error $(test) shares a Verilator build but names other C sources)))
 
-$(VERILATOR_BUILD_TARGETS): verilator-build/%: test-check-names
-	@dv/mk/verilator_build.sh $(VERILATOR_RESULTS)/$*/build $($*_TOP) $($*_FILES) $($*_C)
+VERILATOR_BUILD_TARGETS := $(addprefix verilator-build/,$(VERILATOR_BUILDS))
+VERILATOR_RUN_TARGETS := $(addprefix verilator-run/,$(VERILATOR_RUNS))
+.PHONY: $(VERILATOR_BUILD_TARGETS) $(VERILATOR_RUN_TARGETS) verilator-skipped
+
+test-verilator: test-check-names verilator-skipped $(VERILATOR_RUN_TARGETS)
+	@KNOWN_FAILING="$(KNOWN_FAILING)" dv/mk/summary.sh $(VERILATOR_RESULTS) $(VERILATOR_RUNS)
+
+verilator-skipped:
+	@for test in $(filter $(VERILATOR_SKIP),$(HDL_TESTS)); do echo "SKIP   $$test (too large for Verilator)"; done
+
+# A build is redone when any source of any testbench has changed since, and
+# every time after a failed one, which leaves no binary
+VERILATOR_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/* dv/model/*.[ch] \
+  dv/unit/*/*.f dv/unit/*/*.sv dv/unit/*/*.svh dv/unit/*/*.c dv/top/*/*.f) dv/mk/verilator_build.sh
+
+define verilator_build_rule
+verilator-build/$(1): $(VERILATOR_RESULTS)/build/$(1)/Vtb
+
+$(VERILATOR_RESULTS)/build/$(1)/Vtb: $(VERILATOR_SOURCES) | test-check-names
+	@dv/mk/verilator_build.sh $(VERILATOR_RESULTS)/build/$(1) $($(2)_TOP) $($(2)_FILES) $($(2)_C)
+endef
+$(foreach build,$(VERILATOR_BUILDS),$(eval $(call verilator_build_rule,$(build),$(call verilator_first_test,$(build)))))
 
 define verilator_run_rule
-verilator-run/$(1): verilator-build/$(call run_test,$(1))
-	@dv/mk/run_one.sh $(VERILATOR_RESULTS)/$(1) $(call run_timeout,$(1)) "$(call run_test,$(1)) seed $(call run_seed,$(1))" -- \
-	  $(VERILATOR_RESULTS)/$(call run_test,$(1))/build/Vtb +verilator+rand+reset+2 +verilator+seed+$(call run_seed,$(1)) $($(call run_test,$(1))_ARGS) +run_dir=$(VERILATOR_RESULTS)/$(1)
+verilator-run/$(1): verilator-build/$(call verilator_build,$(call run_test,$(1)))
+	@dv/mk/verilator_run.sh $(VERILATOR_RESULTS)/$(1) $(call run_timeout,$(1)) "$(call run_test,$(1)) seed $(call run_seed,$(1))" \
+	  $(call verilator_binary,$(call run_test,$(1))) +verilator+rand+reset+2 +verilator+seed+$(call run_seed,$(1)) $($(call run_test,$(1))_ARGS)
 endef
-$(foreach run,$(HDL_RUNS),$(eval $(call verilator_run_rule,$(run))))
+$(foreach run,$(VERILATOR_RUNS),$(eval $(call verilator_run_rule,$(run))))

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
-# Build one testbench with Verilator.
+# Build one testbench with Verilator, with line, branch and cover counters.
 # Usage: dv/mk/verilator_build.sh BUILD_DIR TOP FILE_LIST C_SOURCES...
-# On failure the binary is removed, so every run of the test fails too.
+# On failure the binary is removed, so every run of the build fails too.
 set -u
 
 build_dir=$1
@@ -13,6 +13,14 @@ mkdir -p "$build_dir/c"
 rm -f "$build_dir/Vtb"
 log=$build_dir/build.log
 : > "$log"
+start=$EPOCHREALTIME
+
+fail() {
+  rm -f "$build_dir/Vtb"
+  echo "FAIL   build of $top ($files)  $log"
+  tail -n 15 "$log" | sed 's/^/       | /'
+  exit 0
+}
 
 # The C model is plain C, and Verilator would compile it as C++, so we build
 # the C sources here and hand Verilator the objects
@@ -20,12 +28,7 @@ sources=()
 for source in "$@"; do
   if [[ $source == *.c ]]; then
     object=$build_dir/c/$(basename "${source%.c}").o
-    if ! gcc -O2 -std=gnu11 -fPIC -Idv/model -c "$source" -o "$object" >> "$log" 2>&1; then
-      rm -f "$build_dir/Vtb"
-      echo "FAIL   build of $top  $log"
-      tail -n 15 "$log" | sed 's/^/       | /'
-      exit 0
-    fi
+    gcc -O2 -std=gnu11 -fPIC -Idv/model -c "$source" -o "$object" >> "$log" 2>&1 || fail
     sources+=("$(realpath "$object")")
   else
     sources+=("$source")
@@ -33,14 +36,29 @@ for source in "$@"; do
 done
 
 # Registers and X assignments start random, drawn from the run's seed
-if verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
+verilator --cc --exe --main --timing --assert --timescale 1ns/1ps -Wno-fatal \
   --x-assign unique --x-initial unique \
+  --coverage-line --coverage-user \
   -f "$files" "${sources[@]}" --top-module "$top" \
-  --Mdir "$build_dir/obj" -o ../Vtb -j "${VERILATOR_JOBS:-2}" >> "$log" 2>&1; then
-  echo "BUILT  $top  $log"
+  --output-groups "${VERILATOR_GROUPS:-4}" \
+  --Mdir "$build_dir/obj" -o ../Vtb >> "$log" 2>&1 || fail
+
+# The C++ compile takes most of the build, and the runs are short, so it is
+# built with light optimization. Under make it shares make's job slots, and
+# only the job flags are passed on, not the caller's variables.
+optimize=${VERILATOR_OPT:--O1}
+jobserver=$(grep -o -e '--jobserver-auth=[^ ]*' <<< "${MAKEFLAGS:-}")
+if [[ -n $jobserver ]]; then
+  export MAKEFLAGS="-j $jobserver"
+  jobs=()
 else
-  rm -f "$build_dir/Vtb"
-  echo "FAIL   build of $top  $log"
-  tail -n 15 "$log" | sed 's/^/       | /'
+  unset MAKEFLAGS
+  jobs=(-j "${VERILATOR_JOBS:-2}")
 fi
+make -s -C "$build_dir/obj" -f "V$top.mk" "${jobs[@]}" \
+  OPT_FAST="$optimize" OPT_SLOW="$optimize" OPT_GLOBAL="$optimize" >> "$log" 2>&1 || fail
+[[ -x $build_dir/Vtb ]] || fail
+
+seconds=$(awk -v start="$start" -v end="$EPOCHREALTIME" 'BEGIN { printf "%.0f", end - start }')
+echo "BUILT  $top ($files)  $seconds s  $log"
 exit 0

@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
-# Run one coverage build of a test and judge it.
-# Usage: dv/coverage/run.sh RUN_DIR TIMEOUT_SECONDS LABEL BINARY PLUSARGS...
+# Run one Verilator build of a test and judge it.
+# Usage: dv/mk/verilator_run.sh RUN_DIR TIMEOUT_SECONDS LABEL BINARY PLUSARGS...
 # A failed check does not stop the run (the error limit is raised), so a
 # failing test still writes its counters at the end. The run is judged as a
-# test run is, and any error message in the log also fails it.
+# simulator run is, and any error message in the log also fails it.
 set -u
 
 run_dir=$1
@@ -16,6 +16,7 @@ rm -rf "$run_dir"
 mkdir -p "$run_dir"
 log=$run_dir/run.log
 data=$run_dir/coverage.dat
+echo "$binary $* +run_dir=$run_dir" > "$run_dir/command"
 
 start=$EPOCHREALTIME
 if [[ -x $binary ]]; then
