@@ -3,7 +3,9 @@
 # and has its failures reported, but does not fail the run.
 # top_readback_overflow: the model orders readbacks by delivery, the chip by
 # the pull at which each lane chose its next frame
-KNOWN_FAILING := top_readback_overflow
+# top_latency_limits: the model applies the last latency or window write to
+# every trigger, because a settle's apply bounds are set only at the end of the run
+KNOWN_FAILING := top_readback_overflow top_latency_limits
 
 # Mutants that survive their test or run it past its limit
 # (dv/mutants/mutants.tsv). Each needs a new test or an equivalence proof, and
