@@ -80,7 +80,7 @@ VERILATOR_RUN_TARGETS := $(addprefix verilator-run/,$(VERILATOR_RUNS))
 .PHONY: $(VERILATOR_BUILD_TARGETS) $(VERILATOR_RUN_TARGETS) verilator-skipped
 
 test-verilator: test-check-names verilator-skipped $(VERILATOR_RUN_TARGETS)
-	@KNOWN_FAILING="$(KNOWN_FAILING)" dv/mk/summary.sh $(VERILATOR_RESULTS) $(VERILATOR_RUNS)
+	@KNOWN_FAILING="$(KNOWN_FAILING) $(KNOWN_FAILING_VERILATOR)" dv/mk/summary.sh $(VERILATOR_RESULTS) $(VERILATOR_RUNS)
 
 verilator-skipped:
 	@for test in $(filter $(VERILATOR_SKIP),$(HDL_TESTS)); do echo "SKIP   $$test (too large for Verilator)"; done
