@@ -13,6 +13,7 @@ BRANCH_TARGET = 90.0
 RTL_ROOT = "rtl/"
 EXCLUDED_ROOTS = ("rtl/pkg/",)
 COVER_PATTERN = re.compile(r"`ND_COVER\(\s*(\w+)\s*,")
+PROCEDURAL = re.compile(r"^\s*(always\w*|initial)\b", re.MULTILINE)
 
 
 def parse_key(key):
@@ -228,7 +229,10 @@ def main():
         branch_hit += hit_branches
         branch_total += branches
         if not lines and not branches:
-            unmeasured.append(path)
+            # Verilator counts procedural code only, so a file of instances
+            # and assignments has no points of its own
+            if PROCEDURAL.search(pathlib.Path(path).read_text()):
+                unmeasured.append(path)
             print(f"{path:48} {'no points':>15} {'no points':>15}")
             continue
         rows.append((percent(hit_lines, len(lines)), path))
@@ -246,7 +250,7 @@ def main():
         f" {f'{branch_hit}/{branch_total} {branch_percent:5.1f}%':>15}"
     )
     if unmeasured:
-        print("files without coverage points: " + " ".join(unmeasured))
+        print("files with procedural code but no coverage points: " + " ".join(unmeasured))
     least = ", ".join(f"{path} {value:.1f}%" for value, path in sorted(rows)[:5])
     print(f"least covered lines: {least}")
 
@@ -301,7 +305,7 @@ def main():
         ),
         (f"cover points hit {len(covers) - len(unhit)}/{len(covers)}", bool(covers) and not unhit),
         (f"covergroup bins hit {len(bins) - len(unhit_bins)}/{len(bins)}", bool(bins) and not unhit_bins),
-        (f"RTL files without points {len(unmeasured)}", not unmeasured),
+        (f"RTL files with procedural code but no points {len(unmeasured)}", not unmeasured),
         (f"exclusions matching nothing {len(stale)}", not stale),
     ]
     print()

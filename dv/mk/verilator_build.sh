@@ -59,6 +59,10 @@ make -s -C "$build_dir/obj" -f "V$top.mk" "${jobs[@]}" \
   OPT_FAST="$optimize" OPT_SLOW="$optimize" OPT_GLOBAL="$optimize" >> "$log" 2>&1 || fail
 [[ -x $build_dir/Vtb ]] || fail
 
+# Wall time, and the processor time of every step
 seconds=$(awk -v start="$start" -v end="$EPOCHREALTIME" 'BEGIN { printf "%.0f", end - start }')
-echo "BUILT  $top ($files)  $seconds s  $log"
+times > "$build_dir/times"
+cpu=$(awk 'NR == 2 { split($1, user, "m"); split($2, kernel, "m");
+  printf "%.0f", 60 * (user[1] + kernel[1]) + user[2] + kernel[2] }' "$build_dir/times")
+echo "BUILT  $top ($files)  $seconds s, $cpu s of processor time  $log"
 exit 0
