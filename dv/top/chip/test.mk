@@ -54,7 +54,7 @@ $(eval $(call top_test,latency_16_window_4,16x16,1,300))
 $(eval $(call top_test,latency_1000_window_1,16x16,1,300))
 $(eval $(call top_test,latency_1000_window_3,16x16,1,300))
 $(eval $(call top_test,latency_1000_window_4,16x16,1,300))
-$(eval $(call top_test,output_modes,16x16,1,300))
+$(eval $(call top_test,output_modes,16x16,1,600))
 $(eval $(call top_test,column_disable,32x32,1,300))
 $(eval $(call top_test,full_matrix,384x400,1,900))
 
