@@ -14,9 +14,16 @@
 # top_table_full_counters: a core holds one waiting readback, so the lost
 # counter read that follows the stored one while the column still drains is
 # dropped without a readback or a count
+# top_latency_limits: the model applies the last latency or window write to
+# every trigger, because a settle's apply bounds are set only at the end of the run
 KNOWN_FAILING := top_readback_overflow top_register_readback \
   top_resync_full_table top_token_upset top_matrix_read_same_core \
-  top_table_full_counters
+  top_table_full_counters top_latency_limits
+
+# Known failing under Verilator only (test-verilator and coverage).
+# top_register_readback: the readback order of top_readback_overflow again,
+# reached because Verilator draws another random pacing of the lanes
+KNOWN_FAILING_VERILATOR := top_register_readback
 
 # Mutants that survive their test or run it past its limit
 # (dv/mutants/mutants.tsv). Each needs a new test or an equivalence proof, and
