@@ -10,7 +10,7 @@ bind nd_event_builder nd_timeout_check #(
     .timeout_i      (send_timeout),
     .build_timeout_i(build_timeout_i),
     .owing_i        (skipping),
-    .late_done_i    (u_skip.chosen_done),
+    .ontime_done_i  (group_pop),
     .apply_i        (apply),
     .apply_column_i (apply_column),
     .bound_hit_i    (bound_hit),

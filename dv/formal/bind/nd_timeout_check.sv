@@ -14,7 +14,7 @@ module nd_timeout_check
     input logic                          timeout_i,
     input logic [                  15:0] build_timeout_i,
     input logic [       NUM_COLUMNS-1:0] owing_i,
-    input logic [       NUM_COLUMNS-1:0] late_done_i,
+    input logic [       NUM_COLUMNS-1:0] ontime_done_i,
     input logic                          apply_i,
     input logic [      CoreColWidth-1:0] apply_column_i,
     input logic [       NUM_COLUMNS-1:0] bound_hit_i,
@@ -22,7 +22,7 @@ module nd_timeout_check
 );
 
   localparam int unsigned CycleWidth = 24;
-  localparam int unsigned ResyncUnit = 64;
+  localparam int unsigned ResyncStepWidth = 6;
 
   // Counted cycles at the column the builder waits on
   // A cycle counts when the tag has closed, the column has nothing for the
@@ -54,26 +54,32 @@ module nd_timeout_check
   `ND_ASSERT(column_timeout_bound_a, waited_q <= CycleWidth'(build_timeout_i) + CycleWidth'(2),
              clk_i, rst_ni)
 
-  // Cycles each column has owed its next late done marker
-  // The bound is counted in units of 64 cycles that start at a free-running
-  // boundary, so the request comes between bound x 64 and (bound + 1) x 64
-  // cycles after the column started to owe.
+  // Owed time of each column, in steps of 64 cycles
+  // A step counts at each 64-cycle boundary, free-running from reset, at
+  // which the column owes a late done marker. A late done marker leaves the
+  // count alone, so only a done marker taken on time or a resync clears it.
+  logic [ResyncStepWidth-1:0] step_phase_q;
+  logic step;
   logic [NUM_COLUMNS-1:0][CycleWidth-1:0] owed_q;
-  logic [CycleWidth-1:0] resync_late;
-  logic [CycleWidth-1:0] resync_early;
 
-  assign resync_late = (CycleWidth'(resync_bound_i) + 1'b1) * CycleWidth'(ResyncUnit);
-  assign resync_early = CycleWidth'(resync_bound_i) * CycleWidth'(ResyncUnit);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_phase_q <= '0;
+    end else begin
+      step_phase_q <= step_phase_q + 1'b1;
+    end
+  end
+
+  assign step = (step_phase_q == '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q <= '0;
     end else begin
       for (int column = 0; column < int'(NUM_COLUMNS); column++) begin
-        if (!owing_i[column] || late_done_i[column]
-            || (apply_i && (apply_column_i == CoreColWidth'(column)))) begin
+        if (ontime_done_i[column] || (apply_i && (apply_column_i == CoreColWidth'(column)))) begin
           owed_q[column] <= '0;
-        end else if (owed_q[column] != '1) begin
+        end else if (owing_i[column] && step && (owed_q[column] != '1)) begin
           owed_q[column] <= owed_q[column] + 1'b1;
         end
       end
@@ -81,10 +87,10 @@ module nd_timeout_check
   end
 
   for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_column
-    `ND_ASSERT(resync_not_late_a, (resync_bound_i == '1) || bound_hit_i[column]
-               || (owed_q[column] <= resync_late), clk_i, rst_ni)
-    `ND_ASSERT(resync_not_early_a, !bound_hit_i[column] || (owed_q[column] > resync_early), clk_i,
-               rst_ni)
+    `ND_ASSERT(resync_not_late_a, (resync_bound_i == '1) || bound_hit_i[column] || !owing_i[column]
+               || (owed_q[column] <= CycleWidth'(resync_bound_i)), clk_i, rst_ni)
+    `ND_ASSERT(resync_not_early_a, !bound_hit_i[column]
+               || (owed_q[column] > CycleWidth'(resync_bound_i)), clk_i, rst_ni)
   end
 
 endmodule
