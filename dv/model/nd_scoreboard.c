@@ -545,37 +545,50 @@ static void predict_hit_counters(nd_epoch_t *state) {
 /*
  * Column-timeout tokens against the token upsets of the scenario. A lost token
  * leaves its tag and every later one waiting on that column, so events time out
- * there until the second bound resyncs the column. Every token must follow an
- * upset of its column and come before that resync, and every upset must cost
- * at least one token.
+ * there until the second bound resyncs the column. The owed time counts only
+ * the cycles in which the column owes a late done marker, so the resync is not
+ * bounded in crossings. Instead the tokens of one upset must come in a run of
+ * consecutive events that ends before the last event, every token must belong
+ * to such a run, and every upset must cost at least one token.
  */
 typedef struct {
   long tokens;
   long first_last;  /* last crossing of the first event with a token for the upset */
+  long recovered;   /* last crossing of the first event after the run without a token */
 } upset_effect_t;
 
 static upset_effect_t *trace_upsets(nd_epoch_t *state, nd_decoder_t *decoder, int cut,
                                     long *unexplained) {
   long upsets = state->upsets.size / 2;
-  long resync_reach = (long)state->registers[REG_RESYNC_BOUND] * 64 / 12 + RESYNC_APPLY_MARGIN;
   upset_effect_t *effect = calloc((size_t)upsets + 1, sizeof(upset_effect_t));
   *unexplained = 0;
-  for (long u = 0; u < upsets; u++) effect[u].first_last = LONG_MAX;
+  for (long u = 0; u < upsets; u++) {
+    effect[u].first_last = LONG_MAX;
+    effect[u].recovered = LONG_MAX;
+  }
 
   for (long j = 0; j < state->triggers.size; j++) {
     const nd_trigger_t *trigger = &state->triggers.data[j];
     const nd_item_t *item;
     if (!trigger->accepted || trigger->item < 0) continue;
     item = &decoder->items.data[trigger->item];
+
+    /* A run ends at the first event without a token on its column */
+    for (long u = 0; u < upsets; u++) {
+      int column = (int)state->upsets.data[2 * u + 1];
+      int token = 0;
+      if (effect[u].tokens == 0 || effect[u].recovered != LONG_MAX) continue;
+      for (long t = 0; t < item->timeouts.size; t++) token |= item->timeouts.data[t] == column;
+      if (!token) effect[u].recovered = item->last_crossing;
+    }
+
     for (long t = 0; t < item->timeouts.size; t++) {
       int column = item->timeouts.data[t];
       long found = -1;
       for (long u = 0; u < upsets && found < 0; u++) {
         long crossing = state->upsets.data[2 * u];
         if (state->upsets.data[2 * u + 1] != column || item->last_crossing < crossing) continue;
-        if (effect[u].first_last != LONG_MAX &&
-            trigger->arrival > effect[u].first_last + resync_reach)
-          continue;
+        if (effect[u].recovered != LONG_MAX) continue;
         found = u;
       }
       if (found < 0) {
@@ -599,11 +612,15 @@ static upset_effect_t *trace_upsets(nd_epoch_t *state, nd_decoder_t *decoder, in
     if (effect[u].tokens == 0) {
       nd_error("token upset in column %ld at crossing %ld cost no column-timeout token",
                state->upsets.data[2 * u + 1], state->upsets.data[2 * u]);
+    } else if (effect[u].recovered == LONG_MAX) {
+      nd_error("token upset in column %ld at crossing %ld: the column still timed out in the "
+               "last event, so it was never resynced",
+               state->upsets.data[2 * u + 1], state->upsets.data[2 * u]);
     } else {
       nd_note("token upset in column %ld at crossing %ld: %ld column-timeout tokens, the first "
-              "in an event that left in crossing %ld",
+              "in an event that left in crossing %ld, the run over by crossing %ld",
               state->upsets.data[2 * u + 1], state->upsets.data[2 * u], effect[u].tokens,
-              effect[u].first_last);
+              effect[u].first_last, effect[u].recovered);
     }
   }
   return effect;
@@ -614,7 +631,6 @@ static upset_effect_t *trace_upsets(nd_epoch_t *state, nd_decoder_t *decoder, in
 static void predict_column_counters(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   long unexplained;
   long upsets = state->upsets.size / 2;
-  long resync_reach = (long)state->registers[REG_RESYNC_BOUND] * 64 / 12 + RESYNC_APPLY_MARGIN;
   upset_effect_t *effect = trace_upsets(state, decoder, cut, &unexplained);
   int counters[2] = {MON_COLUMN_TIMEOUTS, MON_COLUMN_RESYNCS};
   unsigned holding[2] = {0, 0};
@@ -666,7 +682,7 @@ static void predict_column_counters(nd_epoch_t *state, nd_decoder_t *decoder, in
         free(level);
         for (long u = 0; u < upsets && known[c]; u++) {
           if (effect[u].tokens == 0 || state->upsets.data[2 * u] >= read->crossing) continue;
-          if (effect[u].first_last + resync_reach < read->crossing) {
+          if (effect[u].recovered < read->crossing) {
             value++;
           } else {
             known[c] = 0;
