@@ -12,10 +12,8 @@
 KNOWN_FAILING := top_token_upset top_matrix_read_same_core \
   top_table_full_counters
 
-# Known failing under Verilator only (test-verilator and coverage).
-# top_register_readback: the readback order of top_readback_overflow again,
-# reached because Verilator draws another random pacing of the lanes
-KNOWN_FAILING_VERILATOR := top_register_readback
+# Known failing under Verilator only (test-verilator and coverage)
+KNOWN_FAILING_VERILATOR :=
 
 # Mutants that survive their test or run it past its limit
 # (dv/mutants/mutants.tsv). Each needs a new test or an equivalence proof, and
