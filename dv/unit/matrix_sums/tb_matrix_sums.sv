@@ -70,11 +70,12 @@ module tb_matrix_sums;
   int expected_stored[int];
   int expected_lost[int];
   bit sum_seen[int];
-  int unsigned errors;
-  int unsigned sums_checked;
-  int unsigned stored_total;
-  int unsigned lost_total;
-  longint cycle;
+  int unsigned errors = 0;
+  int unsigned sums_checked = 0;
+  int unsigned stored_total = 0;
+  int unsigned lost_total = 0;
+  longint cycle = 0;
+  bit checking = 1'b0;
 
   task automatic fail(input string message);
     errors++;
@@ -132,7 +133,7 @@ module tb_matrix_sums;
 
   // Sums, one per crossing, tagged with the stamp of their crossing
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (checking) begin
       if (hitor_valid != hits_valid) fail("hit-OR and hit sums out of step");
       if (hits_valid) begin
         int crossing;
@@ -201,14 +202,19 @@ module tb_matrix_sums;
     end
   end
 
+  // Reset falls before the first clock edge. Starting it high makes a falling
+  // edge from any start value, which a simulator needs to reset the
+  // asynchronous registers behind the gated clocks.
   initial begin
     cycle = 0;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     crossing_stb = 1'b0;
     bcast = '0;
     disc = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    checking = 1'b1;
 
     drive_crossings(0, QuietCrossings - 1, 1'b0);
     drive_crossings(QuietCrossings, Crossings - 1, 1'b1);
