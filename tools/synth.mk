@@ -55,8 +55,8 @@ $(SYNTH_DIR)/$(1)/synth.done: $(call SYNTH_LIST,$(1)) $(call SYNTH_SDC,$(1)) syn
 	  SYNTH_MODELS="$(call synth_models,WC,$(1)) $(call synth_macros,$(1))" SYNTH_BOXES="$(SYNTH_BOXES_$(1))" \
 	  SYNTH_KEEP="$(SYNTH_KEEP_$(1))" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
 	  SYNTH_THREADS=$(SYNTH_THREADS) \
-	  $(call timed,$(SYNTH_DIR)/$(1)/synth) \
-	  $(if $(filter $(1),$(SYNTH_HEAVY_BLOCKS)),$(SYNTH_HEAVY_PREFIX)) gatesyn tools/synth_block.tcl > $(SYNTH_DIR)/$(1)/synth.log 2>&1 \
+	  $(if $(filter $(1),$(SYNTH_HEAVY_BLOCKS)),$(SYNTH_HEAVY_PREFIX)) \
+	  $(call timed,$(SYNTH_DIR)/$(1)/synth) gatesyn tools/synth_block.tcl > $(SYNTH_DIR)/$(1)/synth.log 2>&1 \
 	  || { tail -n 20 $(SYNTH_DIR)/$(1)/synth.log; echo "synth $(1): FAILED"; exit 1; }
 	@test -s $(call synth_netlist,$(1)) || { echo "synth $(1): no netlist"; exit 1; }
 	@touch $$@
@@ -73,8 +73,8 @@ $(SYNTH_DIR)/$(1)/timing.done: $(SYNTH_DIR)/$(1)/synth.done tools/synth_timing.t
 	  TIMING_MODELS_BC="$(call synth_models,BC,$(1)) $(call timing_macros,$(1))" \
 	  TIMING_MODEL=$(if $(filter $(1),$(TIMING_MODEL_BLOCKS)),1,0) \
 	  TIMING_CHECKS=$(if $(filter $(1),$(TIMING_CHECK_BLOCKS)),1,0) \
-	  $(call timed,$(SYNTH_DIR)/$(1)/timing) \
-	  $(if $(filter $(1),$(SYNTH_HEAVY_BLOCKS)),$(SYNTH_HEAVY_PREFIX)) laypnr -exit -no_splash -threads $(SYNTH_THREADS) tools/synth_timing.tcl \
+	  $(if $(filter $(1),$(SYNTH_HEAVY_BLOCKS)),$(SYNTH_HEAVY_PREFIX)) \
+	  $(call timed,$(SYNTH_DIR)/$(1)/timing) laypnr -exit -no_splash -threads $(SYNTH_THREADS) tools/synth_timing.tcl \
 	  > $(SYNTH_DIR)/$(1)/timing.log 2>&1 \
 	  || { tail -n 20 $(SYNTH_DIR)/$(1)/timing.log; echo "timing $(1): FAILED"; exit 1; }
 	@test -s $(SYNTH_DIR)/$(1)/timing/slack.rpt || { echo "timing $(1): no slack report"; exit 1; }

@@ -57,6 +57,53 @@ def slacks(block_dir):
     return found["max"], found["min"]
 
 
+def end_rows(path):
+    """Endpoint rows (name, required, arrival, slack) of an end-format report."""
+    rows = []
+    for line in read(path).splitlines():
+        match = re.match(r"(\S+) .*?(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \((MET|VIOLATED)\)", line)
+        if match:
+            rows.append((match.group(1), float(match.group(2)), float(match.group(3)),
+                         float(match.group(4))))
+    return rows
+
+
+def broadcast_lines(synth_dir):
+    """The broadcast exception of every block that reports it."""
+    lines = []
+    for timing_dir in sorted(synth_dir.glob("*/timing")):
+        report = timing_dir / "multicycle.rpt"
+        if not report.is_file():
+            continue
+        block = timing_dir.parent.name
+        match = re.search(r"region registers: (\d+)", read(report))
+        if not match:
+            raise Missing(f"{report} does not count the region registers")
+        registers = int(match.group(1))
+        relaxed = end_rows(report)
+        single = end_rows(timing_dir / "one_cycle_into_regions.rpt")
+        if not relaxed or not single:
+            raise Missing(f"{timing_dir}: a broadcast report holds no path")
+        lines += [
+            "",
+            f"Broadcast exception of {block}: {len(relaxed)} of its {registers} region registers end a "
+            f"relaxed path from the broadcast, the latest arriving at {max(row[2] for row in relaxed):.1f} ps "
+            f"against {min(row[1] for row in relaxed):.1f} ps required. Paths from the slot advances "
+            f"into the region state keep one cycle: {max(row[1] for row in single):.1f} ps required at most.",
+        ]
+    return lines
+
+
+def synth_cost(path):
+    """CPU time (s) and peak memory (GB) that synthesis reports for itself."""
+    text = read(path)
+    cpu = re.search(r"^cpu ([\d.]+) s", text, re.M)
+    peak = re.search(r"^peak memory (\d+) MB", text, re.M)
+    if not cpu or not peak:
+        raise Missing(f"{path} gives no CPU time or peak memory")
+    return float(cpu.group(1)), int(peak.group(1)) / 1024
+
+
 def run_time(path):
     fields = read(path).split()
     if len(fields) < 2:
@@ -78,7 +125,7 @@ def main():
         inner_count, inner_area = inner_cells(block_dir, set(filter(None, inner.split("+"))))
         own_cells, own_area = cells - inner_count, area - inner_area
         setup, hold = slacks(block_dir)
-        synth_seconds, synth_gb = run_time(block_dir / "synth.time")
+        synth_seconds, synth_gb = synth_cost(block_dir / "synth.rpt")
         timing_seconds, timing_gb = run_time(block_dir / "timing.time")
         rows.append((name, int(instances), own_cells, registers, own_area, estimate_slack, setup,
                      hold, synth_seconds, synth_gb, timing_seconds, timing_gb))
@@ -99,7 +146,8 @@ def main():
     top = rows[-1]
     lines = [
         "Block | Instances | Cells | Registers | Area (um2) | Setup slack WC, synthesis estimate (ps)"
-        " | Setup slack WC, timer (ps) | Hold slack BC, timer (ps) | Synthesis (s, GB) | Timing (s, GB)",
+        " | Setup slack WC, timer (ps) | Hold slack BC, timer (ps) | Synthesis CPU (s), peak (GB)"
+        " | Timing wall (s), peak (GB)",
         "--- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---:",
     ]
     for row in rows:
@@ -108,6 +156,7 @@ def main():
                      f"{row[10]:.0f}, {row[11]:.2f}")
     lines.append(f"whole chip | 1 | {chip_cells:,} | {chip_registers:,} | {chip_area:,.1f} | | "
                  f"{top[6]:.1f} | {top[7]:.1f} | |")
+    lines += broadcast_lines(synth_dir)
     text = "\n".join(lines) + "\n"
     (report_dir / "summary.md").write_text(text)
     print(text, end="")
