@@ -8,6 +8,8 @@
 # inside WORK_DIR, which must be a real folder, with its inputs one folder
 # below, in WORK_DIR/in. Only exit 0 is a pass; 2 (no answer, such as a spent
 # budget) fails like a difference.
+# EQUIV_JOB_LINES adds lines to the job file, each 'key: value' on its own
+# line, for a block whose proof needs a rule set otherwise.
 # EQUIV_BUDGET_S sets the wall budget in seconds (default 1200) and
 # EQUIV_BUDGET_GB the memory budget (default 4); a spent budget fails.
 set -u -o pipefail
@@ -113,6 +115,7 @@ budget_wall_s: $budget
 budget_rss_gb: $memory
 report_json: report.json
 log_file: eqcheck.log
+${EQUIV_JOB_LINES:-}
 JOB
 
 started=$SECONDS
