@@ -136,8 +136,9 @@ module nd_core_chain
     end
   end
 
+  // A read that arrives as the waiting item goes out takes its place
   always_ff @(posedge clk_i) begin
-    if (readback_valid_i && !readback_pending_q) begin
+    if (readback_valid_i && (!readback_pending_q || readback_send)) begin
       readback_item_q <= readback_item_i;
     end
   end
@@ -187,5 +188,6 @@ module nd_core_chain
             rst_ni)
   `ND_COVER(readback_inserted_c, readback_send, clk_i, rst_ni)
   `ND_COVER(readback_overrun_c, readback_valid_i && readback_pending_q, clk_i, rst_ni)
+  `ND_COVER(readback_follows_send_c, readback_valid_i && readback_send, clk_i, rst_ni)
 
 endmodule
