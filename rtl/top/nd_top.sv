@@ -31,13 +31,17 @@ module nd_top
   logic rst_n;
 
   // Reset release
+  logic lanes_on;
+
   nd_reset_sync u_reset_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n),
+    .copy_no(lanes_on)
   );
 
   // Matrix to periphery
+  logic [NumLanes-1:0] framer_valid;
   logic crossing_stb;
   nd_bcast_t bcast;
   logic [NumColumns-1:0] column_enable;
@@ -92,7 +96,7 @@ module nd_top
     .cmd_valid_i      (cmd_valid_i),
     .cmd_lock_i       (cmd_lock_i),
     .lane_frame_o     (lane_frame_o),
-    .lane_valid_o     (lane_valid_o),
+    .lane_valid_o     (framer_valid),
     .lane_ready_i     (lane_ready_i),
     .crossing_stb_o   (crossing_stb),
     .bcast_o          (bcast),
@@ -112,6 +116,12 @@ module nd_top
     .hits_lost_i      (hits_lost)
   );
 
+  // Lane valids
+  // They come from a copy of the last reset synchronizer stage, so that the
+  // outputs do not hang on the reset tree, which reaches every register.
+  assign lane_valid_o = {NumLanes{lanes_on}};
+
   `ND_ASSERT(no_frame_in_reset_a, !rst_n |-> (lane_valid_o == '0), clk_i, 1'b1)
+  `ND_ASSERT(lane_valid_copy_a, lane_valid_o == framer_valid, clk_i, rst_ni)
 
 endmodule

@@ -81,6 +81,7 @@ module tb_cells;
   logic [SyncWidth-1:0] sync_in;
   logic [SyncWidth-1:0] sync_out;
   logic reset_out_n;
+  logic reset_copy_n;
 
   nd_sync #(
       .WIDTH      (SyncWidth),
@@ -95,7 +96,8 @@ module tb_cells;
   nd_reset_sync u_reset_sync (
       .clk_i (clk),
       .rst_ni(rst_n),
-      .rst_no(reset_out_n)
+      .rst_no(reset_out_n),
+      .copy_no(reset_copy_n)
   );
 
   // Reference state
@@ -180,18 +182,18 @@ module tb_cells;
     sync_history[1] = SyncResetValue;
 
     repeat (3) @(negedge clk);
-    if (sync_out !== SyncResetValue || reset_out_n !== 1'b0) begin
+    if (sync_out !== SyncResetValue || reset_out_n !== 1'b0 || reset_copy_n !== 1'b0) begin
       fail("synchronizers not at their reset values");
     end
     rst_n = 1'b1;
 
     // Reset release takes two edges
     @(negedge clk);
-    if (reset_out_n !== 1'b0) begin
+    if (reset_out_n !== 1'b0 || reset_copy_n !== 1'b0) begin
       fail("reset released after one edge");
     end
     @(negedge clk);
-    if (reset_out_n !== 1'b1) begin
+    if (reset_out_n !== 1'b1 || reset_copy_n !== 1'b1) begin
       fail("reset not released after two edges");
     end
 
