@@ -51,7 +51,7 @@ PATTERNS = {
 COMMON = ["offered", "events", "markers", "checks", "peak_table", "peak_eoc", "peak_queue",
           "peak_payload", "peak_payload_queue", "crossings"]
 TARGET_SCENARIOS = ("target_tree", "target_raw", "target_window_4", "target_line", "target_small",
-                    "target_tree_proxy", "target_line_proxy")
+                    "target_tree_proxy", "target_line_proxy", "target_raw_proxy")
 
 
 class Missing(Exception):

@@ -45,6 +45,7 @@ $(eval $(call target_run,proxy_1,target_tree_proxy,384x48,1))
 $(eval $(call target_run,proxy_2,target_tree_proxy,384x48,2))
 $(eval $(call target_run,proxy_3,target_tree_proxy,384x48,3))
 $(eval $(call target_run,line_proxy_1,target_line_proxy,384x48,1))
+$(eval $(call target_run,raw_proxy_1,target_raw_proxy,384x48,1))
 $(eval $(call target_run,small,target_small,64x64,1))
 
 TR ?= $(TARGET_FULL)
