@@ -258,16 +258,17 @@ def main():
     print(f"uncovered points: {len(uncovered)}, listed in {output / 'uncovered.txt'}")
     print(f"annotated sources: {output / 'annotated'}")
 
-    # Exclusions used
-    if rules:
-        print()
-        print("exclusions:")
+    # Cover points and bins waived by name
+    def waiver(kind, path, name):
         for rule in rules:
-            print(f"  {rule['matches']:4d} {rule['type']:6} {rule['glob']}  {rule['reason']}")
-        for (path, line, _, kind, _), count, _ in excluded:
-            if count:
-                print(f"  excluded point was hit: {path}:{line} {kind} ({count})")
-    stale = [rule for rule in rules if not rule["matches"]]
+            if (
+                rule["type"] == kind
+                and fnmatch.fnmatch(path, rule["glob"])
+                and rule["regex"].search(name)
+            ):
+                rule["matches"] += 1
+                return rule["reason"]
+        return None
 
     # Cover points, declared in the RTL and counted in the runs
     covers = declared_covers()
@@ -280,21 +281,37 @@ def main():
     print()
     print("cover points:")
     unhit = []
+    waived = []
     for (path, name), count in sorted(covers.items()):
-        print(f"  {count:10d}  {path} {name}")
+        reason = waiver("cover", path, name)
+        print(f"  {count:10d}  {path} {name}" + (f"  (waived: {reason})" if reason else ""))
         if not count:
-            unhit.append(f"{path} {name}")
+            (waived if reason else unhit).append(f"{path} {name}")
 
     # Covergroup bins of the chip testbench
     print()
     print("covergroup bins:")
     unhit_bins = []
     for name, count in sorted(bins.items()):
-        print(f"  {count:10d}  {name}")
+        reason = waiver("bin", "dv/tb/tb_cover.sv", name)
+        print(f"  {count:10d}  {name}" + (f"  (waived: {reason})" if reason else ""))
         if not count:
-            unhit_bins.append(name)
+            (waived if reason else unhit_bins).append(name)
+    stale = [rule for rule in rules if not rule["matches"]]
+
+    # Exclusions used
+    if rules:
+        print()
+        print("exclusions:")
+        for rule in rules:
+            print(f"  {rule['matches']:4d} {rule['type']:6} {rule['glob']}  {rule['reason']}")
+        for (path, line, _, kind, _), count, _ in excluded:
+            if count:
+                print(f"  excluded point was hit: {path}:{line} {kind} ({count})")
 
     # Verdict
+    waived_covers = [item for item in waived if " " in item]
+    waived_bins = [item for item in waived if " " not in item]
     checks = [
         (f"runs passed {len(options.runs) - len(failed_runs) - len(known_runs)}/{len(options.runs)}"
          f" ({len(known_runs)} known failing)", not failed_runs),
@@ -303,8 +320,16 @@ def main():
             f"branch coverage {branch_percent:.1f}% (target {BRANCH_TARGET:.0f}%)",
             branch_percent >= BRANCH_TARGET,
         ),
-        (f"cover points hit {len(covers) - len(unhit)}/{len(covers)}", bool(covers) and not unhit),
-        (f"covergroup bins hit {len(bins) - len(unhit_bins)}/{len(bins)}", bool(bins) and not unhit_bins),
+        (
+            f"cover points hit {len(covers) - len(unhit) - len(waived_covers)}/{len(covers)}"
+            f" ({len(waived_covers)} unhit and waived)",
+            bool(covers) and not unhit,
+        ),
+        (
+            f"covergroup bins hit {len(bins) - len(unhit_bins) - len(waived_bins)}/{len(bins)}"
+            f" ({len(waived_bins)} unhit and waived)",
+            bool(bins) and not unhit_bins,
+        ),
         (f"RTL files with procedural code but no points {len(unmeasured)}", not unmeasured),
         (f"exclusions matching nothing {len(stale)}", not stale),
     ]
@@ -315,6 +340,8 @@ def main():
         print("unhit cover points: " + ", ".join(unhit))
     if unhit_bins:
         print("unhit covergroup bins: " + ", ".join(unhit_bins))
+    if waived:
+        print("unhit but waived in the exclusions: " + ", ".join(waived))
     passed = sum(1 for _, ok in checks if ok)
     print(f"{passed} passed, {len(checks) - passed} failed")
     return 0 if passed == len(checks) else 1
