@@ -54,7 +54,7 @@ help:
 	@echo "make test-list       the registered tests"
 	@echo "make formal          the SymbiYosys proofs"
 	@echo "make mutants         the mutation test"
-	@echo "make coverage        line, branch and cover-point coverage with Verilator"
+	@echo "make coverage        the test-verilator runs, then line, branch and cover coverage"
 	@echo "make model           the protocol models with Rumur"
 	@echo "make format          Verible formatting of rtl/ and dv/"
 
