@@ -6,11 +6,7 @@
 # HITS_LOST reads that the scenario needs exact cannot be predicted
 # top_matrix_read_same_core: a second pixel or core counter read of a core,
 # issued while its first is unanswered, is never answered and not counted
-# top_table_full_counters: a core holds one waiting readback, so the lost
-# counter read that follows the stored one while the column still drains is
-# never answered and not counted, and the stored readback leaves twice
-KNOWN_FAILING := top_token_upset top_matrix_read_same_core \
-  top_table_full_counters
+KNOWN_FAILING := top_token_upset top_matrix_read_same_core
 
 # Known failing under Verilator only (test-verilator and coverage)
 KNOWN_FAILING_VERILATOR :=
