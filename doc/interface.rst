@@ -627,9 +627,11 @@ either. The resync of a column whose enable changed is applied at a crossing
 edge no later than crossing ``s+3``.
 
 A column that owes late done markers is marked for resync once its owed time
-passes ``RESYNC_BOUND`` x 64 cycles, and at most 64 cycles after that, because
-the owed time advances in steps of 64 cycles. The resync is then applied within
-three crossings.
+passes ``RESYNC_BOUND`` x 64 cycles. The owed time is kept in steps of 64
+owed cycles, so the mark comes at most 64 owed cycles after that point. While
+the column owes without a break this is at most 64 cycles of wall time, and
+when it owes only now and then the mark comes correspondingly later. The
+resync is then applied within three crossings.
 
 Resyncs are applied one column at a time, lowest column first, and each one
 takes two crossings, so the k-th of several columns marked together is
