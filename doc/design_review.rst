@@ -58,9 +58,10 @@ in the test plan but has not run on the design yet. Test names are those of
        no late done marker comes and the table fills for good.
      - hang
      - Second bound, then a column resync through the broadcast word.
-     - ``event_builder`` (disable in mid-traffic, a column that never
-       answers), ``column`` (resync). A chip-level disable and a forced
-       token loss are not yet run
+     - ``event_builder``, ``column`` (resync with 32 closed tags),
+       ``top_column_toggle`` (disable in mid-traffic), ``top_stuck_column``,
+       ``top_resync_full_table``, ``top_token_upset`` (forced token loss,
+       known failing on an exact lost-hit count the model cannot predict)
    * - 7
      - Settling rejections attach to an entry whose event already left, and
        a rejection in the same cycle as a hand-over is lost.
@@ -80,23 +81,28 @@ in the test plan but has not run on the design yet. Test names are those of
      - latency target
      - Capacity recomputed, address code within 10 bits per record on
        average, padding only when lanes idle.
-     - full-matrix target run, not built yet
+     - ``make targets`` (``tree_1`` to ``tree_3``), not yet run at full
+       size. The 384 x 48 stand-in ``proxy_1`` to ``proxy_3`` ran
    * - 10
      - Raw maps at the target load give a lane load of 0.89.
      - latency target in raw mode
      - Latency and rejection targets measured in tree mode, raw figures
        reported beside them.
-     - full-matrix target run, not built yet
+     - ``make targets`` (``raw_1``), not yet run at full size. The stand-in
+       ``raw_proxy_1`` ran
    * - 11
      - Clusters touch 2.3 to 2.5 regions, so overflow loss is 0.14 to 0.28 %.
      - budget error
      - Budget corrected, ``D_DEC`` kept at 6.
-     - full-matrix target run, not built yet
+     - ``make targets`` (``tree_1`` to ``tree_3``), not yet run at full
+       size. The stand-in gave 0.13 to 0.15 % with random shapes. No run with
+       square clusters exists
    * - 12
      - Column-long line clusters give 70 % tree bits against raw.
      - target at risk for one shape
      - Target measured with random shapes, the line case reported.
-     - full-matrix target run, not built yet
+     - ``make targets`` (``line_1``), not yet run at full size. The stand-in
+       ``line_proxy_1`` gave 68.8 %
    * - 13
      - Cores clocked every cycle make a full-matrix run take 15 to 20
        minutes.
@@ -107,7 +113,7 @@ in the test plan but has not run on the design yet. Test names are those of
      - The chip is about 60 M cells, not 30 M.
      - budget error
      - Full chip synthesized hierarchically.
-     - full-chip synthesis, not built yet
+     - ``make synth``
    * - 15
      - The phase counter runs free from reset, so the crossing a trigger bit
        names depends on when reset was released.
@@ -115,8 +121,8 @@ in the test plan but has not run on the design yet. Test names are those of
      - The phase counter is aligned to every symbol strobe, and the
        specification fixes the offset between strobe, discriminator inputs
        and crossing.
-     - ``top_reset_traffic``. A reset released at every phase of the
-       symbol period is not yet run
+     - ``top_reset_traffic``, ``top_reset_phase_0`` and ``top_reset_phase_24``
+       (a release at each of the 48 offsets), ``top_lock_phase``
    * - 16
      - With four lanes a receiver that loses one payload or starts late
        rebuilds the payload order wrongly for good.
@@ -138,7 +144,9 @@ in the test plan but has not run on the design yet. Test names are those of
      - loss of upset protection
      - Each copy is its own preserved instance. The RTL test flips one copy
        and checks repair and count.
-     - ``common`` (RTL). The netlist check is not yet run
+     - ``common`` (RTL), ``make netlist-test`` (three flops per bit in the
+       configuration block and periphery netlists, every copy flop flipped
+       in the configuration block netlist)
    * - 19
      - A column timeout expires while a resync of that column waits, so the
        builder ends one tag ahead of the column.
