@@ -32,7 +32,8 @@ ASAP7.
 
 ## Features
 
-Each feature below runs in at least one passing test of `make test`.
+Each feature below runs in at least one passing test of `make test`, unless
+its line names another target.
 
 - Region buffers with leading-edge detection, eight slots per 2x2 region, ToT
   counting to 15, masking, digital injection and overflow counting.
@@ -42,17 +43,58 @@ Each feature below runs in at least one passing test of `make test`.
 - Core gather by tag with pending slot updates, token-ordered column chains
   with a done marker for every tag, credited end-of-column buffers.
 - Event builder merging the columns per tag, with column timeouts, late
-  discards and column resync.
+  discards and column resync. A resync replays every closed tag from its
+  restart tag, a full table of 32 closed tags included.
 - Tree-coded or raw 16-bit quarter-core maps, ToT on or off, run-time prefix
   table, compressed column and row addresses, modes sampled per event.
 - Streams of 1 to 255 events, each decodable on its own, on 1, 2 or 4
   scrambled lanes with service frames (register readback and monitor
-  counters) and idle frames, per-lane backpressure.
+  counters) and idle frames, per-lane backpressure. A new service ratio takes
+  effect from each lane's next service frame.
 - Command symbols with a CRC-4 check field, register write and read with chip
   ID and broadcast, BCR and ECR under traffic, calibration injection with row
-  and column masks, self-triggering on the hit-OR.
+  and column masks, self-triggering on the hit-OR. Analog injection pulses
+  come from per-pixel registers.
+- Pixel configuration (trim, mask, injection enable and hit-OR enable)
+  written to one pixel pair or to a pair in every row, read back through
+  service frames, with trim on `trim_o`.
 - Triplicated global registers with voting and refresh, per-core hit
   counters, 20 monitor counters.
+- The payload buffer (1,024 x 67 bits) is built from sixteen 128 x 64
+  register file macros of the PDK behind `nd_ram_1r1w`. Arrays over 4,096
+  bits map to macros through the RAM wrappers, smaller ones stay in flops.
+  Our own simulation models of the macros are in `rtl/macros/`.
+
+Verification beyond the unit tests:
+
+- The chip tests (`top_*`) drive `nd_top` through front-end, deserializer and
+  serializer models, and the C reference model and stream decoder check
+  every event, readback and monitor frame.
+- Resets are released at each of the 48 cycle offsets of a symbol period and
+  lock is dropped at 13 offsets with traffic running, and probe hits check
+  the crossing every trigger bit selects after each one (`top_reset_phase_0`,
+  `top_reset_phase_24`, `top_lock_phase`).
+- After the high-occupancy chip tests every core's stored and lost counters
+  are read and checked per core: hits offered equal stored plus lost, a hit
+  seen in an event is counted stored, and a hit missing from an event whose
+  window holds it is counted lost.
+- Random traffic on two full-height columns (384 x 16) with lane stalls, a
+  reset under traffic, BCR, ECR and a latency change (`top_full_height`),
+  and a random sweep of every output mode, events per stream, latency and
+  window under traffic (`top_mode_sweep`).
+- Column disable in mid-traffic, a column that starves the builder through
+  timeouts, late discards and resyncs, and a resync with a full table of
+  closed tags. A forced token loss is tested too, but that test is known
+  failing (below).
+- Formal proofs (`make formal`) of slot ownership across the region buffers
+  and the core's gather engine, event builder tag order and column timeout,
+  and the FIFO, region buffer and trigger table. The three main properties
+  also run as bound checkers inside every core, the periphery and the event
+  builder in the reduced-size chip tests (`dv/formal/bind/`).
+- Hierarchical synthesis and timing of the full-size chip (`make synth`),
+  netlist checks of the triplicated registers and of a 16 x 16 chip netlist
+  (`make netlist-test`), and equivalence of every synthesized block with its
+  RTL (`make equiv`). None of these three runs in CI.
 
 The specification is [doc/interface.rst](doc/interface.rst), and the review
 of the plan is [doc/design_review.rst](doc/design_review.rst).
@@ -66,41 +108,86 @@ make ci
 ```
 
 It runs lint, elaboration, the formal proofs, the mutation test and every
-registered test. On an idle machine with eight cores it took about 20 minutes
-(89 simulator and C test runs passed, one known failing). The individual targets:
+registered test. On an idle machine with eight cores its steps took about 28 minutes in all (lint 5, elaboration 4, formal 2, mutants 2 and the tests 15 minutes, `top_full_matrix` alone about 7), with 133 simulator and C test runs of which 131 passed and two are known failing. The individual targets:
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, waivers in `rtl/lint/` |
 | `make elab` | synthesis elaboration of `nd_top` at full size with the chip rules: no latch but the clock gates, no loop, no undriven or multiply driven net |
 | `make test` | unit tests, chip tests (`top_*`) and the model's C tests, under the main simulator |
-| `make test-verilator` | the same simulator tests built with Verilator |
+| `make test-verilator` | the same simulator tests built with Verilator, one build per testbench and file list |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
 | `make mutants` | the mutation table `dv/mutants/mutants.tsv`, each fault applied to a copy of the RTL |
+| `make coverage` | the test-verilator runs, then line, branch, cover-point and covergroup coverage (outside CI, see known issues) |
+| `make synth` | hierarchical synthesis of the full-size chip and timing of every block (outside CI) |
+| `make netlist-test` | TMR flops and upsets in synthesized netlists, and chip scenarios on a 16 x 16 chip netlist (outside CI) |
+| `make equiv` | equivalence of each synthesized block with its RTL (outside CI) |
+| `make targets` | the requirement target runs on the full matrix, one at a time (outside CI, see known issues) |
 | `make model` | the Murphi protocol models in `dv/protocol/` (outside CI) |
-| `make coverage` | line, branch and cover-point coverage under Verilator (outside CI, see known issues) |
 
 `make test T=NAME` runs one test, and `make test-list` lists them. The tools
 behind each step, and their versions, are in [tools/README.rst](tools/README.rst).
 
-The repository holds `rtl/` (packages, common cells, matrix, periphery, top,
-with `.f` file lists named from the repository root), `dv/` (testbenches, the
-C reference model and stream decoder, test cases, formal harnesses, mutants
-and protocol models), `doc/`, `syn/` (constraints and elaboration cell
-declarations) and `sw/include/nd_regs.h`, the register header.
+The repository holds `rtl/` (packages, common cells, macro models, matrix,
+periphery, top, with `.f` file lists named from the repository root), `dv/`
+(testbenches, the C reference model and stream decoder, test cases, formal
+harnesses, mutants, netlist tests, target runs and protocol models), `doc/`,
+`syn/` (synthesis block list, constraints and elaboration cell declarations)
+and `sw/include/nd_regs.h`, the register header.
 
 ## Measured results
 
+The requirements' targets are measured on the full matrix over 1,000
+triggers. Those runs have not been made yet (see known issues), so the target
+figures below come from a stand-in of 6 of the 50 core columns (384 x 48
+pixels) with one lane paced to the full chip's load per lane and 300
+triggers. They are indications, not target results.
+
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| tree map bits against raw 16-bit maps, random clusters | 56.9 to 58.1 % (target at most 65 %) | `make test T=encoder_packer` |
-| tree map bits against raw, column-long line clusters | 88 to 91 % | `make test T=encoder_packer` |
+| hits lost to region overflow, stand-in, 3 GHz/cm2, L = 500, seeds 1, 2, 3 | 0.130, 0.150, 0.139 % (target below 0.5 % on the full matrix) | `make target-run/proxy_1`, `proxy_2`, `proxy_3` |
+| rejected triggers, same runs | none (target none) | same |
+| trigger arrival to last data frame, 99th percentile, same runs | 4.42, 5.55, 4.20 us (target 10 us) | same |
+| tree map bits against raw 16-bit maps, same runs | 58.6, 58.2, 58.2 % (target at most 65 %) | same |
+| same with raw maps, seed 1 | 99th percentile 10.47 us, no rejection | `make target-run/raw_proxy_1` |
+| tree against raw, vertical line clusters, seed 1 | 68.8 % | `make target-run/line_proxy_1` |
+| peak occupancy, stand-in runs | trigger table 4 of 32, EoC buffer 21, core queue 9, payload buffer 92 of 1,024 | `make target-run/proxy_1` to `proxy_3` |
+| full matrix, a hit over threshold at its latency's end, 47 events | passes, 22,627 checks, 44 minutes, 8.5 GB | `make target-run/hit_over_latency` |
+| tree map bits against raw, random clusters, encoder alone | 56.9 to 58.1 % | `make test T=encoder_packer` |
 | address bits per quarter-core record, random clusters | about 9.2 | `make test T=encoder_packer` |
 | close of a tag to its done marker, empty 48-core column | 53 to 54 cycles (specified under 100) | `make test T=column` |
 | event builder cycles per event, 250 region records | 244 to 261 of 480 available at 1 MHz | `make test T=event_builder` |
+| hits lost, 384 x 16, 3 GHz/cm2, three seeds | none of about 24,000 | `make test T=top_full_height` |
+| hits lost, 384 x 16, 6 GHz/cm2, L = 500, one seed | 3.1 % | `make test T=top_full_height_counters` |
 
-These are unit-level figures. The requirements' targets on the full matrix
-over 1,000 triggers are not measured yet (see below).
+Synthesis, before layout, at 2,083 ps, setup at the slow corner (WC) and
+hold at the fast corner (BC). The core is synthesized once, the column once
+with the core as a timing model, then the matrix, the periphery and the top.
+Each block row is one instance, and the chip row sums every instance. The
+timer uses no wire parasitics, while synthesis's own estimate adds wires by
+fan-out.
+
+| Block | Instances | Cells | Area (um2) | Setup WC, timer (ps) | Setup WC, synthesis estimate (ps) | Hold BC, timer (ps) | Measured by |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| core | 2,400 | 35,936 | 4,917 | +252.5 | +25 | -44.5 | `make synth` |
+| column, own logic | 50 | 7,833 | 1,244 | +465.5 | +374 | -52.1 | `make synth` |
+| matrix, own logic | 1 | 8,383 | 1,215 | +296.8 | -10 | -58.6 | `make synth` |
+| periphery | 1 | 57,851 | 12,495 | +4.0 | -23 | -46.6 | `make synth` |
+| whole chip, assembled | 1 | 86.7 M (14.5 M registers) | 11.88 mm2 | +294.1 | -556 (top level) | -20.8 | `make synth` |
+
+The twelve-cycle broadcast exception reaches all 4,720 region registers of
+the core and nothing else, and the paths from the slot advances into the
+region state keep one cycle. The core's two clock gates are enabled by the
+crossing strobe and by the core's pending work and chain state.
+
+| Figure | Value | Measured by |
+| --- | --- | --- |
+| triplicated registers in the configuration block and periphery netlists | 15 registers, 171 bits, three flops each | `make netlist-test` |
+| single-flop upsets in the configuration block netlist | 513 of 513 outvoted, repaired at the next edge and counted | `make netlist-test` |
+| 16 x 16 chip netlist | 202,238 cells, outputs known in reset and after it, four chip scenarios pass | `make netlist-test` |
+| equivalence, block by block with boxes below | core 97 s, column 31 s, matrix 135 s, periphery 279 s, top 56 s, 16 x 16 chip 812 s | `make equiv` |
+| formal, 9 tasks on two jobs | about 3 minutes on a quiet machine | `make formal` |
+| line and branch coverage under Verilator, chip tests at 16 x 16 and 32 x 32 with `cells` and `column` | 98.8 % and 97.9 % (target 90 %), partial run | `make coverage` |
 
 ## Known issues
 
@@ -108,64 +195,80 @@ Tests that fail on the design as it stands are named in
 `dv/known_failing.mk`. They run in every `make test`, their failures are
 reported on a line of their own, and they do not fail the run.
 
-- `top_readback_overflow` fails in the reference model, not in the chip. When
-  two lanes choose a service frame close together, the chip pops the
-  readback queue in the order the lanes chose their next frames, at the pull
-  before, while the model expects the order in which the frames are taken.
-- `top_full_matrix`, the one full-size (384 x 400) chip test, takes seven to
-  nine minutes and 9 GB, far over the three minutes aimed at. It starts from
-  unknown values (X) rather than a random state, because building the random
-  start state of the full matrix did not finish in ten minutes.
-- The requirements' targets (overflow loss under 0.5 %, no rejection and 99 %
-  of events out within 10 us at 3 GHz/cm2 and 1 MHz, tree maps at most 65 % of
-  raw on the full chip) have no measuring run yet: a full-matrix run of
-  1,000 triggers would take hours at the speed of `top_full_matrix`. The tree
-  ratio above comes from the encoder's own test.
-- Line and branch coverage (90 % of the RTL) is not measured yet, and
-  `make coverage` is not part of `make ci`. The target builds every
-  simulator test with Verilator's coverage counters, but a full run did not
-  finish: its builds took over 22 minutes on a loaded machine, and under
-  Verilator the chip tests fail where the main simulator passes (from a
-  random start they stop on an assertion of a core queue, `nd_fifo`
-  `out_held_until_ready_a`). Verilator checks `disable iff` only at ticks of
-  the assertion's own clock, so a check begun on a gated core clock at the
-  first power-up edge can outlive the reset. The testbench's discriminator
-  drive lost hits under Verilator too, which is fixed, but the chip tests
-  have not been rerun under Verilator since. The unit tests run clean under
-  Verilator.
-- Resets and lock changes are driven at fixed phases of the symbol period
-  only, so a reset released at every phase (the crossing alignment) is not
-  yet tested. `trim_o` is not checked by any chip test.
-- Verilator cannot lint the full 384 x 400 matrix in 24 GiB (it was killed),
-  so it lints `nd_top` at 48 x 48 pixels and a full-height column. slang reads
-  the full size.
-- Elaboration at full size completes every rule but its search for races at
-  clocks and gates, which runs out of work above about 100 x 100 pixels. That
-  search completes on `nd_top` at 96 x 96, which `make elab` also runs.
-- A column resync cannot tell "no tag from the restart tag has closed" from
-  "all 32 have closed", because both look alike on the broadcast word. The
-  core assumes the first, so a resync with a full table of closed tags would
-  not replay them. No test covers it.
-- No chip-level test disables a column in mid-traffic or forces the loss of a
-  token. Both are covered at unit level only (`event_builder`, `column`).
-- `inject_o` is decoded from the broadcast word without a register, so it may
-  glitch when the word changes.
-- A core holds one waiting readback. A second read of the same core that
-  arrives while the first waits under long backpressure is dropped without
-  being counted.
-- Rejection counts saturate at 65,535 per marker.
-- The stream packer stalls its input for a few cycles at every stream
-  boundary.
-- Two of the 30 mutants are not killed. m25 (a pixel read sent to all rows)
-  survives `top_pixel_readback` and is likely equivalent, because a core
-  ignores the all-rows bit of a read, but it has no proof. m17 (the stored and
-  lost sums skip the last column of a group) runs `top_hit_counters` past its
-  time limit, which is not a kill. Both are named in `dv/known_failing.mk`.
-- Core counter readbacks are compared by address only, not by value.
-- The event builder proofs are bounded (depths 14 and 20), and the trigger
-  table's occupancy count is not proved.
-- Synthesis, layout, timing and equivalence (`make synth`, `make pnr`) are
-  not built yet, and no netlist test has run, so the triplicated registers'
-  survival through synthesis is checked in RTL only.
+- The requirements' targets have not been measured on the full matrix yet.
+  `make targets` holds the runs (three seeds in tree mode, window four, raw
+  maps, line clusters and five full-size stress cases), but at full size the
+  simulator took 9 to 15 GB and ran at about 1.2 crossings a second on a
+  shared machine, against about 44,000 crossings a seed. The first tree run
+  was stopped by the out-of-memory killer after 13 minutes. Of the full-size
+  runs only `hit_over_latency` has passed. A faster build (Verilator with the
+  column as a hierarchical block and several threads) has not been tried.
+- The 384 x 48 stand-in runs 300 triggers on one lane, and its event headers
+  weigh more than the full chip's, so its figures are indications only. No
+  run uses square clusters.
+- Timing is met by the timer at every block and on the assembled chip, but
+  the timer has no wires. Synthesis's own estimate with wires misses at the
+  matrix (-10 ps), the periphery (-23 ps, the event builder's path from the
+  end-of-column items to its output register, which crosses the chip twice in
+  one cycle) and the top level (-556 ps, not traced to a path). Two rounds of
+  RTL fixes were made. Hold is negative before layout in every block (ideal
+  clocks, 50 ps uncertainty). The RAM macro has one corner's library, used
+  for both corners, and the core's timing model drops the broadcast
+  multicycle, so above the core the broadcast is timed as one cycle.
+- Layout (`make pnr`) is not built, so no routed netlist, router DRC or
+  post-layout timing exists.
+- `top_token_upset` fails. The run of timed-out events after the forced token
+  loss, the resync and both counters are right, but the scenario needs
+  `HITS_LOST` read exactly, and the model cannot tell whether the upset
+  core's held slots overflowed before the resync freed them. The upset hits
+  one fixed core and its holding flag only.
+- `top_matrix_read_same_core` fails. A second pixel or core counter read of a
+  core, sent while its first read waits, is never answered and is not counted
+  in `READBACK_DROPPED`, because a core holds one waiting readback.
+- `make coverage` is not part of `make ci`. A partial run (chip tests at
+  16 x 16 and 32 x 32 with `cells` and `column`) gave 98.8 % of lines and
+  97.9 % of branches, but 8 of 36 cover points and 4 of 121 covergroup bins
+  were never hit (among them BCR or ECR with 32 entries held, and a builder
+  timeout while a resync is pending). On a loaded machine the 32 x 32 chip
+  build took an hour and the 64 x 64 one did not finish in 50 minutes.
+  `top_hit_counters`, `top_random_mix_64`, the formal testbenches and most
+  unit tests have not run under Verilator since the builds were shared.
+- One of the 30 mutants is not killed. m25 (a pixel read sent to all rows) is
+  likely equivalent, because a core ignores the all-rows bit of a read, but
+  it has no proof (an equivalence run on the core did not finish in 10
+  minutes) and the runner accepts a waiver only with a proof. m17 is killed
+  by `matrix_sums`'s time-0 check: the mutant turns a loop into about four
+  billion steps, so the simulator exits only at its time limit, and the
+  runner counts a failure the testbench reported before that limit.
+- The core gather proof's per-tag properties (once per tag, only its run's
+  tags, none missed) are bounded at depth 18 on one region, which does not
+  reach the reuse of a tag, and leave out resync, column disable and clock
+  gating. The event builder proofs are bounded (depths 14 and 20), the resync
+  bound is checked in simulation only, and the trigger table's occupancy
+  count is not proved (undecided after 600 s).
+- `top_full_matrix`, the one full-size chip test in `make test`, takes about
+  seven minutes and up to 12.5 GB, and starts from unknown values (X) rather
+  than a random state. Each 384 x 16 chip test takes one to five minutes.
+- The model's checks are loose in these places: core counter readbacks are
+  compared by value only where every slot outcome of the core is known and
+  no leading edge is near the read, and elsewhere as bounds; `COLUMN_RESYNCS`
+  reads are compared only where every column timeout comes from a forced
+  upset; a pixel or core counter read of a column may go unanswered from the
+  read to a possible resync of that column; `READBACK_DROPPED` is checked
+  only before the first monitor clear; and a hit within two symbol periods
+  after a write that masks its pixel is optional.
+- The reset sweep keeps the strobe grid fixed, so a strobe falls in the
+  first cycle after the internal reset only for one offset. Lock changes one
+  or two cycles before a strobe are not driven, and no trigger names a
+  crossing before the first strobe after a reset.
+- Verilator cannot lint the full 384 x 400 matrix in 24 GiB, so it lints
+  `nd_top` at 48 x 48 pixels and a full-height column. slang reads the full
+  size. Elaboration's search for races at clocks and gates runs out of work
+  above about 100 x 100 pixels, so it completes at 96 x 96 only.
+- The 16 x 16 chip netlist is proved equal to its RTL only with the
+  checker's control rule off, and `nd_ram_1rw`'s macro path, which no unit
+  uses, assumes the macro keeps its read data through write and idle cycles.
+- Rejection counts saturate at 65,535 per marker, and the stream packer
+  stalls its input for a few cycles at every stream boundary.
 - On a machine with two cores, `make ci` will take about four times as long
   as on eight.
