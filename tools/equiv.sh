@@ -21,7 +21,7 @@ params=$4
 boxes=$5
 shift 5
 
-flow_home=${FLOW_HOME:-/opt/orfs/flow}
+flow_home=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow scripts}
 lib_dir=$flow_home/platforms/asap7/lib/NLDM
 budget=${EQUIV_BUDGET_S:-1200}
 memory=${EQUIV_BUDGET_GB:-4}

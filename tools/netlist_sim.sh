@@ -15,7 +15,7 @@ list=$4
 netlist=$5
 shift 5
 
-flow_home=${FLOW_HOME:-/opt/orfs/flow}
+flow_home=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow scripts}
 cells=$flow_home/platforms/asap7/verilog/stdcell
 
 if ! command -v poppy > /dev/null; then

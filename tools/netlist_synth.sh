@@ -13,7 +13,7 @@ params=$3
 sdc=$4
 shift 4
 
-flow_home=${FLOW_HOME:-/opt/orfs/flow}
+flow_home=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow scripts}
 lib_dir=$flow_home/platforms/asap7/lib/NLDM
 
 if ! command -v gatesyn > /dev/null; then
