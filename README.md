@@ -185,7 +185,8 @@ crossing strobe and by the core's pending work and chain state.
 | triplicated registers in the configuration block and periphery netlists | 15 registers, 171 bits, three flops each | `make netlist-test` |
 | single-flop upsets in the configuration block netlist | 513 of 513 outvoted, repaired at the next edge and counted | `make netlist-test` |
 | 16 x 16 chip netlist | 202,238 cells, outputs known in reset and after it, four chip scenarios pass | `make netlist-test` |
-| equivalence, block by block with boxes below | core 97 s, column 31 s, matrix 135 s, periphery 279 s, top 56 s, 16 x 16 chip 812 s | `make equiv` |
+| equivalence of the `make synth` netlists with their RTL, block by block with the blocks below as boxes | core, column, matrix, periphery and top all equivalent, 4 to 68 s each | `make equiv` |
+| equivalence of the whole 16 x 16 chip netlist | equivalent with the checker's control rule off, 812 s | `make equiv` |
 | formal, 9 tasks on two jobs | about 3 minutes on a quiet machine | `make formal` |
 | line and branch coverage under Verilator, chip tests at 16 x 16 and 32 x 32 with `cells` and `column` | 98.8 % and 97.9 % (target 90 %), partial run | `make coverage` |
 
