@@ -1,5 +1,6 @@
 // Chip testbench on the 16 x 16 chip netlist, which the run script adds with
 // the cell models
++define+TB_NETLIST
 +define+TB_ROWS=16
 +define+TB_COLS=16
 +define+NETLIST_ROWS=16

@@ -311,7 +311,17 @@ module tb_top;
   // token it held is lost. The core's own assertions see an illegal state until
   // the column is resynced, so they are off from the upset until the second
   // bound and the resync must have run, and on again after that.
-`ifndef TB_STANDIN
+`ifdef TB_NETLIST
+  // A netlist keeps no token register by name
+  initial begin : token_upset_refused
+    wait (started);
+    if (nd_stim_value("token_upset") >= 0) begin
+      $error("tb: token_upset needs the RTL, and this run is on a netlist");
+      errors++;
+    end
+  end
+`elsif TB_STANDIN
+`else
   initial begin : token_upset
     int upset_crossing;
     int settle_cycles;
