@@ -184,7 +184,7 @@ crossing strobe and by the core's pending work and chain state.
 | --- | --- | --- |
 | triplicated registers in the configuration block and periphery netlists | 15 registers, 171 bits, three flops each | `make netlist-test` |
 | single-flop upsets in the configuration block netlist | 513 of 513 outvoted, repaired at the next edge and counted | `make netlist-test` |
-| 16 x 16 chip netlist | 202,238 cells, outputs known in reset and after it, four chip scenarios pass | `make netlist-test` |
+| 16 x 16 chip netlist | 199,993 cells (35,020 registers), outputs known in reset and after it, four chip scenarios pass, 233 s for the whole target | `make netlist-test` |
 | equivalence of the `make synth` netlists with their RTL, block by block with the blocks below as boxes | core, column, matrix, periphery and top all equivalent, 4 to 68 s each | `make equiv` |
 | equivalence of the whole 16 x 16 chip netlist | equivalent with the checker's control rule off, 812 s | `make equiv` |
 | formal, 9 tasks on two jobs | about 3 minutes on a quiet machine | `make formal` |
