@@ -108,7 +108,7 @@ make ci
 ```
 
 It runs lint, elaboration, the formal proofs, the mutation test and every
-registered test. On an idle machine with eight cores its steps took about 28 minutes in all (lint 5, elaboration 4, formal 2, mutants 2 and the tests 15 minutes, `top_full_matrix` alone about 7), with 133 simulator and C test runs of which 131 passed and two are known failing. The individual targets:
+registered test. From a clean clone with an empty HOME, `.ci/run` took 20 minutes on an idle machine with eight cores: lint, elaboration, 9 formal tasks, the mutants (28 killed or waived, one known survivor) and 134 simulator and C test runs, of which 132 passed and two are known failing. The individual targets:
 
 | Target | What it runs |
 | --- | --- |
@@ -186,7 +186,7 @@ crossing strobe and by the core's pending work and chain state.
 | single-flop upsets in the configuration block netlist | 513 of 513 outvoted, repaired at the next edge and counted | `make netlist-test` |
 | 16 x 16 chip netlist | 199,993 cells (35,020 registers), outputs known in reset and after it, four chip scenarios pass, 233 s for the whole target | `make netlist-test` |
 | equivalence of the `make synth` netlists with their RTL, block by block with the blocks below as boxes | core, column, matrix, periphery and top all equivalent, 4 to 68 s each | `make equiv` |
-| equivalence of the whole 16 x 16 chip netlist | equivalent with the checker's control rule off, 812 s | `make equiv` |
+| equivalence of the whole 16 x 16 chip netlist | equivalent with the checker's control rule off, 205 s | `make equiv` |
 | formal, 9 tasks on two jobs | about 3 minutes on a quiet machine | `make formal` |
 | line and branch coverage under Verilator, chip tests at 16 x 16 and 32 x 32 with `cells` and `column` | 98.8 % and 97.9 % (target 90 %), partial run | `make coverage` |
 
