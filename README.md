@@ -108,7 +108,7 @@ make ci
 ```
 
 It runs lint, elaboration, the formal proofs, the mutation test and every
-registered test. From a clean clone with an empty HOME, `.ci/run` took 20 minutes on an idle machine with eight cores: lint, elaboration, 9 formal tasks, the mutants (28 killed or waived, one known survivor) and 134 simulator and C test runs, of which 132 passed and two are known failing. The individual targets:
+registered test. From a clean clone with an empty HOME, `.ci/run` took 20 minutes on an idle machine with eight cores: lint, elaboration, 9 formal tasks, the 30 mutants (29 killed or waived, one known survivor) and 134 simulator and C test runs, of which 132 passed and two are known failing. The individual targets:
 
 | Target | What it runs |
 | --- | --- |
