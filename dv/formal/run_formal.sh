@@ -13,7 +13,7 @@ limit=$2
 shift 2
 jobs=${FORMAL_JOBS:-2}
 
-for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 timeout; do
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla timeout; do
   if ! command -v "$tool" > /dev/null; then
     echo "FAIL   formal  $tool not found"
     echo "0 passed, 1 failed"

@@ -126,5 +126,56 @@ module formal_trigger_table
   closed_only_held_a :
   assert property (@(posedge clk_i) !rst_ni || ((tag_closed & ~held_q) == '0));
 
+  // Occupancy
+  // Induction cannot relate a 32-bit population count to a counter in one
+  // step, so we keep a counter for every node of a binary tree over the tags
+  // and prove each node equal to the sum of its two children. Level 0 is
+  // held_q itself, and the root is compared with the table's count.
+  localparam int unsigned Levels = TagWidth;
+  localparam int unsigned NodeWidth = TagWidth + 1;
+
+  logic [NodeWidth-1:0] held_sum[Levels+1][NumTags];
+  logic [NodeWidth-1:0] valid_sum[Levels+1][NumTags];
+
+  for (genvar tag = 0; tag < NumTags; tag++) begin : gen_leaf
+    assign held_sum[0][tag]  = NodeWidth'(held_q[tag]);
+    assign valid_sum[0][tag] = NodeWidth'(entry_valid[tag]);
+  end
+
+  for (genvar level = 1; level <= Levels; level++) begin : gen_level
+    for (genvar node = 0; node < NumTags; node++) begin : gen_node
+      if (node < (NumTags >> level)) begin : gen_used
+        logic accepted_here;
+        logic released_here;
+        logic [NodeWidth-1:0] count_q;
+
+        assign accepted_here = accept && ((next_tag_q >> level) == TagWidth'(node));
+        assign released_here = release_i && ((release_tag_i >> level) == TagWidth'(node));
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            count_q <= '0;
+          end else begin
+            count_q <= count_q + NodeWidth'(accepted_here) - NodeWidth'(released_here);
+          end
+        end
+
+        assign held_sum[level][node] = count_q;
+        assign valid_sum[level][node] = valid_sum[level-1][2*node] + valid_sum[level-1][2*node+1];
+
+        node_sum_a :
+        assert property (@(posedge clk_i) !rst_ni
+            || (count_q == (held_sum[level-1][2*node] + held_sum[level-1][2*node+1])));
+      end else begin : gen_unused
+        assign held_sum[level][node]  = '0;
+        assign valid_sum[level][node] = '0;
+      end
+    end
+  end
+
+  occupancy_tracks_a :
+  assert property (@(posedge clk_i) !rst_ni || (occupancy == held_sum[Levels][0]));
+  occupancy_a :
+  assert property (@(posedge clk_i) !rst_ni || (occupancy == valid_sum[Levels][0]));
 
 endmodule

@@ -6,7 +6,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -I rtl/pkg rtl/pkg/nd_pkg.sv rtl/periphery/nd_trigger_table.sv dv/formal/trigger_table/formal_trigger_table.sv --top formal_trigger_table
