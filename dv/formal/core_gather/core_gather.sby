@@ -1,19 +1,18 @@
 [tasks]
 prove
-bmc
+tags
 
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 18
+mode prove
+tags: depth 2
 
 [engines]
 prove: abc pdr
-bmc: smtbmc bitwuzla
+tags: smtbmc bitwuzla
 
 [script]
 prove: read_slang -D SYNTHESIS -G REGIONS=2 -I rtl/pkg -f formal_core_gather.f --top formal_core_gather
-bmc: read_slang -D SYNTHESIS -D GATHER_TAGS -G REGIONS=1 -I rtl/pkg -f formal_core_gather.f --top formal_core_gather
+tags: read_slang -D SYNTHESIS -D GATHER_TAGS -G REGIONS=2 -I rtl/pkg -f formal_core_gather.f --top formal_core_gather
 prep -top formal_core_gather
 
 [files]

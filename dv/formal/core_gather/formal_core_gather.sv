@@ -252,8 +252,6 @@ module formal_core_gather
   assert property (@(posedge clk_i) !rst_ni || !u_ctrl.queue_push || u_ctrl.queue_in_ready);
 
   // One gather per slot and tag of its run, and none missed
-  // These need the history of a tag across its reuse, which PDR did not
-  // close, so only the bounded task states them.
 `ifdef GATHER_TAGS
   gather_once_a :
   assert property (@(posedge clk_i) !rst_ni || !watch_gathered || (gathered_tag != watch_tag_q)
@@ -264,6 +262,165 @@ module formal_core_gather
   gather_none_missed_a :
   assert property (@(posedge clk_i) !rst_ni || !tag_done || (u_ctrl.stage_tag_q != watch_tag_q)
       || !watch_decided_q || watch_gathered_q);
+
+  // Strengthening for induction
+  // Each of these is proved along with the properties above. A slot's live
+  // run is what is left of its tag run once its pending updates are taken off.
+  localparam int unsigned SumWidth = CountWidth + 1;
+  localparam logic [RegionIndexWidth-1:0] LiveRegions = RegionIndexWidth'(REGIONS);
+
+  logic [CountWidth-1:0] outstanding;
+  logic scanning;
+  logic [REGIONS-1:0][RegionSlots-1:0] live;
+  logic [REGIONS-1:0][RegionSlots-1:0] at_gather_tag;
+  logic [REGIONS-1:0][RegionSlots-1:0][TagWidth-1:0] live_first;
+  logic [REGIONS-1:0][RegionSlots-1:0][TagCountWidth-1:0] live_count;
+  logic [REGIONS-1:0][RegionSlots-1:0][CoreRegions*RegionSlots-1:0] scan_bit;
+
+  assign outstanding = u_ctrl.outstanding;
+  assign scanning = (1'(u_ctrl.gather_state_q) == 1'b1);
+
+  for (genvar region = 0; region < REGIONS; region++) begin : gen_live_region
+    // Scan position of a region, the inverse of the core's scan order
+    localparam logic [RegionIndexWidth-1:0] RegionBits = RegionIndexWidth'(region);
+    localparam logic [RegionIndexWidth-1:0] Position = {RegionBits[3], RegionBits[1],
+        RegionBits[2], RegionBits[0]};
+
+    for (genvar index = 0; index < RegionSlots; index++) begin : gen_live_slot
+      logic [TagCountWidth-1:0] pending;
+      logic [SumWidth-1:0] run_end;
+      logic selected;
+
+      assign pending = u_ctrl.pending_q[region][index];
+      assign live[region][index] = (slot[region][index].state == SlotMatched)
+          && (pending < slot[region][index].count);
+      assign live_first[region][index] = slot[region][index].first_tag + TagWidth'(pending);
+      assign live_count[region][index] = slot[region][index].count - pending;
+      assign at_gather_tag[region][index] = live[region][index]
+          && (live_first[region][index] == u_ctrl.gather_tag_q);
+      assign scan_bit[region][index] = (CoreRegions * RegionSlots)'(1)
+          << (Position * RegionSlots + index);
+      assign selected = u_ctrl.select_q && (u_ctrl.select_index_q == {Position[3:0],
+          SlotIndexWidth'(index)});
+      assign run_end = SumWidth'(TagWidth'(live_first[region][index] - u_ctrl.gather_tag_q))
+          + SumWidth'(live_count[region][index]);
+
+      run_length_a :
+      assert property (@(posedge clk_i) !rst_ni || (slot[region][index].state != SlotMatched)
+          || ((slot[region][index].count != '0)
+              && (slot[region][index].count <= TagCountWidth'(WindowMax))));
+      pending_legal_a :
+      assert property (@(posedge clk_i) !rst_ni || (pending == '0)
+          || ((slot[region][index].state == SlotMatched) && (pending <= slot[region][index].count)));
+      snapshot_live_a :
+      assert property (@(posedge clk_i) !rst_ni
+          || ((u_ctrl.match_q & scan_bit[region][index]) == '0)
+          || (scanning && at_gather_tag[region][index]));
+      snapshot_complete_a :
+      assert property (@(posedge clk_i) !rst_ni || !scanning || !at_gather_tag[region][index]
+          || ((u_ctrl.match_q & scan_bit[region][index]) != '0) || selected);
+      run_ahead_a :
+      assert property (@(posedge clk_i) !rst_ni || !live[region][index]
+          || (run_end <= (SumWidth'(outstanding) + SumWidth'(open_q))));
+    end
+  end
+
+  // Regions left empty
+  logic [CoreRegions*RegionSlots-1:0] live_bits;
+
+  always_comb begin
+    live_bits = '0;
+    for (int region = 0; region < int'(REGIONS); region++) begin
+      for (int index = 0; index < int'(RegionSlots); index++) begin
+        live_bits |= scan_bit[region][index];
+      end
+    end
+  end
+
+  empty_no_snapshot_a :
+  assert property (@(posedge clk_i) !rst_ni || ((u_ctrl.match_q & ~live_bits) == '0));
+
+  for (genvar region = REGIONS; region < CoreRegions; region++) begin : gen_empty_check
+    empty_no_pending_a :
+    assert property (@(posedge clk_i) !rst_ni || (u_ctrl.pending_q[region] == '0));
+  end
+
+  // Read stage
+  logic [TagCountWidth-1:0] selected_pending;
+
+  assign selected_pending = u_ctrl.pending_q[gathered_region][gathered_slot];
+
+  select_live_a :
+  assert property (@(posedge clk_i) !rst_ni || !u_ctrl.select_q || (scanning
+      && (gathered_region < LiveRegions)
+      && (u_ctrl.selected_view.state == SlotMatched)
+      && (selected_pending < u_ctrl.selected_view.count)
+      && ((u_ctrl.selected_view.first_tag + TagWidth'(selected_pending)) == u_ctrl.stage_tag_q)
+      && (u_ctrl.stage_tag_q == u_ctrl.gather_tag_q)
+      && !u_ctrl.match_q[u_ctrl.select_index_q]));
+  end_of_tag_idle_a :
+  assert property (@(posedge clk_i) !rst_ni || !u_ctrl.end_of_tag_q || (!scanning
+      && !u_ctrl.select_q && ((u_ctrl.stage_tag_q + 1'b1) == u_ctrl.gather_tag_q)));
+  idle_no_select_a :
+  assert property (@(posedge clk_i) !rst_ni || scanning || !u_ctrl.select_q);
+  scan_outstanding_a :
+  assert property (@(posedge clk_i) !rst_ni || !scanning || (outstanding != '0));
+
+  // Tag counts of the core against the trigger side
+  close_next_a :
+  assert property (@(posedge clk_i) !rst_ni || (u_ctrl.close_next_q == close_next_q));
+  gather_tag_a :
+  assert property (@(posedge clk_i) !rst_ni
+      || ((u_ctrl.gather_tag_q + TagWidth'(outstanding)) == close_next_q));
+  held_split_a :
+  assert property (@(posedge clk_i) !rst_ni
+      || (SumWidth'(held_q) == (SumWidth'(open_q) + SumWidth'(outstanding)
+          + SumWidth'(u_ctrl.end_of_tag_q))));
+  held_range_a :
+  assert property (@(posedge clk_i) !rst_ni || (held_q <= AllTags));
+
+  // Core queue flags
+  queue_full_flag_a :
+  assert property (@(posedge clk_i) !rst_ni
+      || (u_ctrl.u_queue.full_q == (u_ctrl.u_queue.count_q == 5'd16)));
+  queue_valid_flag_a :
+  assert property (@(posedge clk_i) !rst_ni
+      || (u_ctrl.u_queue.out_valid_q == (u_ctrl.u_queue.count_q != '0)));
+  queue_count_range_a :
+  assert property (@(posedge clk_i) !rst_ni || (u_ctrl.u_queue.count_q <= 5'd16));
+
+  // Watched slot
+  logic watch_live;
+  logic [TagWidth-1:0] watch_first;
+  logic [TagCountWidth-1:0] watch_count;
+  logic watch_in_run;
+
+  always_comb begin
+    watch_live  = 1'b0;
+    watch_first = '0;
+    watch_count = '0;
+    for (int region = 0; region < int'(REGIONS); region++) begin
+      if (watch_region_q == region) begin
+        watch_live  = live[region][watch_slot_q];
+        watch_first = live_first[region][watch_slot_q];
+        watch_count = live_count[region][watch_slot_q];
+      end
+    end
+  end
+
+  assign watch_in_run = watch_live && (TagWidth'(watch_tag_q - watch_first) < TagWidth'(watch_count));
+
+  watch_waiting_clear_a :
+  assert property (@(posedge clk_i) !rst_ni || (watch_state != SlotWaiting)
+      || (!watch_decided_q && !watch_gathered_q));
+  watch_owed_a :
+  assert property (@(posedge clk_i) !rst_ni || !watch_in_run
+      || (watch_decided_q && !watch_gathered_q));
+  watch_run_a :
+  assert property (@(posedge clk_i) !rst_ni || !watch_decided_q || watch_gathered_q
+      || watch_in_run);
+  watch_gathered_decided_a :
+  assert property (@(posedge clk_i) !rst_ni || !watch_gathered_q || watch_decided_q);
 `endif
 
 endmodule
