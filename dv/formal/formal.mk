@@ -9,4 +9,5 @@ FORMAL_JOBS ?= 2
 .PHONY: formal
 
 formal:
-	@FORMAL_JOBS=$(FORMAL_JOBS) dv/formal/run_formal.sh $(BUILD_DIR)/formal $(FORMAL_TIMEOUT) $(FORMAL_PROOFS)
+	@FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_KNOWN_FAILING="$(KNOWN_FAILING_FORMAL)" \
+	  dv/formal/run_formal.sh $(BUILD_DIR)/formal $(FORMAL_TIMEOUT) $(FORMAL_PROOFS)

@@ -6,6 +6,9 @@
 # mode bmc as bounded at the depth of its configuration. A missing tool, an
 # error, an undecided result, a run past the limit or a model without an
 # assertion fails.
+# Tasks named in FORMAL_KNOWN_FAILING (the known issues) that end with a
+# counterexample are reported apart and do not fail the run, and a pass of
+# one is reported so that the list can be cut.
 set -u
 
 build_dir=$1
@@ -127,8 +130,18 @@ for file in "$@"; do
 done
 wait
 
+is_known() {
+  local name
+  for name in ${FORMAL_KNOWN_FAILING:-}; do
+    [[ $name == "$1" ]] && return 0
+  done
+  return 1
+}
+
 passed=0
 failed=0
+known_runs=()
+fixed_runs=()
 for name in "${names[@]}"; do
   if [[ ! -f $build_dir/$name.result ]]; then
     echo "FAIL   $name  no result"
@@ -138,10 +151,19 @@ for name in "${names[@]}"; do
   cat "$build_dir/$name.result"
   if grep -q '^PASS' "$build_dir/$name.result"; then
     passed=$((passed + 1))
+    is_known "$name" && fixed_runs+=("$name")
+  elif is_known "$name" && grep -q '^FAIL   [^ ]*  FAIL ' "$build_dir/$name.result"; then
+    known_runs+=("$name")
   else
     failed=$((failed + 1))
   fi
 done
 
+if [[ ${#known_runs[@]} -gt 0 ]]; then
+  echo "known failing (README known issues): ${known_runs[*]}"
+fi
+if [[ ${#fixed_runs[@]} -gt 0 ]]; then
+  echo "listed as known failing but passed: ${fixed_runs[*]}"
+fi
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

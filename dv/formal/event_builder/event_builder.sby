@@ -1,11 +1,18 @@
 [tasks]
 order
 timeout
+wait
+wait_exact
 
 [options]
-mode bmc
+order: mode bmc
 order: depth 14
+timeout: mode bmc
 timeout: depth 20
+wait: mode prove
+wait: depth 2
+wait_exact: mode bmc
+wait_exact: depth 8
 
 [engines]
 smtbmc yices
@@ -13,6 +20,8 @@ smtbmc yices
 [script]
 order: read_slang -D SYNTHESIS -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
 timeout: read_slang -D SYNTHESIS -D LIVENESS -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
+wait: read_slang -D SYNTHESIS -D COLUMN_WAIT -G TIMEOUT_WIDTH=16 -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
+wait_exact: read_slang -D SYNTHESIS -D COLUMN_WAIT -D WAIT_EXACT -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
 prep -top formal_event_builder
 
 [files]

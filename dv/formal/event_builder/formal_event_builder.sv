@@ -9,7 +9,8 @@
 module formal_event_builder
   import nd_pkg::*;
 #(
-    parameter int unsigned NUM_COLUMNS = 2
+    parameter int unsigned NUM_COLUMNS = 2,
+    parameter int unsigned TIMEOUT_WIDTH = 2
 ) (
     input logic                                         clk_i,
     input logic                                         rst_ni,
@@ -22,7 +23,7 @@ module formal_event_builder
     input logic                                         close_i,
     input logic                                         marker_i,
     input logic                                         out_ready_i,
-    input logic [            1:0]                       timeout_i
+    input logic [   TIMEOUT_WIDTH-1:0]                  timeout_i
 );
 
   localparam int unsigned ColumnWidth = $clog2(NUM_COLUMNS + 1);
@@ -81,7 +82,7 @@ module formal_event_builder
       .resync_tag_o    (resync_tag),
       .resync_ack_i    (1'b0),
       .column_enable_i ('1),
-      .build_timeout_i ({14'd0, timeout_i}),
+      .build_timeout_i (BuildTimeoutWidth'(timeout_i)),
       .resync_bound_i  ('1),
       .out_valid_o     (out_valid),
       .out_ready_i     (out_ready),
@@ -95,7 +96,7 @@ module formal_event_builder
 
   // Reset in the first cycle, and a fixed timeout
   logic       started_q = 1'b0;
-  logic [1:0] timeout_q;
+  logic [TIMEOUT_WIDTH-1:0] timeout_q;
 
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;
@@ -290,6 +291,7 @@ module formal_event_builder
     end
   end
 
+`ifndef COLUMN_WAIT
   // Tag order
   emit_order_a :
   assert property (@(posedge clk_i) !rst_ni || !emit || (emit_tag == emit_next_q));
@@ -338,7 +340,90 @@ module formal_event_builder
   output_held_a :
   assert property (@(posedge clk_i) !rst_ni || !stalled_q
       || (out_valid && (out_item == stalled_item_q)));
+`endif
 
+`ifdef COLUMN_WAIT
+  // Column timeout
+  // A cycle counts when the builder waits on a column with nothing for it,
+  // the tag has closed and the output is not stalled. Stalled cycles and
+  // cycles before the close hold the count, and a new column or an item at
+  // the head starts it again. The timeout item is due in the first counted
+  // cycle after BUILD_TIMEOUT counted ones in which the output queue has room.
+  localparam int unsigned WaitCountWidth = BuildTimeoutWidth + 2;
+  logic                      waiting;
+  logic                      counted;
+  logic                      same_wait;
+  logic [WaitCountWidth-1:0] waited_before;
+  logic                      timeout_sent;
+  logic [  CoreColWidth-1:0] wait_column_q;
+  logic                      wait_active_q;
+  logic [WaitCountWidth-1:0] waited_q;
+
+  assign waiting = dut.building && dut.any_stop && !eoc_valid[dut.stop_column]
+      && dut.enabled[dut.stop_column] && !dut.blocked[dut.stop_column];
+  assign counted = waiting && closed_q[dut.tag_q] && !(out_valid && !out_ready);
+  assign same_wait = wait_active_q && (dut.stop_column == wait_column_q);
+  assign waited_before = same_wait ? waited_q : '0;
+  assign timeout_sent = dut.push && (dut.push_item.kind == BuildTimeout);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_column_q <= '0;
+      wait_active_q <= 1'b0;
+      waited_q <= '0;
+    end else if (!waiting || timeout_sent) begin
+      wait_active_q <= 1'b0;
+      waited_q <= '0;
+    end else begin
+      wait_active_q <= 1'b1;
+      wait_column_q <= dut.stop_column;
+      waited_q <= waited_before + WaitCountWidth'(counted);
+    end
+  end
+
+  timeout_bound_a :
+  assert property (@(posedge clk_i) !rst_ni || !waiting
+      || (waited_before <= (WaitCountWidth'(timeout_q) + WaitCountWidth'(1))));
+
+  // The exact due cycle, which the builder misses when it has just moved to
+  // a new column (known failing)
+`ifdef WAIT_EXACT
+  timeout_not_early_a :
+  assert property (@(posedge clk_i) !rst_ni || !timeout_sent
+      || (counted && (waited_before >= WaitCountWidth'(timeout_q))));
+  timeout_on_time_a :
+  assert property (@(posedge clk_i) !rst_ni || !counted || !dut.push_ready
+      || (waited_before < WaitCountWidth'(timeout_q)) || timeout_sent);
+`endif
+
+  // Strengthening for induction
+  // The builder's own count misses the first cycle at a column it has just
+  // moved to, so ours may be one ahead. Nothing is pushed while it waits, so
+  // after one counted cycle the output queue has room.
+  wait_count_a :
+  assert property (@(posedge clk_i) !rst_ni || !wait_active_q
+      || ((dut.column_q == wait_column_q) && ((waited_q == WaitCountWidth'(dut.starve_q))
+          || (waited_q == (WaitCountWidth'(dut.starve_q) + 1'b1)))));
+  wait_fresh_a :
+  assert property (@(posedge clk_i) !rst_ni || !dut.building || wait_active_q
+      || (dut.starve_q == '0));
+  wait_count_range_a :
+  assert property (@(posedge clk_i) !rst_ni
+      || (WaitCountWidth'(dut.starve_q) < (WaitCountWidth'(timeout_q) + 2'd2)));
+  wait_room_a :
+  assert property (@(posedge clk_i) !rst_ni || !wait_active_q || (waited_q == '0)
+      || !dut.u_output.full_q);
+  wait_building_a :
+  assert property (@(posedge clk_i) !rst_ni || !wait_active_q || dut.building);
+  output_full_flag_a :
+  assert property (@(posedge clk_i) !rst_ni
+      || (dut.u_output.full_q == (dut.u_output.count_q == 2'd2)));
+  output_valid_flag_a :
+  assert property (@(posedge clk_i) !rst_ni
+      || (dut.u_output.out_valid_q == (dut.u_output.count_q != '0)));
+  output_count_range_a :
+  assert property (@(posedge clk_i) !rst_ni || (dut.u_output.count_q <= 2'd2));
+`endif
 
 `ifdef LIVENESS
   // Timeout progress
