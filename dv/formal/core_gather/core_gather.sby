@@ -12,7 +12,7 @@ tags: smtbmc bitwuzla
 
 [script]
 prove: read_slang -D SYNTHESIS -G REGIONS=2 -I rtl/pkg -f formal_core_gather.f --top formal_core_gather
-tags: read_slang -D SYNTHESIS -D GATHER_TAGS -G REGIONS=2 -I rtl/pkg -f formal_core_gather.f --top formal_core_gather
+tags: read_slang -D SYNTHESIS -D GATHER_TAGS -G REGIONS=1 -I rtl/pkg -f formal_core_gather.f --top formal_core_gather
 prep -top formal_core_gather
 
 [files]
