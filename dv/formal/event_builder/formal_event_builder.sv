@@ -2,7 +2,9 @@
 // The end-of-column buffers and the trigger table are small models driven by
 // free inputs. Column enables stay set and the resync bound is at its maximum,
 // so no resync is requested (checked below). With LIVENESS defined the
-// downstream is always ready and every column stays empty.
+// downstream is always ready and every column stays empty. With COLUMN_WAIT
+// defined only the column timeout is checked, for a timeout of TIMEOUT_WIDTH
+// bits.
 
 `include "nd_assert.svh"
 
