@@ -7,18 +7,18 @@ module formal_builder_skip
 #(
     parameter int unsigned NUM_COLUMNS = 2
 ) (
-    input logic                                     clk_i,
-    input logic                                     rst_ni,
-    input logic           [       NUM_COLUMNS-1:0] eoc_valid_i,
-    input nd_chain_item_t [       NUM_COLUMNS-1:0] eoc_item_i,
-    input logic           [       NUM_COLUMNS-1:0] blocked_i,
-    input logic                                     timeout_i,
-    input logic           [      CoreColWidth-1:0] timeout_column_i,
-    input logic           [          TagWidth-1:0] timeout_tag_i,
-    input logic           [       NUM_COLUMNS-1:0] ontime_done_i,
-    input logic                                     apply_i,
-    input logic           [      CoreColWidth-1:0] apply_column_i,
-    input logic           [  ResyncBoundWidth-1:0] resync_bound_i
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic           [     NUM_COLUMNS-1:0] eoc_valid_i,
+    input nd_chain_item_t [     NUM_COLUMNS-1:0] eoc_item_i,
+    input logic           [     NUM_COLUMNS-1:0] blocked_i,
+    input logic                                  timeout_i,
+    input logic           [    CoreColWidth-1:0] timeout_column_i,
+    input logic           [        TagWidth-1:0] timeout_tag_i,
+    input logic           [     NUM_COLUMNS-1:0] ontime_done_i,
+    input logic                                  apply_i,
+    input logic           [    CoreColWidth-1:0] apply_column_i,
+    input logic           [ResyncBoundWidth-1:0] resync_bound_i
 );
 
   localparam int unsigned SkipWidth = TagWidth + 1;
@@ -67,7 +67,7 @@ module formal_builder_skip
 
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;
-    bound_q <= resync_bound_i;
+    bound_q   <= resync_bound_i;
   end
 
   start_in_reset_m :
@@ -130,8 +130,7 @@ module formal_builder_skip
 
     // The mark in owed steps, at the maximum bound never
     mark_not_early_a :
-    assert property (@(posedge clk_i) !rst_ni || !bound_hit[column]
-        || (owed_steps_q > bound_q));
+    assert property (@(posedge clk_i) !rst_ni || !bound_hit[column] || (owed_steps_q > bound_q));
     mark_not_late_a :
     assert property (@(posedge clk_i) !rst_ni || !skipping[column] || (bound_q == '1)
         || (owed_steps_q <= bound_q) || bound_hit[column]);
@@ -150,8 +149,7 @@ module formal_builder_skip
 
     // Strengthening for induction
     owed_steps_match_a :
-    assert property (@(posedge clk_i) !rst_ni
-        || (owed_steps_q == dut.owed_q[column]));
+    assert property (@(posedge clk_i) !rst_ni || (owed_steps_q == dut.owed_q[column]));
   end
 
   phase_match_a :

@@ -7,16 +7,16 @@ module formal_core_gather
 #(
     parameter int unsigned REGIONS = 2
 ) (
-    input logic                                       clk_i,
-    input logic                                       rst_ni,
-    input logic                                       crossing_i,
-    input logic                                       accept_i,
-    input nd_bcast_t                                  bcast_i,
-    input logic      [REGIONS-1:0][RegionPixels-1:0]  disc_i,
-    input logic                                       out_ready_i,
-    input logic      [ $clog2(REGIONS+1)-1:0]         watch_region_i,
-    input logic      [    SlotIndexWidth-1:0]         watch_slot_i,
-    input logic      [          TagWidth-1:0]         watch_tag_i
+    input logic                                                clk_i,
+    input logic                                                rst_ni,
+    input logic                                                crossing_i,
+    input logic                                                accept_i,
+    input nd_bcast_t                                           bcast_i,
+    input logic      [          REGIONS-1:0][RegionPixels-1:0] disc_i,
+    input logic                                                out_ready_i,
+    input logic      [$clog2(REGIONS+1)-1:0]                   watch_region_i,
+    input logic      [   SlotIndexWidth-1:0]                   watch_slot_i,
+    input logic      [         TagWidth-1:0]                   watch_tag_i
 );
 
   localparam int unsigned CountWidth = TagWidth + 1;
@@ -134,7 +134,7 @@ module formal_core_gather
       );
 
       assign state_next[region] = u_region.state_d;
-      assign allocate[region] = u_region.allocate;
+      assign allocate[region]   = u_region.allocate;
       assign free_after[region] = u_region.free_after;
     end else begin : gen_empty
       assign slot[region] = '0;
@@ -283,8 +283,9 @@ module formal_core_gather
   for (genvar region = 0; region < REGIONS; region++) begin : gen_live_region
     // Scan position of a region, the inverse of the core's scan order
     localparam logic [RegionIndexWidth-1:0] RegionBits = RegionIndexWidth'(region);
-    localparam logic [RegionIndexWidth-1:0] Position = {RegionBits[3], RegionBits[1],
-        RegionBits[2], RegionBits[0]};
+    localparam logic [RegionIndexWidth-1:0] Position = {
+      RegionBits[3], RegionBits[1], RegionBits[2], RegionBits[0]
+    };
 
     for (genvar index = 0; index < RegionSlots; index++) begin : gen_live_slot
       logic [TagCountWidth-1:0] pending;

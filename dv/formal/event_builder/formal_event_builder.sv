@@ -11,21 +11,21 @@
 module formal_event_builder
   import nd_pkg::*;
 #(
-    parameter int unsigned NUM_COLUMNS = 2,
+    parameter int unsigned NUM_COLUMNS   = 2,
     parameter int unsigned TIMEOUT_WIDTH = 2
 ) (
-    input logic                                         clk_i,
-    input logic                                         rst_ni,
-    input logic [NUM_COLUMNS-1:0]                       item_valid_i,
-    input logic [NUM_COLUMNS-1:0]                       item_done_i,
-    input logic [NUM_COLUMNS-1:0][RegionIndexWidth-1:0] item_region_i,
-    input logic [NUM_COLUMNS-1:0][    RegionPixels-1:0] item_hits_i,
-    input logic                                         accept_i,
-    input logic                                         accept_reject_i,
-    input logic                                         close_i,
-    input logic                                         marker_i,
-    input logic                                         out_ready_i,
-    input logic [   TIMEOUT_WIDTH-1:0]                  timeout_i
+    input logic                                           clk_i,
+    input logic                                           rst_ni,
+    input logic [  NUM_COLUMNS-1:0]                       item_valid_i,
+    input logic [  NUM_COLUMNS-1:0]                       item_done_i,
+    input logic [  NUM_COLUMNS-1:0][RegionIndexWidth-1:0] item_region_i,
+    input logic [  NUM_COLUMNS-1:0][    RegionPixels-1:0] item_hits_i,
+    input logic                                           accept_i,
+    input logic                                           accept_reject_i,
+    input logic                                           close_i,
+    input logic                                           marker_i,
+    input logic                                           out_ready_i,
+    input logic [TIMEOUT_WIDTH-1:0]                       timeout_i
 );
 
   localparam int unsigned ColumnWidth = $clog2(NUM_COLUMNS + 1);
@@ -97,7 +97,7 @@ module formal_event_builder
   );
 
   // Reset in the first cycle, and a fixed timeout
-  logic       started_q = 1'b0;
+  logic                     started_q = 1'b0;
   logic [TIMEOUT_WIDTH-1:0] timeout_q;
 
   always_ff @(posedge clk_i) begin

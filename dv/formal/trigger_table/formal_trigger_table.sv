@@ -134,7 +134,7 @@ module formal_trigger_table
   localparam int unsigned Levels = TagWidth;
   localparam int unsigned NodeWidth = TagWidth + 1;
 
-  logic [NodeWidth-1:0] held_sum[Levels+1][NumTags];
+  logic [NodeWidth-1:0] held_sum [Levels+1][NumTags];
   logic [NodeWidth-1:0] valid_sum[Levels+1][NumTags];
 
   for (genvar tag = 0; tag < NumTags; tag++) begin : gen_leaf
@@ -160,7 +160,7 @@ module formal_trigger_table
           end
         end
 
-        assign held_sum[level][node] = count_q;
+        assign held_sum[level][node]  = count_q;
         assign valid_sum[level][node] = valid_sum[level-1][2*node] + valid_sum[level-1][2*node+1];
 
         node_sum_a :
