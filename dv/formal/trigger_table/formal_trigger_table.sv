@@ -127,10 +127,10 @@ module formal_trigger_table
   assert property (@(posedge clk_i) !rst_ni || ((tag_closed & ~held_q) == '0));
 
   // Occupancy
-  // Induction cannot relate a 32-bit population count to a counter in one
-  // step, so we keep a counter for every node of a binary tree over the tags
-  // and prove each node equal to the sum of its two children. Level 0 is
-  // held_q itself, and the root is compared with the table's count.
+  // A 32-bit population count against the table's counter did not close, so
+  // we keep a counter for every node of a binary tree over the tags and prove
+  // each node equal to the sum of its two children. Level 0 is held_q itself,
+  // and the root is compared with the table's count.
   localparam int unsigned Levels = TagWidth;
   localparam int unsigned NodeWidth = TagWidth + 1;
 
