@@ -5,8 +5,8 @@ wait
 wait_exact
 
 [options]
-order: mode bmc
-order: depth 14
+order: mode prove
+order: depth 2
 timeout: mode bmc
 timeout: depth 20
 wait: mode prove
@@ -18,7 +18,7 @@ wait_exact: depth 8
 smtbmc yices
 
 [script]
-order: read_slang -D SYNTHESIS -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
+order: read_slang -D SYNTHESIS -D ORDER_INDUCTION -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
 timeout: read_slang -D SYNTHESIS -D LIVENESS -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
 wait: read_slang -D SYNTHESIS -D COLUMN_WAIT -G TIMEOUT_WIDTH=16 -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
 wait_exact: read_slang -D SYNTHESIS -D COLUMN_WAIT -D WAIT_EXACT -I rtl/pkg -f formal_event_builder.f --top formal_event_builder

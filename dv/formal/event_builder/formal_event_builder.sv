@@ -344,6 +344,174 @@ module formal_event_builder
       || (out_valid && (out_item == stalled_item_q)));
 `endif
 
+`ifdef ORDER_INDUCTION
+  // Strengthening for induction
+  // The output queue is read item by item, and the event, tag and column
+  // order after each queued item must agree with the builder's state. The
+  // state codes are repeated here because the front end cannot reach the
+  // builder's own enum.
+  localparam logic [1:0] StateIdle = 2'd0;
+  localparam logic [1:0] StateColumns = 2'd1;
+  localparam logic [1:0] StateEnd = 2'd2;
+  localparam logic [1:0] StateReject = 2'd3;
+
+  logic [1:0] state;
+  logic input_in_event;
+  logic [1:0] queued;
+  nd_build_item_t queue_item[2];
+  logic [1:0] queue_valid;
+  logic [2:0] in_before;
+  logic [2:0][TagWidth-1:0] tag_before;
+  logic [2:0] have_before;
+  logic [2:0][CoreColWidth-1:0] last_before;
+  logic [2:0] timeout_before;
+  logic [1:0] item_ok;
+  logic [FlightWidth-1:0] queued_records;
+
+  assign state = 2'(dut.state_q);
+  assign input_in_event = (state == StateColumns) || (state == StateEnd);
+  assign queued = dut.u_output.count_q;
+  assign queue_item[0] = dut.u_output.out_data_q;
+  assign queue_item[1] = dut.u_output.read_pointer_q ? dut.u_output.storage_q[0]
+      : dut.u_output.storage_q[1];
+  assign queue_valid = {queued == 2'd2, queued != 2'd0};
+
+  always_comb begin
+    in_before[0] = in_event_q;
+    tag_before[0] = event_tag_q;
+    have_before[0] = have_column_q;
+    last_before[0] = last_column_q;
+    timeout_before[0] = last_timeout_q;
+    queued_records = '0;
+    for (int index = 0; index < 2; index++) begin
+      in_before[index+1] = in_before[index];
+      tag_before[index+1] = tag_before[index];
+      have_before[index+1] = have_before[index];
+      last_before[index+1] = last_before[index];
+      timeout_before[index+1] = timeout_before[index];
+      item_ok[index] = 1'b1;
+      if (queue_valid[index]) begin
+        case (queue_item[index].kind)
+          BuildHeader: begin
+            item_ok[index] = !in_before[index]
+                && (queue_item[index].entry.ext_tag == ExtTagWidth'(tag_before[index]))
+                && held_q[tag_before[index]] && !ended_q[tag_before[index]]
+                && !dut.finished[tag_before[index]]
+                && !(dut.u_release.release_q
+                     && (dut.u_release.release_tag_q == tag_before[index]));
+            in_before[index+1] = 1'b1;
+            have_before[index+1] = 1'b0;
+          end
+          BuildEnd: begin
+            item_ok[index] = in_before[index];
+            in_before[index+1] = 1'b0;
+            tag_before[index+1] = tag_before[index] + 1'b1;
+          end
+          BuildMarker: begin
+            item_ok[index] = !in_before[index];
+          end
+          BuildRecord, BuildTimeout: begin
+            item_ok[index] = in_before[index]
+                && (queue_item[index].column < CoreColWidth'(NUM_COLUMNS))
+                && (!have_before[index] || (queue_item[index].column > last_before[index])
+                    || ((queue_item[index].column == last_before[index])
+                        && !timeout_before[index]))
+                && ((queue_item[index].kind != BuildRecord)
+                    || (queue_item[index].core_row == CoreRowWidth'(tag_before[index])));
+            have_before[index+1] = 1'b1;
+            last_before[index+1] = queue_item[index].column;
+            timeout_before[index+1] = (queue_item[index].kind == BuildTimeout);
+            queued_records += FlightWidth'(queue_item[index].kind == BuildRecord);
+          end
+          default: begin
+            item_ok[index] = 1'b0;
+          end
+        endcase
+      end
+    end
+  end
+
+  queue_items_a :
+  assert property (@(posedge clk_i) !rst_ni || (item_ok == '1));
+  queue_in_event_a :
+  assert property (@(posedge clk_i) !rst_ni || (in_before[2] == input_in_event));
+  queue_tag_a :
+  assert property (@(posedge clk_i) !rst_ni
+      || (tag_before[2] == (dut.tag_q + TagWidth'(state == StateReject))));
+  queue_columns_a :
+  assert property (@(posedge clk_i) !rst_ni || (state != StateColumns) || !have_before[2]
+      || (last_before[2] < dut.column_q) || ((last_before[2] == dut.column_q) && !timeout_before[2]));
+  queue_records_a :
+  assert property (@(posedge clk_i) !rst_ni || (in_flight_q == queued_records));
+  queue_count_a :
+  assert property (@(posedge clk_i) !rst_ni || ((dut.u_output.count_q <= 2'd2)
+      && (dut.u_output.full_q == (dut.u_output.count_q == 2'd2))
+      && (dut.u_output.out_valid_q == (dut.u_output.count_q != '0))
+      && ((dut.u_output.count_q != 2'd1)
+          || (dut.u_output.write_pointer_q != dut.u_output.read_pointer_q))
+      && ((dut.u_output.count_q == 2'd1)
+          || (dut.u_output.write_pointer_q == dut.u_output.read_pointer_q))));
+
+  // Tags of the builder against the harness
+  // An event still open on either side holds its entry, which is neither
+  // ended, finished nor being released.
+  emit_next_a :
+  assert property (@(posedge clk_i) !rst_ni
+      || (emit_next_q == (dut.tag_q + TagWidth'(state != StateIdle))));
+  port_tag_a :
+  assert property (@(posedge clk_i) !rst_ni || (dut.port_tag_q == event_tag_q));
+  finished_held_a :
+  assert property (@(posedge clk_i) !rst_ni || ((dut.finished & ~(held_q & ended_q)) == '0));
+  release_pending_a :
+  assert property (@(posedge clk_i) !rst_ni || !dut.u_release.release_q
+      || (held_q[dut.u_release.release_tag_q] && ended_q[dut.u_release.release_tag_q]
+          && !dut.finished[dut.u_release.release_tag_q]));
+  ended_finished_a :
+  assert property (@(posedge clk_i) !rst_ni || ((held_q & ended_q & ~dut.finished
+      & ~((NumTags)'(dut.u_release.release_q) << dut.u_release.release_tag_q)) == '0));
+  output_event_held_a :
+  assert property (@(posedge clk_i) !rst_ni || !in_event_q || (held_q[event_tag_q]
+      && !ended_q[event_tag_q] && !dut.finished[event_tag_q]
+      && !(dut.u_release.release_q && (dut.u_release.release_tag_q == event_tag_q))));
+  input_event_held_a :
+  assert property (@(posedge clk_i) !rst_ni || !input_in_event || (held_q[dut.tag_q]
+      && !ended_q[dut.tag_q] && !dut.finished[dut.tag_q]
+      && !(dut.u_release.release_q && (dut.u_release.release_tag_q == dut.tag_q))));
+  closed_held_a :
+  assert property (@(posedge clk_i) !rst_ni || ((closed_q & ~held_q) == '0));
+
+  // Columns against the builder
+  for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_column_check
+    logic passed;
+    logic [TagWidth-1:0] expected_tag;
+
+    assign passed = (state == StateEnd) || (state == StateReject)
+        || ((state == StateColumns) && (CoreColWidth'(column) < dut.column_q));
+    assign expected_tag = dut.tag_q + TagWidth'(passed);
+
+    column_item_a :
+    assert property (@(posedge clk_i) !rst_ni || !eoc_valid[column]
+        || ((eoc_item[column].tag == column_tag_q[column])
+            && ((eoc_item[column].kind == ItemRecord) || (eoc_item[column].kind == ItemDone))
+            && ((eoc_item[column].kind != ItemRecord)
+                || (eoc_item[column].core_row == CoreRowWidth'(eoc_item[column].tag)))));
+    column_tag_a :
+    assert property (@(posedge clk_i) !rst_ni || dut.skipping[column]
+        || (column_tag_q[column] == expected_tag));
+    column_skip_a :
+    assert property (@(posedge clk_i) !rst_ni || !dut.skipping[column]
+        || ((dut.u_skip.oldest_q[column] == column_tag_q[column])
+            && ((dut.u_skip.oldest_q[column] + TagWidth'(dut.u_skip.skip_q[column]))
+                == expected_tag)));
+  end
+
+  // No resync
+  resync_idle_a :
+  assert property (@(posedge clk_i) !rst_ni || ((dut.u_resync.enable_q == '1)
+      && (dut.u_resync.marked_q == '0) && !dut.u_resync.request_q));
+`endif
+
+
 `ifdef COLUMN_WAIT
   // Column timeout
   // A cycle counts when the builder waits on a column with nothing for it,
