@@ -7,8 +7,8 @@ wait_exact
 [options]
 order: mode prove
 order: depth 2
-timeout: mode bmc
-timeout: depth 20
+timeout: mode prove
+timeout: depth 2
 wait: mode prove
 wait: depth 2
 wait_exact: mode bmc
@@ -19,7 +19,7 @@ smtbmc yices
 
 [script]
 order: read_slang -D SYNTHESIS -D ORDER_INDUCTION -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
-timeout: read_slang -D SYNTHESIS -D LIVENESS -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
+timeout: read_slang -D SYNTHESIS -D LIVENESS -D ORDER_INDUCTION -G TIMEOUT_WIDTH=16 -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
 wait: read_slang -D SYNTHESIS -D COLUMN_WAIT -G TIMEOUT_WIDTH=16 -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
 wait_exact: read_slang -D SYNTHESIS -D COLUMN_WAIT -D WAIT_EXACT -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
 prep -top formal_event_builder

@@ -599,7 +599,7 @@ module formal_event_builder
   // Timeout progress
   // Every column of a closed tag waits timeout + 1 starved cycles before its
   // timeout item, and the end item is queued one cycle after the last one.
-  localparam int unsigned WaitWidth = 8;
+  localparam int unsigned WaitWidth = TIMEOUT_WIDTH + 4;
   logic [WaitWidth-1:0] wait_q;
   logic [WaitWidth-1:0] wait_bound;
 
@@ -617,6 +617,36 @@ module formal_event_builder
 
   end_within_bound_a :
   assert property (@(posedge clk_i) !rst_ni || (wait_q <= wait_bound));
+`ifdef ORDER_INDUCTION
+  // Strengthening for induction
+  // Every column costs timeout + 1 waited cycles, so the wait so far is at
+  // most the columns passed and the current starve count.
+  logic [WaitWidth-1:0] column_cost;
+  logic end_queued;
+
+  assign column_cost = WaitWidth'(timeout_q) + 1'b1;
+  assign end_queued  = out_valid && (out_item.kind == BuildEnd);
+
+  live_queue_a :
+  assert property (@(posedge clk_i) !rst_ni || ((dut.u_output.count_q <= 2'd1)
+      && (eoc_valid == '0) && (state != StateEnd)));
+  live_starve_a :
+  assert property (@(posedge clk_i) !rst_ni || (dut.starve_q <= 16'(timeout_q)));
+  live_open_starve_a :
+  assert property (@(posedge clk_i) !rst_ni || (state != StateColumns) || closed_q[dut.tag_q]
+      || (dut.starve_q == '0));
+  live_column_a :
+  assert property (@(posedge clk_i) !rst_ni || (state != StateColumns)
+      || (dut.column_q < CoreColWidth'(NUM_COLUMNS))
+      || ((dut.column_q == CoreColWidth'(NUM_COLUMNS)) && (dut.starve_q == '0)));
+  live_wait_a :
+  assert property (@(posedge clk_i) !rst_ni || !in_event_q || !closed_q[event_tag_q]
+      || (state != StateColumns) || (dut.tag_q != event_tag_q)
+      || (wait_q <= ((WaitWidth'(dut.column_q) * column_cost) + WaitWidth'(dut.starve_q))));
+  live_end_a :
+  assert property (@(posedge clk_i) !rst_ni || !in_event_q || !closed_q[event_tag_q]
+      || !end_queued || (wait_q <= ((WaitWidth'(NUM_COLUMNS) * column_cost) + 1'b1)));
+`endif
 `endif
 
 endmodule
