@@ -4,7 +4,7 @@
 // so no resync is requested (checked below). With LIVENESS defined the
 // downstream is always ready and every column stays empty. With COLUMN_WAIT
 // defined only the column timeout is checked, for a timeout of TIMEOUT_WIDTH
-// bits.
+// bits. ORDER_INDUCTION adds the invariants that the induction proofs need.
 
 `include "nd_assert.svh"
 
