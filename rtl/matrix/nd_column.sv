@@ -34,7 +34,8 @@ module nd_column
     output logic           [  StampWidth-1:0]                                sum_stamp_o,
     output logic                                                             sum_hitor_o,
     output logic           [    SumWidth-1:0]                                sum_stored_o,
-    output logic           [    SumWidth-1:0]                                sum_lost_o
+    output logic           [    SumWidth-1:0]                                sum_lost_o,
+    output logic                                                             sum_dropped_o
 );
 
   localparam int unsigned GroupCores = 6;
@@ -75,6 +76,7 @@ module nd_column
   logic [CORE_ROWS-1:0] core_hitor;
   logic [CORE_ROWS-1:0][CountWidth-1:0] core_stored;
   logic [CORE_ROWS-1:0][CountWidth-1:0] core_lost;
+  logic [CORE_ROWS-1:0] core_drop;
 
   assign chain_valid[0] = 1'b0;
   assign chain_item[0]  = '0;
@@ -102,7 +104,8 @@ module nd_column
         .out_item_o     (chain_item[row+1]),
         .hitor_o        (core_hitor[row]),
         .stored_o       (core_stored[row]),
-        .lost_o         (core_lost[row])
+        .lost_o         (core_lost[row]),
+        .read_dropped_o (core_drop[row])
     );
   end
 
@@ -173,7 +176,9 @@ module nd_column
 
   // Crossing sums
   // The stamp in force at the crossing edge is captured with the edge and
-  // starts down the column with the first stage one cycle later.
+  // starts down the column with the first stage one cycle later. Dropped reads
+  // travel as one flag, because a broadcast word carries one operation and a
+  // read in it names a single core.
   logic sum_start_q;
   logic [StampWidth-1:0] crossing_stamp_q;
   logic [Groups-1:0] stage_valid_q;
@@ -181,6 +186,7 @@ module nd_column
   logic [Groups-1:0] stage_hitor_q;
   logic [Groups-1:0][SumWidth-1:0] stage_stored_q;
   logic [Groups-1:0][SumWidth-1:0] stage_lost_q;
+  logic [Groups-1:0] stage_drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,9 +210,11 @@ module nd_column
     logic hitor_in;
     logic [SumWidth-1:0] stored_in;
     logic [SumWidth-1:0] lost_in;
+    logic drop_in;
     logic hitor_group;
     logic [SumWidth-1:0] stored_group;
     logic [SumWidth-1:0] lost_group;
+    logic drop_group;
 
     if (group == 0) begin : gen_first
       assign enable = sum_start_q;
@@ -214,22 +222,26 @@ module nd_column
       assign hitor_in = 1'b0;
       assign stored_in = '0;
       assign lost_in = '0;
+      assign drop_in = 1'b0;
     end else begin : gen_next
       assign enable = stage_valid_q[group-1];
       assign stamp_in = stage_stamp_q[group-1];
       assign hitor_in = stage_hitor_q[group-1];
       assign stored_in = stage_stored_q[group-1];
       assign lost_in = stage_lost_q[group-1];
+      assign drop_in = stage_drop_q[group-1];
     end
 
     always_comb begin
       hitor_group  = hitor_in;
       stored_group = stored_in;
       lost_group   = lost_in;
+      drop_group   = drop_in;
       for (int unsigned row = FirstRow; row <= LastRow; row++) begin
         hitor_group |= core_hitor[row];
         stored_group += SumWidth'(core_stored[row]);
         lost_group += SumWidth'(core_lost[row]);
+        drop_group |= core_drop[row];
       end
     end
 
@@ -240,6 +252,7 @@ module nd_column
         stage_hitor_q[group]  <= 1'b0;
         stage_stored_q[group] <= '0;
         stage_lost_q[group]   <= '0;
+        stage_drop_q[group]   <= 1'b0;
       end else begin
         stage_valid_q[group] <= enable;
         if (enable) begin
@@ -247,16 +260,18 @@ module nd_column
           stage_hitor_q[group]  <= hitor_group;
           stage_stored_q[group] <= stored_group;
           stage_lost_q[group]   <= lost_group;
+          stage_drop_q[group]   <= drop_group;
         end
       end
     end
   end
 
-  assign sum_valid_o  = stage_valid_q[Groups-1];
-  assign sum_stamp_o  = stage_stamp_q[Groups-1];
-  assign sum_hitor_o  = stage_hitor_q[Groups-1];
-  assign sum_stored_o = stage_stored_q[Groups-1];
-  assign sum_lost_o   = stage_lost_q[Groups-1];
+  assign sum_valid_o   = stage_valid_q[Groups-1];
+  assign sum_stamp_o   = stage_stamp_q[Groups-1];
+  assign sum_hitor_o   = stage_hitor_q[Groups-1];
+  assign sum_stored_o  = stage_stored_q[Groups-1];
+  assign sum_lost_o    = stage_lost_q[Groups-1];
+  assign sum_dropped_o = stage_drop_q[Groups-1];
 
   // Assertions
   `ND_ASSERT(credits_in_range_a, credits_q <= FullCredits, clk_i, rst_ni)
@@ -271,6 +286,7 @@ module nd_column
       bottom_handshake_a,
       (chain_valid[CORE_ROWS] && !chain_ready[CORE_ROWS] && !flush) |=> (chain_valid[CORE_ROWS] && $stable
       (chain_item[CORE_ROWS])), clk_i, rst_ni)
+  `ND_ASSERT(one_drop_per_crossing_a, $onehot0(core_drop), clk_i, rst_ni)
   `ND_ASSERT(group_strobes_equal_a, (group_stb_q == '0) || (group_stb_q == '1), clk_i, rst_ni)
   `ND_ASSERT_KNOWN(inputs_known_a, {crossing_stb_i, column_enable_i, eoc_pop_i, readback_ready_i},
                    clk_i, rst_ni)

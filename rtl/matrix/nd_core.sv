@@ -28,7 +28,8 @@ module nd_core
     output nd_chain_item_t                                        out_item_o,
     output logic                                                  hitor_o,
     output logic           [CoreHitCountWidth-1:0]                stored_o,
-    output logic           [CoreHitCountWidth-1:0]                lost_o
+    output logic           [CoreHitCountWidth-1:0]                lost_o,
+    output logic                                                  read_dropped_o
 );
 
   localparam int unsigned RegionCols = CoreSize / RegionSize;
@@ -280,6 +281,8 @@ module nd_core
   end
 
   // Gather engine and chain stage
+  logic read_dropped;
+
   nd_core_ctrl u_ctrl (
       .clk_bx_i        (clk_bx),
       .clk_core_i      (clk_core),
@@ -300,14 +303,32 @@ module nd_core
       .out_valid_o     (out_valid_o),
       .out_ready_i     (out_ready_i),
       .out_item_o      (out_item_o),
+      .read_dropped_o  (read_dropped),
       .busy_o          (core_busy)
   );
+
+  // Dropped read flag
+  // A read reaches the chain only in the cycle of the crossing strobe, so the
+  // crossing clock takes the drop at that edge and holds it for the crossing
+  // sums, as the region counts are held.
+  logic read_dropped_q;
+
+  always_ff @(posedge clk_bx or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_dropped_q <= 1'b0;
+    end else begin
+      read_dropped_q <= read_dropped;
+    end
+  end
+
+  assign read_dropped_o = read_dropped_q;
 
   // Assertions
   `ND_ASSERT(disabled_chain_empty_a, !column_enable_i |=> !out_valid_o, clk_i, rst_ni)
   `ND_ASSERT(item_taken_when_clocked_a, (in_valid_i && in_ready_o) |-> core_enable, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(inputs_known_a, {crossing_stb_i, column_enable_i, is_top_i, in_valid_i,
                                     out_ready_i}, clk_i, rst_ni)
+  `ND_ASSERT(drop_only_at_strobe_a, read_dropped |-> crossing_stb_i, clk_i, rst_ni)
   `ND_COVER(core_clock_idle_c, !core_enable, clk_i, rst_ni)
 
 endmodule

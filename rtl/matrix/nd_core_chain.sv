@@ -3,8 +3,9 @@
 // token of the next tag arrives. The core then holds the token, blocks the
 // stage above, sends its own queue entries up to its end-of-tag entry and
 // passes the token on. The top core has no input and sends its queue in order,
-// turning each end-of-tag entry into the token. Readback items go in only
-// while no token is held.
+// turning each end-of-tag entry into the token. Readbacks wait in a small
+// in-order store and go in only while no token is held. A read that finds the
+// store full is dropped and flagged for READBACK_DROPPED.
 
 `include "nd_assert.svh"
 
@@ -27,12 +28,14 @@ module nd_core_chain
     output logic                          out_valid_o,
     input  logic                          out_ready_i,
     output nd_chain_item_t                out_item_o,
+    output logic                          read_dropped_o,
     output logic                          busy_o
 );
 
   localparam int unsigned StageDepth = 2;
   localparam int unsigned StageCountWidth = $clog2(StageDepth + 1);
   localparam int unsigned ItemWidth = $bits(nd_chain_item_t);
+  localparam int unsigned ReadbackCountWidth = $clog2(ReadbackStoreDepth + 1);
 
   logic                                 stage_push;
   logic                                 stage_space;
@@ -43,13 +46,14 @@ module nd_core_chain
 
   logic holding_d, holding_q;
   logic ready_d, ready_q;
-  logic readback_pending_d, readback_pending_q;
-  nd_chain_item_t readback_item_q;
   logic           in_fire;
   logic           in_is_token;
   logic           queue_is_done;
   logic           queue_pop;
   logic           readback_send;
+  logic           readback_waiting;
+  logic           readback_waiting_next;
+  nd_chain_item_t readback_head;
   logic [TagWidth-1:0] token_tag_d, token_tag_q;
 
   assign in_fire = in_valid_i && ready_q && !is_top_i;
@@ -78,9 +82,9 @@ module nd_core_chain
         stage_push = 1'b1;
         stage_item = in_item_i;
       end
-    end else if (readback_pending_q && !holding_q && !ready_q && stage_space) begin
+    end else if (readback_waiting && !holding_q && !ready_q && stage_space) begin
       stage_push = 1'b1;
-      stage_item = readback_item_q;
+      stage_item = readback_head;
       readback_send = 1'b1;
     end else if ((holding_q || is_top_i) && queue_valid_i && stage_space) begin
       stage_push = 1'b1;
@@ -90,20 +94,41 @@ module nd_core_chain
     end
   end
 
-  // Readback holding register
-  always_comb begin
-    readback_pending_d = readback_pending_q && !readback_send;
-    if (readback_valid_i) begin
-      readback_pending_d = 1'b1;
-    end
-  end
+  // Readback store
+  // The store's ready is its registered full flag, which does not see a send in
+  // the same cycle, so a read that meets a full store is dropped even if the
+  // head leaves in that cycle.
+  logic                          store_ready;
+  logic                          store_push;
+  logic [ReadbackCountWidth-1:0] store_count;
+
+  assign store_push = readback_valid_i && store_ready && !flush_i;
+  assign readback_waiting_next = (store_count > ReadbackCountWidth'(readback_send)) || store_push;
+
+  nd_fifo #(
+      .WIDTH(ItemWidth),
+      .DEPTH(ReadbackStoreDepth)
+  ) u_readback_store (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (store_push),
+      .in_ready_o (store_ready),
+      .in_data_i  (readback_item_i),
+      .out_valid_o(readback_waiting),
+      .out_ready_i(readback_send),
+      .out_data_o (readback_head),
+      .count_o    (store_count)
+  );
+
+  assign read_dropped_o = readback_valid_i && !store_ready && !flush_i;
 
   // Input ready for the next cycle
   // The stage above sees a registered ready, so a slot is kept free for its
   // item whatever the stage below does in the next cycle.
   assign stage_count_next = stage_count + StageCountWidth'(stage_push)
       - StageCountWidth'(stage_pop);
-  assign ready_d = !holding_d && !readback_pending_d && !is_top_i
+  assign ready_d = !holding_d && !readback_waiting_next && !is_top_i
       && (stage_count_next < StageCountWidth'(StageDepth));
 
   // Token order
@@ -121,25 +146,15 @@ module nd_core_chain
     if (!rst_ni) begin
       holding_q <= 1'b0;
       ready_q <= 1'b0;
-      readback_pending_q <= 1'b0;
       token_tag_q <= '0;
     end else if (flush_i) begin
       holding_q <= 1'b0;
       ready_q <= !is_top_i;
-      readback_pending_q <= 1'b0;
       token_tag_q <= token_tag_d;
     end else begin
       holding_q <= holding_d;
       ready_q <= ready_d;
-      readback_pending_q <= readback_pending_d;
       token_tag_q <= token_tag_d;
-    end
-  end
-
-  // A read that arrives as the waiting item goes out takes its place
-  always_ff @(posedge clk_i) begin
-    if (readback_valid_i && (!readback_pending_q || readback_send)) begin
-      readback_item_q <= readback_item_i;
     end
   end
 
@@ -166,7 +181,7 @@ module nd_core_chain
   assign stage_pop = out_valid_o && out_ready_i;
   assign queue_pop_o = queue_pop && !flush_i;
   assign in_ready_o = ready_q;
-  assign busy_o = holding_q || readback_pending_q || out_valid_o || (!ready_q && !is_top_i);
+  assign busy_o = holding_q || readback_waiting || out_valid_o || (!ready_q && !is_top_i);
 
   // Assertions
   `ND_ASSERT(no_push_when_full_a, stage_push |-> stage_space, clk_i, rst_ni)
@@ -187,7 +202,25 @@ module nd_core_chain
   `ND_COVER(token_forwarded_c, in_fire && in_is_token && queue_valid_i && queue_is_done, clk_i,
             rst_ni)
   `ND_COVER(readback_inserted_c, readback_send, clk_i, rst_ni)
-  `ND_COVER(readback_overrun_c, readback_valid_i && readback_pending_q, clk_i, rst_ni)
   `ND_COVER(readback_follows_send_c, readback_valid_i && readback_send, clk_i, rst_ni)
+
+  // Readback store
+  `ND_ASSERT(readback_item_kind_a, readback_valid_i |-> (readback_item_i.kind == ItemReadback),
+             clk_i, rst_ni)
+  `ND_ASSERT(readback_stored_or_dropped_a,
+             (readback_valid_i && !flush_i) |-> (store_push != read_dropped_o), clk_i, rst_ni)
+  `ND_ASSERT(readback_dropped_when_full_a,
+             read_dropped_o |-> (store_count == ReadbackCountWidth'(ReadbackStoreDepth)), clk_i,
+             rst_ni)
+  `ND_ASSERT(readback_blocks_input_a, readback_waiting |-> !ready_q, clk_i, rst_ni)
+  `ND_ASSERT(readback_head_kind_a, readback_waiting |-> (readback_head.kind == ItemReadback),
+             clk_i, rst_ni)
+  `ND_ASSERT(readback_sent_when_free_a,
+             (readback_waiting && !holding_q && stage_space && !in_fire) |-> readback_send, clk_i,
+             rst_ni)
+  `ND_COVER(readback_queued_behind_c, readback_valid_i && readback_waiting, clk_i, rst_ni)
+  `ND_COVER(readback_store_full_c, store_count == ReadbackCountWidth'(ReadbackStoreDepth), clk_i,
+            rst_ni)
+  `ND_COVER(readback_dropped_c, read_dropped_o, clk_i, rst_ni)
 
 endmodule

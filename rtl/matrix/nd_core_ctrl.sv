@@ -30,6 +30,7 @@ module nd_core_ctrl
     output logic                                                                  out_valid_o,
     input  logic                                                                  out_ready_i,
     output nd_chain_item_t                                                        out_item_o,
+    output logic                                                                  read_dropped_o,
     output logic                                                                  busy_o
 );
 
@@ -331,6 +332,7 @@ module nd_core_ctrl
       .out_valid_o     (out_valid_o),
       .out_ready_i     (out_ready_i),
       .out_item_o      (out_item_o),
+      .read_dropped_o  (read_dropped_o),
       .busy_o          (chain_busy)
   );
 

@@ -36,7 +36,8 @@ module nd_matrix
     output logic           [         StampWidth-1:0] hitor_stamp_o,
     output logic                                     hits_valid_o,
     output logic           [          HitsWidth-1:0] hits_stored_o,
-    output logic           [          HitsWidth-1:0] hits_lost_o
+    output logic           [          HitsWidth-1:0] hits_lost_o,
+    output logic                                     read_dropped_o
 );
 
   localparam int unsigned CoreRows = ROWS / CoreSize;
@@ -81,6 +82,7 @@ module nd_matrix
   logic [NC-1:0] sum_hitor;
   logic [NC-1:0][ColumnSumWidth-1:0] sum_stored;
   logic [NC-1:0][ColumnSumWidth-1:0] sum_lost;
+  logic [NC-1:0] sum_dropped;
 
   for (genvar column = 0; column < NC; column++) begin : gen_column
     logic column_stb_q;
@@ -121,7 +123,8 @@ module nd_matrix
         .sum_stamp_o     (sum_stamp[column]),
         .sum_hitor_o     (sum_hitor[column]),
         .sum_stored_o    (sum_stored[column]),
-        .sum_lost_o      (sum_lost[column])
+        .sum_lost_o      (sum_lost[column]),
+        .sum_dropped_o   (sum_dropped[column])
     );
   end
 
@@ -208,6 +211,7 @@ module nd_matrix
   logic [SumGroups-1:0] group_hitor_q;
   logic [SumGroups-1:0][GroupSumWidth-1:0] group_stored_q;
   logic [SumGroups-1:0][GroupSumWidth-1:0] group_lost_q;
+  logic [SumGroups-1:0] group_drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,15 +233,18 @@ module nd_matrix
     logic hitor_d;
     logic [GroupSumWidth-1:0] stored_d;
     logic [GroupSumWidth-1:0] lost_d;
+    logic drop_d;
 
     always_comb begin
       hitor_d  = 1'b0;
       stored_d = '0;
       lost_d   = '0;
+      drop_d   = 1'b0;
       for (int unsigned column = FirstColumn; column <= LastColumn; column++) begin
         hitor_d |= sum_hitor[column];
         stored_d += GroupSumWidth'(sum_stored[column]);
         lost_d += GroupSumWidth'(sum_lost[column]);
+        drop_d |= sum_dropped[column];
       end
     end
 
@@ -246,10 +253,12 @@ module nd_matrix
         group_hitor_q[group]  <= 1'b0;
         group_stored_q[group] <= '0;
         group_lost_q[group]   <= '0;
+        group_drop_q[group]   <= 1'b0;
       end else if (sum_valid[0]) begin
         group_hitor_q[group]  <= hitor_d;
         group_stored_q[group] <= stored_d;
         group_lost_q[group]   <= lost_d;
+        group_drop_q[group]   <= drop_d;
       end
     end
   end
@@ -260,6 +269,7 @@ module nd_matrix
   logic total_hitor_q;
   logic [HitsWidth-1:0] total_stored_q;
   logic [HitsWidth-1:0] total_lost_q;
+  logic total_drop_q;
   logic total_hitor_d;
   logic [HitsWidth-1:0] total_stored_d;
   logic [HitsWidth-1:0] total_lost_d;
@@ -282,6 +292,7 @@ module nd_matrix
       total_hitor_q  <= 1'b0;
       total_stored_q <= '0;
       total_lost_q   <= '0;
+      total_drop_q   <= 1'b0;
     end else begin
       total_valid_q <= group_valid_q;
       if (group_valid_q) begin
@@ -289,6 +300,7 @@ module nd_matrix
         total_hitor_q  <= total_hitor_d;
         total_stored_q <= total_stored_d;
         total_lost_q   <= total_lost_d;
+        total_drop_q   <= |group_drop_q;
       end
     end
   end
@@ -299,11 +311,13 @@ module nd_matrix
   assign hits_valid_o = total_valid_q;
   assign hits_stored_o = total_stored_q;
   assign hits_lost_o = total_lost_q;
+  assign read_dropped_o = total_valid_q && total_drop_q;
 
   // Assertions
   `ND_ASSERT(column_sums_aligned_a, (sum_valid == '0) || (sum_valid == '1), clk_i, rst_ni)
   `ND_ASSERT(column_stamps_equal_a, sum_valid[0] |-> (sum_stamp == {NC{sum_stamp[0]}}), clk_i,
              rst_ni)
+  `ND_ASSERT(one_dropping_column_a, sum_valid[0] |-> $onehot0(sum_dropped), clk_i, rst_ni)
   `ND_ASSERT(pop_only_valid_a, (eoc_pop_i & ~eoc_valid_o) == '0, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(inputs_known_a, {crossing_stb_i, column_enable_i, eoc_pop_i, readback_ready_i},
                    clk_i, rst_ni)

@@ -255,6 +255,9 @@ package nd_pkg;
     logic [RegionPixels-1:0][TotWidth-1:0] tot;
   } nd_chain_item_t;
 
+  // Readbacks a core holds while its chain stage is busy
+  localparam int unsigned ReadbackStoreDepth = 4;
+
   // Trigger table entry
   typedef struct packed {
     logic [ExtTagWidth-1:0] ext_tag;

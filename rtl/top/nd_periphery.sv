@@ -44,7 +44,8 @@ module nd_periphery
   input  logic           [  StampWidth-1:0]             hitor_stamp_i,
   input  logic                                          hits_valid_i,
   input  logic           [     HitSumWidth-1:0]             hits_stored_i,
-  input  logic           [     HitSumWidth-1:0]             hits_lost_i
+  input  logic           [     HitSumWidth-1:0]             hits_lost_i,
+  input  logic                                          read_dropped_i
 );
 
   localparam int unsigned IncrementWidth = HitSumWidth;
@@ -111,7 +112,7 @@ module nd_periphery
   nd_readback_t service_entry;
   logic service_pop;
   logic tmr_corrected;
-  logic readback_dropped;
+  logic queue_dropped;
 
   nd_config u_config (
     .clk_i             (clk_i),
@@ -141,7 +142,7 @@ module nd_periphery
     .readback_o        (service_entry),
     .readback_pop_i    (service_pop),
     .tmr_corrected_o   (tmr_corrected),
-    .readback_dropped_o(readback_dropped)
+    .readback_dropped_o(queue_dropped)
   );
 
   assign column_enable_o = config_q.column_enable[NumColumns-1:0];
@@ -373,7 +374,8 @@ module nd_periphery
     increments[MonIgnoredTriggers] = IncrementWidth'(ignored_triggers);
     increments[MonLateDiscards] = IncrementWidth'(late_discard);
     increments[MonHitsStored] = hits_valid_i ? hits_stored_i : '0;
-    increments[MonReadbackDropped] = IncrementWidth'(readback_dropped);
+    increments[MonReadbackDropped] = IncrementWidth'(queue_dropped)
+        + IncrementWidth'(read_dropped_i);
   end
 
   nd_monitor #(

@@ -58,6 +58,7 @@ module nd_top
   logic hits_valid;
   logic [HitSumWidth-1:0] hits_stored;
   logic [HitSumWidth-1:0] hits_lost;
+  logic read_dropped;
 
   nd_matrix #(
     .ROWS(ROWS),
@@ -83,7 +84,8 @@ module nd_top
     .hitor_stamp_o    (hitor_stamp),
     .hits_valid_o     (hits_valid),
     .hits_stored_o    (hits_stored),
-    .hits_lost_o      (hits_lost)
+    .hits_lost_o      (hits_lost),
+    .read_dropped_o   (read_dropped)
   );
 
   nd_periphery #(
@@ -113,7 +115,8 @@ module nd_top
     .hitor_stamp_i    (hitor_stamp),
     .hits_valid_i     (hits_valid),
     .hits_stored_i    (hits_stored),
-    .hits_lost_i      (hits_lost)
+    .hits_lost_i      (hits_lost),
+    .read_dropped_i   (read_dropped)
   );
 
   // Lane valids
