@@ -353,7 +353,9 @@ k     Name                   Counts
 17    LATE_DISCARDS          pixel hits discarded after a column timeout or
                              resync
 18    HITS_STORED            pixel hits stored in region slots, all columns
-19    READBACK_DROPPED       readback entries dropped with the queue full
+19    READBACK_DROPPED       readback entries dropped with the readback queue
+                             full, and matrix reads dropped with their core's
+                             readback store full (`Matrix reads`_)
 ===== ====================== ==================================================
 
 Per-core counters
@@ -567,6 +569,33 @@ If lane 0's serializer pulls before lane 2's, B is seen first. A receiver that
 needs the queue order sorts the readback frames by the take before each of
 them on its own lane. On one lane, readback frames are always in queue order.
 
+Matrix reads
+~~~~~~~~~~~~
+
+A pixel read (``PIX_READ``) or a core counter read (``CORE_READ``) is carried
+out by the addressed core at the crossing edge that applies its broadcast
+word. The core puts the answer into its own readback store, which sends its
+entries in read order into the column chain whenever the core holds no token
+and its chain stage has room. At the foot of the column the entry goes to the
+readback queue and leaves like any other readback entry.
+
+The store of every core holds 4 entries. A read that finds it full is dropped
+at the core. It is never answered and counts ``READBACK_DROPPED`` once, within
+16 cycles of its crossing edge. The store counts as full at that edge even if
+its oldest entry leaves in the same cycle. The host therefore sees such a drop
+as a missing readback and one more count. Each read is a three-symbol WRITE,
+so the host can read one core at most once every 12 crossings, and at that
+rate a read is dropped only after the oldest entry of the store has waited
+about 48 crossings (576 cycles). This happens only while the column is held,
+for example behind held lanes or a stalled event builder.
+
+Because the reads of one core are answered in command order, the missing read
+can be told from the readbacks of that core. For example, a core whose column
+is held gets reads A to F of its stored counter 12 crossings apart. A to D
+fill its store and E is dropped, which counts ``READBACK_DROPPED``. If the
+column moves again before F arrives, F is stored, and A, B, C, D and F come
+back in that order.
+
 Lane count
 ~~~~~~~~~~
 
@@ -613,8 +642,9 @@ not when it is requested. Every core of the column then gathers from exactly
 that tag on, because every earlier tag has closed and its slots were dropped.
 Table entries held for it are released. A resync counts ``COLUMN_RESYNCS``. A
 disabled column takes no hits. The items dropped include readback items of
-pixel and core counter reads of that column that are still in its chain or
-end-of-column buffer, so those reads are not answered. A readback that has
+pixel and core counter reads of that column that are still in a core's
+readback store, its chain or its end-of-column buffer, so those reads are not
+answered and not counted. A readback that has
 already reached the column's readback output is kept.
 
 Resync timing
@@ -746,6 +776,10 @@ Reads in flight together                            Register reads enter the
                                                     of different cores come in
                                                     any order. Reads of one
                                                     core keep command order.
+                                                    A read that finds its
+                                                    core's readback store full
+                                                    is dropped and counted
+                                                    (`Matrix reads`_).
 =================================================== ===========================
 
 
