@@ -8,6 +8,7 @@ localparam int unsigned DecideDelayCrossings = DecideDelay;
 localparam int unsigned OutstandingTagsMax = 12;
 localparam int unsigned StartCrossing = NumColumns * 4 + 4;
 localparam int unsigned CountReadInterval = 16;
+localparam int unsigned HeldReadInterval = 3 * CrossingsPerSymbol;
 localparam int unsigned LatencyLimit = 100;
 localparam logic [RegDataWidth-1:0] HitorConfig = 16'h4040;
 
@@ -62,6 +63,16 @@ int core_lost[NumColumns][CoreRows];
 int expected_readbacks[NumColumns][$];
 // Reads still in the column at a resync, which may be dropped with its items
 int optional_readbacks[NumColumns][$];
+// Every read by crossing, and the reads of its core then still unanswered
+int read_value_at[int];
+int read_column_at[int];
+int read_waiting_at[int];
+// Core row read every HeldReadInterval crossings instead of the random reads
+int held_read_row = -1;
+int unsigned reads_dropped;
+longint strobe_cycle_at[int];
+int drop_delay_min = -1;
+int drop_delay_max = -1;
 
 // Results
 int unsigned errors;
@@ -287,18 +298,25 @@ function automatic nd_bcast_op_t make_op(input int crossing);
     end
     resync_pending = 1'b0;
     resyncs_done++;
-  end else if (!reads_off && crossing > int'(StartCrossing) && (crossing % CountReadInterval) == 0)
+  end else if ((held_read_row >= 0) ? ((crossing % HeldReadInterval) == 0) :
+               (!reads_off && crossing > int'(StartCrossing) && (crossing % CountReadInterval) == 0))
       begin
     int column = $urandom_range(NumColumns - 1, 0);
-    int core_row = $urandom_range(CoreRows - 1, 0);
+    int core_row = (held_read_row >= 0) ? held_read_row : $urandom_range(CoreRows - 1, 0);
     bit lost = $urandom_range(1, 0);
     int count = lost ? core_lost[column][core_row] : core_stored[column][core_row];
+    int value = (core_row << 20) | ((lost ? 2 : 1) << 16) | (count & 16'hFFFF);
     op.op = BcastCountRead;
     op.column = CoreColWidth'(ColumnBase + column);
     op.row = PixelRowWidth'(core_row);
     op.data = RegDataWidth'(lost);
-    expected_readbacks[column].push_back(
-        (core_row << 20) | ((lost ? 2 : 1) << 16) | (count & 16'hFFFF));
+    read_value_at[crossing] = value;
+    read_column_at[crossing] = column;
+    read_waiting_at[crossing] = 0;
+    foreach (expected_readbacks[column][index]) begin
+      if ((expected_readbacks[column][index] >> 20) == core_row) read_waiting_at[crossing]++;
+    end
+    expected_readbacks[column].push_back(value);
   end
   return op;
 endfunction
@@ -431,14 +449,67 @@ task automatic check_readback(input int column, input nd_chain_item_t item);
         readbacks_checked++;
       end
     end else if (value != expected_readbacks[column][found]) begin
-      fail($sformatf("column %0d: readback %h, expected %h", column, value,
-                     expected_readbacks[column][found]));
+      fail($sformatf(
+           "column %0d: readback %h, expected %h", column, value, expected_readbacks[column][found]
+           ));
       expected_readbacks[column].delete(found);
     end else begin
       expected_readbacks[column].delete(found);
       readbacks_checked++;
     end
   end
+endtask
+
+// Drop flag of the crossing sums
+// The flag comes with the sums of the crossing whose word carried the read,
+// before the next read of that core, so the dropped read is the newest one of
+// its core still waiting. A core may drop a read only when its store is full,
+// so at least ReadbackStoreDepth earlier reads of that core must be unanswered.
+task automatic check_drop(input int stamp, input int column);
+  int crossing = -1;
+  int core_row;
+  for (int candidate = current_crossing; candidate >= 0; candidate--) begin
+    if ((candidate % (1 << StampWidth)) == stamp) begin
+      crossing = candidate;
+      break;
+    end
+  end
+  if (!read_value_at.exists(crossing) || (read_column_at[crossing] != column)) begin
+    fail($sformatf(
+         "column %0d: read dropped in crossing %0d, which carried no read of it", column, crossing
+         ));
+    return;
+  end
+  if (read_waiting_at[crossing] < int'(ReadbackStoreDepth)) begin
+    fail($sformatf(
+         "column %0d: read of crossing %0d dropped with %0d earlier reads of its core waiting",
+         column,
+         crossing,
+         read_waiting_at[crossing]
+         ));
+  end
+  core_row = read_value_at[crossing] >> 20;
+  for (int index = expected_readbacks[column].size() - 1; index >= 0; index--) begin
+    if ((expected_readbacks[column][index] >> 20) == core_row) begin
+      if (expected_readbacks[column][index] != read_value_at[crossing]) begin
+        fail($sformatf(
+             "column %0d: read of crossing %0d dropped, but it is not the newest waiting",
+             column,
+             crossing
+             ));
+      end
+      expected_readbacks[column].delete(index);
+      reads_dropped++;
+      if (strobe_cycle_at.exists(crossing)) begin
+        int delay = int'(cycle - strobe_cycle_at[crossing]);
+        if (drop_delay_min < 0 || delay < drop_delay_min) drop_delay_min = delay;
+        if (delay > drop_delay_max) drop_delay_max = delay;
+      end
+      return;
+    end
+  end
+  fail($sformatf("column %0d: read of crossing %0d dropped after it was answered", column, crossing
+       ));
 endtask
 
 task automatic check_sums(input int stamp, input int column_first, input int column_count,
@@ -496,6 +567,7 @@ task automatic drive_crossings(input int first, input int last, input bit edges,
         drive_disc();
       end
       crossing_stb = (phase == 5);
+      if (phase == 5) strobe_cycle_at[crossing] = cycle;
       if (phase == 6) begin
         int closing = crossing + 1 - int'(window) + 1 - int'(DecideDelayCrossings);
         bcast = make_bcast(crossing + 1, make_op(crossing + 1));
@@ -549,9 +621,14 @@ task automatic report_results();
       end
     end
   end
-  $display("triggers %0d, records %0d, done markers %0d, sums %0d, readbacks %0d, resyncs %0d",
-           next_serial, records_checked, done_checked, sums_checked, readbacks_checked,
-           resyncs_done);
+  $display(
+      "triggers %0d, records %0d, done markers %0d, sums %0d, readbacks %0d, reads dropped %0d, resyncs %0d",
+      next_serial, records_checked, done_checked, sums_checked, readbacks_checked, reads_dropped,
+      resyncs_done);
+  if (reads_dropped != 0) begin
+    $display("dropped-read flag %0d to %0d cycles after the strobe of its crossing",
+             drop_delay_min, drop_delay_max);
+  end
   for (int column = 0; column < NumColumns; column++) begin
     if (optional_readbacks[column].size() != 0) begin
       $display("column %0d: %0d reads in flight at a resync were dropped with it", column,

@@ -10,6 +10,7 @@ module tb_column;
   localparam int unsigned ColumnBase = 5;
   localparam int unsigned SumWidth = $clog2(CoreRows * CoreSize * CoreSize + 1);
   localparam longint WatchdogCycles = 200000;
+  localparam int unsigned HeldReads = 48;
 
   logic clk;
   logic rst_n;
@@ -29,6 +30,7 @@ module tb_column;
   logic sum_hitor;
   logic [SumWidth-1:0] sum_stored;
   logic [SumWidth-1:0] sum_lost;
+  logic sum_dropped;
 
   `include "matrix_tb.svh"
 
@@ -54,7 +56,8 @@ nd_column #(
       .sum_stamp_o     (sum_stamp),
       .sum_hitor_o     (sum_hitor),
       .sum_stored_o    (sum_stored),
-      .sum_lost_o      (sum_lost)
+      .sum_lost_o      (sum_lost),
+      .sum_dropped_o   (sum_dropped)
   );
 
   task automatic drive_disc();
@@ -84,6 +87,10 @@ nd_column #(
   int crossing_after_drain;
   int resync_start;
   int full_table_first_serial;
+  bit readback_held;
+  int held_start;
+  int unsigned held_answered;
+  int unsigned held_dropped;
 
   always @(negedge clk) begin
     eoc_pop <= 1'b0;
@@ -101,12 +108,13 @@ nd_column #(
         check_item(0, eoc_item);
         eoc_pop <= 1'b1;
       end
-      if (readback_valid && $urandom_range(1, 0) == 1) begin
+      if (readback_valid && !readback_held && $urandom_range(1, 0) == 1) begin
         check_readback(0, readback_item);
         readback_ready <= 1'b1;
       end
       if (sum_valid) begin
         check_sums(int'(sum_stamp), 0, 1, sum_hitor, int'(sum_stored), int'(sum_lost));
+        if (sum_dropped) check_drop(int'(sum_stamp), 0);
       end
     end
   end
@@ -159,6 +167,48 @@ nd_column #(
     end
     if (!all_done()) fail("tags without done markers at the end");
 
+    // Reads of the bottom core with the column held
+    // The readback port and the builder take nothing, so the readbacks fill
+    // the buffer and the chain below the core, and then its store. Reads come
+    // at the fastest command rate, and the later ones must be dropped and
+    // counted. Those stored must come back in order once the column runs.
+    reads_off  = 1'b1;
+    held_start = crossing_after_drain;
+    while (expected_readbacks[0].size() != 0 && held_start < crossing_after_drain + 100) begin
+      drive_crossings(held_start, held_start, 1'b0, 1'b0);
+      held_start++;
+    end
+    if (expected_readbacks[0].size() != 0)
+      fail("earlier reads still waiting before the held reads");
+    readback_held = 1'b1;
+    builder_stalled = 1'b1;
+    held_read_row = CoreRows - 1;
+    held_answered = readbacks_checked;
+    held_dropped = reads_dropped;
+    drive_crossings(held_start, held_start + HeldReads * HeldReadInterval - 1, 1'b0, 1'b0);
+    held_read_row = -1;
+    readback_held = 1'b0;
+    builder_stalled = 1'b0;
+    crossing_after_drain = held_start + HeldReads * HeldReadInterval;
+    while (expected_readbacks[0].size() != 0 && crossing_after_drain < held_start + 1000) begin
+      drive_crossings(crossing_after_drain, crossing_after_drain, 1'b0, 1'b0);
+      crossing_after_drain++;
+    end
+    held_answered = readbacks_checked - held_answered;
+    held_dropped  = reads_dropped - held_dropped;
+    $display("%0d reads of core row %0d with the column held: %0d answered, %0d dropped",
+             HeldReads, CoreRows - 1, held_answered, held_dropped);
+    if (held_dropped == 0) fail("no read was dropped while the column was held");
+    if (held_answered < ReadbackStoreDepth) fail("too few held reads were answered");
+    if (held_answered + held_dropped != HeldReads) begin
+      fail($sformatf(
+           "%0d reads with the column held, %0d answered and %0d dropped",
+           HeldReads,
+           held_answered,
+           held_dropped
+           ));
+    end
+
     // Resync with all 32 tags closed and none taken, which must replay all 32
     quiet_phase = 1'b0;
     builder_stalled = 1'b1;
@@ -182,12 +232,18 @@ nd_column #(
       crossing_after_drain++;
     end
     if (!all_done()) begin
-      fail($sformatf("%0d of %0d tags closed at the full-table resync without done markers",
-                     next_serial - column_serial[0], NumTags));
+      fail($sformatf(
+           "%0d of %0d tags closed at the full-table resync without done markers",
+           next_serial - column_serial[0],
+           NumTags
+           ));
     end
     if (column_serial[0] - full_table_first_serial != int'(NumTags)) begin
-      fail($sformatf("%0d done markers after the full-table resync, expected %0d",
-                     column_serial[0] - full_table_first_serial, NumTags));
+      fail($sformatf(
+           "%0d done markers after the full-table resync, expected %0d",
+           column_serial[0] - full_table_first_serial,
+           NumTags
+           ));
     end
 
     reads_off = 1'b1;

@@ -1,4 +1,5 @@
-// Crossing sums of a matrix one and a half sum groups wide, against a slot-count model
+// Crossing sums of a matrix one and a half sum groups wide, against a slot-count model,
+// then the dropped-read flag of two held columns in different sum groups
 
 module tb_matrix_sums;
 
@@ -13,7 +14,12 @@ module tb_matrix_sums;
   localparam int unsigned QuietCrossings = 4;
   localparam int unsigned Crossings = 80;
   localparam int unsigned DrainCrossings = 8;
-  localparam longint WatchdogCycles = (Crossings + DrainCrossings + 10) * CyclesPerCrossing;
+  localparam int unsigned ReadCrossings = 120;
+  localparam int unsigned AnswerCrossings = 200;
+  localparam int unsigned CoreColumns = CoreSize / RegionSize;
+  localparam int ReadColumns[2] = '{1, NumColumns - 1};
+  localparam longint WatchdogCycles =
+      (Crossings + DrainCrossings + ReadCrossings + AnswerCrossings + 10) * CyclesPerCrossing;
 
   logic clk;
   logic rst_n;
@@ -27,12 +33,14 @@ module tb_matrix_sums;
   logic readback_valid;
   nd_chain_item_t readback_item;
   logic [CoreColWidth-1:0] readback_column;
+  logic readback_ready;
   logic hitor_valid;
   logic hitor;
   logic [StampWidth-1:0] hitor_stamp;
   logic hits_valid;
   logic [HitsWidth-1:0] hits_stored;
   logic [HitsWidth-1:0] hits_lost;
+  logic read_dropped;
 
   nd_matrix #(
       .ROWS(Rows),
@@ -52,13 +60,14 @@ module tb_matrix_sums;
       .readback_valid_o (readback_valid),
       .readback_item_o  (readback_item),
       .readback_column_o(readback_column),
-      .readback_ready_i (1'b1),
+      .readback_ready_i (readback_ready),
       .hitor_valid_o    (hitor_valid),
       .hitor_o          (hitor),
       .hitor_stamp_o    (hitor_stamp),
       .hits_valid_o     (hits_valid),
       .hits_stored_o    (hits_stored),
-      .hits_lost_o      (hits_lost)
+      .hits_lost_o      (hits_lost),
+      .read_dropped_o   (read_dropped)
   );
 
   // Reference
@@ -77,6 +86,21 @@ module tb_matrix_sums;
   longint cycle = 0;
   bit checking = 1'b0;
 
+  // Core counters of core row 0, and the reads of the held phase
+  int unsigned core_stored[NumColumns];
+  int unsigned core_lost[NumColumns];
+  bit reading = 1'b0;
+  int expected_reads[NumColumns][$];
+  int read_value_at[int];
+  int read_column_at[int];
+  int read_waiting_at[int];
+  longint read_strobe_at[int];
+  int unsigned reads_made = 0;
+  int unsigned reads_answered = 0;
+  int unsigned reads_dropped = 0;
+  int drop_delay_min = -1;
+  int drop_delay_max = -1;
+
   task automatic fail(input string message);
     errors++;
     $error("%s", message);
@@ -87,7 +111,7 @@ module tb_matrix_sums;
     int unsigned edges[RegionRows*RegionCols];
     int unsigned density = $urandom_range(12, 1);
     expected_stored[crossing] = 0;
-    expected_lost[crossing] = 0;
+    expected_lost[crossing]   = 0;
     for (int pixel = 0; pixel < int'(Rows * Cols); pixel++) begin
       bit level = ($urandom_range(99, 0) < density);
       int row = pixel / Cols;
@@ -98,17 +122,40 @@ module tb_matrix_sums;
       disc[pixel] = level;
     end
     foreach (edges[region]) begin
+      int column = (region % RegionCols) / CoreColumns;
       if (edges[region] == 0) continue;
       if (slots_taken[region] < RegionSlots) begin
         slots_taken[region]++;
         expected_stored[crossing] += edges[region];
+        core_stored[column] += edges[region];
       end else begin
         expected_lost[crossing] += edges[region];
+        core_lost[column] += edges[region];
       end
     end
     stored_total += expected_stored[crossing];
     lost_total += expected_lost[crossing];
   endtask
+
+  // Counter read of core row 0 for the word of one crossing, the two held
+  // columns taking turns
+  function automatic nd_bcast_op_t make_read(input int crossing);
+    nd_bcast_op_t op = '0;
+    int column = ReadColumns[crossing%2];
+    bit lost = $urandom_range(1, 0);
+    int value = ((lost ? 2 : 1) << 16) | ((lost ? core_lost[column] : core_stored[column]) & 16'hFFFF);
+    if (!reading) return op;
+    op.op = BcastCountRead;
+    op.column = CoreColWidth'(column);
+    op.row = '0;
+    op.data = RegDataWidth'(lost);
+    read_value_at[crossing] = value;
+    read_column_at[crossing] = column;
+    read_waiting_at[crossing] = expected_reads[column].size();
+    expected_reads[column].push_back(value);
+    reads_made++;
+    return op;
+  endfunction
 
   // Stimulus, inputs changed between clock edges
   task automatic drive_crossings(input int first, input int last, input bit hits);
@@ -126,7 +173,11 @@ module tb_matrix_sums;
           end
         end
         crossing_stb = (phase == 5);
-        if (phase == 6) bcast.stamp = StampWidth'(crossing + 1);
+        if ((phase == 5) && read_value_at.exists(crossing)) read_strobe_at[crossing] = cycle;
+        if (phase == 6) begin
+          bcast.stamp = StampWidth'(crossing + 1);
+          bcast.op = make_read(crossing + 1);
+        end
       end
     end
   endtask
@@ -139,26 +190,93 @@ module tb_matrix_sums;
         int crossing;
         crossing = int'(hitor_stamp);
         if ($isunknown({hitor, hits_stored, hits_lost, hitor_stamp})) begin
-          fail($sformatf("unknown sums: stamp %0h stored %0h lost %0h hit-OR %0b", hitor_stamp,
-                         hits_stored, hits_lost, hitor));
+          fail($sformatf(
+               "unknown sums: stamp %0h stored %0h lost %0h hit-OR %0b",
+               hitor_stamp,
+               hits_stored,
+               hits_lost,
+               hitor
+               ));
         end else if (!expected_stored.exists(crossing) || sum_seen.exists(crossing)) begin
           fail($sformatf("sums for stamp %0d, which is not due", crossing));
         end else begin
           sum_seen[crossing] = 1'b1;
           if ((int'(hits_stored) != expected_stored[crossing])
               || (int'(hits_lost) != expected_lost[crossing]) || hitor) begin
-            fail($sformatf("crossing %0d: stored %0d lost %0d hit-OR %0b, expected %0d %0d 0",
-                           crossing, hits_stored, hits_lost, hitor, expected_stored[crossing],
-                           expected_lost[crossing]));
+            fail($sformatf(
+                 "crossing %0d: stored %0d lost %0d hit-OR %0b, expected %0d %0d 0",
+                 crossing,
+                 hits_stored,
+                 hits_lost,
+                 hitor,
+                 expected_stored[crossing],
+                 expected_lost[crossing]
+                 ));
           end else begin
             sums_checked++;
           end
         end
       end
       if ((inject != '0) || (trim != '0)) fail("injection or trim without configuration");
-      if ((eoc_valid != '0) || readback_valid) fail("column output without a trigger or a read");
+      if (eoc_valid != '0) fail("column output without a trigger");
+      if (readback_valid && (reads_made == 0)) fail("readback without a read");
+      if (read_dropped) check_drop(int'(hitor_stamp));
+      if (read_dropped && !hits_valid) fail("dropped-read flag outside the sums");
+      if (readback_valid && readback_ready) check_readback();
     end
   end
+
+  // Dropped-read flag
+  // A core drops a read only with its store full, so at least
+  // ReadbackStoreDepth earlier reads of that core are still unanswered, and
+  // the dropped read is the newest one of its core.
+  task automatic check_drop(input int crossing);
+    int column;
+    int delay;
+    if (!read_value_at.exists(crossing)) begin
+      fail($sformatf("read dropped in crossing %0d, which carried no read", crossing));
+      return;
+    end
+    column = read_column_at[crossing];
+    if (read_waiting_at[crossing] < int'(ReadbackStoreDepth)) begin
+      fail($sformatf(
+           "read of column %0d in crossing %0d dropped with %0d earlier reads waiting",
+           column,
+           crossing,
+           read_waiting_at[crossing]
+           ));
+    end
+    if ((expected_reads[column].size() == 0)
+        || (expected_reads[column][$] != read_value_at[crossing])) begin
+      fail($sformatf(
+           "read of column %0d in crossing %0d dropped, but it is not the newest waiting",
+           column,
+           crossing
+           ));
+      return;
+    end
+    void'(expected_reads[column].pop_back());
+    delay = int'(cycle - read_strobe_at[crossing]);
+    if (drop_delay_min < 0 || delay < drop_delay_min) drop_delay_min = delay;
+    if (delay > drop_delay_max) drop_delay_max = delay;
+    reads_dropped++;
+  endtask
+
+  // Readbacks of each core in read order
+  task automatic check_readback();
+    int column = int'(readback_column);
+    int value = (int'(readback_item.tag[1:0]) << 16) | int'(readback_item.tot);
+    if ((readback_item.kind != ItemReadback) || (readback_item.core_row != '0)
+        || (column >= int'(NumColumns)) || (expected_reads[column].size() == 0)) begin
+      fail($sformatf("unexpected readback from column %0d: %p", column, readback_item));
+    end else if (expected_reads[column][0] != value) begin
+      fail($sformatf(
+           "column %0d: readback %h, expected %h", column, value, expected_reads[column][0]));
+    end else begin
+      void'(expected_reads[column].pop_front());
+      reads_answered++;
+    end
+  endtask
 
   // Column groups of the sums
   // Twelve columns make two groups of the matrix's first sum stage, which must
@@ -194,7 +312,7 @@ module tb_matrix_sums;
     end
   end
 
-  // A failing sum ends the run at once, because each one is independent
+  // A failing check ends the run at once, because each one is independent
   always @(negedge clk) begin
     if (errors != 0) begin
       $display("TEST FAILED with %0d errors", errors);
@@ -212,6 +330,7 @@ module tb_matrix_sums;
     crossing_stb = 1'b0;
     bcast = '0;
     disc = '0;
+    readback_ready = 1'b1;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     checking = 1'b1;
@@ -220,7 +339,38 @@ module tb_matrix_sums;
     drive_crossings(QuietCrossings, Crossings - 1, 1'b1);
     drive_crossings(Crossings, Crossings + DrainCrossings - 1, 1'b0);
 
+    // Reads of two cores with the readback port held, so that both columns
+    // fill up to their stores and then drop, then the stored reads come back
+    readback_ready = 1'b0;
+    reading = 1'b1;
+    drive_crossings(Crossings + DrainCrossings, Crossings + DrainCrossings + ReadCrossings - 1,
+                    1'b0);
+    reading = 1'b0;
+    readback_ready = 1'b1;
+    for (
+        int crossing = Crossings + DrainCrossings + ReadCrossings;
+        crossing < int'(Crossings + DrainCrossings + ReadCrossings + AnswerCrossings);
+        crossing++
+    ) begin
+      if ((expected_reads[ReadColumns[0]].size() == 0) && (expected_reads[ReadColumns[1]].size() == 0))
+        break;
+      drive_crossings(crossing, crossing, 1'b0);
+    end
+
     $display("sums %0d, pixel hits stored %0d, lost %0d", sums_checked, stored_total, lost_total);
+    $display("reads %0d, answered %0d, dropped %0d, flag %0d to %0d cycles after the strobe",
+             reads_made, reads_answered, reads_dropped, drop_delay_min, drop_delay_max);
+    foreach (ReadColumns[index]) begin
+      if (expected_reads[ReadColumns[index]].size() != 0) begin
+        fail($sformatf(
+             "column %0d: %0d reads never answered",
+             ReadColumns[index],
+             expected_reads[ReadColumns[index]].size()
+             ));
+      end
+    end
+    if (reads_answered + reads_dropped != reads_made) fail("reads neither answered nor dropped");
+    if (reads_dropped == 0) fail("no read was dropped with the readback port held");
     for (int crossing = 0; crossing < int'(Crossings); crossing++) begin
       if (!sum_seen.exists(crossing)) fail($sformatf("no sums for crossing %0d", crossing));
     end
