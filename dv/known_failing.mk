@@ -4,9 +4,7 @@
 # top_token_upset: after the resync that ends the lost token's timeouts, the
 # model cannot tell whether the upset core's held slots overflowed, so the
 # HITS_LOST reads that the scenario needs exact cannot be predicted
-# top_matrix_read_same_core: a second pixel or core counter read of a core,
-# issued while its first is unanswered, is never answered and not counted
-KNOWN_FAILING := top_token_upset top_matrix_read_same_core
+KNOWN_FAILING := top_token_upset
 
 # Known failing under Verilator only (test-verilator and coverage)
 KNOWN_FAILING_VERILATOR :=
