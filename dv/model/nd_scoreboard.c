@@ -30,6 +30,10 @@ enum { COUNTER_READ_REACH = 4 };
 /* Crossings from a register read command to its entry in the readback queue, at most */
 enum { REGISTER_READ_REACH = 64 };
 
+/* Entries of a core's readback store, and crossings from a read command to the count of its
+   drop there, at most */
+enum { CORE_READBACK_STORE = 4, CORE_DROP_REACH = COUNTER_READ_REACH + 2 };
+
 /* Readback classes: register reads, then one per core (core column * 64 + core row) */
 enum { READ_CLASSES = 1 + 64 * 64 };
 
@@ -834,6 +838,23 @@ static int resync_possible(const nd_epoch_t *state, const nd_decoder_t *decoder,
   return 0;
 }
 
+/* A read of a core may have found the core's readback store full, and been dropped there and
+   counted. The store is not seen from outside, so we allow it when at least as many earlier reads
+   of that core as the store holds were answered only after the read. */
+static int core_store_may_be_full(const nd_epoch_t *state, const nd_decoder_t *decoder,
+                                  const long *order, const long *rank, const char *answered,
+                                  long d) {
+  const nd_readback_t *read = &state->reads.data[d];
+  int class = read_class(state, read->source, read->address);
+  int waiting = 0;
+  for (long j = 0; j < d; j++) {
+    const nd_readback_t *earlier = &state->reads.data[j];
+    if (!answered[j] || read_class(state, earlier->source, earlier->address) != class) continue;
+    if (decoder->services.data[order[rank[j]]].chosen_crossing > read->crossing) waiting++;
+  }
+  return waiting >= CORE_READBACK_STORE;
+}
+
 /* Readback and monitor service frames */
 static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   long count = decoder->services.size;
@@ -972,6 +993,12 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       read->dropped = -1;
       nd_note("read of source %u address 0x%05x in crossing %ld not answered, its column may "
               "have been resynced",
+              read->source, read->address, read->crossing);
+    } else if (class > 0 && core_store_may_be_full(state, decoder, order, rank, answered, d)) {
+      read->dropped = 1;
+      read->proof = read->crossing + CORE_DROP_REACH;
+      nd_note("read of source %u address 0x%05x in crossing %ld not answered, taken as dropped "
+              "with its core's readback store full",
               read->source, read->address, read->crossing);
     } else {
       if (first_unanswered < 0) first_unanswered = d;

@@ -350,6 +350,49 @@ static int run_matrix_order(int fault) {
 }
 
 /*
+ * Reads of one core that find its readback store full. Core (column 0, row 0)
+ * gets five stored-counter reads while its column is held, so the first four
+ * wait in its store and the fifth is dropped there. The four come back after
+ * the fifth read, and a monitor frame then shows READBACK_DROPPED.
+ */
+enum { STORE_CLEAN, STORE_NOT_COUNTED, STORE_NOT_FULL, STORE_COUNT };
+
+static const char *const store_name[STORE_COUNT] = {
+    "none", "store drop not counted", "read lost with the store not full"};
+
+static int run_core_store(int fault) {
+  unsigned symbols[64];
+  int count = 0;
+  int reads = fault == STORE_NOT_FULL ? 4 : 5;
+  unsigned long long stored = readback(2, 0x000, 0);
+  unsigned long long dropped = (unsigned long long)ND_BLOCK_MONITOR << 56 | 19ULL << 51 |
+                               (fault == STORE_NOT_COUNTED ? 0 : 1);
+  int errors;
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+
+  queue_write(symbols, &count, 0x14, 0x000);
+  for (int r = 0; r < reads; r++) queue_write(symbols, &count, 0x15, 0);
+  for (long s = 4, next = 0; s < 500; s += 4) {
+    if (s >= 100 && next < count) {
+      nd_model_symbol(s, symbols[next++]);
+    } else {
+      symbol(s, 4, 0);
+    }
+  }
+
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 300);
+  for (int f = 0; f < reads - 1; f++) send_payload(ND_SYNC_CONTROL, stored, 301 + f);
+  send_payload(ND_SYNC_CONTROL, dropped, 300 + reads);
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 490);
+
+  errors = nd_model_finish();
+  printf("core readback store with fault '%s': %d errors, %ld checks\n", store_name[fault],
+         errors, nd_model_checks());
+  return errors;
+}
+
+/*
  * A token upset in core column 1 at crossing 590, with RESYNC_BOUND 4. The event
  * of the trigger at 600 carries a column-timeout token for column 1, the one at
  * 800 none. COLUMN_TIMEOUTS and COLUMN_RESYNCS are read at 1000 and must both
@@ -443,6 +486,14 @@ int main(void) {
     char what[96];
     snprintf(what, sizeof(what), "matrix readback fault '%s' must be reported", matrix_name[fault]);
     expect(run_matrix_order(fault) > 0, what);
+  }
+
+  expect(run_core_store(STORE_CLEAN) == 0,
+         "a read dropped and counted with its core's store full must pass");
+  for (int fault = STORE_NOT_COUNTED; fault < STORE_COUNT; fault++) {
+    char what[96];
+    snprintf(what, sizeof(what), "core store fault '%s' must be reported", store_name[fault]);
+    expect(run_core_store(fault) > 0, what);
   }
 
   expect(run_upset(UPSET_CLEAN) == 0, "a token upset with its tokens and counts must pass");
