@@ -22,8 +22,11 @@ seconds=$(awk -v start="$start" -v end="$EPOCHREALTIME" 'BEGIN { printf "%.1f", 
 
 if [[ $status -eq 0 ]] && grep -q 'TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; then
   verdict=PASS
-elif [[ $status -eq 124 || $status -eq 137 ]]; then
+elif [[ $status -eq 124 ]] || { [[ $status -eq 137 ]] && awk -v s="$seconds" -v l="$limit" 'BEGIN { exit !(s >= l) }'; }; then
   verdict="FAIL (time-out after ${limit} s)"
+elif [[ $status -eq 137 ]]; then
+  # Killed before its limit, by the out-of-memory killer or by hand
+  verdict="FAIL (killed after ${seconds} s)"
 elif [[ $status -ne 0 ]]; then
   verdict="FAIL (exit $status)"
 else
