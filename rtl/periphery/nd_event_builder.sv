@@ -130,6 +130,8 @@ module nd_event_builder
   logic send_record;
   logic send_end;
   logic starved;
+  logic same_wait;
+  logic timeout_due;
   logic send_timeout;
   logic finish_event;
   logic [RejectCountWidth-1:0] reject_count;
@@ -187,7 +189,22 @@ module nd_event_builder
 
   // Timeout on starved cycles after the close, never on stalled ones
   assign starved = building && stop_empty && tag_closed_i[tag_q] && !stall_o;
-  assign send_timeout = starved && (starve_q >= build_timeout_i) && push_ready;
+
+  // starve_q is the count of column_q and carries over only while the builder
+  // keeps waiting there, so a column reached in this cycle starts from 0. We
+  // read that wait from column_q's own flags instead of comparing stop_column,
+  // which keeps the priority scan one gate away from the timeout.
+  always_comb begin
+    same_wait = 1'b0;
+    for (int column = 0; column < NUM_COLUMNS; column++) begin
+      if (column_q == CoreColWidth'(column)) begin
+        same_wait = !eoc_valid_i[column] && enabled[column] && !blocked[column];
+      end
+    end
+  end
+
+  assign timeout_due = (build_timeout_i == '0) || (same_wait && (starve_q >= build_timeout_i));
+  assign send_timeout = starved && timeout_due && push_ready;
 
   assign send_end = ((building && !any_stop) || (state_q == StateEnd)) && push_ready;
   assign reject_count = entries_i[tag_q].reject_count;
@@ -241,9 +258,11 @@ module nd_event_builder
           state_d = StateEnd;
         end
 
-        // Starved cycles count at one column only, and only while it stays empty
-        if (!stop_empty || (stop_column != column_q) || send_timeout) begin
+        // Starved cycles of one wait
+        if (!stop_empty || send_timeout) begin
           starve_d = '0;
+        end else if (!same_wait) begin
+          starve_d = StarveWidth'(starved);
         end else if (starved && (starve_q != '1)) begin
           starve_d = starve_q + 1'b1;
         end
@@ -429,6 +448,9 @@ module nd_event_builder
       !(building && any_stop && !stop_record && !stop_empty && ((stop & blocked) == '0) && ((stop & enabled & ~skipping) != '0)),
       clk_i, rst_ni)
   `ND_ASSERT(timeout_after_close_a, send_timeout |-> tag_closed_i[tag_q], clk_i, rst_ni)
+  `ND_ASSERT(same_wait_at_stop_a,
+             (building && same_wait) |-> (stop_empty && (stop_column == column_q)), clk_i, rst_ni)
+  `ND_ASSERT(starve_only_in_event_a, (starve_q != '0) |-> building, clk_i, rst_ni)
   `ND_ASSERT_HANDSHAKE(output_handshake_a, out_valid_o, out_ready_i, out_item_o, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(output_known_a, {out_valid_o, eoc_pop_o, emit_o, release_o, marker_take_o,
                                     resync_req_o}, clk_i, rst_ni)
