@@ -185,6 +185,18 @@ module tb_event_builder;
   int timeout_snapshot[$][NumColumns];
   longint timeout_cycle[$];
 
+  // Directed wait, counted as the specification counts it
+  bit directed_on;
+  bit directed_building;
+  bit directed_marker_sent;
+  int directed_tag;
+  int directed_column;
+  int directed_waited;
+  int directed_count;
+  bit directed_passed[NumColumns];
+  int directed_due_column[$];
+  longint directed_due_cycle[$];
+
   // Resync service
   int resync_state;
   longint resync_sample_at;
@@ -425,6 +437,28 @@ module tb_event_builder;
         decided = timeout_cycle[0];
         void'(timeout_snapshot.pop_front());
         void'(timeout_cycle.pop_front());
+        if (directed_on) begin
+          bit due;
+          string due_text;
+          due = (directed_due_cycle.size() != 0);
+          due_text = "none";
+          if (due) begin
+            due_text =
+                $sformatf("column %0d in cycle %0d", directed_due_column[0], directed_due_cycle[0]);
+          end
+          check(due && directed_due_column[0] == column && directed_due_cycle[0] == decided,
+                $sformatf(
+                "tag %0d column %0d timed out in cycle %0d, due %s",
+                event_tag,
+                column,
+                decided,
+                due_text
+                ));
+          if (due) begin
+            void'(directed_due_column.pop_front());
+            void'(directed_due_cycle.pop_front());
+          end
+        end
         check(starved >= int'(build_timeout) - 1 && starved <= int'(build_timeout) + 3, $sformatf(
               "tag %0d column %0d timed out after %0d starved cycles, limit %0d",
               event_tag,
@@ -567,6 +601,58 @@ module tb_event_builder;
       end
       for (int column = lowest_current; column < NumColumns; column++) starve_count[column] = 0;
 
+      // Directed wait
+      // Columns are passed in order as their done markers reach the head, and
+      // the builder waits on the first column with nothing. The count starts
+      // at 0 at a column just reached and counts that cycle too. The token is
+      // due in the counted cycle after build_timeout counted ones.
+      if (directed_building) begin
+        int waited;
+        waited = NumColumns;
+        for (int column = 0; column < NumColumns; column++) begin
+          if (directed_passed[column]) continue;
+          if (eoc_valid[column] && eoc_item[column].kind == ItemDone
+              && int'(eoc_item[column].tag) == directed_tag) begin
+            check(eoc_pop[column], $sformatf(
+                  "tag %0d column %0d: done marker at the head not taken", directed_tag, column));
+            directed_passed[column] = 1'b1;
+            continue;
+          end
+          waited = column;
+          break;
+        end
+        if (waited != directed_waited) begin
+          directed_waited = waited;
+          directed_count  = 0;
+        end
+        if (waited == NumColumns) begin
+          directed_building = 1'b0;
+        end else if (eoc_valid[waited]) begin
+          directed_count = 0;
+        end else if (tag_closed[directed_tag] && !(out_valid && !out_ready)) begin
+          if (directed_count >= int'(build_timeout)) begin
+            directed_due_column.push_back(waited);
+            directed_due_cycle.push_back(cycle);
+            directed_passed[waited] = 1'b1;
+          end else begin
+            directed_count++;
+          end
+        end
+
+        // Done marker into the cycle in which the column's token is due
+        if (waited == directed_column && directed_count == int'(build_timeout)
+            && !directed_marker_sent) begin
+          nd_chain_item_t item;
+          item = source[waited].pop_front();
+          void'(source_ready[waited].pop_front());
+          check(item.kind == ItemDone && int'(item.tag) == directed_tag, "directed column queue");
+          eoc[waited].push_back(item);
+          done_delivered_at[waited][directed_tag] = cycle;
+          withhold_until[waited] = 0;
+          directed_marker_sent = 1'b1;
+        end
+      end
+
       // Output
       if (out_valid && out_ready) check_output(out_item);
       hits_out_sum += hits_out;
@@ -579,6 +665,7 @@ module tb_event_builder;
         table_emitted[emit_tag] = 1'b1;
         last_emitted_seq = table_seq[emit_tag];
         building_tag = int'(emit_tag);
+        if (directed_on && int'(emit_tag) == directed_tag) directed_building = 1'b1;
         for (int column = 0; column < NumColumns; column++) starve_count[column] = 0;
       end
       if (marker_take) begin
@@ -764,6 +851,48 @@ module tb_event_builder;
     case_name = name;
   endtask
 
+  // One event whose column gets its done marker in the cycle its token is
+  // due, followed by an empty column that must get its own full wait
+  task automatic due_marker(input int timeout, input int column);
+    int tag;
+    start_case($sformatf("due_marker_%0d", timeout));
+    build_timeout = 16'(timeout);
+    record_profile = ProfileEmpty;
+    ready_percent = 100;
+    deliver_percent = 100;
+    deliver_delay_max = 2;
+    trigger_per_mille = 0;
+    reject_per_mille = 0;
+    repeat (4) @(negedge clk);
+
+    tag = next_seq % Tags;
+    directed_tag = tag;
+    directed_column = column;
+    directed_waited = -1;
+    directed_count = 0;
+    directed_marker_sent = 1'b0;
+    directed_due_column.delete();
+    directed_due_cycle.delete();
+    for (int index = 0; index < NumColumns; index++) directed_passed[index] = 1'b0;
+    withhold_until[column] = cycle + 1000000;
+    withhold_until[column+1] = cycle + 4 * timeout + 400;
+    directed_on = 1'b1;
+    accept_trigger();
+    drain();
+
+    check(directed_marker_sent, $sformatf("column %0d never reached its due cycle", column));
+    check(!timed_out[column][tag], $sformatf(
+          "column %0d timed out though its done marker came in its due cycle", column));
+    check(timed_out[column+1][tag], $sformatf("empty column %0d did not time out", column + 1));
+    check(directed_due_cycle.size() == 0, $sformatf(
+          "%0d timeouts due but not written", directed_due_cycle.size()));
+    check(case_timeouts == 1, $sformatf("%0d timeouts, expected 1", case_timeouts));
+    directed_on = 1'b0;
+    directed_building = 1'b0;
+    withhold_until[column] = 0;
+    withhold_until[column+1] = 0;
+  endtask
+
   initial begin
     int  column;
     int  probe;
@@ -797,6 +926,8 @@ module tb_event_builder;
     last_header_cycle = -1;
     resync_state = 0;
     stall_left = 0;
+    directed_on = 1'b0;
+    directed_building = 1'b0;
     for (int tag = 0; tag < Tags; tag++) begin
       table_valid[tag] = 1'b0;
       table_closed[tag] = 1'b0;
@@ -919,6 +1050,10 @@ module tb_event_builder;
     check(resync_requests[12] == probe + 2, "enable gave no resync");
     drain();
     check(case_timeouts == 0, "timeouts in the disable case");
+
+    // Done markers in the cycle the timeout is due
+    due_marker(40, 10);
+    due_marker(1, 0);
 
     // Realistic load, no backpressure: builder cycles per event
     start_case("load");
