@@ -591,14 +591,30 @@ Column timeout and resync
 The event builder takes events in trigger order and hands over an event's
 header as soon as its trigger is accepted, before the tag closes. It reads
 the columns of an event in order 0 to 49, skipping disabled columns. It waits for each column's
-done marker for the tag. If it waits on a column that has nothing for it for
-``BUILD_TIMEOUT`` cycles, counting only cycles after the tag has closed in
-which the builder is not stalled from downstream, it gives up on that column:
-it writes a column-timeout token into the event at that point, counts
-``COLUMN_TIMEOUTS`` and goes on with the next column. The column's records
-for that tag that arrive later are discarded and counted in
-``LATE_DISCARDS``. The table entry of the tag is held until the late done
-marker has been discarded.
+done marker for the tag.
+
+While the column the builder has reached holds nothing, the builder counts
+the cycles of that wait in which the tag has closed and the builder is not
+stalled from downstream. The count starts at 0 in the cycle the builder
+reaches the column, and that cycle is counted too. An item at the head of the
+column ends the wait, and so does a mark for resync of the column, so a later
+wait on it starts again at 0. In the first counted cycle after
+``BUILD_TIMEOUT`` counted ones, the builder gives up on the column: it writes
+a column-timeout token into the event at that point, counts
+``COLUMN_TIMEOUTS`` and goes on with the next column. The token needs room in
+the builder's output queue, which always has room after one counted cycle, so
+only with ``BUILD_TIMEOUT`` at 0 can it come a counted cycle later.
+
+A done marker that reaches the head of the column in the cycle its token
+would be due is still taken on time. For example, with ``BUILD_TIMEOUT`` at
+4095, column 11 counts 4095 cycles and its done marker arrives in the next
+one. The builder passes column 11 in that cycle, and if column 12 is empty,
+that cycle is the first counted one of column 12, whose token comes in its
+4096th counted cycle.
+
+After a token, the column's records for that tag that arrive later are
+discarded and counted in ``LATE_DISCARDS``. The table entry of the tag is
+held until the late done marker has been discarded.
 
 A column that owes late done markers for longer than ``RESYNC_BOUND`` x 64
 cycles is resynchronized, and so is a column that is disabled or enabled. The
