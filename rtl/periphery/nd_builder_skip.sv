@@ -40,14 +40,12 @@ module nd_builder_skip
     output logic [NUM_COLUMNS-1:0] bound_hit_o
 );
 
-  localparam int unsigned TickWidth = 6;
-  localparam int unsigned OweWidth = 16;
+  localparam int unsigned StepWidth = 6;
+  localparam int unsigned OwedWidth = ResyncBoundWidth + StepWidth;
 
   logic [NUM_COLUMNS-1:0][SkipWidth-1:0] skip_d, skip_q;
   logic [NUM_COLUMNS-1:0][TagWidth-1:0] oldest_d, oldest_q;
-  logic [NUM_COLUMNS-1:0][OweWidth-1:0] owed_d, owed_q;
-  logic [TickWidth-1:0] tick_q;
-  logic tick;
+  logic [NUM_COLUMNS-1:0][OwedWidth-1:0] owed_d, owed_q;
 
   logic [NUM_COLUMNS-1:0] candidate;
   logic [NUM_COLUMNS-1:0] chosen;
@@ -66,17 +64,6 @@ module nd_builder_skip
     end
     return hits;
   endfunction
-
-  // Owed-time prescaler, one tick every 64 cycles
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tick_q <= '0;
-    end else begin
-      tick_q <= tick_q + 1'b1;
-    end
-  end
-
-  assign tick = (tick_q == '1);
 
   // Discard arbitration, lowest column first
   for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_candidate
@@ -130,13 +117,13 @@ module nd_builder_skip
         oldest_d[column] = oldest_q[column] + 1'b1;
       end
 
-      // Owed time runs while the column owes a late done marker, and only a
-      // done marker taken on time ends it. A column that lost a token can
-      // deliver every marker late and never owe one for long, so a late
-      // marker must not restart the count.
+      // Owed time counts every cycle in which the column owes a late done
+      // marker, and only a done marker taken on time ends it. A column that
+      // lost a token can deliver every marker late and never owe one for long,
+      // so a late marker must not restart the count.
       if (ontime_done_i[column]) begin
         owed_d[column] = '0;
-      end else if ((skip_q[column] != '0) && tick && (owed_q[column] != '1)) begin
+      end else if ((skip_q[column] != '0) && (owed_q[column] != '1)) begin
         owed_d[column] = owed_q[column] + 1'b1;
       end
 
@@ -164,7 +151,8 @@ module nd_builder_skip
   assign late_discard_o = late_discard_q;
 
   for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_bound
-    assign bound_hit_o[column] = skipping_o[column] && (owed_q[column] > resync_bound_i);
+    assign bound_hit_o[column] = skipping_o[column]
+        && (owed_q[column][OwedWidth-1:StepWidth] > resync_bound_i);
   end
 
   // Held range of the column being resynced
