@@ -22,7 +22,7 @@ module nd_timeout_check
 );
 
   localparam int unsigned CycleWidth = 24;
-  localparam int unsigned ResyncStepWidth = 6;
+  localparam int unsigned StepCycles = 64;
 
   // Counted cycles at the column the builder waits on
   // A cycle counts when the tag has closed, the column has nothing for the
@@ -54,23 +54,11 @@ module nd_timeout_check
   `ND_ASSERT(column_timeout_bound_a, waited_q <= CycleWidth'(build_timeout_i) + CycleWidth'(2),
              clk_i, rst_ni)
 
-  // Owed time of each column, in steps of 64 cycles
-  // A step counts at each 64-cycle boundary, free-running from reset, at
-  // which the column owes a late done marker. A late done marker leaves the
-  // count alone, so only a done marker taken on time or a resync clears it.
-  logic [ResyncStepWidth-1:0] step_phase_q;
-  logic step;
+  // Owed cycles of each column
+  // Every cycle in which the column owes a late done marker counts. A late
+  // done marker leaves the count alone, so only a done marker taken on time
+  // or a resync clears it.
   logic [NUM_COLUMNS-1:0][CycleWidth-1:0] owed_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_phase_q <= '0;
-    end else begin
-      step_phase_q <= step_phase_q + 1'b1;
-    end
-  end
-
-  assign step = (step_phase_q == '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -79,7 +67,7 @@ module nd_timeout_check
       for (int column = 0; column < int'(NUM_COLUMNS); column++) begin
         if (ontime_done_i[column] || (apply_i && (apply_column_i == CoreColWidth'(column)))) begin
           owed_q[column] <= '0;
-        end else if (owing_i[column] && step && (owed_q[column] != '1)) begin
+        end else if (owing_i[column] && (owed_q[column] != '1)) begin
           owed_q[column] <= owed_q[column] + 1'b1;
         end
       end
@@ -87,10 +75,13 @@ module nd_timeout_check
   end
 
   for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_column
-    `ND_ASSERT(resync_not_late_a, (resync_bound_i == '1) || bound_hit_i[column] || !owing_i[column]
-               || (owed_q[column] <= CycleWidth'(resync_bound_i)), clk_i, rst_ni)
-    `ND_ASSERT(resync_not_early_a, !bound_hit_i[column]
-               || (owed_q[column] > CycleWidth'(resync_bound_i)), clk_i, rst_ni)
+    `ND_ASSERT(resync_not_late_a,
+               (resync_bound_i == '1) || bound_hit_i[column] || !owing_i[column]
+               || (owed_q[column] <= (CycleWidth'(resync_bound_i) + 1'b1) * StepCycles),
+               clk_i, rst_ni)
+    `ND_ASSERT(resync_not_early_a,
+               !bound_hit_i[column] || (owed_q[column] > CycleWidth'(resync_bound_i) * StepCycles),
+               clk_i, rst_ni)
   end
 
 endmodule
