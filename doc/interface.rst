@@ -290,6 +290,7 @@ Addr  Name               Access Reset      Fields
                                            timeout
 0x08  RESYNC_BOUND       RW     1024       [15:0] units of 64 cycles a column may
                                            owe a done marker before a resync
+                                           (65535: never)
 0x09  COL_ENABLE_0       RW     0xFFFF     columns 15:0
 0x0A  COL_ENABLE_1       RW     0xFFFF     columns 31:16
 0x0B  COL_ENABLE_2       RW     0xFFFF     columns 47:32
@@ -677,7 +678,9 @@ passes ``RESYNC_BOUND`` x 64 cycles. The owed time is kept in steps of 64
 owed cycles, so the mark comes at most 64 owed cycles after that point. While
 the column owes without a break this is at most 64 cycles of wall time, and
 when it owes only now and then the mark comes correspondingly later. The
-resync is then applied within three crossings.
+resync is then applied within three crossings. A ``RESYNC_BOUND`` of 65535
+turns the bound off, because the owed count saturates just below it, so such
+a column is never marked.
 
 Resyncs are applied one column at a time, lowest column first, and each one
 takes two crossings, so the k-th of several columns marked together is
