@@ -1,4 +1,4 @@
-// Formal harness of nd_builder_skip: the owed time behind the second bound
+// Formal harness of nd_builder_skip: the resync mark in owed cycles
 
 `include "nd_assert.svh"
 
@@ -23,9 +23,10 @@ module formal_builder_skip
 
   localparam int unsigned SkipWidth = TagWidth + 1;
   localparam int unsigned StepCycles = 64;
-  localparam int unsigned PhaseWidth = $clog2(StepCycles);
-  localparam int unsigned StepsWidth = ResyncBoundWidth;
-  localparam int unsigned OwedWidth = ResyncBoundWidth + PhaseWidth + 2;
+  localparam int unsigned StepWidth = $clog2(StepCycles);
+  localparam int unsigned UnitOwedWidth = ResyncBoundWidth + StepWidth;
+  localparam int unsigned UnitOwedMax = (1 << UnitOwedWidth) - 1;
+  localparam int unsigned OwedWidth = UnitOwedWidth + 2;
 
   logic [NUM_COLUMNS-1:0] skipping;
   logic [NUM_COLUMNS-1:0] discard_pop;
@@ -85,74 +86,47 @@ module formal_builder_skip
   ontime_not_skipping_m :
   assume property (@(posedge clk_i) (ontime_done_i & skipping) == '0);
 
-  // Owed time of each column
-  // Owed cycles are every cycle in which the column owes a late done marker.
-  // Owed steps count the 64-cycle boundaries, free-running from reset, at
-  // which it owes one. Both restart only at a done marker taken on time or a
-  // resync of the column.
-  logic [PhaseWidth-1:0] phase_q;
-  logic step;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_q <= '0;
-    end else begin
-      phase_q <= phase_q + 1'b1;
-    end
-  end
-
-  assign step = (phase_q == '1);
-
+  // Owed cycles of each column
+  // Every cycle in which the column owes a late done marker counts, and only
+  // a done marker taken on time or a resync of the column restarts the count.
+  // Our count is two bits wider than the unit's, so it passes the mark at the
+  // largest bound before it saturates.
   for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_column
     logic cleared;
     logic [OwedWidth-1:0] owed_cycles_q;
-    logic [StepsWidth-1:0] owed_steps_q;
+    logic [OwedWidth-1:0] mark_after;
+    logic [OwedWidth-1:0] mark_by;
 
     assign cleared = ontime_done_i[column]
         || (apply_i && (apply_column_i == CoreColWidth'(column)));
+    assign mark_after = OwedWidth'(bound_q) * StepCycles;
+    assign mark_by = (OwedWidth'(bound_q) + 1'b1) * StepCycles;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         owed_cycles_q <= '0;
-        owed_steps_q  <= '0;
       end else if (cleared) begin
         owed_cycles_q <= '0;
-        owed_steps_q  <= '0;
-      end else if (skipping[column]) begin
-        if (owed_cycles_q != '1) begin
-          owed_cycles_q <= owed_cycles_q + 1'b1;
-        end
-        if (step && (owed_steps_q != '1)) begin
-          owed_steps_q <= owed_steps_q + 1'b1;
-        end
+      end else if (skipping[column] && (owed_cycles_q != '1)) begin
+        owed_cycles_q <= owed_cycles_q + 1'b1;
       end
     end
 
-    // The mark in owed steps, at the maximum bound never
-    mark_not_early_a :
-    assert property (@(posedge clk_i) !rst_ni || !bound_hit[column] || (owed_steps_q > bound_q));
-    mark_not_late_a :
-    assert property (@(posedge clk_i) !rst_ni || !skipping[column] || (bound_q == '1)
-        || (owed_steps_q <= bound_q) || bound_hit[column]);
-
-    // The mark in owed cycles, as the second bound is written. The unit
-    // samples the owing state at the boundaries only, so a column that owes
-    // now and then can be marked early or late (known failing).
-`ifdef OWED_CYCLES
+    // The mark in owed cycles
+    // At the largest bound the unit's count saturates one cycle short of the
+    // mark, so a column is never marked there.
     mark_after_bound_a :
     assert property (@(posedge clk_i) !rst_ni || !bound_hit[column]
-        || (owed_cycles_q > (OwedWidth'(bound_q) * StepCycles)));
+        || (owed_cycles_q > mark_after));
     mark_within_step_a :
     assert property (@(posedge clk_i) !rst_ni || !skipping[column] || (bound_q == '1)
-        || (owed_cycles_q <= ((OwedWidth'(bound_q) + 1'b1) * StepCycles)) || bound_hit[column]);
-`endif
+        || (owed_cycles_q < mark_by) || bound_hit[column]);
 
     // Strengthening for induction
-    owed_steps_match_a :
-    assert property (@(posedge clk_i) !rst_ni || (owed_steps_q == dut.owed_q[column]));
+    owed_cycles_match_a :
+    assert property (@(posedge clk_i) !rst_ni
+        || (OwedWidth'(dut.owed_q[column]) == ((owed_cycles_q > OwedWidth'(UnitOwedMax))
+            ? OwedWidth'(UnitOwedMax) : owed_cycles_q)));
   end
-
-  phase_match_a :
-  assert property (@(posedge clk_i) !rst_ni || (phase_q == dut.tick_q));
 
 endmodule
