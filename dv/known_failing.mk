@@ -13,10 +13,7 @@ KNOWN_FAILING_VERILATOR :=
 # event_builder_wait_exact: when the builder moves to a new column, its
 # timeout decision in that first cycle still uses the previous column's count,
 # and that cycle is not counted for the new column
-# builder_skip_cycles: the owed time of a column is counted only at the
-# 64-cycle boundaries at which it owes, not in owed cycles, so a column that
-# owes now and then is marked for resync early or late
-KNOWN_FAILING_FORMAL := event_builder_wait_exact builder_skip_cycles
+KNOWN_FAILING_FORMAL := event_builder_wait_exact
 
 # Mutants that survive their test or run it past its limit
 # (dv/mutants/mutants.tsv). Each needs a new test or an equivalence proof, and
