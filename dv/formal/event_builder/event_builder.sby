@@ -11,8 +11,8 @@ timeout: mode prove
 timeout: depth 2
 wait: mode prove
 wait: depth 2
-wait_exact: mode bmc
-wait_exact: depth 8
+wait_exact: mode prove
+wait_exact: depth 2
 
 [engines]
 smtbmc yices
@@ -21,7 +21,7 @@ smtbmc yices
 order: read_slang -D SYNTHESIS -D ORDER_INDUCTION -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
 timeout: read_slang -D SYNTHESIS -D LIVENESS -D ORDER_INDUCTION -G TIMEOUT_WIDTH=16 -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
 wait: read_slang -D SYNTHESIS -D COLUMN_WAIT -G TIMEOUT_WIDTH=16 -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
-wait_exact: read_slang -D SYNTHESIS -D COLUMN_WAIT -D WAIT_EXACT -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
+wait_exact: read_slang -D SYNTHESIS -D COLUMN_WAIT -D WAIT_EXACT -G TIMEOUT_WIDTH=16 -I rtl/pkg -f formal_event_builder.f --top formal_event_builder
 prep -top formal_event_builder
 
 [files]

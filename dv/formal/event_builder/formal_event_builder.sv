@@ -555,8 +555,7 @@ module formal_event_builder
   assert property (@(posedge clk_i) !rst_ni || !waiting
       || (waited_before <= (WaitCountWidth'(timeout_q) + WaitCountWidth'(1))));
 
-  // The exact due cycle, which the builder misses when it has just moved to
-  // a new column (known failing)
+  // The exact due cycle
 `ifdef WAIT_EXACT
   timeout_not_early_a :
   assert property (@(posedge clk_i) !rst_ni || !timeout_sent
@@ -567,13 +566,11 @@ module formal_event_builder
 `endif
 
   // Strengthening for induction
-  // The builder's own count misses the first cycle at a column it has just
-  // moved to, so ours may be one ahead. Nothing is pushed while it waits, so
-  // after one counted cycle the output queue has room.
+  // Nothing is pushed while the builder waits, so after one counted cycle the
+  // output queue has room.
   wait_count_a :
   assert property (@(posedge clk_i) !rst_ni || !wait_active_q
-      || ((dut.column_q == wait_column_q) && ((waited_q == WaitCountWidth'(dut.starve_q))
-          || (waited_q == (WaitCountWidth'(dut.starve_q) + 1'b1)))));
+      || ((dut.column_q == wait_column_q) && (waited_q == WaitCountWidth'(dut.starve_q))));
   wait_fresh_a :
   assert property (@(posedge clk_i) !rst_ni || !dut.building || wait_active_q
       || (dut.starve_q == '0));
