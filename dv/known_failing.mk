@@ -10,10 +10,7 @@ KNOWN_FAILING := top_token_upset
 KNOWN_FAILING_VERILATOR :=
 
 # Formal tasks that end with a counterexample on the design as it stands
-# event_builder_wait_exact: when the builder moves to a new column, its
-# timeout decision in that first cycle still uses the previous column's count,
-# and that cycle is not counted for the new column
-KNOWN_FAILING_FORMAL := event_builder_wait_exact
+KNOWN_FAILING_FORMAL :=
 
 # Mutants that survive their test or run it past its limit
 # (dv/mutants/mutants.tsv). Each needs a new test or an equivalence proof, and
