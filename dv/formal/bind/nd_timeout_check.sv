@@ -26,9 +26,9 @@ module nd_timeout_check
 
   // Counted cycles at the column the builder waits on
   // A cycle counts when the tag has closed, the column has nothing for the
-  // builder and the output is not stalled. The timeout item goes out at the
-  // latest in the cycle after the bound, one later when the output queue was
-  // full in that cycle.
+  // builder and the output is not stalled. The timeout item goes out in the
+  // counted cycle after the bound. Only with a bound of 0 can the output queue
+  // be full then, which delays the item by one counted cycle.
   logic [CycleWidth-1:0] waited_q;
   logic [CoreColWidth-1:0] wait_column_q;
   logic waiting_q;
@@ -51,8 +51,11 @@ module nd_timeout_check
     end
   end
 
-  `ND_ASSERT(column_timeout_bound_a, waited_q <= CycleWidth'(build_timeout_i) + CycleWidth'(2),
-             clk_i, rst_ni)
+  logic [CycleWidth-1:0] wait_limit;
+
+  assign wait_limit = (build_timeout_i == '0) ? CycleWidth'(1) : CycleWidth'(build_timeout_i);
+
+  `ND_ASSERT(column_timeout_bound_a, waited_q <= wait_limit, clk_i, rst_ni)
 
   // Owed cycles of each column
   // Every cycle in which the column owes a late done marker counts. A late
@@ -77,7 +80,7 @@ module nd_timeout_check
   for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_column
     `ND_ASSERT(resync_not_late_a,
                (resync_bound_i == '1) || bound_hit_i[column] || !owing_i[column]
-               || (owed_q[column] <= (CycleWidth'(resync_bound_i) + 1'b1) * StepCycles),
+               || (owed_q[column] < (CycleWidth'(resync_bound_i) + 1'b1) * StepCycles),
                clk_i, rst_ni)
     `ND_ASSERT(resync_not_early_a,
                !bound_hit_i[column] || (owed_q[column] > CycleWidth'(resync_bound_i) * StepCycles),

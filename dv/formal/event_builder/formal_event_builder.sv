@@ -551,9 +551,14 @@ module formal_event_builder
     end
   end
 
+  // With a timeout of 0 the first counted cycle may find the output queue
+  // full, so the item can come one counted cycle later.
+  logic [WaitCountWidth-1:0] wait_limit;
+
+  assign wait_limit = (timeout_q == '0) ? WaitCountWidth'(1) : WaitCountWidth'(timeout_q);
+
   timeout_bound_a :
-  assert property (@(posedge clk_i) !rst_ni || !waiting
-      || (waited_before <= (WaitCountWidth'(timeout_q) + WaitCountWidth'(1))));
+  assert property (@(posedge clk_i) !rst_ni || !waiting || (waited_before <= wait_limit));
 
   // The exact due cycle
 `ifdef WAIT_EXACT
