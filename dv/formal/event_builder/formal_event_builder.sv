@@ -551,12 +551,16 @@ module formal_event_builder
     end
   end
 
-  timeout_bound_a :
-  assert property (@(posedge clk_i) !rst_ni || !waiting
-      || (waited_before <= (WaitCountWidth'(timeout_q) + WaitCountWidth'(1))));
+  // With a timeout of 0 the first counted cycle may find the output queue
+  // full, so the item can come one counted cycle later.
+  logic [WaitCountWidth-1:0] wait_limit;
 
-  // The exact due cycle, which the builder misses when it has just moved to
-  // a new column (known failing)
+  assign wait_limit = (timeout_q == '0) ? WaitCountWidth'(1) : WaitCountWidth'(timeout_q);
+
+  timeout_bound_a :
+  assert property (@(posedge clk_i) !rst_ni || !waiting || (waited_before <= wait_limit));
+
+  // The exact due cycle
 `ifdef WAIT_EXACT
   timeout_not_early_a :
   assert property (@(posedge clk_i) !rst_ni || !timeout_sent
@@ -567,13 +571,11 @@ module formal_event_builder
 `endif
 
   // Strengthening for induction
-  // The builder's own count misses the first cycle at a column it has just
-  // moved to, so ours may be one ahead. Nothing is pushed while it waits, so
-  // after one counted cycle the output queue has room.
+  // Nothing is pushed while the builder waits, so after one counted cycle the
+  // output queue has room.
   wait_count_a :
   assert property (@(posedge clk_i) !rst_ni || !wait_active_q
-      || ((dut.column_q == wait_column_q) && ((waited_q == WaitCountWidth'(dut.starve_q))
-          || (waited_q == (WaitCountWidth'(dut.starve_q) + 1'b1)))));
+      || ((dut.column_q == wait_column_q) && (waited_q == WaitCountWidth'(dut.starve_q))));
   wait_fresh_a :
   assert property (@(posedge clk_i) !rst_ni || !dut.building || wait_active_q
       || (dut.starve_q == '0));
