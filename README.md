@@ -43,8 +43,10 @@ its line names another target.
 - Core gather by tag with pending slot updates, token-ordered column chains
   with a done marker for every tag, credited end-of-column buffers.
 - Event builder merging the columns per tag, with column timeouts, late
-  discards and column resync. A resync replays every closed tag from its
-  restart tag, a full table of 32 closed tags included.
+  discards and column resync. A column's timeout count starts in the cycle
+  the builder reaches it, and the owed time behind a resync counts every
+  cycle in which the column owes a late done marker. A resync replays every
+  closed tag from its restart tag, a full table of 32 closed tags included.
 - Tree-coded or raw 16-bit quarter-core maps, ToT on or off, run-time prefix
   table, compressed column and row addresses, modes sampled per event.
 - Streams of 1 to 255 events, each decodable on its own, on 1, 2 or 4
@@ -57,7 +59,9 @@ its line names another target.
   come from per-pixel registers.
 - Pixel configuration (trim, mask, injection enable and hit-OR enable)
   written to one pixel pair or to a pair in every row, read back through
-  service frames, with trim on `trim_o`.
+  service frames, with trim on `trim_o`. Each core keeps up to four pixel or
+  core counter readbacks waiting in read order, and a read that finds them
+  full is dropped and counted in `READBACK_DROPPED`.
 - Triplicated global registers with voting and refresh, per-core hit
   counters, 20 monitor counters.
 - The payload buffer (1,024 x 67 bits) is built from sixteen 128 x 64
@@ -86,9 +90,12 @@ Verification beyond the unit tests:
   timeouts, late discards and resyncs, and a resync with a full table of
   closed tags. A forced token loss is tested too, but that test is known
   failing (below).
-- Formal proofs (`make formal`) of slot ownership across the region buffers
-  and the core's gather engine, event builder tag order and column timeout,
-  and the FIFO, region buffer and trigger table. The three main properties
+- Formal proofs (`make formal`), all unbounded: slot ownership and per-tag
+  gathering across the region buffers and the core's gather engine (once per
+  tag, only its run's tags, none missed), event builder tag order, the exact
+  column timeout and the end-of-event bound, the resync mark in owed cycles,
+  and the FIFO, region buffer and trigger table with its occupancy count.
+  `make formal-long` repeats the gather proof on two regions. The three main properties
   also run as bound checkers inside every core, the periphery and the event
   builder in the reduced-size chip tests (`dv/formal/bind/`).
 - Hierarchical synthesis and timing of the full-size chip (`make synth`),
@@ -175,6 +182,13 @@ fan-out.
 | periphery | 1 | 57,851 | 12,495 | +4.0 | -23 | -46.6 | `make synth` |
 | whole chip, assembled | 1 | 86.7 M (14.5 M registers) | 11.88 mm2 | +294.1 | -556 (top level) | -20.8 | `make synth` |
 
+The table is from the RTL before the core's readback store and the event
+builder's timeout fixes. Rerun alone after them, the core block gave 37,603
+cells, 5,098 um2, +392.2 ps by the timer and +8.1 ps by the estimate, and the
+periphery (with the builder fixes, before the readback drop count) 59,681
+cells, 12,766 um2, +12.9 ps and -16 ps. The matrix, the top and the chip row
+were not rerun.
+
 The twelve-cycle broadcast exception reaches all 4,720 region registers of
 the core and nothing else, and the paths from the slot advances into the
 region state keep one cycle. The core's two clock gates are enabled by the
@@ -209,7 +223,7 @@ reported on a line of their own, and they do not fail the run.
   run uses square clusters.
 - Timing is met by the timer at every block and on the assembled chip, but
   the timer has no wires. Synthesis's own estimate with wires misses at the
-  matrix (-10 ps), the periphery (-23 ps, the event builder's path from the
+  matrix (-10 ps), the periphery (-23 ps, -16 ps after the builder fixes, the event builder's path from the
   end-of-column items to its output register, which crosses the chip twice in
   one cycle) and the top level (-556 ps, not traced to a path). Two rounds of
   RTL fixes were made. Hold is negative before layout in every block (ideal
@@ -223,9 +237,6 @@ reported on a line of their own, and they do not fail the run.
   `HITS_LOST` read exactly, and the model cannot tell whether the upset
   core's held slots overflowed before the resync freed them. The upset hits
   one fixed core and its holding flag only.
-- `top_matrix_read_same_core` fails. A second pixel or core counter read of a
-  core, sent while its first read waits, is never answered and is not counted
-  in `READBACK_DROPPED`, because a core holds one waiting readback.
 - `make coverage` is not part of `make ci`. A partial run (chip tests at
   16 x 16 and 32 x 32 with `cells` and `column`) gave 98.8 % of lines and
   97.9 % of branches, but 8 of 36 cover points and 4 of 121 covergroup bins
@@ -241,12 +252,18 @@ reported on a line of their own, and they do not fail the run.
   by `matrix_sums`'s time-0 check: the mutant turns a loop into about four
   billion steps, so the simulator exits only at its time limit, and the
   runner counts a failure the testbench reported before that limit.
-- The core gather proof's per-tag properties (once per tag, only its run's
-  tags, none missed) are bounded at depth 18 on one region, which does not
-  reach the reuse of a tag, and leave out resync, column disable and clock
-  gating. The event builder proofs are bounded (depths 14 and 20), the resync
-  bound is checked in simulation only, and the trigger table's occupancy
-  count is not proved (undecided after 600 s).
+- The gather proofs leave out resync, column disable and clock gating, and
+  the event builder proofs use two columns with resync off. Column disable
+  cannot be added to the gather proof alone, because without the resync that
+  follows an enable change a slot for a tag the core skipped stays matched.
+  The resync being applied within three crossings is not proved.
+- A pixel or core counter read of a core in a disabled column is neither
+  answered nor counted.
+- The model accepts an unanswered matrix read as dropped in its core's
+  readback store when four earlier reads of that core were answered after
+  it, because it cannot see the store. The delay from a core's crossing edge
+  to the `READBACK_DROPPED` count (16 cycles at most) comes from the column
+  and matrix unit tests, not from the chip.
 - `top_full_matrix`, the one full-size chip test in `make test`, takes about
   seven minutes and up to 12.5 GB, and starts from unknown values (X) rather
   than a random state. Each 384 x 16 chip test takes one to five minutes.
