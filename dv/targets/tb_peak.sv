@@ -13,7 +13,7 @@ module tb_peak
   always @(value_i) begin
     if (!$isunknown(value_i) && value_i > local_peak) begin
       local_peak = value_i;
-      if (local_peak > peak[KIND]) peak[KIND] = local_peak;
+      tb_peak_note(KIND, int'(local_peak));
     end
   end
 

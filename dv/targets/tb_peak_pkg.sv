@@ -10,6 +10,12 @@ package tb_peak_pkg;
     PeakKinds
   } peak_kind_e;
 
-  int unsigned peak[PeakKinds];
+  // The peaks are kept in C, because a block that Verilator builds on its own
+  // gets its own copy of every package variable
+  import "DPI-C" function void tb_peak_note(
+    input int kind,
+    input int value
+  );
+  import "DPI-C" function int tb_peak_value(input int kind);
 
 endpackage
