@@ -131,6 +131,9 @@ def parse_run(directory):
             raise Missing(f"{path} is missing (run cut off)")
 
     figures = {"result": open(result_path).read().strip(), "simulator": parse_simulator(directory)}
+    # Runs made before the seed file was written give only their stimulus seed
+    seed_path = os.path.join(directory, "seed")
+    figures["seed"] = open(seed_path).read().strip() if os.path.exists(seed_path) else None
     counters = {}
     histogram = {}
     progress = []
@@ -291,10 +294,10 @@ def main():
             run_rows.append([run, "", "", "", "failed, no figures"] + [""] * 12)
             continue
 
-        seed = f"{run_seed}"
+        seed = f"{figures['seed']} ({run_seed})" if figures["seed"] else f"({run_seed})"
         sim_name = SIMULATORS[simulator]
         markers, rejected = (int(value) for value in figures["markers"])
-        print(f"== {run} (scenario {scenario}, {sim_name}, stimulus seed {seed})")
+        print(f"== {run} (scenario {scenario}, {sim_name}, seed {seed})")
         print(f"   passed with {figures['checks']} model checks, {figures['events']} events, "
               f"{markers} markers for {rejected} rejected triggers, {figures['crossings']} crossings")
         print(f"   run time {figures['seconds'] / 60.0:.1f} min, peak memory {figures['memory_gb']:.1f} GB, "
@@ -339,11 +342,11 @@ def main():
         run_rows.append(row)
 
     # Tables for the README
-    lines = ["| Run | Figure | Value | Target | Outcome | Stimulus seed | Simulator | Measured by |",
+    lines = ["| Run | Figure | Value | Target | Outcome | Seed (stimulus) | Simulator | Measured by |",
              "| --- | --- | ---: | --- | --- | ---: | --- | --- |"]
     lines += ["| " + " | ".join(row) + " |" for row in target_rows]
     lines += ["",
-              "| Run | Scenario | Stimulus seed | Simulator | Result | Hits lost, chip | Hits lost, model "
+              "| Run | Scenario | Seed (stimulus) | Simulator | Result | Hits lost, chip | Hits lost, model "
               "(+unobservable) | Rejected | Latency median / 99 % / max (us) | Tree against raw | "
               "Peak table / EoC / core queue / payload | Crossings/s | Wall (min) | Memory (GB) | "
               "Model checks | Events | Measured by |",
