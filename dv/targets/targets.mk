@@ -9,9 +9,15 @@
 # fails on a run that did not pass, a figure it cannot read or a missed
 # target. make target-run/NAME runs one. TARGET_LOCK names a lock file that
 # every run waits for, so that large runs never overlap on a shared machine.
+#
+# TARGET_SIM=verilator runs the same testbench as a Verilator build with the
+# core and the column as hierarchical blocks, into a results folder of its
+# own, and the report names the simulator of every figure.
 
-TARGET_RESULTS := $(BUILD_DIR)/targets
+TARGET_SIM ?= main
+TARGET_RESULTS := $(BUILD_DIR)/targets$(if $(filter verilator,$(TARGET_SIM)),-verilator)
 TARGET_THREADS ?= 1
+TARGET_VERILATOR_THREADS ?= 4
 TARGET_TIMEOUT ?= 14400
 TARGET_LOCK ?=
 TARGET_C = dv/tb/nd_stim.c dv/tb/tb_dpi.c dv/targets/tb_wall.c dv/targets/tb_peak.c $(sort $(wildcard dv/model/*.c))
@@ -51,6 +57,12 @@ $(eval $(call target_run,square_proxy_1,target_square_proxy,384x48,1))
 $(eval $(call target_run,small,target_small,64x64,1))
 $(eval $(call target_run,square_small,target_square_small,64x64,1))
 
+# Stimulus seed that the main simulator draws for run seed 1, at every size. A
+# Verilator run of seed 1 is given the same, so that both see the same hits and
+# triggers. The lanes' pull jitter still comes from each simulator's own
+# generator, so latency figures differ a little between the two.
+target_stim_seed_1 := 928145094
+
 TR ?= $(TARGET_FULL)
 TARGET_RUN_TARGETS := $(addprefix target-run/,$(TARGET_ALL))
 .PHONY: targets targets-report $(TARGET_RUN_TARGETS)
@@ -62,11 +74,35 @@ targets:
 targets-report:
 	@python3 dv/targets/report.py $(TARGET_RESULTS) $(TR)
 
+ifeq ($(TARGET_SIM),verilator)
+TARGET_VERILATOR_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/* dv/model/*.[ch] \
+  dv/top/chip/*.f dv/targets/*.f dv/targets/*.sv dv/targets/*.c dv/targets/hier.vlt) dv/targets/verilator_build.sh
+target_binary = $(TARGET_RESULTS)/build/$(1)/Vtb
+
+$(TARGET_RESULTS)/build/%/Vtb: $(TARGET_VERILATOR_SOURCES)
+	@if [ ! -f dv/targets/tb_$*.f ]; then echo "no target testbench list for size $*"; exit 1; fi
+	@dv/targets/verilator_build.sh $(TARGET_RESULTS)/build/$* dv/targets/tb_$*.f $(TARGET_VERILATOR_THREADS) $(TARGET_C)
+
+target_command = stdbuf -oL $(call target_binary,$(target_$(1)_SIZE)) +verilator+rand+reset+2 +verilator+seed+$(target_$(1)_SEED) \
+  $(if $(target_stim_seed_$(target_$(1)_SEED)),+stim_seed=$(target_stim_seed_$(target_$(1)_SEED))) \
+  +scenario=dv/tests/cases/$(target_$(1)_SCENARIO).cfg +run_dir=$(TARGET_RESULTS)/$(1)
+target_needs = $(call target_binary,$(target_$(1)_SIZE))
+else ifeq ($(TARGET_SIM),main)
+target_command = $(call sim_command,tb_top,dv/targets/tb_$(target_$(1)_SIZE).f,$(TARGET_C),$(target_$(1)_SEED),,\
+  +scenario=dv/tests/cases/$(target_$(1)_SCENARIO).cfg +run_dir=$(TARGET_RESULTS)/$(1) \
+  $(call sim_threads_option,$(TARGET_THREADS)))
+target_needs =
+else
+$(error TARGET_SIM is main or verilator, not $(TARGET_SIM))
+endif
+
+$(foreach run,$(TARGET_ALL),$(eval target-run/$(run): $(call target_needs,$(run))))
+
 $(TARGET_RUN_TARGETS): target-run/%:
 	@mkdir -p $(TARGET_RESULTS)
-	@dv/mk/run_one.sh $(TARGET_RESULTS)/$* $(TARGET_TIMEOUT) "target $* seed $(target_$*_SEED)" -- \
+	@dv/mk/run_one.sh $(TARGET_RESULTS)/$* $(TARGET_TIMEOUT) "target $* seed $(target_$*_SEED), $(TARGET_SIM) simulator" -- \
 	  $(if $(TARGET_LOCK),flock $(TARGET_LOCK)) /usr/bin/time -v -o $(TARGET_RESULTS)/$*.time \
-	  $(call sim_command,tb_top,dv/targets/tb_$(target_$*_SIZE).f,$(TARGET_C),$(target_$*_SEED),,\
-	  +scenario=dv/tests/cases/$(target_$*_SCENARIO).cfg +run_dir=$(TARGET_RESULTS)/$* \
-	  $(call sim_threads_option,$(TARGET_THREADS)))
+	  $(call target_command,$*)
 	@mv $(TARGET_RESULTS)/$*.time $(TARGET_RESULTS)/$*/time.log 2> /dev/null || true
+	@echo "$(TARGET_SIM)" > $(TARGET_RESULTS)/$*/simulator
+	@echo "$(target_$*_SEED)" > $(TARGET_RESULTS)/$*/seed

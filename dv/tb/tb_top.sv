@@ -320,6 +320,15 @@ module tb_top;
       errors++;
     end
   end
+`elsif TB_HIER_BLOCKS
+  // The core is built as a block of its own, and its token register cannot be reached from here
+  initial begin : token_upset_refused
+    wait (started);
+    if (nd_stim_value("token_upset") >= 0) begin
+      $error("tb: token_upset needs the core's token register, which a hierarchical build hides");
+      errors++;
+    end
+  end
 `elsif TB_STANDIN
 `else
   initial begin : token_upset
