@@ -12,12 +12,16 @@
 #
 # TARGET_SIM=verilator runs the same testbench as a Verilator build with the
 # core and the column as hierarchical blocks, into a results folder of its
-# own, and the report names the simulator of every figure.
+# own, and the report names the simulator of every figure. It has been built
+# and run at 384 x 48 only. At 384 x 400 its first pass, which still reads the
+# whole matrix, passed 5 GB within a minute.
 
 TARGET_SIM ?= main
 TARGET_RESULTS := $(BUILD_DIR)/targets$(if $(filter verilator,$(TARGET_SIM)),-verilator)
 TARGET_THREADS ?= 1
-TARGET_VERILATOR_THREADS ?= 4
+# Verilator's threads spin while they wait on each other, and on a loaded
+# machine a four-thread build ran slower than one thread
+TARGET_VERILATOR_THREADS ?= 1
 TARGET_TIMEOUT ?= 14400
 TARGET_LOCK ?=
 TARGET_C = dv/tb/nd_stim.c dv/tb/tb_dpi.c dv/targets/tb_wall.c dv/targets/tb_peak.c $(sort $(wildcard dv/model/*.c))
