@@ -14,7 +14,9 @@
 # core and the column as hierarchical blocks, into a results folder of its
 # own, and the report names the simulator of every figure. It has been built
 # and run at 384 x 48 only. At 384 x 400 its first pass, which still reads the
-# whole matrix, passed 5 GB within a minute.
+# whole matrix, passed 5 GB within a minute. The 64 x 64 list binds the formal
+# properties, which name signals inside the core, and Verilator refuses those
+# inside a hierarchical block.
 
 TARGET_SIM ?= main
 TARGET_RESULTS := $(BUILD_DIR)/targets$(if $(filter verilator,$(TARGET_SIM)),-verilator)
