@@ -194,6 +194,17 @@ def need(figures, names, run):
             raise Missing(f"{run}: no '{name}' figure in its log")
 
 
+# A peak above the size of its store means the probe read something that is
+# not an occupancy, such as a register's random value before reset
+PEAK_LIMITS = {"peak_table": 32, "peak_payload": 1024}
+
+
+def check_peaks(figures, run):
+    for name, limit in PEAK_LIMITS.items():
+        if int(figures[name]) > limit:
+            raise Missing(f"{run}: {name} {figures[name]} is above its store's {limit} entries")
+
+
 def us(crossings):
     return crossings * CROSSING_NS / 1000.0
 
@@ -275,6 +286,7 @@ def main():
             if figures["result"] != "PASS":
                 raise Missing(f"{run}: run result '{figures['result']}', figures not taken")
             need(figures, COMMON, run)
+            check_peaks(figures, run)
             scenario_path, run_seed = figures["run_seed"]
             scenario = os.path.splitext(os.path.basename(scenario_path))[0]
             settings = parse_scenario(scenario_path)
