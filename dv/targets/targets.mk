@@ -9,12 +9,24 @@
 # fails on a run that did not pass, a figure it cannot read or a missed
 # target. make target-run/NAME runs one. TARGET_LOCK names a lock file that
 # every run waits for, so that large runs never overlap on a shared machine.
+#
+# TARGET_SIM=verilator runs the same testbench as a Verilator build with the
+# core and the column as hierarchical blocks, into a results folder of its
+# own, and the report names the simulator of every figure. It has been built
+# and run at 384 x 48 only. At 384 x 400 its first pass, which still reads the
+# whole matrix, passed 5 GB within a minute. The 64 x 64 list binds the formal
+# properties, which name signals inside the core, and Verilator refuses those
+# inside a hierarchical block.
 
-TARGET_RESULTS := $(BUILD_DIR)/targets
+TARGET_SIM ?= main
+TARGET_RESULTS := $(BUILD_DIR)/targets$(if $(filter verilator,$(TARGET_SIM)),-verilator)
 TARGET_THREADS ?= 1
+# Verilator's threads spin while they wait on each other, and on a loaded
+# machine a four-thread build ran slower than one thread
+TARGET_VERILATOR_THREADS ?= 1
 TARGET_TIMEOUT ?= 14400
 TARGET_LOCK ?=
-TARGET_C = dv/tb/nd_stim.c dv/tb/tb_dpi.c dv/targets/tb_wall.c $(sort $(wildcard dv/model/*.c))
+TARGET_C = dv/tb/nd_stim.c dv/tb/tb_dpi.c dv/targets/tb_wall.c dv/targets/tb_peak.c $(sort $(wildcard dv/model/*.c))
 
 # $(call target_run,NAME,SCENARIO,SIZE,SEED)
 TARGET_ALL :=
@@ -34,6 +46,7 @@ $(eval $(call target_run,hit_over_latency,stress_hit_over_latency,384x400,1))
 $(eval $(call target_run,latency_1000_wrap,stress_latency_1000_wrap,384x400,1))
 $(eval $(call target_run,tree_2,target_tree,384x400,2))
 $(eval $(call target_run,tree_3,target_tree,384x400,3))
+$(eval $(call target_run,square_1,target_square,384x400,1))
 $(eval $(call target_run,window_4,target_window_4,384x400,1))
 $(eval $(call target_run,raw_1,target_raw,384x400,1))
 $(eval $(call target_run,line_1,target_line,384x400,1))
@@ -46,7 +59,15 @@ $(eval $(call target_run,proxy_2,target_tree_proxy,384x48,2))
 $(eval $(call target_run,proxy_3,target_tree_proxy,384x48,3))
 $(eval $(call target_run,line_proxy_1,target_line_proxy,384x48,1))
 $(eval $(call target_run,raw_proxy_1,target_raw_proxy,384x48,1))
+$(eval $(call target_run,square_proxy_1,target_square_proxy,384x48,1))
 $(eval $(call target_run,small,target_small,64x64,1))
+$(eval $(call target_run,square_small,target_square_small,64x64,1))
+
+# Stimulus seed that the main simulator draws for run seed 1, at every size. A
+# Verilator run of seed 1 is given the same, so that both see the same hits and
+# triggers. The lanes' pull jitter still comes from each simulator's own
+# generator, so latency figures differ a little between the two.
+target_stim_seed_1 := 928145094
 
 TR ?= $(TARGET_FULL)
 TARGET_RUN_TARGETS := $(addprefix target-run/,$(TARGET_ALL))
@@ -59,11 +80,35 @@ targets:
 targets-report:
 	@python3 dv/targets/report.py $(TARGET_RESULTS) $(TR)
 
+ifeq ($(TARGET_SIM),verilator)
+TARGET_VERILATOR_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/* dv/model/*.[ch] \
+  dv/top/chip/*.f dv/targets/*.f dv/targets/*.sv dv/targets/*.c dv/targets/hier.vlt) dv/targets/verilator_build.sh
+target_binary = $(TARGET_RESULTS)/build/$(1)/Vtb
+
+$(TARGET_RESULTS)/build/%/Vtb: $(TARGET_VERILATOR_SOURCES)
+	@if [ ! -f dv/targets/tb_$*.f ]; then echo "no target testbench list for size $*"; exit 1; fi
+	@dv/targets/verilator_build.sh $(TARGET_RESULTS)/build/$* dv/targets/tb_$*.f $(TARGET_VERILATOR_THREADS) $(TARGET_C)
+
+target_command = stdbuf -oL $(call target_binary,$(target_$(1)_SIZE)) +verilator+rand+reset+2 +verilator+seed+$(target_$(1)_SEED) \
+  $(if $(target_stim_seed_$(target_$(1)_SEED)),+stim_seed=$(target_stim_seed_$(target_$(1)_SEED))) \
+  +scenario=dv/tests/cases/$(target_$(1)_SCENARIO).cfg +run_dir=$(TARGET_RESULTS)/$(1)
+target_needs = $(call target_binary,$(target_$(1)_SIZE))
+else ifeq ($(TARGET_SIM),main)
+target_command = $(call sim_command,tb_top,dv/targets/tb_$(target_$(1)_SIZE).f,$(TARGET_C),$(target_$(1)_SEED),,\
+  +scenario=dv/tests/cases/$(target_$(1)_SCENARIO).cfg +run_dir=$(TARGET_RESULTS)/$(1) \
+  $(call sim_threads_option,$(TARGET_THREADS)))
+target_needs =
+else
+$(error TARGET_SIM is main or verilator, not $(TARGET_SIM))
+endif
+
+$(foreach run,$(TARGET_ALL),$(eval target-run/$(run): $(call target_needs,$(run))))
+
 $(TARGET_RUN_TARGETS): target-run/%:
 	@mkdir -p $(TARGET_RESULTS)
-	@dv/mk/run_one.sh $(TARGET_RESULTS)/$* $(TARGET_TIMEOUT) "target $* seed $(target_$*_SEED)" -- \
+	@dv/mk/run_one.sh $(TARGET_RESULTS)/$* $(TARGET_TIMEOUT) "target $* seed $(target_$*_SEED), $(TARGET_SIM) simulator" -- \
 	  $(if $(TARGET_LOCK),flock $(TARGET_LOCK)) /usr/bin/time -v -o $(TARGET_RESULTS)/$*.time \
-	  $(call sim_command,tb_top,dv/targets/tb_$(target_$*_SIZE).f,$(TARGET_C),$(target_$*_SEED),,\
-	  +scenario=dv/tests/cases/$(target_$*_SCENARIO).cfg +run_dir=$(TARGET_RESULTS)/$* \
-	  $(call sim_threads_option,$(TARGET_THREADS)))
+	  $(call target_command,$*)
 	@mv $(TARGET_RESULTS)/$*.time $(TARGET_RESULTS)/$*/time.log 2> /dev/null || true
+	@echo "$(TARGET_SIM)" > $(TARGET_RESULTS)/$*/simulator
+	@echo "$(target_$*_SEED)" > $(TARGET_RESULTS)/$*/seed
