@@ -69,12 +69,15 @@ MEASURED = ["latency", "address"]
 # cluster shape at the target load, while the latency, rejection and tree map
 # targets are taken with random clusters in the default tree-and-ToT mode,
 # and the other runs give those figures beside them. The proxies and small
-# copies measure no target.
+# copies measure no target, and neither do the full-size runs cut to 100
+# triggers.
 LOSS_TARGET = ("target_tree", "target_square", "target_line")
 ALL_TARGETS = ("target_tree",)
 PROXIES = ("target_tree_proxy", "target_square_proxy", "target_line_proxy", "target_raw_proxy")
 SMALL = ("target_small", "target_square_small")
-TARGET_SCENARIOS = ("target_tree", "target_square", "target_raw", "target_window_4", "target_line") + PROXIES + SMALL
+SHORT = ("target_tree_100",)
+TARGET_SCENARIOS = (("target_tree", "target_square", "target_raw", "target_window_4", "target_line") + PROXIES
+                    + SMALL + SHORT)
 
 SIMULATORS = {"main": "main simulator", "verilator": "Verilator"}
 
@@ -254,6 +257,8 @@ def judge(run, figures, scenario, failures):
             outcome = "stand-in, under" if met else "stand-in, over"
         elif scenario in SMALL:
             outcome = "reduced size, not a target"
+        elif scenario in SHORT:
+            outcome = "full size, 100 triggers, under" if met else "full size, 100 triggers, over"
         else:
             outcome = "reported beside the target"
         rows.append((name, value, target, outcome))

@@ -1,7 +1,8 @@
 # Requirement target runs on the full matrix, included by the top Makefile.
-# They are not part of make test or make ci. A full-size run takes 9 to 15 GB,
-# and on a shared machine the simulator ran the full matrix at about 1.2
-# crossings a second, against about 44,000 crossings in target_tree.
+# They are not part of make test or make ci. A full-size run takes 9 to 15 GB.
+# The main simulator runs the full matrix on one CPU (more threads did not
+# help): tree_100_1 took 3,062 s of CPU for 7,851 crossings, against about
+# 41,400 crossings in target_tree, so a 1,000-trigger seed takes hours.
 #
 # Each run is one scenario of dv/tests/cases on one seed, checked event by
 # event by the reference model, with the occupancy probes of dv/targets bound
@@ -51,6 +52,13 @@ $(eval $(call target_run,window_4,target_window_4,384x400,1))
 $(eval $(call target_run,raw_1,target_raw,384x400,1))
 $(eval $(call target_run,line_1,target_line,384x400,1))
 TARGET_FULL := $(TARGET_ALL)
+
+# The target scenario cut to 100 triggers, at full size. They measure no
+# target, but give the full matrix's figures where a 1,000-trigger run does
+# not fit.
+$(eval $(call target_run,tree_100_1,target_tree_100,384x400,1))
+$(eval $(call target_run,tree_100_2,target_tree_100,384x400,2))
+$(eval $(call target_run,tree_100_3,target_tree_100,384x400,3))
 
 # Proxy of the target scenario on 6 core columns and one lane, and a reduced
 # copy to check the scenario and the report. Neither measures a target.
