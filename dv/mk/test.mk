@@ -85,16 +85,24 @@ test-verilator: test-check-names verilator-skipped $(VERILATOR_RUN_TARGETS)
 verilator-skipped:
 	@for test in $(filter $(VERILATOR_SKIP),$(HDL_TESTS)); do echo "SKIP   $$test (too large for Verilator)"; done
 
+# Chip builds verilate and compile the core once, as a hierarchical block,
+# rather than once an instance. The testbench cannot reach into the block, so
+# it refuses the token upset in these builds.
+VERILATOR_BLOCK_ARGS := --hierarchical dv/mk/verilator_core.vlt +define+TB_CORE_BLOCK
+verilator_args = $(if $(filter tb_top,$($(1)_TOP)),$(VERILATOR_BLOCK_ARGS))
+
 # A build is redone when any source of any testbench has changed since, and
 # every time after a failed one, which leaves no binary
 VERILATOR_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/* dv/model/*.[ch] \
-  dv/unit/*/*.f dv/unit/*/*.sv dv/unit/*/*.svh dv/unit/*/*.c dv/top/*/*.f) dv/mk/verilator_build.sh
+  dv/unit/*/*.f dv/unit/*/*.sv dv/unit/*/*.svh dv/unit/*/*.c dv/top/*/*.f \
+  dv/formal/*/*.f dv/formal/*/*.sv dv/mk/*.vlt) dv/mk/verilator_build.sh
 
 define verilator_build_rule
 verilator-build/$(1): $(VERILATOR_RESULTS)/build/$(1)/Vtb
 
 $(VERILATOR_RESULTS)/build/$(1)/Vtb: $(VERILATOR_SOURCES) | test-check-names
-	@dv/mk/verilator_build.sh $(VERILATOR_RESULTS)/build/$(1) $($(2)_TOP) $($(2)_FILES) $($(2)_C)
+	@dv/mk/verilator_build.sh $(VERILATOR_RESULTS)/build/$(1) $($(2)_TOP) $($(2)_FILES) $($(2)_C) \
+	  -- $(call verilator_args,$(2))
 endef
 $(foreach build,$(VERILATOR_BUILDS),$(eval $(call verilator_build_rule,$(build),$(call verilator_first_test,$(build)))))
 

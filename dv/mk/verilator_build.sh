@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Build one testbench with Verilator, with line, branch and cover counters.
-# Usage: dv/mk/verilator_build.sh BUILD_DIR TOP FILE_LIST C_SOURCES...
+# Usage: dv/mk/verilator_build.sh BUILD_DIR TOP FILE_LIST [C_SOURCES...] [-- VERILATOR_ARGS...]
 # On failure the binary is removed, so every run of the build fails too.
 set -u
 
@@ -8,7 +8,15 @@ build_dir=$1
 top=$2
 files=$3
 shift 3
+inputs=()
+while [[ $# -gt 0 && $1 != -- ]]; do
+  inputs+=("$1")
+  shift
+done
+[[ $# -gt 0 ]] && shift
+extra=("$@")
 
+obj=$build_dir/obj
 mkdir -p "$build_dir/c"
 rm -f "$build_dir/Vtb"
 log=$build_dir/build.log
@@ -25,7 +33,7 @@ fail() {
 # The C model is plain C, and Verilator would compile it as C++, so we build
 # the C sources here and hand Verilator the objects
 sources=()
-for source in "$@"; do
+for source in "${inputs[@]}"; do
   if [[ $source == *.c ]]; then
     object=$build_dir/c/$(basename "${source%.c}").o
     gcc -O2 -std=gnu11 -fPIC -Idv/model -c "$source" -o "$object" >> "$log" 2>&1 || fail
@@ -35,13 +43,23 @@ for source in "$@"; do
   fi
 done
 
+# Hierarchical blocks
+hier_config=
+for ((i = 0; i < ${#extra[@]}; i++)); do
+  [[ ${extra[i]} == --hierarchical ]] && hier_config=${extra[i + 1]:-}
+done
+if [[ -n $hier_config && ! -f $hier_config ]]; then
+  echo "no block configuration: $hier_config" >> "$log"
+  fail
+fi
+
 # Registers and X assignments start random, drawn from the run's seed
-verilator --cc --exe --main --timing --assert --timescale 1ns/1ps -Wno-fatal \
-  --x-assign unique --x-initial unique \
-  --coverage-line --coverage-user \
-  -f "$files" "${sources[@]}" --top-module "$top" \
-  --output-groups "${VERILATOR_GROUPS:-4}" \
-  --Mdir "$build_dir/obj" -o ../Vtb >> "$log" 2>&1 || fail
+verilate=(verilator --cc --exe --main --timing --assert --timescale 1ns/1ps -Wno-fatal
+  --x-assign unique --x-initial unique
+  --coverage-line --coverage-user
+  -f "$files" "${sources[@]}" --top-module "$top"
+  --output-groups "${VERILATOR_GROUPS:-4}"
+  --Mdir "$obj" -o ../Vtb "${extra[@]}")
 
 # The C++ compile takes most of the build, and the runs are short, so it is
 # built with light optimization. Under make it shares make's job slots, and
@@ -49,14 +67,37 @@ verilator --cc --exe --main --timing --assert --timescale 1ns/1ps -Wno-fatal \
 optimize=${VERILATOR_OPT:--O1}
 jobserver=$(grep -o -e '--jobserver-auth=[^ ]*' <<< "${MAKEFLAGS:-}")
 if [[ -n $jobserver ]]; then
-  export MAKEFLAGS="-j $jobserver"
+  makeflags="-j $jobserver"
   jobs=()
 else
-  unset MAKEFLAGS
+  makeflags=
   jobs=(-j "${VERILATOR_JOBS:-2}")
 fi
-make -s -C "$build_dir/obj" -f "V$top.mk" "${jobs[@]}" \
-  OPT_FAST="$optimize" OPT_SLOW="$optimize" OPT_GLOBAL="$optimize" >> "$log" 2>&1 || fail
+compile=(make -s "${jobs[@]}" OPT_FAST="$optimize" OPT_SLOW="$optimize" OPT_GLOBAL="$optimize")
+
+if [[ -z $hier_config ]]; then
+  (unset MAKEFLAGS; "${verilate[@]}") >> "$log" 2>&1 || fail
+  MAKEFLAGS=$makeflags "${compile[@]}" -C "$obj" -f "V$top.mk" >> "$log" 2>&1 || fail
+else
+  # Verilator writes the block and top argument files and its own makefile,
+  # and would verilate everything at once. We stop it before that (MAKE=true),
+  # because a bind into a block must reach the block's own verilation but not
+  # the top's, where the block is a wrapper without the bound signals.
+  (unset MAKEFLAGS; MAKE=true "${verilate[@]}") >> "$log" 2>&1 || fail
+  top_args=$obj/V${top}__hierMkArgs.f
+  [[ -f $top_args && -f $obj/V${top}_hier.mk ]] || fail
+  blocks=$(sed -n 's/^ *hier_block *-module *"\([^"]*\)".*/\1/p' "$hier_config" | paste -sd '|')
+  [[ -n $blocks ]] || fail
+  while IFS= read -r entry; do
+    if [[ -f $entry ]] && grep -qE "^\s*bind\s+($blocks)\b" "$entry"; then
+      echo "bound inside its block, left out of the top: $entry" >> "$log"
+    else
+      printf '%s\n' "$entry"
+    fi
+  done < "$top_args" > "$top_args.new" || fail
+  mv "$top_args.new" "$top_args"
+  MAKEFLAGS=$makeflags "${compile[@]}" -C "$obj" -f "V${top}_hier.mk" hier_build >> "$log" 2>&1 || fail
+fi
 [[ -x $build_dir/Vtb ]] || fail
 
 # Wall time, and the processor time of every step

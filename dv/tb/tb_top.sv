@@ -320,6 +320,15 @@ module tb_top;
       errors++;
     end
   end
+`elsif TB_CORE_BLOCK
+  // A core built as a separate block hides its registers from the testbench
+  initial begin : token_upset_refused
+    wait (started);
+    if (nd_stim_value("token_upset") >= 0) begin
+      $error("tb: token_upset needs the core's registers, and this build keeps them in a block");
+      errors++;
+    end
+  end
 `elsif TB_STANDIN
 `else
   initial begin : token_upset
