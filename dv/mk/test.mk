@@ -85,11 +85,12 @@ test-verilator: test-check-names verilator-skipped $(VERILATOR_RUN_TARGETS)
 verilator-skipped:
 	@for test in $(filter $(VERILATOR_SKIP),$(HDL_TESTS)); do echo "SKIP   $$test (too large for Verilator)"; done
 
-# Chip builds verilate and compile the core once, as a hierarchical block,
-# rather than once an instance. The testbench cannot reach into the block, so
-# it refuses the token upset in these builds.
+# Builds with many cores verilate and compile the core once, as a
+# hierarchical block, rather than once an instance. The chip testbench cannot
+# reach into the block, so it refuses the token upset in these builds.
+VERILATOR_BLOCK_TOPS := tb_top tb_column tb_matrix
 VERILATOR_BLOCK_ARGS := --hierarchical dv/mk/verilator_core.vlt +define+TB_CORE_BLOCK
-verilator_args = $(if $(filter tb_top,$($(1)_TOP)),$(VERILATOR_BLOCK_ARGS))
+verilator_args = $(if $(filter $(VERILATOR_BLOCK_TOPS),$($(1)_TOP)),$(VERILATOR_BLOCK_ARGS))
 
 # A build is redone when any source of any testbench has changed since, and
 # every time after a failed one, which leaves no binary
