@@ -85,10 +85,12 @@ test-verilator: test-check-names verilator-skipped $(VERILATOR_RUN_TARGETS)
 verilator-skipped:
 	@for test in $(filter $(VERILATOR_SKIP),$(HDL_TESTS)); do echo "SKIP   $$test (too large for Verilator)"; done
 
-# Builds with many cores verilate and compile the core once, as a
-# hierarchical block, rather than once an instance. The chip testbench cannot
-# reach into the block, so it refuses the token upset in these builds.
-VERILATOR_BLOCK_TOPS := tb_top tb_column tb_matrix
+# Chip builds verilate and compile the core once, as a hierarchical block,
+# rather than once an instance. The testbench cannot reach into the block, so
+# it refuses the token upset in these builds. The column and matrix unit
+# tests stay flat, because there the blocks failed core assertions at time 0,
+# before the reset had reached them.
+VERILATOR_BLOCK_TOPS := tb_top
 VERILATOR_BLOCK_ARGS := --hierarchical dv/mk/verilator_core.vlt +define+TB_CORE_BLOCK
 verilator_args = $(if $(filter $(VERILATOR_BLOCK_TOPS),$($(1)_TOP)),$(VERILATOR_BLOCK_ARGS))
 
