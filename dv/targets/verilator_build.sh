@@ -38,7 +38,7 @@ unset MAKEFLAGS
 /usr/bin/time -v -o "$build_dir/verilate.time" \
   verilator --cc --exe --main --timing --hierarchical --assert --timescale 1ns/1ps -Wno-fatal \
   --x-assign unique --x-initial unique \
-  --threads "$threads" --hierarchical-threads "$threads" +define+TB_HIER_BLOCKS \
+  --threads "$threads" --hierarchical-threads "$threads" +define+TB_CORE_BLOCK \
   dv/targets/hier.vlt -f "$files" "${objects[@]}" --top-module tb_top \
   -CFLAGS -O2 --Mdir "$build_dir/obj" -o ../Vtb >> "$log" 2>&1 || fail
 /usr/bin/time -v -o "$build_dir/compile.time" \

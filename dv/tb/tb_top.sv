@@ -320,12 +320,12 @@ module tb_top;
       errors++;
     end
   end
-`elsif TB_HIER_BLOCKS
-  // The core is built as a block of its own, and its token register cannot be reached from here
+`elsif TB_CORE_BLOCK
+  // A core built as a separate block hides its registers from the testbench
   initial begin : token_upset_refused
     wait (started);
     if (nd_stim_value("token_upset") >= 0) begin
-      $error("tb: token_upset needs the core's token register, which a hierarchical build hides");
+      $error("tb: token_upset needs the core's registers, and this build keeps them in a block");
       errors++;
     end
   end
