@@ -162,9 +162,11 @@ module tb_matrix_sums;
 
   // Column groups of the sums
   // Twelve columns make two groups of the matrix's first sum stage, which must
-  // cover every column once and in order. We check the bounds at time 0,
-  // before any sum is formed, because a group whose bounds run out of range
-  // can keep the simulator in one evaluation for minutes.
+  // cover every column once and in order. A group whose bounds run out of range
+  // turns its summing loop into billions of steps, so we check the bounds at
+  // time 0 and end with $stop. After $finish (and so $fatal) the simulator
+  // still settles every level block of time 0, and that settle would run the
+  // loop for minutes before the run ends.
   initial begin
     if ((u_dut.gen_sum_group[0].FirstColumn != 0)
         || (u_dut.gen_sum_group[0].LastColumn < u_dut.gen_sum_group[0].FirstColumn)
@@ -174,8 +176,9 @@ module tb_matrix_sums;
       $display("sum groups cover columns %0d to %0d and %0d to %0d of %0d",
                u_dut.gen_sum_group[0].FirstColumn, u_dut.gen_sum_group[0].LastColumn,
                u_dut.gen_sum_group[1].FirstColumn, u_dut.gen_sum_group[1].LastColumn, NumColumns);
-      $display("TEST FAILED with 1 errors");
-      $fatal(1, "sum groups do not cover the columns");
+      fail("sum groups do not cover the columns");
+      $display("TEST FAILED with %0d errors", errors);
+      $stop;
     end
   end
 
