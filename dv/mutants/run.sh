@@ -119,13 +119,8 @@ run_copy() {
     case $result in
       PASS) passed=$((passed + 1)) ;;
       *time-out*)
-        # A failure the testbench reported before the limit is still a kill.
-        # Some mutants keep the simulator in one time step after the check
-        # has failed, and it exits only at the limit.
-        if grep -q -e 'TEST FAILED' -e ': assertion ' -e 'watchdog' "$copy/build/sim/$test/$seed/run.log"; then
-          killed="seed $seed failing check, then time-out after $limit s"
-          break
-        fi
+        # Only a check that ends the run kills, so a run cut off at the
+        # wall-clock limit leaves the mutant alive, whatever it printed first
         timed_out+="seed $seed, "
         ;;
       "FAIL (no result)") missing+="seed $seed, " ;;
@@ -152,7 +147,7 @@ run_copy() {
     echo "${unclear%, } with no failure report from the testbench; see $copy/test.log" > "$copy/detail"
   elif [[ -n $timed_out ]]; then
     echo "time-out" > "$copy/status"
-    echo "${timed_out%, } after $limit s" > "$copy/detail"
+    echo "${timed_out%, } cut off at the $limit s limit" > "$copy/detail"
   elif [[ $passed -eq $total && $total -gt 0 ]]; then
     echo "survived" > "$copy/status"
     echo "$total seeds passed" > "$copy/detail"
