@@ -303,7 +303,7 @@ HEADER = [
     "# Rows leave only when they do not build or their line is gone. A later draw",
     "# only adds rows. ci is yes once the test passes on the unchanged design, and",
     "# waiver holds the reason for an accepted survivor (two at most), whose",
-    "# equivalence proof is dv/mutants/equivalence/ID.sv.",
+    "# equivalence proof is ID.sv, ID.eqy or ID.pieces in dv/mutants/equivalence.",
     "# Written by dv/mutants/draw.py and run by make mutants (dv/mutants/run.sh).",
 ]
 

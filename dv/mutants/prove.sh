@@ -2,9 +2,11 @@
 # Prove a surviving mutant equivalent to the unchanged RTL.
 # Usage: dv/mutants/prove.sh ID MUTATED_FILE WORK_DIR
 # dv/mutants/equivalence/ID.eqy holds the strategy of an EQY run on the changed
-# module, for a mutant with no effect on the registers. Otherwise ID.sv holds a
-# SymbiYosys miter with the top module "miter", which instantiates the
-# unchanged module and its copy renamed to NAME_mutant, both from reset.
+# module, for a mutant with no effect on the registers. ID.pieces splits a
+# larger proof into EQY runs on several modules (dv/mutants/prove_pieces.py).
+# Otherwise ID.sv holds a SymbiYosys miter with the top module "miter", which
+# instantiates the unchanged module and its copy renamed to NAME_mutant, both
+# from reset.
 # Exits 0 only on a complete proof. Run it from the repository root.
 set -u
 
@@ -18,6 +20,10 @@ mutated=$(realpath "$2")
 work=$(realpath -m "$3")
 miter=dv/mutants/equivalence/$id.sv
 strategy=dv/mutants/equivalence/$id.eqy
+pieces=dv/mutants/equivalence/$id.pieces
+if [[ -f $pieces ]]; then
+  exec python3 dv/mutants/prove_pieces.py "$id" "$mutated" "$work"
+fi
 [[ -f $miter || -f $strategy ]] || { echo "$id: no proof in dv/mutants/equivalence"; exit 1; }
 command -v sby > /dev/null || { echo "$id: sby is not on PATH"; exit 1; }
 
