@@ -112,9 +112,16 @@ def shim(text, module, port, function):
     overrides = ""
     if parameters:
         overrides = " #(" + ", ".join(f".{name}({name})" for name in parameters) + ")"
+    # The view gets a name of its own, so that it is matched and compared
+    # between the copies, and not only the black box pin it drives
+    port_type = re.search(rf"input\s+(\w+)\s+{port}\b", header)
+    if not port_type:
+        fail(f"{module}: cannot find the type of {port}")
     return (f"(* blackbox *)\n{body_header}\nendmodule\n\n{header}\n"
+            f"  {port_type.group(1)} {port}_view;\n"
+            f"  assign {port}_view = {function}({port});\n\n"
             f"  {module}_body{overrides} u_body (\n"
-            f"      .{port}({function}({port})),\n"
+            f"      .{port}({port}_view),\n"
             f"      .*\n"
             f"  );\nendmodule\n")
 
@@ -174,6 +181,19 @@ def write_side(work, side, piece, files, source_text):
             handle.write(shim_text)
         shim_paths.append(shim_path)
 
+    # Plain black boxes, for submodules that never see the broadcast word
+    for module in piece.get("blackbox", "").split(","):
+        if not module:
+            continue
+        path = module_file(files, module)
+        replaced.add(path)
+        with open(path) as handle:
+            _, header, _, _ = split_module(plain_onehot(handle.read()), module)
+        box_path = os.path.join(work, f"{side}_{module}_box.sv")
+        with open(box_path, "w") as handle:
+            handle.write(f"(* blackbox *)\n{header}\nendmodule\n")
+        shim_paths.append(box_path)
+
     sources = []
     for path in files:
         if path in replaced:
@@ -205,15 +225,14 @@ def run_piece(proof_id, piece, files, mutated, work):
     lines = []
     for side, text in (("gold", gold_text), ("gate", gate_text)):
         sources = write_side(work, side, piece, files, text)
-        packages = [path for path in sources if "/rtl/pkg/" in path]
-        others = [path for path in sources if path not in packages]
         lines += [f"[{side}]",
-                  f"read_slang -DSYNTHESIS -I {ROOT}/rtl/pkg {' '.join(packages)} {package} "
-                  f"{' '.join(others)} --empty-blackboxes --top {top}",
+                  read_command(sources, package, top, piece.get("params", "")),
                   f"prep -top {top}",
                   "memory_map",
                   ""]
-    nomatch = [pattern for pattern in piece.get("nomatch", "").split(",") if pattern]
+    # Nets inside the view functions are numbered a call each, so their names
+    # do not pair up between the copies
+    nomatch = ["root.*"] + [pattern for pattern in piece.get("nomatch", "").split(",") if pattern]
     if nomatch:
         lines.append(f"[match {top}]")
         lines += [f"gold-nomatch {pattern}" for pattern in nomatch]
@@ -246,27 +265,33 @@ def run_piece(proof_id, piece, files, mutated, work):
     return result.returncode == 0, log
 
 
-def read_command(sources, package, top):
+def read_command(sources, package, top, params=""):
     packages = [path for path in sources if "/rtl/pkg/" in path]
     others = [path for path in sources if path not in packages]
+    overrides = "".join(f" -G {param}" for param in params.split(",") if param)
     return (f"read_slang -DSYNTHESIS -I {ROOT}/rtl/pkg {' '.join(packages)} {package} "
-            f"{' '.join(others)} --empty-blackboxes --top {top}")
+            f"{' '.join(others)} --empty-blackboxes --unroll-limit 1000000{overrides} --top {top}")
 
 
-# The same proof in one Yosys run with its equiv passes, for a piece whose
-# registers all match, where EQY would start a solver for every net
+# The same proof in one Yosys run with its equiv passes, for a piece without
+# black boxes whose registers all match, where EQY would start a solver for
+# every net
 def run_equiv(piece, files, package, gold_text, gate_text, work):
     top = piece["top"]
     depth = piece.get("depth", "5")
+    if "shim" in piece:
+        fail(f"piece {piece['piece']}: black boxes need EQY, not the equiv method")
     nomatch = [pattern for pattern in piece.get("nomatch", "").split(",") if pattern]
     lines = []
     for side, text in (("gold", gold_text), ("gate", gate_text)):
         sources = write_side(work, side, piece, files, text)
-        lines += [read_command(sources, package, top),
+        # equiv_make does not compare the pins of a black box, so none may be left
+        lines += [read_command(sources, package, top, piece.get("params", "")),
                   f"prep -top {top}",
                   "memory_map",
                   "flatten",
-                  "opt_clean"]
+                  "opt_clean",
+                  "select -assert-none =A:blackbox"]
         # Unmatched nets get private names, which equiv_make leaves alone
         lines += [f"rename -hide w:{pattern}" for pattern in nomatch]
         lines += [f"rename {top} {side}", f"design -stash {side}"]
