@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prove a surviving mutant equivalent piece by piece with EQY.
+"""Prove a surviving mutant equivalent piece by piece.
 
 Usage: dv/mutants/prove_pieces.py ID MUTATED_FILE WORK_DIR [PIECE...]
 Reads dv/mutants/equivalence/ID.pieces and exits 0 only if every piece is
@@ -18,6 +18,8 @@ FILE_LISTS = ["rtl/pkg.f", "rtl/common.f", "rtl/matrix.f", "rtl/periphery.f"]
 CELL_PORTS = "syn/elab/asap7_cells.sv"
 PROOF_DIR = "dv/mutants/equivalence"
 PACKAGE = PROOF_DIR + "/{id}_proof_pkg.sv"
+# Package of the view functions, set from the mutant id
+VIEWS = ""
 
 
 def fail(message):
@@ -52,12 +54,12 @@ def module_file(files, module):
     fail(f"no rtl file for {module}")
 
 
-# Module text cut at the end of its port list and at endmodule
 # The reader has no $onehot0, so both sides get the same plain expression
 def plain_onehot(text):
     return re.sub(r"\$onehot0\(([A-Za-z_][A-Za-z0-9_]*)\)", r"((\1 & (\1 - 1'b1)) == '0)", text)
 
 
+# Module text cut at the end of its port list and at endmodule
 def split_module(text, module):
     start = re.search(rf"^module\s+{module}\b", text, re.M)
     if not start:
@@ -151,17 +153,17 @@ def write_side(work, side, piece, files, source_text):
     text = plain_onehot(source_text)
     if "observe" in piece:
         port, port_type, function = piece["observe"].split(":")
-        text = observed_output(text, top, port, port_type, "m25_proof_pkg::" + function)
+        text = observed_output(text, top, port, port_type, VIEWS + function)
     wraps = piece.get("wrap", "").split(",")
     if side == "gate":
         wraps += piece.get("gatewrap", "").split(",")
     for entry in wraps:
         if entry:
             signal, function = entry.split(":")
-            text = wrapped_connection(text, top, signal, "m25_proof_pkg::" + function)
+            text = wrapped_connection(text, top, signal, VIEWS + function)
     if side == "gate" and "input" in piece:
         port, port_type, function = piece["input"].split(":")
-        text = canonical_input(text, top, port, port_type, "m25_proof_pkg::" + function)
+        text = canonical_input(text, top, port, port_type, VIEWS + function)
     top_path = os.path.join(work, f"{side}_{top}.sv")
     with open(top_path, "w") as handle:
         handle.write(text)
@@ -175,7 +177,7 @@ def write_side(work, side, piece, files, source_text):
         path = module_file(files, module)
         replaced.add(path)
         with open(path) as handle:
-            shim_text = shim(plain_onehot(handle.read()), module, port, "m25_proof_pkg::" + function)
+            shim_text = shim(plain_onehot(handle.read()), module, port, VIEWS + function)
         shim_path = os.path.join(work, f"{side}_{module}_shim.sv")
         with open(shim_path, "w") as handle:
             handle.write(shim_text)
@@ -315,7 +317,9 @@ def run_equiv(piece, files, package, gold_text, gate_text, work):
 def main():
     if len(sys.argv) < 4:
         fail("usage: prove_pieces.py ID MUTATED_FILE WORK_DIR [PIECE...]")
+    global VIEWS
     proof_id, mutated, work = sys.argv[1], os.path.abspath(sys.argv[2]), os.path.abspath(sys.argv[3])
+    VIEWS = f"{proof_id}_proof_pkg::"
     chosen = sys.argv[4:]
     if shutil.which("eqy") is None:
         fail(f"{proof_id}: eqy is not on PATH")
