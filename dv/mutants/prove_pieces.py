@@ -106,14 +106,20 @@ def wrapped_connection(text, module, signal, function):
     return before + header + body + after
 
 
-# A black box for MODULE, behind a wrapper that applies FUNCTION to PORT
-def shim(text, module, port, function):
+# A black box for MODULE, behind a wrapper that applies FUNCTION to PORT.
+# Without a port the wrapper only passes the parameters on, so that the black
+# box gets the widths of each instance.
+def shim(text, module, port=None, function=None):
     _, header, _, _ = split_module(text, module)
     parameters = re.findall(r"\bparameter\s+(?:\w+\s+)*?(\w+)\s*=", header)
     body_header = re.sub(rf"^module\s+{module}\b", f"module {module}_body", header)
     overrides = ""
     if parameters:
         overrides = " #(" + ", ".join(f".{name}({name})" for name in parameters) + ")"
+    if port is None:
+        return (f"(* blackbox *)\n{body_header}\nendmodule\n\n{header}\n"
+                f"  {module}_body{overrides} u_body (.*);\nendmodule\n")
+
     # The view gets a name of its own, so that it is matched and compared
     # between the copies, and not only the black box pin it drives
     port_type = re.search(rf"input\s+(\w+)\s+{port}\b", header)
@@ -190,10 +196,10 @@ def write_side(work, side, piece, files, source_text):
         path = module_file(files, module)
         replaced.add(path)
         with open(path) as handle:
-            _, header, _, _ = split_module(plain_onehot(handle.read()), module)
+            box_text = shim(plain_onehot(handle.read()), module)
         box_path = os.path.join(work, f"{side}_{module}_box.sv")
         with open(box_path, "w") as handle:
-            handle.write(f"(* blackbox *)\n{header}\nendmodule\n")
+            handle.write(box_text)
         shim_paths.append(box_path)
 
     sources = []
