@@ -9,10 +9,7 @@ KNOWN_FAILING := top_token_upset
 # Known failing under Verilator only (test-verilator and coverage)
 # top_token_upset: the chip builds keep the core in a hierarchical block, whose
 # token register the testbench cannot force, so the run refuses the upset
-# top_table_full_counters: the stimulus seed comes from the simulator's own
-# random numbers, and the one drawn under Verilator sends a core's second
-# counter read while its first still waits, which the core drops uncounted
-KNOWN_FAILING_VERILATOR := top_token_upset top_table_full_counters
+KNOWN_FAILING_VERILATOR := top_token_upset
 
 # Formal tasks that end with a counterexample on the design as it stands
 KNOWN_FAILING_FORMAL :=
