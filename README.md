@@ -122,14 +122,14 @@ registered test. From a clean clone with an empty HOME, `.ci/run` took 20 minute
 | `make lint` | Verilator `-Wall` and slang on the shipped build, waivers in `rtl/lint/` |
 | `make elab` | synthesis elaboration of `nd_top` at full size with the chip rules: no latch but the clock gates, no loop, no undriven or multiply driven net |
 | `make test` | unit tests, chip tests (`top_*`) and the model's C tests, under the main simulator |
-| `make test-verilator` | the same simulator tests built with Verilator, one build per testbench and file list |
+| `make test-verilator` | the same simulator tests built with Verilator, one build per testbench and file list. Chip builds compile the core once, as a hierarchical block |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
-| `make mutants` | the mutation table `dv/mutants/mutants.tsv`, each fault applied to a copy of the RTL |
+| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test. A run cut off at its wall-clock limit counts as a survivor |
 | `make coverage` | the test-verilator runs, then line, branch, cover-point and covergroup coverage (outside CI, see known issues) |
 | `make synth` | hierarchical synthesis of the full-size chip and timing of every block (outside CI) |
 | `make netlist-test` | TMR flops and upsets in synthesized netlists, and chip scenarios on a 16 x 16 chip netlist (outside CI) |
 | `make equiv` | equivalence of each synthesized block with its RTL (outside CI) |
-| `make targets` | the requirement target runs on the full matrix, one at a time (outside CI, see known issues) |
+| `make targets` | the requirement target runs on the full matrix, one at a time, then `make targets-report`, which fails on a missing or unreadable figure (outside CI, see known issues). `TARGET_SIM=verilator` runs them as a Verilator build with the core and column as hierarchical blocks |
 | `make model` | the Murphi protocol models in `dv/protocol/` (outside CI) |
 
 `make test T=NAME` runs one test, and `make test-list` lists them. The tools
@@ -245,13 +245,12 @@ reported on a line of their own, and they do not fail the run.
   build took an hour and the 64 x 64 one did not finish in 50 minutes.
   `top_hit_counters`, `top_random_mix_64`, the formal testbenches and most
   unit tests have not run under Verilator since the builds were shared.
-- One of the 30 mutants is not killed. m25 (a pixel read sent to all rows) is
-  likely equivalent, because a core ignores the all-rows bit of a read, but
-  it has no proof (an equivalence run on the core did not finish in 10
-  minutes) and the runner accepts a waiver only with a proof. m17 is killed
-  by `matrix_sums`'s time-0 check: the mutant turns a loop into about four
-  billion steps, so the simulator exits only at its time limit, and the
-  runner counts a failure the testbench reported before that limit.
+- m25 (a pixel read sent to all rows) is waived as equivalent, and m31 holds
+  the other waiver. The m25 proof (`dv/mutants/equivalence/README.rst`, rerun
+  by `make mutants`) runs its matrix piece at 8 x 16 pixels and its column
+  piece at 12 cores, the connections between its nine pieces were read, not
+  proved, and it leaves out the assertions. It adds about 12 minutes to
+  `make mutants` on a loaded machine.
 - The gather proofs leave out resync, column disable and clock gating, and
   the event builder proofs use two columns with resync off. Column disable
   cannot be added to the gather proof alone, because without the resync that
