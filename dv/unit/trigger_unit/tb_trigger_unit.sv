@@ -24,6 +24,12 @@ module tb_trigger_unit;
   longint unsigned checks;
   longint cycle;
 
+  // Strobe moved at the end of the run
+  logic realigning;
+  longint realign_from;
+  int unsigned strobe_offset;
+  int unsigned realign_checks;
+
   initial begin
     clk = 1'b0;
     forever #1.0 clk = !clk;
@@ -320,258 +326,270 @@ module tb_trigger_unit;
       cycle++;
       crossing = crossing_of(cycle);
       phase = phase_of(cycle);
-      expect_received = '0;
-      expect_accepted = '0;
-      expect_full = '0;
-      expect_settle = '0;
-      expect_self = '0;
-      expect_ignored = '0;
-
-      // Registered outputs against the model state
-      checks++;
-      if (crossing_stb !== (phase == StrobePhase)) fail("crossing_stb out of phase");
-      if (stamp !== stamp_of(crossing))
-        fail($sformatf("stamp %0d, expected %0d", stamp, stamp_of(crossing)));
-      if (cycle >= 2 && aligned !== 1'b1) fail("not aligned after the first strobe");
-      if (entry_valid !== model_valid)
-        fail($sformatf("entry_valid %h, expected %h", entry_valid, model_valid));
-      if (tag_closed !== model_closed)
-        fail($sformatf("tag_closed %h, expected %h", tag_closed, model_closed));
-      if (occupancy !== 6'($countones(model_valid))) fail($sformatf("occupancy %0d", occupancy));
-      if (settling !== model_settling)
-        fail($sformatf("settling %0b, expected %0b", settling, model_settling));
-      for (int tag = 0; tag < 32; tag++) begin
-        if (model_valid[tag] && entries[tag] !== model_entry[tag]) begin
-          fail($sformatf("entry %0d is %p, expected %p", tag, entries[tag], model_entry[tag]));
-        end
-      end
-      if (marker_pending !== model_marker_pending) fail("marker_pending differs");
-      if (model_marker_pending && marker !== model_marker) begin
-        fail($sformatf("marker %p, expected %p", marker, model_marker));
-      end
-      if (word_known && masked_word(bcast) !== masked_word(expected_word)) begin
-        fail($sformatf(
-             "word for crossing %0d is %p, expected %p",
-             crossing + (phase > StrobePhase),
-             bcast,
-             expected_word
-             ));
-      end
-
-      // Ignored external triggers
-      if (trig_valid && config_value.self_trigger) begin
-        expect_ignored = 3'($countones(trig_pattern));
-        count_ignored += $countones(trig_pattern);
-      end
-
-      // The trigger offered in this cycle
-      if (mon_received != 0) begin
-        offer_t offer;
-        logic   reject;
-        logic   attach;
-        if (offers.size() == 0) begin
-          fail("trigger offered that the model does not expect");
-        end else begin
-          offer = offers.pop_front();
-          if (cycle - offer.queued > OfferLimit) fail("trigger offered late");
-          expect_received = 3'd1;
-          expect_self = '0;
-          reject = 1'b0;
-          if (model_settling) begin
-            expect_settle = 3'd1;
-            reject = 1'b1;
-            count_settle++;
-          end else if (model_valid[model_next_tag]) begin
-            expect_full = 3'd1;
-            reject = 1'b1;
-            count_full++;
+      if (realigning) begin
+        if (cycle >= realign_from) begin
+          checks++;
+          realign_checks++;
+          if (crossing_stb !== (phase_of(cycle - strobe_offset) == StrobePhase)) begin
+            fail("crossing_stb not aligned to the moved strobe");
           end
-          outcomes.push_back('{accepted: !reject, l1id: offer.l1id});
-          if (reject) begin
-            attach = (model_last_tag >= 0) && model_valid[model_last_tag] &&
-                !model_emitted[model_last_tag] && !(emit && emit_tag == 5'(model_last_tag));
-            if (emit && emit_tag == 5'(model_last_tag) && model_valid[model_last_tag]) begin
-              count_emit_meet++;
-            end
-            if (attach) begin
-              count_attached++;
-              if (model_entry[model_last_tag].reject_count != '1) begin
-                model_entry[model_last_tag].reject_count++;
-              end
-            end else if (model_marker_pending && !marker_take) begin
-              model_marker.count++;
-            end else begin
-              if (marker_take) count_take_meet++;
-              model_marker_pending = 1'b1;
-              model_marker.first_l1id = offer.l1id;
-              model_marker.count = 1;
-            end
-          end else begin
-            expect_accepted = 3'd1;
-            count_accepted++;
-            if (offer.self_made) count_self++;
-            model_valid[model_next_tag] = 1'b1;
-            model_emitted[model_next_tag] = 1'b0;
-            model_entry[model_next_tag] = '{
-                ext_tag: offer.ext_tag,
-                bcid: offer.bcid,
-                l1id: offer.l1id,
-                self_trigger: offer.self_made,
-                reject_count: '0
-            };
-            accepted_by_target[offer.target] = int'(model_next_tag);
-            model_target[model_next_tag] = offer.target;
-            close_cycle[offer.target] = (offer.target + longint'(model_window) - 1 +
-                longint'(DecideDelay)) * Phases + StrobePhase;
-            model_last_tag = int'(model_next_tag);
-            model_next_tag = (model_next_tag + 1) % 32;
+          if (aligned !== 1'b1) fail("not aligned after the moved strobe");
+        end
+      end else begin
+        expect_received = '0;
+        expect_accepted = '0;
+        expect_full = '0;
+        expect_settle = '0;
+        expect_self = '0;
+        expect_ignored = '0;
+
+        // Registered outputs against the model state
+        checks++;
+        if (crossing_stb !== (phase == StrobePhase)) fail("crossing_stb out of phase");
+        if (stamp !== stamp_of(crossing))
+          fail($sformatf("stamp %0d, expected %0d", stamp, stamp_of(crossing)));
+        if (cycle >= 2 && aligned !== 1'b1) fail("not aligned after the first strobe");
+        if (entry_valid !== model_valid)
+          fail($sformatf("entry_valid %h, expected %h", entry_valid, model_valid));
+        if (tag_closed !== model_closed)
+          fail($sformatf("tag_closed %h, expected %h", tag_closed, model_closed));
+        if (occupancy !== 6'($countones(model_valid))) fail($sformatf("occupancy %0d", occupancy));
+        if (settling !== model_settling)
+          fail($sformatf("settling %0b, expected %0b", settling, model_settling));
+        for (int tag = 0; tag < 32; tag++) begin
+          if (model_valid[tag] && entries[tag] !== model_entry[tag]) begin
+            fail($sformatf("entry %0d is %p, expected %p", tag, entries[tag], model_entry[tag]));
           end
         end
-      end else if (marker_take) begin
-        model_marker_pending = 1'b0;
-      end
-      if (mon_received != 0 && marker_take && !model_marker_pending) begin
-        fail("marker taken while the model has none");
-      end
-      if (mon_received == 0 && offers.size() != 0 && cycle - offers[0].queued > OfferLimit) begin
-        fail("expected trigger never offered");
-        void'(offers.pop_front());
-      end
+        if (marker_pending !== model_marker_pending) fail("marker_pending differs");
+        if (model_marker_pending && marker !== model_marker) begin
+          fail($sformatf("marker %p, expected %p", marker, model_marker));
+        end
+        if (word_known && masked_word(bcast) !== masked_word(expected_word)) begin
+          fail($sformatf(
+               "word for crossing %0d is %p, expected %p",
+               crossing + (phase > StrobePhase),
+               bcast,
+               expected_word
+               ));
+        end
 
-      // Builder hand-over and release
-      if (emit) begin
-        if (!model_valid[emit_tag] || !model_closed[emit_tag]) fail("emit of an entry not closed");
-        model_emitted[emit_tag] = 1'b1;
-        builder_output.push_back('{is_event: 1'b1, l1id: entries[emit_tag].l1id,
-                                 count: entries[emit_tag].reject_count});
-      end
-      if (marker_take) begin
-        builder_output.push_back('{is_event: 1'b0, l1id: marker.first_l1id, count: marker.count
-                                 });
-      end
-      if (release_valid) begin
-        model_valid[release_tag]  = 1'b0;
-        model_closed[release_tag] = 1'b0;
-      end
+        // Ignored external triggers
+        if (trig_valid && config_value.self_trigger) begin
+          expect_ignored = 3'($countones(trig_pattern));
+          count_ignored += $countones(trig_pattern);
+        end
 
-      // Self triggers from the hit-OR
-      if (hitor_valid) begin
-        longint hit_crossing;
-        hit_crossing = crossing - HitOrLag;
-        if (hitor && !model_hitor_prev && config_value.self_trigger) begin
+        // The trigger offered in this cycle
+        if (mon_received != 0) begin
           offer_t offer;
-          offer.self_made = 1'b1;
-          offer.ext_tag = 7'(model_self_count);
-          offer.target = hit_crossing + longint'(model_latency) + longint'(model_window) - 1;
-          offer.bcid = 12'(offer.target - model_bcr_crossing);
-          offer.l1id = model_l1id;
-          offer.queued = cycle;
-          model_l1id++;
-          model_self_count++;
-          offers.push_back(offer);
-          expect_self = 3'd1;
+          logic   reject;
+          logic   attach;
+          if (offers.size() == 0) begin
+            fail("trigger offered that the model does not expect");
+          end else begin
+            offer = offers.pop_front();
+            if (cycle - offer.queued > OfferLimit) fail("trigger offered late");
+            expect_received = 3'd1;
+            expect_self = '0;
+            reject = 1'b0;
+            if (model_settling) begin
+              expect_settle = 3'd1;
+              reject = 1'b1;
+              count_settle++;
+            end else if (model_valid[model_next_tag]) begin
+              expect_full = 3'd1;
+              reject = 1'b1;
+              count_full++;
+            end
+            outcomes.push_back('{accepted: !reject, l1id: offer.l1id});
+            if (reject) begin
+              attach = (model_last_tag >= 0) && model_valid[model_last_tag] &&
+                !model_emitted[model_last_tag] && !(emit && emit_tag == 5'(model_last_tag));
+              if (emit && emit_tag == 5'(model_last_tag) && model_valid[model_last_tag]) begin
+                count_emit_meet++;
+              end
+              if (attach) begin
+                count_attached++;
+                if (model_entry[model_last_tag].reject_count != '1) begin
+                  model_entry[model_last_tag].reject_count++;
+                end
+              end else if (model_marker_pending && !marker_take) begin
+                model_marker.count++;
+              end else begin
+                if (marker_take) count_take_meet++;
+                model_marker_pending = 1'b1;
+                model_marker.first_l1id = offer.l1id;
+                model_marker.count = 1;
+              end
+            end else begin
+              expect_accepted = 3'd1;
+              count_accepted++;
+              if (offer.self_made) count_self++;
+              model_valid[model_next_tag] = 1'b1;
+              model_emitted[model_next_tag] = 1'b0;
+              model_entry[model_next_tag] = '{
+                  ext_tag: offer.ext_tag,
+                  bcid: offer.bcid,
+                  l1id: offer.l1id,
+                  self_trigger: offer.self_made,
+                  reject_count: '0
+              };
+              accepted_by_target[offer.target] = int'(model_next_tag);
+              model_target[model_next_tag] = offer.target;
+              close_cycle[offer.target] = (offer.target + longint'(model_window) - 1 +
+                longint'(DecideDelay)) * Phases + StrobePhase;
+              model_last_tag = int'(model_next_tag);
+              model_next_tag = (model_next_tag + 1) % 32;
+            end
+          end
+        end else if (marker_take) begin
+          model_marker_pending = 1'b0;
         end
-        model_hitor_prev = hitor;
-      end
+        if (mon_received != 0 && marker_take && !model_marker_pending) begin
+          fail("marker taken while the model has none");
+        end
+        if (mon_received == 0 && offers.size() != 0 && cycle - offers[0].queued > OfferLimit) begin
+          fail("expected trigger never offered");
+          void'(offers.pop_front());
+        end
 
-      // Symbols
-      if (bcr) model_bcr_crossing = crossing;
-      if (ecr) model_l1id = '0;
-      if (trig_valid && !config_value.self_trigger) begin
-        for (int bit_index = 3; bit_index >= 0; bit_index--) begin
-          if (trig_pattern[bit_index]) begin
+        // Builder hand-over and release
+        if (emit) begin
+          if (!model_valid[emit_tag] || !model_closed[emit_tag])
+            fail("emit of an entry not closed");
+          model_emitted[emit_tag] = 1'b1;
+          builder_output.push_back('{is_event: 1'b1, l1id: entries[emit_tag].l1id,
+                                   count: entries[emit_tag].reject_count});
+        end
+        if (marker_take) begin
+          builder_output.push_back('{is_event: 1'b0, l1id: marker.first_l1id, count: marker.count
+                                   });
+        end
+        if (release_valid) begin
+          model_valid[release_tag]  = 1'b0;
+          model_closed[release_tag] = 1'b0;
+        end
+
+        // Self triggers from the hit-OR
+        if (hitor_valid) begin
+          longint hit_crossing;
+          hit_crossing = crossing - HitOrLag;
+          if (hitor && !model_hitor_prev && config_value.self_trigger) begin
             offer_t offer;
-            offer.self_made = 1'b0;
-            offer.ext_tag = {trig_tag, 2'(bit_index)};
-            offer.target = crossing - 4 + (3 - bit_index);
+            offer.self_made = 1'b1;
+            offer.ext_tag = 7'(model_self_count);
+            offer.target = hit_crossing + longint'(model_latency) + longint'(model_window) - 1;
             offer.bcid = 12'(offer.target - model_bcr_crossing);
             offer.l1id = model_l1id;
             offer.queued = cycle;
             model_l1id++;
+            model_self_count++;
             offers.push_back(offer);
+            expect_self = 3'd1;
+          end
+          model_hitor_prev = hitor;
+        end
+
+        // Symbols
+        if (bcr) model_bcr_crossing = crossing;
+        if (ecr) model_l1id = '0;
+        if (trig_valid && !config_value.self_trigger) begin
+          for (int bit_index = 3; bit_index >= 0; bit_index--) begin
+            if (trig_pattern[bit_index]) begin
+              offer_t offer;
+              offer.self_made = 1'b0;
+              offer.ext_tag = {trig_tag, 2'(bit_index)};
+              offer.target = crossing - 4 + (3 - bit_index);
+              offer.bcid = 12'(offer.target - model_bcr_crossing);
+              offer.l1id = model_l1id;
+              offer.queued = cycle;
+              model_l1id++;
+              offers.push_back(offer);
+            end
           end
         end
-      end
 
-      // Close reaches the table
-      for (int tag = 0; tag < 32; tag++) begin
-        if (model_valid[tag] && !model_closed[tag] &&
+        // Close reaches the table
+        for (int tag = 0; tag < 32; tag++) begin
+          if (model_valid[tag] && !model_closed[tag] &&
             cycle == close_cycle[model_target[tag]] + MatrixDelay) begin
-          model_closed[tag] = 1'b1;
-          count_closes++;
-        end
-      end
-
-      // Settling and the word for the next crossing
-      table_empty = 1'b1;
-      for (int tag = 0; tag < 32; tag++) begin
-        if (entry_valid_at_start[tag]) table_empty = 1'b0;
-      end
-      expect_ready = 1'b0;
-      expect_ack   = resync_in_flight && (cycle == resync_ack_cycle);
-      if (phase == StrobePhase) begin
-        nd_bcast_op_t op;
-        nd_resync_data_t resync_data;
-        longint closes_after;
-        if (model_waiting && table_empty && !timing_write) begin
-          model_waiting = 1'b0;
-          model_latency = pending_latency;
-          model_window = pending_window;
-          model_flush_word = crossing + 1;
-          model_blind_end = crossing + 1 + longint'(model_latency + model_window - 1 + DecideDelay);
-          model_settle_strobes = 0;
-          count_flush++;
-          count_window[model_window]++;
-          count_latency_seen[model_latency]++;
-        end else if (model_settling && !model_waiting) begin
-          model_settle_strobes++;
-        end
-        expected_word = model_word(crossing + 1);
-        op = '0;
-        if (inject_req) begin
-          op = inject_op;
-          count_inject++;
-        end else if (resync_req && !resync_in_flight) begin
-          op.op = BcastResync;
-          op.column = resync_column;
-          resync_data = '0;
-          resync_data.restart_tag = 5'(resync_seq);
-          closes_after = model_closes + longint'(expected_word.close_valid);
-          if (closes_after - resync_seq > 32) fail("resync restart too far behind the closes");
-          if (closes_after >= resync_seq) resync_data.closed = 6'(closes_after - resync_seq);
-          op.data = resync_data;
-          resync_in_flight = 1'b1;
-          resync_ack_cycle = (crossing + 1) * Phases + StrobePhase + MatrixDelay + 1;
-          count_resync++;
-        end else begin
-          expect_ready = 1'b1;
-          if (cfg_op_valid) begin
-            op = cfg_op;
-            count_cfg++;
+            model_closed[tag] = 1'b1;
+            count_closes++;
           end
         end
-        expected_word.op = op;
-        if (expected_word.close_valid) model_closes++;
-        word_known = 1'b1;
-      end
-      if (timing_write) begin
-        model_waiting  = 1'b1;
-        model_settling = 1'b1;
-      end else if (model_settling && !model_waiting && model_settle_strobes == SettleCrossings) begin
-        model_settling = 1'b0;
-      end
-      if (expect_ack) resync_in_flight = 1'b0;
 
-      // Pulses of this cycle
-      if (cfg_op_ready !== expect_ready) fail("cfg_op_ready differs");
-      if (resync_ack !== expect_ack) fail("resync_ack differs");
-      if (mon_received !== expect_received) fail("trig_received differs");
-      if (mon_accepted !== expect_accepted) fail("trig_accepted differs");
-      if (mon_rejected_full !== expect_full) fail("rejected_full differs");
-      if (mon_rejected_settling !== expect_settle) fail("rejected_settling differs");
-      if (mon_self_trigger !== expect_self) fail("self_trigger differs");
-      if (mon_ignored !== expect_ignored) fail("ignored differs");
-      entry_valid_at_start = model_valid;
+        // Settling and the word for the next crossing
+        table_empty = 1'b1;
+        for (int tag = 0; tag < 32; tag++) begin
+          if (entry_valid_at_start[tag]) table_empty = 1'b0;
+        end
+        expect_ready = 1'b0;
+        expect_ack   = resync_in_flight && (cycle == resync_ack_cycle);
+        if (phase == StrobePhase) begin
+          nd_bcast_op_t op;
+          nd_resync_data_t resync_data;
+          longint closes_after;
+          if (model_waiting && table_empty && !timing_write) begin
+            model_waiting = 1'b0;
+            model_latency = pending_latency;
+            model_window = pending_window;
+            model_flush_word = crossing + 1;
+            model_blind_end = crossing + 1 + longint'(model_latency + model_window - 1 + DecideDelay);
+            model_settle_strobes = 0;
+            count_flush++;
+            count_window[model_window]++;
+            count_latency_seen[model_latency]++;
+          end else if (model_settling && !model_waiting) begin
+            model_settle_strobes++;
+          end
+          expected_word = model_word(crossing + 1);
+          op = '0;
+          if (inject_req) begin
+            op = inject_op;
+            count_inject++;
+          end else if (resync_req && !resync_in_flight) begin
+            op.op = BcastResync;
+            op.column = resync_column;
+            resync_data = '0;
+            resync_data.restart_tag = 5'(resync_seq);
+            closes_after = model_closes + longint'(expected_word.close_valid);
+            if (closes_after - resync_seq > 32) fail("resync restart too far behind the closes");
+            if (closes_after >= resync_seq) resync_data.closed = 6'(closes_after - resync_seq);
+            op.data = resync_data;
+            resync_in_flight = 1'b1;
+            resync_ack_cycle = (crossing + 1) * Phases + StrobePhase + MatrixDelay + 1;
+            count_resync++;
+          end else begin
+            expect_ready = 1'b1;
+            if (cfg_op_valid) begin
+              op = cfg_op;
+              count_cfg++;
+            end
+          end
+          expected_word.op = op;
+          if (expected_word.close_valid) model_closes++;
+          word_known = 1'b1;
+        end
+        if (timing_write) begin
+          model_waiting  = 1'b1;
+          model_settling = 1'b1;
+        end else if (model_settling && !model_waiting && model_settle_strobes == SettleCrossings) begin
+          model_settling = 1'b0;
+        end
+        if (expect_ack) resync_in_flight = 1'b0;
+
+        // Pulses of this cycle
+        if (cfg_op_ready !== expect_ready) fail("cfg_op_ready differs");
+        if (resync_ack !== expect_ack) fail("resync_ack differs");
+        if (mon_received !== expect_received) fail("trig_received differs");
+        if (mon_accepted !== expect_accepted) fail("trig_accepted differs");
+        if (mon_rejected_full !== expect_full) fail("rejected_full differs");
+        if (mon_rejected_settling !== expect_settle) fail("rejected_settling differs");
+        if (mon_self_trigger !== expect_self) fail("self_trigger differs");
+        if (mon_ignored !== expect_ignored) fail("ignored differs");
+        entry_valid_at_start = model_valid;
+      end
     end
   end
 
@@ -588,7 +606,7 @@ module tb_trigger_unit;
       phase = phase_of(next_cycle);
 
       // Decoder
-      symbol_stb = (next_cycle % CyclesPerSymbol == SymbolDelay);
+      symbol_stb = ((next_cycle - strobe_offset) % CyclesPerSymbol == SymbolDelay);
       trig_valid = 1'b0;
       bcr = 1'b0;
       ecr = 1'b0;
@@ -750,6 +768,10 @@ module tb_trigger_unit;
     errors = 0;
     checks = 0;
     cycle = -1;
+    realigning = 1'b0;
+    realign_from = 0;
+    strobe_offset = 0;
+    realign_checks = 0;
     rst_n = 1'b0;
     symbol_stb = 1'b0;
     trig_valid = 1'b0;
@@ -905,6 +927,19 @@ module tb_trigger_unit;
     wait_crossings(20);
     check_outcomes();
 
+    // Strobe moved by five cycles
+    // The model keeps no crossing count across the move, so from here on only
+    // the crossing strobe and the alignment are checked, from the second
+    // strobe after the move.
+    op_percent = 0;
+    builder_enable = 1'b0;
+    @(negedge clk);
+    realigning = 1'b1;
+    strobe_offset = 5;
+    realign_from = cycle + 2 * CyclesPerSymbol;
+    wait_crossings(4 * 8);
+    $display("%0d cycles checked after the strobe moved", realign_checks);
+
     $display("%0d cycles checked: %0d accepted, %0d rejected full, %0d rejected settling", checks,
              count_accepted, count_full, count_settle);
     $display("%0d self, %0d ignored, %0d attached, %0d emit meets, %0d take meets", count_self,
@@ -915,7 +950,8 @@ module tb_trigger_unit;
     if (count_accepted == 0 || count_full == 0 || count_settle == 0 || count_self == 0 ||
         count_ignored == 0 || count_attached == 0 || count_emit_meet == 0 ||
         count_take_meet == 0 || count_closes == 0 || count_flush != 12 || count_inject == 0 ||
-        count_resync == 0 || count_cfg == 0 || count_wrapped_decisions == 0) begin
+        count_resync == 0 || count_cfg == 0 || count_wrapped_decisions == 0 ||
+        realign_checks == 0) begin
       fail("some case was never exercised");
     end
     if (errors == 0 && checks != 0) begin
