@@ -76,6 +76,9 @@ longint latency_total;
 bit quiet_phase;
 int quiet_first_serial;
 bit reads_off;
+// Reads in every crossing, each of the next core row
+bit read_burst;
+int burst_row;
 bit resync_pending;
 bit builder_stalled;
 int unsigned resyncs_done;
@@ -287,10 +290,10 @@ function automatic nd_bcast_op_t make_op(input int crossing);
     end
     resync_pending = 1'b0;
     resyncs_done++;
-  end else if (!reads_off && crossing > int'(StartCrossing) && (crossing % CountReadInterval) == 0)
-      begin
+  end else if (!reads_off && crossing > int'(StartCrossing) &&
+               (read_burst || (crossing % CountReadInterval) == 0)) begin
     int column = $urandom_range(NumColumns - 1, 0);
-    int core_row = $urandom_range(CoreRows - 1, 0);
+    int core_row = read_burst ? (burst_row++ % CoreRows) : $urandom_range(CoreRows - 1, 0);
     bit lost = $urandom_range(1, 0);
     int count = lost ? core_lost[column][core_row] : core_stored[column][core_row];
     op.op = BcastCountRead;

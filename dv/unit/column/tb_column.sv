@@ -84,6 +84,7 @@ nd_column #(
   int crossing_after_drain;
   int resync_start;
   int full_table_first_serial;
+  bit readback_stall;
 
   always @(negedge clk) begin
     eoc_pop <= 1'b0;
@@ -101,7 +102,7 @@ nd_column #(
         check_item(0, eoc_item);
         eoc_pop <= 1'b1;
       end
-      if (readback_valid && $urandom_range(1, 0) == 1) begin
+      if (readback_valid && !readback_stall && $urandom_range(1, 0) == 1) begin
         check_readback(0, readback_item);
         readback_ready <= 1'b1;
       end
@@ -158,6 +159,29 @@ nd_column #(
       crossing_after_drain++;
     end
     if (!all_done()) fail("tags without done markers at the end");
+
+    // Reads of eight cores in a row while the readback port is held, so the
+    // readbacks queue up at the foot of the column. Earlier reads are answered
+    // first, because a second read of a core that still holds one is lost.
+    reads_off = 1'b1;
+    drive_crossings(crossing_after_drain, crossing_after_drain + 19, 1'b0, 1'b0);
+    if (expected_readbacks[0].size() != 0) fail("reads unanswered before the read burst");
+    readback_stall = 1'b1;
+    reads_off = 1'b0;
+    read_burst = 1'b1;
+    burst_row = 3;
+    drive_crossings(crossing_after_drain + 20, crossing_after_drain + 27, 1'b0, 1'b0);
+    read_burst = 1'b0;
+    reads_off = 1'b1;
+    drive_crossings(crossing_after_drain + 28, crossing_after_drain + 39, 1'b0, 1'b0);
+    readback_stall = 1'b0;
+    crossing_after_drain = crossing_after_drain + 40;
+    while (expected_readbacks[0].size() != 0 &&
+           crossing_after_drain < resync_start + quiet_crossings + 500) begin
+      drive_crossings(crossing_after_drain, crossing_after_drain, 1'b0, 1'b0);
+      crossing_after_drain++;
+    end
+    if (expected_readbacks[0].size() != 0) fail("reads of the burst unanswered");
 
     // Resync with all 32 tags closed and none taken, which must replay all 32
     quiet_phase = 1'b0;
