@@ -86,3 +86,9 @@ $(eval $(call top_test,full_height_counters,384x16,1,600))
 
 # Output modes, events per stream, latency and window changed under traffic
 $(eval $(call top_test,mode_sweep,32x32,1 2 3 4,300))
+
+# Counter resets on a full table, builder timeouts beside pending resyncs, and
+# a core that falls behind the closes
+$(eval $(call top_test,core_backlog,16x16,1,300))
+$(eval $(call top_test,table_full_resets,32x32,1,300))
+$(eval $(call top_test,timeout_during_resync,32x32,1,300))
