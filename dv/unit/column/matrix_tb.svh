@@ -293,9 +293,10 @@ function automatic nd_bcast_op_t make_op(input int crossing);
   end else if (!reads_off && crossing > int'(StartCrossing) &&
                (read_burst || (crossing % CountReadInterval) == 0)) begin
     int column = $urandom_range(NumColumns - 1, 0);
-    int core_row = read_burst ? (burst_row++ % CoreRows) : $urandom_range(CoreRows - 1, 0);
+    int core_row = read_burst ? (burst_row % CoreRows) : $urandom_range(CoreRows - 1, 0);
     bit lost = $urandom_range(1, 0);
     int count = lost ? core_lost[column][core_row] : core_stored[column][core_row];
+    if (read_burst) burst_row++;
     op.op = BcastCountRead;
     op.column = CoreColWidth'(ColumnBase + column);
     op.row = PixelRowWidth'(core_row);
