@@ -220,6 +220,7 @@ def main():
     line_hit = line_total = branch_hit = branch_total = 0
     unmeasured = []
     rows = []
+    branch_rows = []
     for path, record in files.items():
         lines = record["lines"]
         hit_lines = sum(lines.values())
@@ -236,6 +237,8 @@ def main():
             print(f"{path:48} {'no points':>15} {'no points':>15}")
             continue
         rows.append((percent(hit_lines, len(lines)), path))
+        if branches:
+            branch_rows.append((percent(hit_branches, branches), path))
         line_text = f"{hit_lines}/{len(lines)} {percent(hit_lines, len(lines)):5.1f}%"
         branch_text = (
             f"{hit_branches}/{branches} {percent(hit_branches, branches):5.1f}%"
@@ -253,6 +256,8 @@ def main():
         print("files with procedural code but no coverage points: " + " ".join(unmeasured))
     least = ", ".join(f"{path} {value:.1f}%" for value, path in sorted(rows)[:5])
     print(f"least covered lines: {least}")
+    least = ", ".join(f"{path} {value:.1f}%" for value, path in sorted(branch_rows)[:5])
+    print(f"least covered branches: {least}")
 
     (output / "uncovered.txt").write_text("".join(f"{item}\n" for item in uncovered))
     print(f"uncovered points: {len(uncovered)}, listed in {output / 'uncovered.txt'}")
