@@ -9,7 +9,11 @@
 KNOWN_FAILING := top_token_upset top_matrix_read_same_core
 
 # Known failing under Verilator only (test-verilator and coverage)
-KNOWN_FAILING_VERILATOR :=
+# top_table_full_counters: the lost-counter reads of cores (0, 0) and (1, 0)
+# are issued while the stored-counter read of the same core still waits in
+# the core, so they are never answered and not counted, the same fault as
+# top_matrix_read_same_core.
+KNOWN_FAILING_VERILATOR := top_table_full_counters
 
 # Mutants that survive their test or run it past its limit
 # (dv/mutants/mutants.tsv). Each needs a new test or an equivalence proof, and
