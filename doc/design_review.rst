@@ -81,28 +81,33 @@ in the test plan but has not run on the design yet. Test names are those of
      - latency target
      - Capacity recomputed, address code within 10 bits per record on
        average, padding only when lanes idle.
-     - ``make targets`` (``tree_1`` to ``tree_3``), not yet run at full
-       size. The 384 x 48 stand-in ``proxy_1`` to ``proxy_3`` ran
+     - ``make targets`` (``tree_1`` to ``tree_3``), not run at full size
+       with 1,000 triggers. ``tree_100_1`` (full size, 100 triggers) gave a
+       99th percentile of 3.73 us and 9.01 address bits a record, and the
+       384 x 48 stand-in ``proxy_1`` to ``proxy_3`` 4.20 to 5.55 us
    * - 10
      - Raw maps at the target load give a lane load of 0.89.
      - latency target in raw mode
      - Latency and rejection targets measured in tree mode, raw figures
        reported beside them.
-     - ``make targets`` (``raw_1``), not yet run at full size. The stand-in
-       ``raw_proxy_1`` ran
+     - ``make targets`` (``raw_1``), not run at full size. The stand-in
+       ``raw_proxy_1`` gave a 99th percentile of 10.47 us
    * - 11
      - Clusters touch 2.3 to 2.5 regions, so overflow loss is 0.14 to 0.28 %.
      - budget error
      - Budget corrected, ``D_DEC`` kept at 6.
-     - ``make targets`` (``tree_1`` to ``tree_3``), not yet run at full
-       size. The stand-in gave 0.13 to 0.15 % with random shapes. No run with
-       square clusters exists
+     - ``make targets`` (``tree_1`` to ``tree_3``, ``square_1``,
+       ``line_1``), not run at full size with 1,000 triggers. ``tree_100_1``
+       (full size, 100 triggers, random shapes) lost 0.135 %, the stand-in
+       0.13 to 0.15 % with random shapes and 0.091 % with square ones
+       (``square_proxy_1``)
    * - 12
      - Column-long line clusters give 70 % tree bits against raw.
      - target at risk for one shape
      - Target measured with random shapes, the line case reported.
-     - ``make targets`` (``line_1``), not yet run at full size. The stand-in
-       ``line_proxy_1`` gave 68.8 %
+     - ``make targets`` (``line_1``), not run at full size. The stand-in
+       ``line_proxy_1`` gave 68.8 %, and ``tree_100_1`` 58.3 % with random
+       shapes
    * - 13
      - Cores clocked every cycle make a full-matrix run take 15 to 20
        minutes.

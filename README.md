@@ -145,20 +145,35 @@ and `sw/include/nd_regs.h`, the register header.
 ## Measured results
 
 The requirements' targets are measured on the full matrix over 1,000
-triggers. Those runs have not been made yet (see known issues), so the target
-figures below come from a stand-in of 6 of the 50 core columns (384 x 48
-pixels) with one lane paced to the full chip's load per lane and 300
-triggers. They are indications, not target results.
+triggers. No such run has been made (see known issues): the main simulator
+runs the full matrix at about 2.5 crossings a second on one CPU, and a
+1,000-trigger seed is about 41,400 crossings. The figures below come from the
+full matrix with the target scenario cut to 100 triggers, and from a
+stand-in of 6 of the 50 core columns (384 x 48 pixels) with one lane paced to
+the full chip's load per lane and 300 triggers. They are indications, not
+target results. The full-size runs were made on the RTL before the core's
+readback store and the event builder's timeout fixes, which change no path
+of event data.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| hits lost to region overflow, stand-in, 3 GHz/cm2, L = 500, seeds 1, 2, 3 | 0.130, 0.150, 0.139 % (target below 0.5 % on the full matrix) | `make target-run/proxy_1`, `proxy_2`, `proxy_3` |
-| rejected triggers, same runs | none (target none) | same |
-| trigger arrival to last data frame, 99th percentile, same runs | 4.42, 5.55, 4.20 us (target 10 us) | same |
-| tree map bits against raw 16-bit maps, same runs | 58.6, 58.2, 58.2 % (target at most 65 %) | same |
-| same with raw maps, seed 1 | 99th percentile 10.47 us, no rejection | `make target-run/raw_proxy_1` |
-| tree against raw, vertical line clusters, seed 1 | 68.8 % | `make target-run/line_proxy_1` |
+| full matrix, target scenario cut to 100 triggers, seed 1: hits lost to region overflow, chip counters | 0.135 % (1,678 of 1,244,603), model 1,657 plus 70 unobservable (target below 0.5 % over 1,000 triggers) | `make target-run/tree_100_1` |
+| same run: rejected triggers | none (target none) | same |
+| same run: trigger arrival to last data frame | median 1.25 us, 99th percentile 3.73 us over 100 events (target 10 us) | same |
+| same run: tree map bits against raw 16-bit maps, address bits a record | 58.3 % (target at most 65 %), 9.01 | same |
+| same run: peak occupancy | trigger table 4 of 32, EoC buffer 28, core queue 9, payload buffer 206 of 1,024 | same |
+| same run: cost | 55 minutes, 3,062 s of CPU, 9.3 GB, 72,344 model checks, every event exact | same |
+TREE_100_3_ROWS
+| hits lost to region overflow, stand-in, 3 GHz/cm2, L = 500, seeds 1, 2, 3 | 0.130, 0.150, 0.139 % | `make target-run/proxy_1`, `proxy_2`, `proxy_3` |
+| rejected triggers, same runs | none | same |
+| trigger arrival to last data frame, 99th percentile, same runs | 4.42, 5.55, 4.20 us | same |
+| tree map bits against raw 16-bit maps, same runs | 58.6, 58.2, 58.2 % | same |
+| same with raw maps, stand-in, seed 1 | 99th percentile 10.47 us, no rejection | `make target-run/raw_proxy_1` |
+| tree against raw, vertical line clusters, stand-in, seed 1 | 68.8 % | `make target-run/line_proxy_1` |
+| square 2 x 2 clusters, stand-in, seed 1 | 0.091 % lost (353 of 389,005), no rejection, 99th percentile 5.15 us, tree 57.1 % | `make target-run/square_proxy_1` |
+| square clusters, 64 x 64, seed 1 | 0.102 % lost, tree 57.9 % | `make target-run/square_small` |
 | peak occupancy, stand-in runs | trigger table 4 of 32, EoC buffer 21, core queue 9, payload buffer 92 of 1,024 | `make target-run/proxy_1` to `proxy_3` |
+| stand-in seed 1 in Verilator, core and column as hierarchical blocks | 0.140 % lost and 58.1 % tree as in the main simulator, 99th percentile 5.83 us (5.55), 8.8 crossings/s (9.7), 94 MB (1.8 GB), build 481 s | `make target-run/proxy_1 TARGET_SIM=verilator` |
 | full matrix, a hit over threshold at its latency's end, 47 events | passes, 22,627 checks, 44 minutes, 8.5 GB | `make target-run/hit_over_latency` |
 | tree map bits against raw, random clusters, encoder alone | 56.9 to 58.1 % | `make test T=encoder_packer` |
 | address bits per quarter-core record, random clusters | about 9.2 | `make test T=encoder_packer` |
@@ -201,8 +216,29 @@ crossing strobe and by the core's pending work and chain state.
 | 16 x 16 chip netlist | 199,993 cells (35,020 registers), outputs known in reset and after it, four chip scenarios pass, 233 s for the whole target | `make netlist-test` |
 | equivalence of the `make synth` netlists with their RTL, block by block with the blocks below as boxes | core, column, matrix, periphery and top all equivalent, 4 to 68 s each | `make equiv` |
 | equivalence of the whole 16 x 16 chip netlist | equivalent with the checker's control rule off, 205 s | `make equiv` |
-| formal, 9 tasks on two jobs | about 3 minutes on a quiet machine | `make formal` |
-| line and branch coverage under Verilator, chip tests at 16 x 16 and 32 x 32 with `cells` and `column` | 98.8 % and 97.9 % (target 90 %), partial run | `make coverage` |
+| formal, 12 tasks on two jobs, every property unbounded (table below) | 12 proved, 136 s on a loaded machine | `make formal` |
+| per-tag gather proof on two regions | proved, 352 s | `make formal-long` |
+| mutants, 30 deliberate test bugs | 28 killed by a failing check that ends the run, m25 and m31 waived with equivalence proofs, no survivor, 945 s on two jobs | `make mutants` |
+| line and branch coverage under Verilator, every unit and formal testbench and the 16 x 16 and 32 x 32 chip tests (128 runs, before the last merges) | 98.8 % of lines, 99.0 % of branches (target 90 %), 34 of 37 cover points hit and one excluded, 121 of 121 covergroup bins | `make coverage-report` |
+| least-covered files under Verilator, same runs | lines: `nd_model_regfile` 54.5 %, `nd_model_sram` 55.6 %, `nd_framer_lane` 72.4 %; branches: `nd_config` 90.0 %, `nd_calibration` 91.7 % | `make coverage-report` |
+| Verilator chip builds with the core as a block, 16 x 16, 32 x 32, 64 x 64 and 384 x 16, loaded machine | 262, 267, 297 and 298 s of CPU, peak 316 to 402 MB (16 x 16 flat: 317 s, 433 MB), 32 x 32 in 72 s wall on a quiet machine | `make test-verilator` |
+
+The formal proofs of `make formal`, each also run as concurrent assertions
+in the simulator tests (`dv/formal/bind/` in the reduced-size chip tests, and
+the unit assertions):
+
+| Property | Harness | Engine | Depth | Result |
+| --- | --- | --- | --- | --- |
+| a leading edge takes only a free slot, at most one per crossing edge; only matched slots advance; a gathered slot is matched | `core_gather`, two regions with the core's gather engine | abc pdr | unbounded | proved |
+| a slot is gathered at most once per tag, only for a tag of its run, and never missed at its tag's end | `core_gather`, one region (two in `make formal-long`) | smtbmc bitwuzla, k-induction | unbounded | proved |
+| hand-overs leave in tag order, for held tags, each with its own records | `event_builder`, 2 columns | smtbmc yices, k-induction | unbounded | proved |
+| a column's timeout item comes exactly after `BUILD_TIMEOUT` counted cycles (first counted cycle with room after them), never earlier | `event_builder`, any 16-bit `BUILD_TIMEOUT` | smtbmc yices, k-induction | unbounded | proved |
+| a closed tag's end item leaves within 2 x (`BUILD_TIMEOUT` + 1) + 1 cycles when its columns stay empty | `event_builder`, any 16-bit `BUILD_TIMEOUT` | smtbmc yices, k-induction | unbounded | proved |
+| a column is marked for resync only after more than `RESYNC_BOUND` x 64 owed cycles, and once it has owed (`RESYNC_BOUND` + 1) x 64 | `builder_skip`, 2 columns, any `RESYNC_BOUND` but 65535 (off) | smtbmc yices, k-induction | unbounded | proved |
+| the trigger table's occupancy count equals its valid entries | `trigger_table`, 32 tags | smtbmc bitwuzla, k-induction | unbounded | proved |
+
+The FIFO and region buffer tasks and the run times are in
+[dv/formal/README.rst](dv/formal/README.rst).
 
 ## Known issues
 
@@ -210,21 +246,36 @@ Tests that fail on the design as it stands are named in
 `dv/known_failing.mk`. They run in every `make test`, their failures are
 reported on a line of their own, and they do not fail the run.
 
-- The requirements' targets have not been measured on the full matrix yet.
-  `make targets` holds the runs (three seeds in tree mode, window four, raw
-  maps, line clusters and five full-size stress cases), but at full size the
-  simulator took 9 to 15 GB and ran at about 1.2 crossings a second on a
-  shared machine, against about 44,000 crossings a seed. The first tree run
-  was stopped by the out-of-memory killer after 13 minutes. Of the full-size
-  runs only `hit_over_latency` has passed. A faster build (Verilator with the
-  column as a hierarchical block and several threads) has not been tried.
+- Missed after two attempts: no requirement target has a measuring run of
+  1,000 triggers on the full matrix. The main simulator runs the full matrix
+  on one CPU whatever its thread count, at about 2.5 crossings a second
+  (`tree_100_1`: 3,062 s of CPU for 7,851 crossings, 9.3 GB), and a
+  1,000-trigger seed is about 41,400 crossings, so each seed needs hours of
+  one CPU, more than a working session. The first attempt was stopped by the
+  out-of-memory killer; the second made 2,000 crossings of `tree_1` in 18
+  minutes on a loaded machine and was stopped. The best figures are the
+  full-size runs cut to 100 triggers (`tree_100_1`TREE_100_3_NAME, Measured
+  results), all under their targets. Not run at full size: `tree_1` to
+  `tree_3`, `square_1`, `window_4`, `raw_1`, `line_1`, the every-pixel stress
+  runs and `latency_1000_wrap`; a second 100-trigger seed, `tree_100_2`, was
+  stopped by the out-of-memory killer when run beside another.
+- The Verilator target build (`TARGET_SIM=verilator`) is no faster than the
+  main simulator at 384 x 48, and with several threads it ran slower, because
+  its threads wait on each other. At full size its first pass went past
+  5 GB within a minute and was stopped, so it has no full-size build. Its
+  64 x 64 list is refused, because the formal binds name signals inside the
+  core. Its one run gave occupancy peaks taken from the random state before
+  reset; the probes now count only after a reset, but that run was not
+  repeated.
 - The 384 x 48 stand-in runs 300 triggers on one lane, and its event headers
-  weigh more than the full chip's, so its figures are indications only. No
-  run uses square clusters.
+  weigh more than the full chip's, so its figures are indications only. The
+  square-cluster scenario uses 2 x 2 squares, clipped at the matrix edge
+  (mean 3.95 pixels), and a `cluster_size` that is not a square number
+  would draw the wrong hit rate.
 - Timing is met by the timer at every block and on the assembled chip, but
   the timer has no wires. Synthesis's own estimate with wires misses at the
-  matrix (-10 ps), the periphery (-23 ps, -16 ps after the builder fixes, the event builder's path from the
-  end-of-column items to its output register, which crosses the chip twice in
+  matrix (-10 ps), the periphery (-23 ps, and -16 ps after the builder
+  fixes, on the event builder's path from the end-of-column items to its output register, which crosses the chip twice in
   one cycle) and the top level (-556 ps, not traced to a path). Two rounds of
   RTL fixes were made. Hold is negative before layout in every block (ideal
   clocks, 50 ps uncertainty). The RAM macro has one corner's library, used
@@ -237,14 +288,23 @@ reported on a line of their own, and they do not fail the run.
   `HITS_LOST` read exactly, and the model cannot tell whether the upset
   core's held slots overflowed before the resync freed them. The upset hits
   one fixed core and its holding flag only.
-- `make coverage` is not part of `make ci`. A partial run (chip tests at
-  16 x 16 and 32 x 32 with `cells` and `column`) gave 98.8 % of lines and
-  97.9 % of branches, but 8 of 36 cover points and 4 of 121 covergroup bins
-  were never hit (among them BCR or ECR with 32 entries held, and a builder
-  timeout while a resync is pending). On a loaded machine the 32 x 32 chip
-  build took an hour and the 64 x 64 one did not finish in 50 minutes.
-  `top_hit_counters`, `top_random_mix_64`, the formal testbenches and most
-  unit tests have not run under Verilator since the builds were shared.
+- `make coverage` is not part of `make ci`, so CI checks no coverage. Over
+  the Verilator runs of every unit and formal testbench and the 16 x 16 and
+  32 x 32 chip tests, one cover point, `readback_follows_send_c` of
+  `nd_core_chain`, was hit by no run, and the last merges (the core's
+  readback store and the column test's held reads) change the cover points
+  of that path, so the report has to be rerun. `token_held_c` is excluded by
+  a reading of the core's cycle timing, not by a proof, and
+  `top_core_backlog` does not reach it. The column unit test's Verilator
+  build is flat (with the core as a block it failed core assertions at time
+  0, for a reason not found) and took 46 minutes on a loaded machine, too
+  long for CI. `make coverage` leaves out the 64 x 64, 384 x 16 and full-size
+  chip tests.
+- Under Verilator the chip builds keep the core in a hierarchical block,
+  which the testbench cannot reach into, so `top_token_upset` refuses its
+  upset there (`KNOWN_FAILING_VERILATOR`).
+- The chip testbench draws its stimulus seed from the simulator's own random
+  numbers, so one seed runs different traffic in the two simulators.
 - m25 (a pixel read sent to all rows) is waived as equivalent, and m31 holds
   the other waiver. The m25 proof (`dv/mutants/equivalence/README.rst`, rerun
   by `make mutants`) runs its matrix piece at 8 x 16 pixels and its column
