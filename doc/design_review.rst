@@ -113,7 +113,10 @@ in the test plan but has not run on the design yet. Test names are those of
        minutes.
      - test time
      - Second clock gate per core, enabled only while the core has work.
-     - ``top_full_matrix`` run time
+     - ``top_full_matrix`` run time. The fix did not reach the figure: the
+       region clock still ticks in every core at every crossing, and
+       ``tree_100_1`` ran the full matrix at 2.5 crossings a second, so a
+       1,000-trigger run takes hours
    * - 14
      - The chip is about 60 M cells, not 30 M.
      - budget error
