@@ -1,8 +1,8 @@
 # Requirement target runs on the full matrix, included by the top Makefile.
 # They are not part of make test or make ci. A full-size run takes 9 to 15 GB.
-# The main simulator runs the full matrix on one CPU (more threads did not
-# help): tree_100_1 took 3,062 s of CPU for 7,851 crossings, against about
-# 41,400 crossings in target_tree, so a 1,000-trigger seed takes hours.
+# The main simulator ran the full matrix at 2.5 to 2.7 crossings a second, and
+# four threads did not speed it up (tree_100_1 used 95 % of one CPU), against
+# about 41,400 crossings in target_tree, so a 1,000-trigger seed takes hours.
 #
 # Each run is one scenario of dv/tests/cases on one seed, checked event by
 # event by the reference model, with the occupancy probes of dv/targets bound

@@ -146,8 +146,8 @@ and `sw/include/nd_regs.h`, the register header.
 
 The requirements' targets are measured on the full matrix over 1,000
 triggers. No such run has been made (see known issues): the main simulator
-runs the full matrix at about 2.5 crossings a second on one CPU, and a
-1,000-trigger seed is about 41,400 crossings. The figures below come from the
+ran the full matrix at 2.5 to 2.7 crossings a second, and a 1,000-trigger
+seed is about 41,400 crossings. The figures below come from the
 full matrix with the target scenario cut to 100 triggers, and from a
 stand-in of 6 of the 50 core columns (384 x 48 pixels) with one lane paced to
 the full chip's load per lane and 300 triggers. They are indications, not
@@ -163,7 +163,7 @@ of event data.
 | same run: tree map bits against raw 16-bit maps, address bits a record | 58.3 % (target at most 65 %), 9.01 | same |
 | same run: peak occupancy | trigger table 4 of 32, EoC buffer 28, core queue 9, payload buffer 206 of 1,024 | same |
 | same run: cost | 55 minutes, 3,062 s of CPU, 9.3 GB, 72,344 model checks, every event exact | same |
-TREE_100_3_ROWS
+| full matrix, target scenario cut to 100 triggers, seed 3 | 0.138 % lost (1,937 of 1,400,464, model 1,918 plus 67 unobservable), no rejection, 99th percentile 2.25 us, tree 57.9 %, 8.94 address bits a record, peaks 3 / 23 / 9 / 101 (table, EoC, core queue, payload), 64 minutes, 12.8 GB, 74,952 model checks | `make target-run/tree_100_3` |
 | hits lost to region overflow, stand-in, 3 GHz/cm2, L = 500, seeds 1, 2, 3 | 0.130, 0.150, 0.139 % | `make target-run/proxy_1`, `proxy_2`, `proxy_3` |
 | rejected triggers, same runs | none | same |
 | trigger arrival to last data frame, 99th percentile, same runs | 4.42, 5.55, 4.20 us | same |
@@ -247,14 +247,14 @@ Tests that fail on the design as it stands are named in
 reported on a line of their own, and they do not fail the run.
 
 - Missed after two attempts: no requirement target has a measuring run of
-  1,000 triggers on the full matrix. The main simulator runs the full matrix
-  on one CPU whatever its thread count, at about 2.5 crossings a second
-  (`tree_100_1`: 3,062 s of CPU for 7,851 crossings, 9.3 GB), and a
+  1,000 triggers on the full matrix. The main simulator ran the full matrix
+  at 2.5 to 2.7 crossings a second, and four threads did not speed it up
+  (`tree_100_1` used 95 % of one CPU, 3,062 s for 7,851 crossings), and a
   1,000-trigger seed is about 41,400 crossings, so each seed needs hours of
   one CPU, more than a working session. The first attempt was stopped by the
   out-of-memory killer; the second made 2,000 crossings of `tree_1` in 18
   minutes on a loaded machine and was stopped. The best figures are the
-  full-size runs cut to 100 triggers (`tree_100_1`TREE_100_3_NAME, Measured
+  full-size runs cut to 100 triggers (`tree_100_1` and `tree_100_3`, Measured
   results), all under their targets. Not run at full size: `tree_1` to
   `tree_3`, `square_1`, `window_4`, `raw_1`, `line_1`, the every-pixel stress
   runs and `latency_1000_wrap`; a second 100-trigger seed, `tree_100_2`, was
