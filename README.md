@@ -115,7 +115,13 @@ make ci
 ```
 
 It runs lint, elaboration, the formal proofs, the mutation test and every
-registered test. From a clean clone with an empty HOME, `.ci/run` took 20 minutes on an idle machine with eight cores: lint, elaboration, 9 formal tasks, the 30 mutants (29 killed or waived, one known survivor) and 134 simulator and C test runs, of which 132 passed and two are known failing. The individual targets:
+registered test. From a clean clone with an empty HOME, `.ci/run` took 25
+minutes on the machine with eight cores (80 minutes of user CPU time), while a
+full-size target run held two of its cores for the first 15 minutes: lint,
+elaboration, 12 formal tasks, the 30 mutants (28 killed, 2 waived, 458 s) and
+137 simulator and C test runs, of which 136 passed and one is known failing.
+It has not been run on two cores, where its CPU time alone comes to over 40
+minutes. The individual targets:
 
 | Target | What it runs |
 | --- | --- |
@@ -347,5 +353,4 @@ reported on a line of their own, and they do not fail the run.
   uses, assumes the macro keeps its read data through write and idle cycles.
 - Rejection counts saturate at 65,535 per marker, and the stream packer
   stalls its input for a few cycles at every stream boundary.
-- On a machine with two cores, `make ci` will take about four times as long
-  as on eight.
+- `make ci` has not been run on a machine with two cores.
