@@ -225,7 +225,7 @@ crossing strobe and by the core's pending work and chain state.
 | formal, 12 tasks on two jobs, every property unbounded (table below) | 12 proved, 136 s on a loaded machine | `make formal` |
 | per-tag gather proof on two regions | proved, 352 s | `make formal-long` |
 | mutants, 30 deliberate test bugs | 28 killed by a failing check that ends the run, m25 and m31 waived with equivalence proofs, no survivor, 945 s on two jobs | `make mutants` |
-| line and branch coverage under Verilator, every unit and formal testbench and the 16 x 16 and 32 x 32 chip tests (128 runs, before the last merges) | 98.8 % of lines, 99.0 % of branches (target 90 %), 34 of 37 cover points hit and one excluded, 121 of 121 covergroup bins | `make coverage-report` |
+| line and branch coverage under Verilator, every unit and formal testbench and the 16 x 16 and 32 x 32 chip tests, flat builds (128 runs, before the last merges) | 98.8 % of lines, 99.0 % of branches (target 90 %), 34 of 37 cover points hit and one excluded, 121 of 121 covergroup bins | `make coverage-report` |
 | least-covered files under Verilator, same runs | lines: `nd_model_regfile` 54.5 %, `nd_model_sram` 55.6 %, `nd_framer_lane` 72.4 %; branches: `nd_config` 90.0 %, `nd_calibration` 91.7 % | `make coverage-report` |
 | Verilator chip builds with the core as a block, 16 x 16, 32 x 32, 64 x 64 and 384 x 16, loaded machine | 262, 267, 297 and 298 s of CPU, peak 316 to 402 MB (16 x 16 flat: 317 s, 433 MB), 32 x 32 in 72 s wall on a quiet machine | `make test-verilator` |
 
@@ -306,6 +306,14 @@ reported on a line of their own, and they do not fail the run.
   0, for a reason not found) and took 46 minutes on a loaded machine, too
   long for CI. `make coverage` leaves out the 64 x 64, 384 x 16 and full-size
   chip tests.
+- Coverage from the Verilator chip builds that keep the core in a
+  hierarchical block is not valid for the core's modules: their counters
+  start from the random initial state, so a rerun of `make coverage` on the
+  merged block (without `column`, 7.4 minutes on eight cores) counted
+  billions of hits on every point inside the core, `token_held_c` included.
+  The coverage figures above come from flat builds. The counters must be
+  cleared at the start of a run before block builds can be used for
+  coverage.
 - Under Verilator the chip builds keep the core in a hierarchical block,
   which the testbench cannot reach into, so `top_token_upset` refuses its
   upset there (`KNOWN_FAILING_VERILATOR`).
