@@ -307,8 +307,8 @@ reported on a line of their own, and they do not fail the run.
   long for CI. `make coverage` leaves out the 64 x 64, 384 x 16 and full-size
   chip tests.
 - Coverage from the Verilator chip builds that keep the core in a
-  hierarchical block is not valid for the core's modules: their counters
-  start from the random initial state, so a rerun of `make coverage` on the
+  hierarchical block is not valid for the core's modules: their counters do
+  not start from zero (apparently from the random initial state), so a rerun of `make coverage` on the
   merged block (without `column`, 7.4 minutes on eight cores) counted
   billions of hits on every point inside the core, `token_held_c` included.
   The coverage figures above come from flat builds. The counters must be
