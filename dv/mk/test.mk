@@ -9,6 +9,7 @@
 #   NAME_ARGS := plusargs
 #   NAME_TWOSTATE_DUT := module started from a random two-state value (optional)
 #   NAME_TIMEOUT := wall-clock limit of one run in seconds (optional)
+#   NAME_FOUR_STATE := 1 for a test that needs X values, which Verilator skips
 #   NAME_KIND := c for a standalone C test: NAME_C holds its sources with
 #                main(), and it runs once a seed without the simulator
 # A run passes when the simulator exits 0 and the log holds "TEST PASSED".
@@ -62,7 +63,9 @@ $(SIM_RUN_TARGETS): sim-run/%: test-check-names
 # cover counters, so each run writes its counts.
 # top_full_matrix: Verilator was killed in 24 GiB reading the full matrix,
 # which holds no module that the reduced chip sizes lack.
-VERILATOR_SKIP := top_full_matrix
+VERILATOR_SKIP_SIZE := top_full_matrix
+VERILATOR_SKIP_FOUR_STATE := $(foreach test,$(HDL_TESTS),$(if $($(test)_FOUR_STATE),$(test)))
+VERILATOR_SKIP := $(VERILATOR_SKIP_SIZE) $(VERILATOR_SKIP_FOUR_STATE)
 VERILATOR_TESTS := $(filter-out $(VERILATOR_SKIP),$(HDL_TESTS))
 VERILATOR_RUNS := $(foreach test,$(VERILATOR_TESTS),$(foreach seed,$($(test)_SEEDS),$(test)/$(seed)))
 verilator_build = $($(1)_TOP)-$(subst /,.,$(basename $($(1)_FILES)))
@@ -83,7 +86,8 @@ test-verilator: test-check-names verilator-skipped $(VERILATOR_RUN_TARGETS)
 	@KNOWN_FAILING="$(KNOWN_FAILING) $(KNOWN_FAILING_VERILATOR)" dv/mk/summary.sh $(VERILATOR_RESULTS) $(VERILATOR_RUNS)
 
 verilator-skipped:
-	@for test in $(filter $(VERILATOR_SKIP),$(HDL_TESTS)); do echo "SKIP   $$test (too large for Verilator)"; done
+	@for test in $(filter $(VERILATOR_SKIP_SIZE),$(HDL_TESTS)); do echo "SKIP   $$test (too large for Verilator)"; done
+	@for test in $(VERILATOR_SKIP_FOUR_STATE); do echo "SKIP   $$test (needs four-state values)"; done
 
 # Chip builds verilate and compile the core once, as a hierarchical block,
 # rather than once an instance. The testbench cannot reach into the block, so
