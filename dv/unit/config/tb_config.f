@@ -1,0 +1,5 @@
+// Files of the register block test, paths from the repository root
+-f rtl/pkg.f
+-f rtl/common.f
+rtl/periphery/nd_config.sv
+dv/unit/config/tb_config.sv

@@ -1,0 +1,376 @@
+// Register block under random register traffic, checked against the register map
+
+module tb_config;
+  import nd_pkg::*;
+  import nd_reg_pkg::*;
+
+  localparam int unsigned Accesses = 6000;
+  localparam int unsigned MonitorAddresses = 2 * NumMonitorCounters;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.0 clk = !clk;
+  end
+
+  // Device under test
+  logic [ChipIdWidth-1:0] chip_id;
+  logic reg_write;
+  logic reg_read;
+  logic [RegAddrWidth-1:0] reg_addr;
+  logic [RegDataWidth-1:0] reg_wdata;
+  nd_config_t config_value;
+  logic timing_write;
+  logic mask_reload;
+  logic monitor_clear;
+  logic op_valid;
+  nd_bcast_op_t op;
+  logic op_ready;
+  logic matrix_ready;
+  logic [TagWidth:0] occupancy;
+  logic settling;
+  logic aligned;
+  nd_lane_code_e active_lanes;
+  logic [NumMonitorCounters-1:0][MonitorWidth-1:0] monitor;
+  logic readback_valid;
+  nd_readback_t readback;
+  logic readback_pop;
+  logic tmr_corrected;
+  logic readback_dropped;
+
+  nd_config u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .chip_id_i         (chip_id),
+      .reg_write_i       (reg_write),
+      .reg_read_i        (reg_read),
+      .reg_addr_i        (reg_addr),
+      .reg_wdata_i       (reg_wdata),
+      .config_o          (config_value),
+      .timing_write_o    (timing_write),
+      .mask_reload_o     (mask_reload),
+      .monitor_clear_o   (monitor_clear),
+      .op_valid_o        (op_valid),
+      .op_o              (op),
+      .op_ready_i        (op_ready),
+      .matrix_valid_i    (1'b0),
+      .matrix_item_i     ('0),
+      .matrix_column_i   ('0),
+      .matrix_ready_o    (matrix_ready),
+      .occupancy_i       (occupancy),
+      .settling_i        (settling),
+      .aligned_i         (aligned),
+      .active_lanes_i    (active_lanes),
+      .monitor_i         (monitor),
+      .readback_valid_o  (readback_valid),
+      .readback_o        (readback),
+      .readback_pop_i    (readback_pop),
+      .tmr_corrected_o   (tmr_corrected),
+      .readback_dropped_o(readback_dropped)
+  );
+
+  // Register map
+  // Writable bits and reset values of the read-write registers, as the
+  // register table gives them, with 0 for every other address.
+  logic [15:0] writable[128];
+  logic [15:0] reset_value[128];
+  logic [15:0] shadow[128];
+  logic [15:0] monitor_hold;
+
+  function automatic void define_register(input int address, input logic [15:0] mask,
+                                          input logic [15:0] value);
+    writable[address] = mask;
+    reset_value[address] = value;
+  endfunction
+
+  function automatic void define_map();
+    foreach (writable[address]) begin
+      writable[address] = '0;
+      reset_value[address] = '0;
+    end
+    define_register('h01, 16'h03FF, 16'd500);
+    define_register('h02, 16'h0003, 16'd0);
+    define_register('h03, 16'h0001, 16'd0);
+    define_register('h04, 16'h01FF, 16'h0060);
+    define_register('h05, 16'h00FF, 16'd16);
+    define_register('h06, 16'h00FF, 16'd50);
+    define_register('h07, 16'hFFFF, 16'd4095);
+    define_register('h08, 16'hFFFF, 16'd1024);
+    define_register('h09, 16'hFFFF, 16'hFFFF);
+    define_register('h0A, 16'hFFFF, 16'hFFFF);
+    define_register('h0B, 16'hFFFF, 16'hFFFF);
+    define_register('h0C, 16'h0003, 16'h0003);
+    define_register('h0D, 16'h001F, 16'h0001);
+    define_register('h0E, 16'h00FF, 16'h00FF);
+    define_register('h0F, 16'h00FF, 16'h00FF);
+    define_register('h10, 16'h01FF, 16'd0);
+    define_register('h11, 16'h80FF, 16'd0);
+    define_register('h14, 16'h0FFF, 16'd0);
+  endfunction
+
+  // Values the units must see, with the register table's substitutions
+  function automatic nd_config_t expected_config();
+    nd_config_t value;
+    logic [1:0] lane_code;
+    value = '0;
+    value.latency = shadow['h01][9:0];
+    value.window_code = shadow['h02][1:0];
+    value.self_trigger = shadow['h03][0];
+    value.out_mode.raw_map = shadow['h04][0];
+    value.out_mode.tot_off = shadow['h04][1];
+    value.out_mode.prefix_table = shadow['h04][4:2];
+    value.out_mode.bcid_enable = shadow['h04][5];
+    value.out_mode.l1id_enable = shadow['h04][6];
+    lane_code = shadow['h04][8:7];
+    value.out_mode.lanes = nd_lane_code_e'((lane_code == 2'd3) ? 2'd2 : lane_code);
+    value.stream_events = (shadow['h05][7:0] == 8'd0) ? 8'd1 : shadow['h05][7:0];
+    value.service_ratio = (shadow['h06][7:0] == 8'd1) ? 8'd2 : shadow['h06][7:0];
+    value.build_timeout = shadow['h07];
+    value.resync_bound = shadow['h08];
+    value.column_enable = {shadow['h0C][1:0], shadow['h0B], shadow['h0A], shadow['h09]};
+    value.inject_width = (shadow['h0D][3:0] == 4'd0) ? 4'd1 : shadow['h0D][3:0];
+    value.inject_step = shadow['h0D][4];
+    value.inject_row_mask = shadow['h0E][7:0];
+    value.inject_col_mask = shadow['h0F][7:0];
+    return value;
+  endfunction
+
+  // Read value of one address, taken before the read's clock edge
+  function automatic logic [15:0] expected_read(input int address);
+    int counter;
+    if (address == 'h00) return 16'h0100 | 16'(chip_id);
+    if (address == 'h17) return {6'd0, 2'(active_lanes), aligned, settling, 6'(occupancy)};
+    if (address >= 'h40 && address < 'h40 + MonitorAddresses) begin
+      counter = (address - 'h40) / 2;
+      if (address % 2 == 0) begin
+        monitor_hold = monitor[counter][31:16];
+        return monitor[counter][15:0];
+      end
+      return monitor_hold;
+    end
+    return shadow[address];
+  endfunction
+
+  // Operation a write queues, if any
+  function automatic bit expected_op(input int address, input logic [15:0] data,
+                                     output nd_bcast_op_t value);
+    value = '0;
+    value.column = shadow['h11][7:2];
+    value.row = shadow['h10][8:0];
+    value.pair = shadow['h11][1:0];
+    value.data = data;
+    case (address)
+      'h12: begin
+        value.op = BcastPixWrite;
+        value.all_rows = shadow['h11][15];
+      end
+      'h13: value.op = BcastPixRead;
+      'h15: begin
+        value.op = BcastCountRead;
+        value.column = shadow['h14][5:0];
+        value.row = 9'(shadow['h14][11:6]);
+        value.pair = '0;
+        value.data = {15'd0, data[0]};
+      end
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
+  // Addresses: mostly read-write registers, and the rest spread over the
+  // read-only, write-only, monitor and unlisted ones
+  function automatic int random_address();
+    int pick;
+    int address;
+    pick = int'($urandom_range(9));
+    if (pick == 0) return ($urandom_range(1) == 0) ? 'h00 : 'h17;
+    if (pick == 1) return int'($urandom_range('h16, 'h12));
+    if (pick == 2) return 'h40 + int'($urandom_range(MonitorAddresses - 1));
+    if (pick == 3) begin
+      address = int'($urandom_range('h7F - MonitorAddresses, 'h18));
+      return (address >= 'h40) ? address + MonitorAddresses : address;
+    end
+    address = int'($urandom_range('h12, 'h01));
+    return (address == 'h12) ? 'h14 : address;
+  endfunction
+
+  // Data: the values the register table substitutes come up often
+  function automatic logic [15:0] random_data();
+    int pick;
+    pick = int'($urandom_range(23));
+    case (pick)
+      0: return 16'h0000;
+      1: return 16'h0001;
+      2: return 16'h0100;
+      3: return 16'h0101;
+      4: return 16'h0180;
+      5: return 16'h01E0;
+      6: return 16'h0010;
+      7: return 16'hFFFF;
+      default: return 16'($urandom);
+    endcase
+  endfunction
+
+  int unsigned errors;
+  int unsigned checks;
+
+  function automatic void check(input bit condition, input string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors <= 10) $error("%s", message);
+    end
+  endfunction
+
+  // Outputs
+  nd_readback_t readbacks[$];
+  nd_bcast_op_t ops[$];
+  int unsigned substitutions[4];
+  int unsigned readback_checks;
+  int unsigned op_checks;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      check(config_value == expected_config(), $sformatf(
+            "configuration %h, expected %h", config_value, expected_config()));
+      check(!tmr_corrected, "correction without an upset");
+      check(!readback_dropped, "readback entry dropped");
+      substitutions[0] += int'(shadow['h04][8:7] == 2'd3);
+      substitutions[1] += int'(shadow['h05][7:0] == 8'd0);
+      substitutions[2] += int'(shadow['h06][7:0] == 8'd1);
+      substitutions[3] += int'(shadow['h0D][3:0] == 4'd0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && readback_valid && readback_pop) begin
+      if (readbacks.size() == 0) begin
+        check(0, $sformatf("readback %h with none expected", readback));
+      end else begin
+        check(readback == readbacks[0], $sformatf("readback %h, not %h", readback, readbacks[0]));
+        void'(readbacks.pop_front());
+        readback_checks++;
+      end
+    end
+    if (rst_n && op_valid && op_ready) begin
+      if (ops.size() == 0) begin
+        check(0, $sformatf("operation %h with none expected", op));
+      end else begin
+        check(op == ops[0], $sformatf("operation %h, expected %h", op, ops[0]));
+        void'(ops.pop_front());
+        op_checks++;
+      end
+    end
+  end
+
+  initial begin
+    int address;
+    logic [15:0] data;
+    nd_bcast_op_t new_op;
+    nd_readback_t entry;
+
+    errors = 0;
+    checks = 0;
+    readback_checks = 0;
+    op_checks = 0;
+    substitutions = '{default: 0};
+    define_map();
+    foreach (shadow[index]) shadow[index] = reset_value[index];
+    monitor_hold = '0;
+    chip_id = ChipIdWidth'($urandom);
+    reg_write = 1'b0;
+    reg_read = 1'b0;
+    reg_addr = '0;
+    reg_wdata = '0;
+    op_ready = 1'b0;
+    readback_pop = 1'b0;
+    occupancy = '0;
+    settling = 1'b0;
+    aligned = 1'b0;
+    active_lanes = Lanes1;
+    monitor = '0;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Reset values first, then random traffic
+    for (int unsigned access = 0; access < Accesses + 'h18; access += 1) begin
+      @(negedge clk);
+      reg_write = 1'b0;
+      reg_read = 1'b0;
+      occupancy = (TagWidth + 1)'($urandom_range(32));
+      settling = 1'($urandom);
+      aligned = 1'($urandom);
+      active_lanes = nd_lane_code_e'($urandom_range(2));
+      foreach (monitor[counter]) monitor[counter] = $urandom;
+      op_ready = ($urandom_range(3) != 0);
+      readback_pop = readback_valid && ($urandom_range(3) != 0);
+      if (access < 'h18) begin
+        address  = int'(access);
+        reg_read = 1'b1;
+      end else begin
+        address   = random_address();
+        reg_read  = ($urandom_range(1) == 0);
+        reg_write = !reg_read;
+      end
+      data = random_data();
+      reg_addr = RegAddrWidth'(address);
+      reg_wdata = data;
+
+      // Decoded strobes
+      #0.1;
+      check(matrix_ready == !reg_read, "matrix ready beside a register read");
+      check(timing_write == (reg_write && (address == 'h01 || address == 'h02)), $sformatf(
+            "timing write strobe %b at address %h", timing_write, address));
+      check(mask_reload == (reg_write && (address == 'h0E || address == 'h0F)), $sformatf(
+            "mask reload strobe %b at address %h", mask_reload, address));
+      check(monitor_clear == (reg_write && address == 'h16 && data[0]), $sformatf(
+            "monitor clear strobe %b at address %h", monitor_clear, address));
+
+      if (reg_read) begin
+        entry.source = SourceRegister;
+        entry.address = ReadbackAddrWidth'(address);
+        entry.data = expected_read(address);
+        readbacks.push_back(entry);
+      end else begin
+        if (expected_op(address, data, new_op)) ops.push_back(new_op);
+        shadow[address] = (shadow[address] & ~writable[address]) | (data & writable[address]);
+      end
+
+      // Commands come one a symbol period, so the queues never fill
+      @(negedge clk);
+      reg_write = 1'b0;
+      reg_read = 1'b0;
+      op_ready = 1'b1;
+      readback_pop = readback_valid;
+      repeat ($urandom_range(1)) @(negedge clk);
+      readback_pop = readback_valid;
+    end
+
+    // Drain
+    reg_write = 1'b0;
+    reg_read  = 1'b0;
+    op_ready  = 1'b1;
+    repeat (40) begin
+      @(negedge clk);
+      readback_pop = readback_valid;
+    end
+    readback_pop = 1'b0;
+
+    check(readbacks.size() == 0 && ops.size() == 0, $sformatf(
+          "%0d readbacks and %0d operations never came", readbacks.size(), ops.size()));
+    foreach (substitutions[index]) begin
+      check(substitutions[index] > 0, $sformatf("substituted value %0d never held", index));
+    end
+    check(readback_checks > Accesses / 4 && op_checks > Accesses / 40, $sformatf(
+          "only %0d readbacks and %0d operations checked", readback_checks, op_checks));
+    $display("%0d checks, %0d readbacks, %0d operations, %0d errors", checks, readback_checks,
+             op_checks, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED, %0d errors", errors);
+    $finish;
+  end
+
+endmodule
