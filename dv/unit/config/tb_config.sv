@@ -6,6 +6,7 @@ module tb_config;
 
   localparam int unsigned Accesses = 6000;
   localparam int unsigned MonitorAddresses = 2 * NumMonitorCounters;
+  localparam int unsigned ReadbackEntries = 16;
 
   logic clk;
   logic rst_n;
@@ -230,13 +231,14 @@ module tb_config;
   int unsigned substitutions[4];
   int unsigned readback_checks;
   int unsigned op_checks;
+  bit overflow;
 
   always @(negedge clk) begin
     if (rst_n) begin
       check(config_value == expected_config(), $sformatf(
             "configuration %h, expected %h", config_value, expected_config()));
       check(!tmr_corrected, "correction without an upset");
-      check(!readback_dropped, "readback entry dropped");
+      check(!readback_dropped || overflow, "readback entry dropped");
       substitutions[0] += int'(shadow['h04][8:7] == 2'd3);
       substitutions[1] += int'(shadow['h05][7:0] == 8'd0);
       substitutions[2] += int'(shadow['h06][7:0] == 8'd1);
@@ -275,6 +277,7 @@ module tb_config;
     checks = 0;
     readback_checks = 0;
     op_checks = 0;
+    overflow = 1'b0;
     substitutions = '{default: 0};
     define_map();
     foreach (shadow[index]) shadow[index] = reset_value[index];
@@ -361,6 +364,37 @@ module tb_config;
 
     check(readbacks.size() == 0 && ops.size() == 0, $sformatf(
           "%0d readbacks and %0d operations never came", readbacks.size(), ops.size()));
+
+    // Readback queue overflow
+    // With nothing popped, the queue takes exactly its 16 entries and drops
+    // the reads after them.
+    overflow = 1'b1;
+    for (int unsigned read = 0; read < ReadbackEntries + 4; read++) begin
+      @(negedge clk);
+      address  = int'($urandom_range('h11, 'h01));
+      reg_read = 1'b1;
+      reg_addr = RegAddrWidth'(address);
+      #0.1;
+      check(readback_dropped == (read >= ReadbackEntries), $sformatf(
+            "read %0d of a full queue: dropped %b", read, readback_dropped));
+      if (read < ReadbackEntries) begin
+        entry.source = SourceRegister;
+        entry.address = ReadbackAddrWidth'(address);
+        entry.data = expected_read(address);
+        readbacks.push_back(entry);
+      end
+      @(negedge clk);
+      reg_read = 1'b0;
+    end
+    overflow = 1'b0;
+    repeat (2 * ReadbackEntries + 4) begin
+      @(negedge clk);
+      readback_pop = readback_valid;
+    end
+    readback_pop = 1'b0;
+    check(readbacks.size() == 0 && !readback_valid, $sformatf(
+          "after the overflow %0d readbacks never came, valid %b", readbacks.size(), readback_valid
+          ));
     foreach (substitutions[index]) begin
       check(substitutions[index] > 0, $sformatf("substituted value %0d never held", index));
     end
