@@ -838,8 +838,10 @@ static int compare_window(const void *a, const void *b) {
   return x->trigger < y->trigger ? -1 : x->trigger > y->trigger;
 }
 
-static int event_has_pixel(const nd_item_t *item, int row, int col) {
+/* Hits of one pixel in an event; two slots of a region can send the same pixel twice */
+static int event_pixel_hits(const nd_item_t *item, int row, int col) {
   long low = 0, high = item->hits.size;
+  int hits = 0;
   while (low < high) {
     long middle = (low + high) / 2;
     const nd_hit_t *hit = &item->hits.data[middle];
@@ -849,7 +851,27 @@ static int event_has_pixel(const nd_item_t *item, int row, int col) {
       high = middle;
     }
   }
-  return low < item->hits.size && item->hits.data[low].row == row && item->hits.data[low].col == col;
+  for (; low < item->hits.size && item->hits.data[low].row == row && item->hits.data[low].col == col;
+       low++)
+    hits++;
+  return hits;
+}
+
+/* Leading edges of one pixel within a trigger window, found around an edge of its region */
+static int window_pixel_edges(const nd_epoch_t *state, long index, const nd_trigger_t *trigger) {
+  const nd_edge_t *edge = &state->edges.data[index];
+  int edges = 0;
+  for (long k = index; k >= 0; k--) {
+    const nd_edge_t *other = &state->edges.data[k];
+    if (other->region != edge->region || other->crossing < trigger->window_low) break;
+    if (other->pixel == edge->pixel && other->crossing <= trigger->window_high) edges++;
+  }
+  for (long k = index + 1; k < state->edges.size; k++) {
+    const nd_edge_t *other = &state->edges.data[k];
+    if (other->region != edge->region || other->crossing > trigger->window_high) break;
+    if (other->pixel == edge->pixel && other->crossing >= trigger->window_low) edges++;
+  }
+  return edges;
 }
 
 static int event_has_timeout(const nd_item_t *item, int column) {
@@ -914,19 +936,28 @@ void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
     for (long w = low; w < window_count && windows[w].window_low <= group.crossing; w++) {
       nd_trigger_t *trigger = &state->triggers.data[windows[w].trigger];
       const nd_item_t *item;
-      int seen = 0;
+      int seen = 0, ambiguous = 0;
       if (trigger->window_high < group.crossing) continue;
       ND_PUSH(state->selects, windows[w].trigger);
       group.select_count++;
       item = &source->items.data[trigger->item];
       if (item->last_crossing > readout) readout = item->last_crossing;
+
+      /* A pixel with leading edges in several crossings of the window shows this group
+         only if the event holds a hit for every one of them */
       for (int e = 0; e < group.edge_count; e++) {
         int pixel = state->edges.data[group.first_edge + e].pixel;
-        if (event_has_pixel(item, pixel / state->cols, pixel % state->cols)) seen = 1;
+        int hits = event_pixel_hits(item, pixel / state->cols, pixel % state->cols);
+        if (hits == 0) continue;
+        if (hits >= window_pixel_edges(state, group.first_edge + e, trigger)) {
+          seen = 1;
+        } else {
+          ambiguous = 1;
+        }
       }
       if (seen) {
         present = 1;
-      } else {
+      } else if (!ambiguous) {
         int pixel = state->edges.data[group.first_edge].pixel;
         if (!event_has_timeout(item, (pixel % state->cols) / 8)) absent = 1;
       }
