@@ -203,15 +203,20 @@ static void check_rejections(nd_epoch_t *state, nd_decoder_t *decoder, int any_t
   for (long s = 0; s < state->settles.size; s++) {
     nd_settle_t *settle = &state->settles.data[s];
     long latest = settle->write;
+    int held_past_event = 0;
     for (long j = 0; j < state->triggers.size; j++) {
       nd_trigger_t *trigger = &state->triggers.data[j];
+      const nd_item_t *item;
       if (trigger->arrival > settle->write || !trigger->accepted) continue;
-      if (decoder->items.data[trigger->item].last_crossing > latest) {
-        latest = decoder->items.data[trigger->item].last_crossing;
-      }
+      item = &decoder->items.data[trigger->item];
+      if (item->last_crossing > latest) latest = item->last_crossing;
+      if (item->timeouts.size > 0) held_past_event = 1;
     }
+
+    /* Only the entries held at the write keep the table from emptying, and only one
+       that a column timed out on can be held after its event has left */
     settle->apply_low = settle->write;
-    settle->apply_high = any_timeout ? LONG_MAX / 4 : latest + 2;
+    settle->apply_high = held_past_event ? LONG_MAX / 4 : latest + 2;
   }
 
   for (long j = 0; j < state->triggers.size; j++) {
