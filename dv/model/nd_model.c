@@ -881,6 +881,25 @@ static int event_has_timeout(const nd_item_t *item, int column) {
   return 0;
 }
 
+/* A slot of a tag that its column timed out on is held until the late done marker passes
+   its core or a resync drops it. Both have happened once a later event takes that column's
+   done marker on time, unless an enable change of the column explains that event. */
+static long timed_out_release(const nd_epoch_t *state, const nd_decoder_t *source, long index,
+                              int column) {
+  long arrival = state->triggers.data[index].arrival;
+  for (long j = index + 1; j < state->triggers.size; j++) {
+    const nd_trigger_t *later = &state->triggers.data[j];
+    const nd_item_t *item;
+    if (!later->accepted || later->item < 0) continue;
+    item = &source->items.data[later->item];
+    if (nd_model_column_change_after(state, column, arrival - COLUMN_REACH, NULL) <=
+        item->last_crossing)
+      break;
+    if (!event_has_timeout(item, column)) return item->last_crossing;
+  }
+  return LONG_MAX / 4;
+}
+
 void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
   window_t *windows;
   long window_count = 0;
@@ -909,11 +928,12 @@ void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
     long low = 0, high = window_count;
     long readout = LONG_MIN;
     int min_count = 0, max_count = 0, present = 0, absent = 0;
-    int latency, window, uncertain, d_min, d_max;
+    int latency, window, uncertain, d_min, d_max, column;
     memset(&group, 0, sizeof(group));
     group.region = state->edges.data[i].region;
     group.crossing = state->edges.data[i].crossing;
     group.first_edge = i;
+    column = (state->edges.data[i].pixel % state->cols) / 8;
     while (i < state->edges.size && state->edges.data[i].region == group.region &&
            state->edges.data[i].crossing == group.crossing) {
       group.edge_count++;
@@ -942,6 +962,10 @@ void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
       group.select_count++;
       item = &source->items.data[trigger->item];
       if (item->last_crossing > readout) readout = item->last_crossing;
+      if (event_has_timeout(item, column)) {
+        long release = timed_out_release(state, source, windows[w].trigger, column);
+        if (release > readout) readout = release;
+      }
 
       /* A pixel with leading edges in several crossings of the window shows this group
          only if the event holds a hit for every one of them */
@@ -957,9 +981,8 @@ void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
       }
       if (seen) {
         present = 1;
-      } else if (!ambiguous) {
-        int pixel = state->edges.data[group.first_edge].pixel;
-        if (!event_has_timeout(item, (pixel % state->cols) / 8)) absent = 1;
+      } else if (!ambiguous && !event_has_timeout(item, column)) {
+        absent = 1;
       }
     }
 
