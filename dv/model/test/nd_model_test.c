@@ -471,6 +471,86 @@ static int run_upset(int fault) {
   return errors;
 }
 
+/*
+ * A lost token in core column 1 holds the slots of its region past the events.
+ * TRIG_LATENCY is 20, TRIG_WINDOW 3 (W = 4), BUILD_TIMEOUT 240 and RESYNC_BOUND
+ * 4, so a slot is decided 29 crossings after its own. Region (4,4) takes four
+ * groups in the window of the trigger at 1600 and three in that of the trigger
+ * at 1608, and both events time out on column 1. A group at 1700 that no
+ * trigger selects is freed at 1729. A probe at 1750, after both events have
+ * left and before the on-time event of 1800 has, must find the eighth slot
+ * free, so HITS_LOST is 0 when read at 2000. This needs the settings written
+ * at the start to count as applied at once, although events time out later.
+ * With a fourth group in the second window all eight slots may still be held,
+ * and the model must refuse an exact HITS_LOST.
+ */
+enum { HELD_CLEAN, HELD_LOST_READ, HELD_REGION_FULL, HELD_COUNT };
+
+static const char *const held_name[HELD_COUNT] = {"none", "wrong HITS_LOST",
+                                                  "region possibly full at the probe"};
+
+static int run_held_slots(int fault) {
+  unsigned symbols[64];
+  int count = 0, setup;
+  int second = fault == HELD_REGION_FULL ? 4 : 3;
+  test_item_t items[3];
+  int errors;
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("exact_counters", 1);
+
+  queue_write(symbols, &count, 0x01, 20);
+  queue_write(symbols, &count, 0x02, 3);
+  queue_write(symbols, &count, 0x07, 240);
+  queue_write(symbols, &count, 0x08, 4);
+  setup = count;
+  queue_read(symbols, &count, 0x4A);
+  queue_read(symbols, &count, 0x4B);
+  for (long s = 4, next = 0; s < 2200; s += 4) {
+    if (s == 8) {
+      symbol(s, 2, 0);
+    } else if (s == 1604) {
+      symbol(s, 1, 0x8 << 5 | 5);
+    } else if (s == 1612) {
+      symbol(s, 1, 0x8 << 5 | 6);
+    } else if (s == 1804) {
+      symbol(s, 1, 0x8 << 5 | 7);
+    } else if ((s >= 20 && next < setup) || (s >= 2000 && next < count)) {
+      nd_model_symbol(s, symbols[next++]);
+    } else {
+      symbol(s, 4, 0);
+    }
+  }
+
+  /* Groups of region (4,4), then the probe */
+  for (int k = 0; k < 4; k++) hit(8 + k / 2, 8 + k % 2, 1577 + k, 1578 + k);
+  for (int k = 0; k < second; k++) hit(8 + k / 2, 8 + k % 2, 1585 + k, 1586 + k);
+  hit(8, 8, 1700, 1701);
+  hit(9, 9, 1750, 1751);
+  nd_model_upset(1560, 1);
+
+  event_header(&items[0], 5 << 2 | 3, 1600 - 8, 0);
+  items[0].timeout_column[0] = 1;
+  items[0].timeout_count = 1;
+  send_stream(0, &items[0], 1, 1640);
+  event_header(&items[1], 6 << 2 | 3, 1608 - 8, 1);
+  items[1].timeout_column[0] = 1;
+  items[1].timeout_count = 1;
+  send_stream(1, &items[1], 1, 1650);
+  event_header(&items[2], 7 << 2 | 3, 1800 - 8, 2);
+  send_stream(2, &items[2], 1, 1900);
+
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 2060);
+  send_payload(ND_SYNC_CONTROL, readback(0, 0x4A, fault == HELD_LOST_READ ? 1 : 0), 2061);
+  send_payload(ND_SYNC_CONTROL, readback(0, 0x4B, 0), 2062);
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 2190);
+
+  errors = nd_model_finish();
+  printf("held slots with fault '%s': %d errors, %ld checks\n", held_name[fault], errors,
+         nd_model_checks());
+  return errors;
+}
+
 int main(void) {
   expect(run_readback_order(ORDER_CLEAN) == 0, "readbacks in choice order must pass");
   for (int fault = 1; fault < ORDER_COUNT; fault++) {
@@ -501,6 +581,14 @@ int main(void) {
     char what[96];
     snprintf(what, sizeof(what), "token upset fault '%s' must be reported", upset_name[fault]);
     expect(run_upset(fault) > 0, what);
+  }
+
+  expect(run_held_slots(HELD_CLEAN) == 0,
+         "slots held by a lost token with one left free must give an exact HITS_LOST");
+  for (int fault = HELD_LOST_READ; fault < HELD_COUNT; fault++) {
+    char what[96];
+    snprintf(what, sizeof(what), "held slots fault '%s' must be reported", held_name[fault]);
+    expect(run_held_slots(fault) > 0, what);
   }
 
   int clean = run_scenario(FAULT_NONE);
