@@ -1,10 +1,7 @@
 # Tests that fail on the design as it stands. Each one is listed with its
 # reason in the known issues of the README, still runs in every test target,
 # and has its failures reported, but does not fail the run.
-# top_token_upset: after the resync that ends the lost token's timeouts, the
-# model cannot tell whether the upset core's held slots overflowed, so the
-# HITS_LOST reads that the scenario needs exact cannot be predicted
-KNOWN_FAILING := top_token_upset
+KNOWN_FAILING :=
 
 # Known failing under Verilator only (test-verilator and coverage)
 # top_token_upset: the chip builds keep the core in a hierarchical block, whose
