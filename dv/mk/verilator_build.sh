@@ -96,6 +96,17 @@ else
     fi
   done < "$top_args" > "$top_args.new" || fail
   mv "$top_args.new" "$top_args"
+
+  # Verilate, then start every block from its parent's values
+  (unset MAKEFLAGS; make -s -C "$obj" -f "V${top}_hier.mk" hier_verilation) >> "$log" 2>&1 || fail
+  wrappers=$(grep -l '_protectlib_seq_update(' "$obj"/V*/*.cpp 2>> "$log")
+  [[ -n $wrappers ]] || fail
+  for wrapper in $wrappers; do
+    grep -q m_inputs_set "$wrapper" && continue
+    awk -f dv/mk/verilator_block_start.awk "$wrapper" > "$wrapper.new" 2>> "$log" || fail
+    mv "$wrapper.new" "$wrapper"
+    rm -f "$(dirname "$wrapper")"/lib*.a
+  done
   MAKEFLAGS=$makeflags "${compile[@]}" -C "$obj" -f "V${top}_hier.mk" hier_build >> "$log" 2>&1 || fail
 fi
 [[ -x $build_dir/Vtb ]] || fail
