@@ -11,6 +11,8 @@
 #   NAME_TIMEOUT := wall-clock limit of one run in seconds (optional)
 #   NAME_KIND := c for a standalone C test: NAME_C holds its sources with
 #                main(), and it runs once a seed without the simulator
+#   NAME_VERILATOR_FLAT := 1 for a flat Verilator build where the top would
+#                otherwise keep its cores in blocks (optional)
 # A run passes when the simulator exits 0 and the log holds "TEST PASSED".
 # Runs start in the repository root and get +run_dir=DIR for files they write.
 
@@ -65,7 +67,20 @@ $(SIM_RUN_TARGETS): sim-run/%: test-check-names
 VERILATOR_SKIP := top_full_matrix
 VERILATOR_TESTS := $(filter-out $(VERILATOR_SKIP),$(HDL_TESTS))
 VERILATOR_RUNS := $(foreach test,$(VERILATOR_TESTS),$(foreach seed,$($(test)_SEEDS),$(test)/$(seed)))
-verilator_build = $($(1)_TOP)-$(subst /,.,$(basename $($(1)_FILES)))
+
+# Chip, column and matrix builds verilate and compile the core once, as a
+# hierarchical block, rather than once an instance. A testbench cannot reach
+# into a block, so a test that forces a register inside a core gets a flat
+# build of its own. The chip testbench refuses the token upset in a block build.
+VERILATOR_BLOCK_TOPS := tb_top tb_column tb_matrix
+VERILATOR_BLOCK_ARGS := --hierarchical dv/mk/verilator_core.vlt +define+TB_CORE_BLOCK
+
+# The upset clears the token register of one core
+top_token_upset_VERILATOR_FLAT := 1
+
+verilator_block = $(if $(filter 1,$($(1)_VERILATOR_FLAT)),,$(filter $(VERILATOR_BLOCK_TOPS),$($(1)_TOP)))
+verilator_args = $(if $(call verilator_block,$(1)),$(VERILATOR_BLOCK_ARGS))
+verilator_build = $($(1)_TOP)-$(subst /,.,$(basename $($(1)_FILES)))-$(if $(call verilator_block,$(1)),block,flat)
 verilator_binary = $(VERILATOR_RESULTS)/build/$(call verilator_build,$(1))/Vtb
 VERILATOR_BUILDS := $(sort $(foreach test,$(VERILATOR_TESTS),$(call verilator_build,$(test))))
 verilator_first_test = $(firstword $(foreach test,$(VERILATOR_TESTS),$(if $(filter $(1),$(call verilator_build,$(test))),$(test))))
@@ -85,20 +100,11 @@ test-verilator: test-check-names verilator-skipped $(VERILATOR_RUN_TARGETS)
 verilator-skipped:
 	@for test in $(filter $(VERILATOR_SKIP),$(HDL_TESTS)); do echo "SKIP   $$test (too large for Verilator)"; done
 
-# Chip builds verilate and compile the core once, as a hierarchical block,
-# rather than once an instance. The testbench cannot reach into the block, so
-# it refuses the token upset in these builds. The column and matrix unit
-# tests stay flat, because there the blocks failed core assertions at time 0,
-# before the reset had reached them.
-VERILATOR_BLOCK_TOPS := tb_top
-VERILATOR_BLOCK_ARGS := --hierarchical dv/mk/verilator_core.vlt +define+TB_CORE_BLOCK
-verilator_args = $(if $(filter $(VERILATOR_BLOCK_TOPS),$($(1)_TOP)),$(VERILATOR_BLOCK_ARGS))
-
 # A build is redone when any source of any testbench has changed since, and
 # every time after a failed one, which leaves no binary
 VERILATOR_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/* dv/model/*.[ch] \
   dv/unit/*/*.f dv/unit/*/*.sv dv/unit/*/*.svh dv/unit/*/*.c dv/top/*/*.f \
-  dv/formal/*/*.f dv/formal/*/*.sv dv/mk/*.vlt) dv/mk/verilator_build.sh
+  dv/formal/*/*.f dv/formal/*/*.sv dv/mk/*.vlt) dv/mk/verilator_build.sh dv/mk/verilator_block_start.awk
 
 define verilator_build_rule
 verilator-build/$(1): $(VERILATOR_RESULTS)/build/$(1)/Vtb
