@@ -7,9 +7,7 @@
 KNOWN_FAILING := top_token_upset
 
 # Known failing under Verilator only (test-verilator and coverage)
-# top_token_upset: the chip builds keep the core in a hierarchical block, whose
-# token register the testbench cannot force, so the run refuses the upset
-KNOWN_FAILING_VERILATOR := top_token_upset
+KNOWN_FAILING_VERILATOR :=
 
 # Formal tasks that end with a counterexample on the design as it stands
 KNOWN_FAILING_FORMAL :=

@@ -341,6 +341,11 @@ module tb_top;
           64 * CyclesPerCrossing;
       wait (crossing >= longint'(upset_crossing));
       do @(negedge clk); while (`TB_TOKEN_STATE !== 1'b1 || !rst_n);
+`ifdef VERILATOR
+      // This simulator ignores the scope of $assertoff, so every assertion of
+      // the chip is off until the $asserton below, not just those of this chain
+      $display("tb: Verilator turns off every assertion until the upset core's are on again");
+`endif
       $assertoff(0, `TB_TOKEN_CHAIN);
       force `TB_TOKEN_STATE = 1'b0;
       #0.1 release `TB_TOKEN_STATE;
