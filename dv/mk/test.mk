@@ -12,6 +12,8 @@
 #   NAME_FOUR_STATE := 1 for a test that needs X values, which Verilator skips
 #   NAME_KIND := c for a standalone C test: NAME_C holds its sources with
 #                main(), and it runs once a seed without the simulator
+#   NAME_VERILATOR_FLAT := 1 for a flat Verilator build where the top would
+#                otherwise keep its cores in blocks (optional)
 # A run passes when the simulator exits 0 and the log holds "TEST PASSED".
 # Runs start in the repository root and get +run_dir=DIR for files they write.
 
@@ -68,7 +70,20 @@ VERILATOR_SKIP_FOUR_STATE := $(foreach test,$(HDL_TESTS),$(if $($(test)_FOUR_STA
 VERILATOR_SKIP := $(VERILATOR_SKIP_SIZE) $(VERILATOR_SKIP_FOUR_STATE)
 VERILATOR_TESTS := $(filter-out $(VERILATOR_SKIP),$(HDL_TESTS))
 VERILATOR_RUNS := $(foreach test,$(VERILATOR_TESTS),$(foreach seed,$($(test)_SEEDS),$(test)/$(seed)))
-verilator_build = $($(1)_TOP)-$(subst /,.,$(basename $($(1)_FILES)))
+
+# Chip, column and matrix builds verilate and compile the core once, as a
+# hierarchical block, rather than once an instance. A testbench cannot reach
+# into a block, so a test that forces a register inside a core gets a flat
+# build of its own. The chip testbench refuses the token upset in a block build.
+VERILATOR_BLOCK_TOPS := tb_top tb_column tb_matrix
+VERILATOR_BLOCK_ARGS := --hierarchical dv/mk/verilator_core.vlt +define+TB_CORE_BLOCK
+
+# The upset clears the token register of one core
+top_token_upset_VERILATOR_FLAT := 1
+
+verilator_block = $(if $(filter 1,$($(1)_VERILATOR_FLAT)),,$(filter $(VERILATOR_BLOCK_TOPS),$($(1)_TOP)))
+verilator_args = $(if $(call verilator_block,$(1)),$(VERILATOR_BLOCK_ARGS))
+verilator_build = $($(1)_TOP)-$(subst /,.,$(basename $($(1)_FILES)))-$(if $(call verilator_block,$(1)),block,flat)
 verilator_binary = $(VERILATOR_RESULTS)/build/$(call verilator_build,$(1))/Vtb
 VERILATOR_BUILDS := $(sort $(foreach test,$(VERILATOR_TESTS),$(call verilator_build,$(test))))
 verilator_first_test = $(firstword $(foreach test,$(VERILATOR_TESTS),$(if $(filter $(1),$(call verilator_build,$(test))),$(test))))
@@ -89,20 +104,11 @@ verilator-skipped:
 	@for test in $(filter $(VERILATOR_SKIP_SIZE),$(HDL_TESTS)); do echo "SKIP   $$test (too large for Verilator)"; done
 	@for test in $(VERILATOR_SKIP_FOUR_STATE); do echo "SKIP   $$test (needs four-state values)"; done
 
-# Chip builds verilate and compile the core once, as a hierarchical block,
-# rather than once an instance. The testbench cannot reach into the block, so
-# it refuses the token upset in these builds. The column and matrix unit
-# tests stay flat, because there the blocks failed core assertions at time 0,
-# before the reset had reached them.
-VERILATOR_BLOCK_TOPS := tb_top
-VERILATOR_BLOCK_ARGS := --hierarchical dv/mk/verilator_core.vlt +define+TB_CORE_BLOCK
-verilator_args = $(if $(filter $(VERILATOR_BLOCK_TOPS),$($(1)_TOP)),$(VERILATOR_BLOCK_ARGS))
-
 # A build is redone when any source of any testbench has changed since, and
 # every time after a failed one, which leaves no binary
 VERILATOR_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/* dv/model/*.[ch] \
   dv/unit/*/*.f dv/unit/*/*.sv dv/unit/*/*.svh dv/unit/*/*.c dv/top/*/*.f \
-  dv/formal/*/*.f dv/formal/*/*.sv dv/mk/*.vlt) dv/mk/verilator_build.sh
+  dv/formal/*/*.f dv/formal/*/*.sv dv/mk/*.vlt) dv/mk/verilator_build.sh dv/mk/verilator_block_start.awk
 
 define verilator_build_rule
 verilator-build/$(1): $(VERILATOR_RESULTS)/build/$(1)/Vtb
