@@ -53,10 +53,14 @@ if [[ -n $hier_config && ! -f $hier_config ]]; then
   fail
 fi
 
+# Simulation loop of our own
+harness=$(realpath dv/tb/verilator_main.cpp)
+
 # Registers and X assignments start random, drawn from the run's seed
-verilate=(verilator --cc --exe --main --timing --assert --timescale 1ns/1ps -Wno-fatal
+verilate=(verilator --cc --exe --timing --assert --timescale 1ns/1ps -Wno-fatal
   --x-assign unique --x-initial unique
   --coverage-line --coverage-user
+  "$harness" -CFLAGS "-DND_MODEL=V$top"
   -f "$files" "${sources[@]}" --top-module "$top"
   --output-groups "${VERILATOR_GROUPS:-4}"
   --Mdir "$obj" -o ../Vtb "${extra[@]}")

@@ -1,0 +1,37 @@
+// Simulation loop of the Verilator builds, used in place of --main
+
+#include <memory>
+
+#include "verilated.h"
+#include "verilated_cov.h"
+
+// The build names the model class (ND_MODEL=Vtb_top, say)
+#define ND_STRING(text) #text
+#define ND_HEADER(model) ND_STRING(model.h)
+#include ND_HEADER(ND_MODEL)
+
+int main(int argc, char** argv) {
+    const std::unique_ptr<VerilatedContext> context{new VerilatedContext};
+    context->threads(1);
+    context->commandArgs(argc, argv);
+    const std::unique_ptr<ND_MODEL> model{new ND_MODEL{context.get(), ""}};
+
+    // Run to $finish or until no event is left
+    while (!context->gotFinish()) {
+        model->eval();
+        if (!model->eventsPending()) break;
+        context->time(model->nextTimeSlot());
+    }
+
+    // Counters go out before the final blocks run. The final block of a
+    // hierarchical block's wrapper deletes the block's model, whose counters
+    // the coverage context still points to, so a later write reads freed
+    // memory. Only counts made in final blocks are lost, and the RTL has none.
+#if VM_COVERAGE
+    context->coveragep()->write();
+#endif
+    model->final();
+
+    context->statsPrintSummary();
+    return 0;
+}
