@@ -276,6 +276,7 @@ def main():
         return None
 
     # Cover points, declared in the RTL and counted in the runs
+    waived_hit = []
     covers = declared_covers()
     for (path, _, _, kind, name), entry in counts.items():
         if kind != "user":
@@ -292,6 +293,8 @@ def main():
         print(f"  {count:10d}  {path} {name}" + (f"  (waived: {reason})" if reason else ""))
         if not count:
             (waived if reason else unhit).append(f"{path} {name}")
+        elif reason:
+            waived_hit.append(f"{path} {name} ({count})")
 
     # Covergroup bins of the chip testbench
     print()
@@ -302,6 +305,8 @@ def main():
         print(f"  {count:10d}  {name}" + (f"  (waived: {reason})" if reason else ""))
         if not count:
             (waived if reason else unhit_bins).append(name)
+        elif reason:
+            waived_hit.append(f"{name} ({count})")
     stale = [rule for rule in rules if not rule["matches"]]
 
     # Exclusions used
@@ -310,9 +315,9 @@ def main():
         print("exclusions:")
         for rule in rules:
             print(f"  {rule['matches']:4d} {rule['type']:6} {rule['glob']}  {rule['reason']}")
-        for (path, line, _, kind, _), count, _ in excluded:
-            if count:
-                print(f"  excluded point was hit: {path}:{line} {kind} ({count})")
+    for (path, line, _, kind, _), count, _ in excluded:
+        if count:
+            waived_hit.append(f"{path}:{line} {kind} ({count})")
 
     # Verdict
     waived_covers = [item for item in waived if " " in item]
@@ -337,6 +342,7 @@ def main():
         ),
         (f"RTL files with procedural code but no points {len(unmeasured)}", not unmeasured),
         (f"exclusions matching nothing {len(stale)}", not stale),
+        (f"excluded or waived points that were hit {len(waived_hit)}", not waived_hit),
     ]
     print()
     for label, passed in checks:
@@ -347,6 +353,8 @@ def main():
         print("unhit covergroup bins: " + ", ".join(unhit_bins))
     if waived:
         print("unhit but waived in the exclusions: " + ", ".join(waived))
+    if waived_hit:
+        print("hit although excluded or waived: " + ", ".join(waived_hit))
     passed = sum(1 for _, ok in checks if ok)
     print(f"{passed} passed, {len(checks) - passed} failed")
     return 0 if passed == len(checks) else 1
