@@ -28,6 +28,9 @@ else
   status=127
 fi
 seconds=$(awk -v start="$start" -v end="$EPOCHREALTIME" 'BEGIN { printf "%.1f", end - start }')
+times > "$run_dir/times"
+cpu=$(awk 'NR == 2 { split($1, user, "m"); split($2, kernel, "m");
+  printf "%.1f", 60 * (user[1] + kernel[1]) + user[2] + kernel[2] }' "$run_dir/times")
 
 if [[ $status -eq 124 || $status -eq 137 ]]; then
   verdict="FAIL (time-out after ${limit} s)"
@@ -45,7 +48,7 @@ if [[ ! -s $data ]]; then
 fi
 
 echo "$verdict" > "$run_dir/result"
-printf '%-6s %s  %s s  %s\n' "${verdict%% *}" "$label" "$seconds" "$log"
+printf '%-6s %s  %s s, %s s of processor time  %s\n' "${verdict%% *}" "$label" "$seconds" "$cpu" "$log"
 if [[ $verdict != PASS ]]; then
   echo "       $verdict"
   grep -m 3 -e '%Error' -e 'TEST FAILED' "$log" | sed 's/^/       | /'
