@@ -17,18 +17,8 @@ int main(int argc, char** argv) {
     const std::unique_ptr<ND_MODEL> model{new ND_MODEL{context.get(), ""}};
 
     // Run to $finish or until no event is left
-    bool first_slot = true;
     while (!context->gotFinish()) {
         model->eval();
-        if (first_slot) {
-            // Counting starts after time 0. The first evaluation works on the
-            // random start state before any reset, and it also builds the
-            // hierarchical blocks, whose points are registered only then.
-#if VM_COVERAGE
-            context->coveragep()->zero();
-#endif
-            first_slot = false;
-        }
         if (!model->eventsPending()) break;
         context->time(model->nextTimeSlot());
     }
