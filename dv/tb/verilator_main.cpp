@@ -16,7 +16,9 @@ int main(int argc, char** argv) {
     context->commandArgs(argc, argv);
     const std::unique_ptr<ND_MODEL> model{new ND_MODEL{context.get(), ""}};
 
-    // Run to $finish or until no event is left
+    // Run to $finish or until no event is left. The counts of time 0 are
+    // kept, because Verilator counts the line of a combinational block whose
+    // loop it has unrolled and split only in the settle evaluation at time 0.
     while (!context->gotFinish()) {
         model->eval();
         if (!model->eventsPending()) break;
