@@ -57,11 +57,13 @@ in the test plan but has not run on the design yet. Test names are those of
      - A token is lost or a column is disabled with a skip count pending, so
        no late done marker comes and the table fills for good.
      - hang
-     - Second bound, then a column resync through the broadcast word.
+     - Second bound, then a column resync through the broadcast word. The
+       plan counted the dropped slots as lost, but the resync drops them
+       uncounted, which is a known issue.
      - ``event_builder``, ``column`` (resync with 32 closed tags),
        ``top_column_toggle`` (disable in mid-traffic), ``top_stuck_column``,
        ``top_resync_full_table``, ``top_token_upset`` (forced token loss,
-       known failing on an exact lost-hit count the model cannot predict)
+       with exact timeout, resync and lost-hit counts)
    * - 7
      - Settling rejections attach to an entry whose event already left, and
        a rejection in the same cycle as a hand-over is lost.

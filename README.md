@@ -87,9 +87,13 @@ Verification beyond the unit tests:
   and a random sweep of every output mode, events per stream, latency and
   window under traffic (`top_mode_sweep`).
 - Column disable in mid-traffic, a column that starves the builder through
-  timeouts, late discards and resyncs, and a resync with a full table of
-  closed tags. A forced token loss is tested too, but that test is known
-  failing (below).
+  timeouts, late discards and resyncs, a resync with a full table of
+  closed tags, and a forced token loss in one core (`top_token_upset`),
+  whose timeouts, resync and `HITS_LOST` reads the model predicts exactly.
+- The register block has its own unit test (`config`) against the register
+  table, and the RAM macro models are tested directly (`ram_models`), with
+  write masks, separate read and write clocks and, in four states only,
+  unknown controls (`ram_models_unknown`).
 - Formal proofs (`make formal`), all unbounded: slot ownership and per-tag
   gathering across the region buffers and the core's gather engine (once per
   tag, only its run's tags, none missed), event builder tag order, the exact
@@ -289,11 +293,34 @@ reported on a line of their own, and they do not fail the run.
   multicycle, so above the core the broadcast is timed as one cycle.
 - Layout (`make pnr`) is not built, so no routed netlist, router DRC or
   post-layout timing exists.
-- `top_token_upset` fails. The run of timed-out events after the forced token
-  loss, the resync and both counters are right, but the scenario needs
-  `HITS_LOST` read exactly, and the model cannot tell whether the upset
-  core's held slots overflowed before the resync freed them. The upset hits
+- A column resync drops the matched slots, queued records and end-of-column
+  items of its column without counting the hits they hold (the resync itself
+  is counted in `COLUMN_RESYNCS`), as the specification's section "Column
+  timeout and resync" states. So after a resync a core's hits in no longer
+  equal its hits out plus counted losses, which the requirements ask for.
+  Counting them needs a per-region drop count summed into `HITS_LOST` or a
+  counter of its own, which is not built.
+- `top_token_upset` reads `HITS_LOST` exactly because the model proves that
+  no region of the upset core can have filled. The resync is not visible at
+  the ports, so the model treats each slot of a timed-out tag as held until
+  a later event takes that column's done marker on time. With clusters 25
+  crossings apart the upset regions reach seven such slots. On other
+  stimulus seeds a random hit can make eight, and the model then refuses the
+  read as unpredictable rather than mispredicting it (seeds 8 and 10 of
+  seeds 2 to 11, run by hand; only seed 1 is in the test). The upset hits
   one fixed core and its holding flag only.
+- The model does not model a resync that drops a matched slot before that
+  slot's decision. Such a slot still counts as surely occupied, which can
+  only cause a false failure (a stored hit reported as lost). It takes an
+  on-time done marker after a run of column timeouts as proof that the
+  resync has run, and whether a lost token with triggers closer together
+  than `BUILD_TIMEOUT` can give on-time markers before the resync was not
+  checked.
+- Under Verilator, `top_token_upset` has a flat 32 x 32 build of its own
+  (about 15 minutes of build on a loaded machine), because the testbench
+  cannot reach into a core built as a block. Verilator ignores the scope of
+  `$assertoff`, so in that run every chip assertion is off from the upset
+  until the upset core's assertions are on again.
 - `make coverage` is not part of `make ci`, so CI checks no coverage. Over
   the Verilator runs of every unit and formal testbench and the 16 x 16 and
   32 x 32 chip tests, one cover point, `readback_follows_send_c` of
@@ -317,6 +344,10 @@ reported on a line of their own, and they do not fail the run.
 - Under Verilator the chip builds keep the core in a hierarchical block,
   which the testbench cannot reach into, so `top_token_upset` refuses its
   upset there (`KNOWN_FAILING_VERILATOR`).
+- The full-size runs of the results table were checked by the model as it
+  was before it took a hit as seen in an event only when the event holds a
+  hit for each of its pixel's edges in the window. They were not rerun, and
+  their split between predicted and unobservable losses may differ now.
 - The chip testbench draws its stimulus seed from the simulator's own random
   numbers, so one seed runs different traffic in the two simulators.
 - m25 (a pixel read sent to all rows) is waived as equivalent, and m31 holds
