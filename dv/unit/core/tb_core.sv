@@ -143,6 +143,8 @@ module tb_core;
   nd_bcast_op_t op_plan[int];
   bit flush_plan[int];
   bit hold_ready_plan[int];
+  // Cycles the output is held from phase 5 of the crossing before
+  int hold_cycles_plan[int];
   bit disable_plan[int];
   // Trigger unit played by the testbench
   int trigger_tag_at[int];
@@ -273,7 +275,7 @@ module tb_core;
       // Closed tags from the restart tag, this word's close included
       nd_resync_data_t resync_data = '0;
       int closed = 0;
-      while (closed < int'(NumTags) && tag_closed[(expected_done_tag + closed) % NumTags]) closed++;
+      while (closed < int'(NumTags) && tag_closed[(expected_done_tag+closed)%NumTags]) closed++;
       if (word.close_valid && (int'(word.close_tag) == (expected_done_tag + closed) % NumTags)) begin
         closed++;
       end
@@ -369,13 +371,28 @@ module tb_core;
       ItemReadback: begin
         int key;
         int found;
+        int first;
         key   = readback_key(int'(item.core_row), item.tag[2:0], int'(item.region), item.tot);
         found = -1;
+        first = -1;
         foreach (expected_readback[index]) begin
+          if ((first < 0) && ((expected_readback[index] >> 24) == int'(item.core_row))) begin
+            first = index;
+          end
           if ((found < 0) && (expected_readback[index] == key)) found = index;
         end
+
+        // Reads of one core are answered in command order
         if (found < 0) begin
           fail($sformatf("unexpected readback %h", key));
+        end else if (found != first) begin
+          fail($sformatf(
+               "readback %h of core %0d came before %h, which was read earlier",
+               key,
+               item.core_row,
+               expected_readback[first]
+               ));
+          expected_readback.delete(found);
         end else begin
           expected_readback.delete(found);
           readbacks_checked++;
@@ -729,6 +746,8 @@ module tb_core;
         // No item is taken between the resync word and its edge
         if (hold_ready_plan.exists(crossing + 1) || (word_now.op.op == BcastResync)) begin
           ready_hold = 13;
+        end else if (hold_cycles_plan.exists(crossing + 1)) begin
+          ready_hold = hold_cycles_plan[crossing+1];
         end
       end
 
@@ -758,6 +777,7 @@ module tb_core;
     op_plan.delete();
     flush_plan.delete();
     hold_ready_plan.delete();
+    hold_cycles_plan.delete();
     disable_plan.delete();
   endtask
 
@@ -1081,6 +1101,53 @@ module tb_core;
     finish_case(60);
   endtask
 
+  // Pixel reads pile up in the store behind a held output, which is let go at
+  // each of 24 cycle offsets around the edge of the next read of that core.
+  // At one of them the read arrives in the cycle the store sends.
+  task automatic case_readback_release();
+    int base;
+    clear_plan();
+    ready_percent = 100;
+
+    // Distinct bytes in every pair of both cores
+    for (int row = 0; row < 16; row++) begin
+      for (int pair = 0; pair < 4; pair++) begin
+        op_plan[5+row*4+pair] =
+            pixel_op(BcastPixWrite, row, pair, 0, 16'($urandom_range(65535)) & ~16'h1010);
+      end
+    end
+
+    // Rounds of reads 12 crossings apart, as the host can send them
+    base = 80;
+    for (int offset = 0; offset < 24; offset++) begin
+      for (int n = base - 2; n <= base + 58; n++) hold_ready_plan[n] = 1'b1;
+      if (offset <= 12) begin
+        hold_cycles_plan[base+59] = offset;
+      end else begin
+        hold_ready_plan[base+59]  = 1'b1;
+        hold_cycles_plan[base+60] = offset - 12;
+      end
+
+      // The first read and one of the top core fill the stage of the second
+      // core and three reads wait in its store, so the last read never finds
+      // the store full
+      for (int read = 0; read < 5; read++) begin
+        int row;
+        int when;
+        row = 8 + (offset + read) % 8;
+        when = (read == 4) ? base + 59 : base - 1 + 12 * read;
+        op_plan[when] = pixel_op(BcastPixRead, row, (offset + read) % 4, 0, 16'd0);
+      end
+      for (int read = 0; read < 2; read++) begin
+        op_plan[base+5+12*read] = pixel_op(BcastPixRead, (offset + read) % 8, read, 0, 16'd0);
+      end
+      base += 75;
+    end
+    crossings = base;
+    start_case("readbacks released at every offset", 20, 1);
+    finish_case(40);
+  endtask
+
   task automatic case_random(int seed_case);
     clear_plan();
     crossings = 1500;
@@ -1154,6 +1221,7 @@ module tb_core;
     case_flush();
     case_all_tags_waiting();
     case_configuration();
+    case_readback_release();
     case_stamp_wrap();
     case_random(0);
     case_random(1);
