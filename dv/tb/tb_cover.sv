@@ -199,6 +199,38 @@ module tb_cover
     if (injection) injections.sample();
   end
 
+  // Bins hit in this run
+  // Coverage queries return 0 under Verilator and take no bin counts there,
+  // so its runs are judged from their coverage data instead.
+`ifndef VERILATOR
+  function automatic void report_bins(string name, int covered, int total);
+    $display("cover %s: %0d of %0d bins", name, covered, total);
+  endfunction
+
+  final begin
+    int covered;
+    int total;
+    void'(output_mode.lanes_map_tot_x.get_inst_coverage(covered, total));
+    report_bins("output_mode.lanes_map_tot_x", covered, total);
+    void'(prefix_table.table_root_x.get_inst_coverage(covered, total));
+    report_bins("prefix_table.table_root_x", covered, total);
+    void'(latency_window.latency_window_x.get_inst_coverage(covered, total));
+    report_bins("latency_window.latency_window_x", covered, total);
+    void'(trigger_outcomes.outcome_cp.get_inst_coverage(covered, total));
+    report_bins("trigger_outcomes.outcome_cp", covered, total);
+    void'(counter_resets.kind_occupancy_x.get_inst_coverage(covered, total));
+    report_bins("counter_resets.kind_occupancy_x", covered, total);
+    void'(builder.event_pending_x.get_inst_coverage(covered, total));
+    report_bins("builder.event_pending_x", covered, total);
+    void'(trigger_patterns.pattern_cp.get_inst_coverage(covered, total));
+    report_bins("trigger_patterns.pattern_cp", covered, total);
+    void'(readbacks.source_cp.get_inst_coverage(covered, total));
+    report_bins("readbacks.source_cp", covered, total);
+    void'(injections.kind_cp.get_inst_coverage(covered, total));
+    report_bins("injections.kind_cp", covered, total);
+  end
+`endif
+
 endmodule
 
 `ifndef TB_STANDIN
