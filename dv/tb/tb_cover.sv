@@ -185,18 +185,21 @@ module tb_cover
 
   // Sampling
   // Every group is sampled at its own event only, so a bin counts events and
-  // never idle cycles.
+  // never idle cycles. Nothing is sampled before the first reset, because the
+  // chip starts from a random state and its first cycles would hit bins.
   always @(posedge clk_i) begin
-    if (header_taken) output_mode.sample();
-    if (tree_load && (tree_map != '0)) prefix_table.sample();
-    if (trigger_accepted) latency_window.sample();
-    if (trigger_offered) trigger_outcomes.sample();
-    if (counter_reset) counter_resets.sample();
-    if (builder_timeout || resync_applied) builder.sample();
-    if (trigger_symbol) trigger_patterns.sample();
-    if (command_error) command_errors.sample();
-    if (readback_sent) readbacks.sample();
-    if (injection) injections.sample();
+    if (tb_top.started) begin
+      if (header_taken) output_mode.sample();
+      if (tree_load && (tree_map != '0)) prefix_table.sample();
+      if (trigger_accepted) latency_window.sample();
+      if (trigger_offered) trigger_outcomes.sample();
+      if (counter_reset) counter_resets.sample();
+      if (builder_timeout || resync_applied) builder.sample();
+      if (trigger_symbol) trigger_patterns.sample();
+      if (command_error) command_errors.sample();
+      if (readback_sent) readbacks.sample();
+      if (injection) injections.sample();
+    end
   end
 
   // Bins hit in this run
