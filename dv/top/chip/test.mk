@@ -92,3 +92,6 @@ $(eval $(call top_test,mode_sweep,32x32,1 2 3 4,300))
 $(eval $(call top_test,core_backlog,16x16,1,300))
 $(eval $(call top_test,table_full_resets,32x32,1,300))
 $(eval $(call top_test,timeout_during_resync,32x32,1,300))
+
+# BCR and ECR with the trigger table empty and partly held
+$(eval $(call top_test,counter_resets_empty,16x16,1,300))
