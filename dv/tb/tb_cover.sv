@@ -185,19 +185,54 @@ module tb_cover
 
   // Sampling
   // Every group is sampled at its own event only, so a bin counts events and
-  // never idle cycles.
+  // never idle cycles. Nothing is sampled before the first reset, because the
+  // chip starts from a random state and its first cycles would hit bins.
   always @(posedge clk_i) begin
-    if (header_taken) output_mode.sample();
-    if (tree_load && (tree_map != '0)) prefix_table.sample();
-    if (trigger_accepted) latency_window.sample();
-    if (trigger_offered) trigger_outcomes.sample();
-    if (counter_reset) counter_resets.sample();
-    if (builder_timeout || resync_applied) builder.sample();
-    if (trigger_symbol) trigger_patterns.sample();
-    if (command_error) command_errors.sample();
-    if (readback_sent) readbacks.sample();
-    if (injection) injections.sample();
+    if (tb_top.started) begin
+      if (header_taken) output_mode.sample();
+      if (tree_load && (tree_map != '0)) prefix_table.sample();
+      if (trigger_accepted) latency_window.sample();
+      if (trigger_offered) trigger_outcomes.sample();
+      if (counter_reset) counter_resets.sample();
+      if (builder_timeout || resync_applied) builder.sample();
+      if (trigger_symbol) trigger_patterns.sample();
+      if (command_error) command_errors.sample();
+      if (readback_sent) readbacks.sample();
+      if (injection) injections.sample();
+    end
   end
+
+  // Bins hit in this run
+  // Coverage queries return 0 under Verilator and take no bin counts there,
+  // so its runs are judged from their coverage data instead.
+`ifndef VERILATOR
+  function automatic void report_bins(string name, int covered, int total);
+    $display("cover %s: %0d of %0d bins", name, covered, total);
+  endfunction
+
+  final begin
+    int covered;
+    int total;
+    void'(output_mode.lanes_map_tot_x.get_inst_coverage(covered, total));
+    report_bins("output_mode.lanes_map_tot_x", covered, total);
+    void'(prefix_table.table_root_x.get_inst_coverage(covered, total));
+    report_bins("prefix_table.table_root_x", covered, total);
+    void'(latency_window.latency_window_x.get_inst_coverage(covered, total));
+    report_bins("latency_window.latency_window_x", covered, total);
+    void'(trigger_outcomes.outcome_cp.get_inst_coverage(covered, total));
+    report_bins("trigger_outcomes.outcome_cp", covered, total);
+    void'(counter_resets.kind_occupancy_x.get_inst_coverage(covered, total));
+    report_bins("counter_resets.kind_occupancy_x", covered, total);
+    void'(builder.event_pending_x.get_inst_coverage(covered, total));
+    report_bins("builder.event_pending_x", covered, total);
+    void'(trigger_patterns.pattern_cp.get_inst_coverage(covered, total));
+    report_bins("trigger_patterns.pattern_cp", covered, total);
+    void'(readbacks.source_cp.get_inst_coverage(covered, total));
+    report_bins("readbacks.source_cp", covered, total);
+    void'(injections.kind_cp.get_inst_coverage(covered, total));
+    report_bins("injections.kind_cp", covered, total);
+  end
+`endif
 
 endmodule
 
