@@ -65,7 +65,9 @@ $(eval $(call top_test,latency_1000_window_3,16x16,1,300))
 $(eval $(call top_test,latency_1000_window_4,16x16,1,300))
 $(eval $(call top_test,output_modes,16x16,1,600))
 $(eval $(call top_test,column_disable,32x32,1,300))
-$(eval $(call top_test,full_matrix,384x400,1,900))
+# It runs in about 7 minutes alone, but beside the other CI jobs it passed
+# 900 s, so its limit is 1,800 s.
+$(eval $(call top_test,full_matrix,384x400,1,1800))
 
 # The full-size run starts from X: with a random two-state start its
 # elaboration alone took over 600 s, so the reduced sizes carry that check.
