@@ -1,8 +1,17 @@
 #!/usr/bin/env bash
 # Run the mutants of dv/mutants/mutants.tsv, each on its own copy of the RTL.
 # Usage: dv/mutants/run.sh BUILD_DIR [JOBS] [ID...]
+#        dv/mutants/run.sh --step setup|baseline|mutant|report BUILD_DIR [NAME...]
 # Without IDs it runs every row marked ci=yes. Run it from the repository root.
+# The steps let make schedule the baselines and mutants as jobs of its own:
+# baseline takes a test, mutant an ID, and report the IDs of the run.
 set -u
+
+step=
+if [[ ${1:-} == --step ]]; then
+  step=${2:-}
+  shift 2
+fi
 
 if [[ $# -lt 1 ]]; then
   echo "usage: $0 BUILD_DIR [JOBS] [ID...]"
@@ -13,9 +22,15 @@ fi
 root=$PWD
 table=dv/mutants/mutants.tsv
 build=$(realpath -m "$1")
-jobs=${2:-$(nproc 2> /dev/null || echo 2)}
-shift $(($# >= 2 ? 2 : 1))
+if [[ -n $step ]]; then
+  jobs=
+  shift
+else
+  jobs=${2:-$(nproc 2> /dev/null || echo 2)}
+  shift $(($# >= 2 ? 2 : 1))
+fi
 selected=("$@")
+[[ $step == baseline || $step == mutant ]] && selected=()
 
 # A mutant seed may run this many times as long as the longest seed on the
 # unchanged RTL, and never under the floor, before it counts as a time-out.
@@ -60,9 +75,6 @@ for id in "${selected[@]}"; do
   [[ -n ${row_of[$id]:-} ]] || fail_setup "no row $id"
 done
 [[ ${#selected[@]} -gt 0 ]] || fail_setup "no row is marked ci=yes"
-
-rm -rf "$build"
-mkdir -p "$build"
 
 # Copy of the repository with its own rtl/ and links to everything else
 make_copy() {
@@ -228,77 +240,134 @@ pool() {
   wait
 }
 
-start=$SECONDS
-declare -A tests_used
-for id in "${selected[@]}"; do
-  IFS=$'\t' read -r _ _ _ _ _ _ _ test _ _ <<< "${row_of[$id]}"
-  tests_used[$test]=1
-done
-
-pool run_baseline "${!tests_used[@]}"
-declare -A baseline_ok
-for test in "${!tests_used[@]}"; do
-  copy=$build/baseline/$test
+# Limit of the mutants of a test, from its baseline, with the line to report
+finish_baseline() {
+  local test=$1
+  local copy=$build/baseline/$test
+  local status seconds limit
   status=$(cat "$copy/status" 2> /dev/null || echo no-result)
   if [[ $status == survived ]]; then
     seconds=$(cat "$copy/seconds")
     limit=$((seconds * time_factor))
     [[ $limit -lt $time_floor ]] && limit=$time_floor
     echo "$limit" > "$copy/limit"
-    baseline_ok[$test]=1
-    printf 'baseline %-16s passes, longest seed %s s, mutant limit %s s a seed\n' "$test" "$seconds" "$limit"
+    printf 'baseline %-16s passes, longest seed %s s, mutant limit %s s a seed\n' "$test" "$seconds" "$limit" \
+      > "$build/baseline/$test.line"
   else
-    printf 'baseline %-16s FAILS (%s), so its mutants cannot run\n' "$test" "$(cat "$copy/detail" 2> /dev/null)"
+    printf 'baseline %-16s FAILS (%s), so its mutants cannot run\n' "$test" "$(cat "$copy/detail" 2> /dev/null)" \
+      > "$build/baseline/$test.line"
   fi
-done
+}
 
-runnable=()
+# A mutant runs only once its test has passed on the unchanged RTL
+run_mutant_checked() {
+  local id=$1 test
+  IFS=$'\t' read -r _ _ _ _ _ _ _ test _ _ <<< "${row_of[$id]}"
+  [[ -f $build/baseline/$test/limit ]] && run_mutant "$id"
+}
+
+report() {
+  local id file line old new operator class test ci waiver
+  local is_selected chosen where label status detail is_known name
+  local tests_seen=" " passed=0 failed=0 known=0
+  for id in "${selected[@]}"; do
+    IFS=$'\t' read -r _ _ _ _ _ _ _ test _ _ <<< "${row_of[$id]}"
+    [[ $tests_seen == *" $test "* ]] && continue
+    tests_seen+="$test "
+    cat "$build/baseline/$test.line" 2> /dev/null \
+      || printf 'baseline %-16s FAILS (no result), so its mutants cannot run\n' "$test"
+  done
+
+  # One line a mutant in table order
+  for id in "${order[@]}"; do
+    IFS=$'\t' read -r _ file line old new operator class test ci waiver <<< "${row_of[$id]}"
+    is_selected=""
+    for chosen in "${selected[@]}"; do
+      [[ $chosen == "$id" ]] && is_selected=1
+    done
+    where="$file:$line $operator ($test)"
+    if [[ -z $is_selected ]]; then
+      [[ $ci == yes ]] && label=not-run || label=not-in-ci
+      printf '%-9s %s %s\n' "$label" "$id" "$where"
+      continue
+    fi
+    if [[ ! -f $build/baseline/$test/limit ]]; then
+      status=baseline-fails
+      detail="the test fails on the unchanged RTL"
+    else
+      status=$(cat "$build/$id/status" 2> /dev/null || echo no-result)
+      detail=$(cat "$build/$id/detail" 2> /dev/null)
+      [[ -f $build/$id/moved ]] && detail+=" (line moved to $(cat "$build/$id/moved"))"
+    fi
+    is_known=""
+    for name in ${KNOWN_SURVIVORS:-}; do
+      [[ $name == "$id" && ( $status == survived || $status == time-out ) ]] && is_known=1
+    done
+    if [[ $status == killed || $status == waived ]]; then
+      passed=$((passed + 1))
+    elif [[ -n $is_known ]]; then
+      known=$((known + 1))
+      detail+=" (known survivor, README known issues)"
+    else
+      failed=$((failed + 1))
+    fi
+    printf '%-9s %s %s  %s\n' "$status" "$id" "$where" "$detail"
+  done
+
+  local started seconds
+  started=$(cat "$build/started" 2> /dev/null || echo "$EPOCHSECONDS")
+  seconds=$((EPOCHSECONDS - started))
+  if [[ -n $jobs ]]; then
+    echo "mutants: $seconds s on $jobs jobs"
+  else
+    echo "mutants: $seconds s on make's job slots"
+  fi
+  [[ $known -gt 0 ]] && echo "known survivors, listed in the README known issues: $known"
+  echo "$passed passed, $failed failed"
+  [[ $failed -eq 0 ]]
+}
+
+setup() {
+  rm -rf "$build"
+  mkdir -p "$build"
+  echo "$EPOCHSECONDS" > "$build/started"
+}
+
+# Steps under make
+case $step in
+  "") ;;
+  setup)
+    setup
+    exit 0
+    ;;
+  baseline)
+    [[ $# -eq 1 ]] || fail_setup "step baseline takes one test"
+    run_baseline "$1"
+    finish_baseline "$1"
+    exit 0
+    ;;
+  mutant)
+    [[ $# -eq 1 && -n ${row_of[$1]:-} ]] || fail_setup "step mutant takes one ID of the table"
+    run_mutant_checked "$1"
+    exit 0
+    ;;
+  report)
+    report
+    exit
+    ;;
+  *) fail_setup "no step $step" ;;
+esac
+
+# Whole run with its own pool
+setup
+declare -A tests_used
 for id in "${selected[@]}"; do
   IFS=$'\t' read -r _ _ _ _ _ _ _ test _ _ <<< "${row_of[$id]}"
-  [[ -n ${baseline_ok[$test]:-} ]] && runnable+=("$id")
+  tests_used[$test]=1
 done
-[[ ${#runnable[@]} -gt 0 ]] && pool run_mutant "${runnable[@]}"
-
-# Report, one line a mutant in table order
-passed=0
-failed=0
-known=0
-for id in "${order[@]}"; do
-  IFS=$'\t' read -r _ file line old new operator class test ci waiver <<< "${row_of[$id]}"
-  is_selected=""
-  for chosen in "${selected[@]}"; do
-    [[ $chosen == "$id" ]] && is_selected=1
-  done
-  where="$file:$line $operator ($test)"
-  if [[ -z $is_selected ]]; then
-    [[ $ci == yes ]] && label=not-run || label=not-in-ci
-    printf '%-9s %s %s\n' "$label" "$id" "$where"
-    continue
-  fi
-  if [[ -z ${baseline_ok[$test]:-} ]]; then
-    status=baseline-fails
-    detail="the test fails on the unchanged RTL"
-  else
-    status=$(cat "$build/$id/status" 2> /dev/null || echo no-result)
-    detail=$(cat "$build/$id/detail" 2> /dev/null)
-    [[ -f $build/$id/moved ]] && detail+=" (line moved to $(cat "$build/$id/moved"))"
-  fi
-  is_known=""
-  for name in ${KNOWN_SURVIVORS:-}; do
-    [[ $name == "$id" && ( $status == survived || $status == time-out ) ]] && is_known=1
-  done
-  if [[ $status == killed || $status == waived ]]; then
-    passed=$((passed + 1))
-  elif [[ -n $is_known ]]; then
-    known=$((known + 1))
-    detail+=" (known survivor, README known issues)"
-  else
-    failed=$((failed + 1))
-  fi
-  printf '%-9s %s %s  %s\n' "$status" "$id" "$where" "$detail"
+pool run_baseline "${!tests_used[@]}"
+for test in "${!tests_used[@]}"; do
+  finish_baseline "$test"
 done
-
-echo "mutants: $((SECONDS - start)) s on $jobs jobs"
-[[ $known -gt 0 ]] && echo "known survivors, listed in the README known issues: $known"
-echo "$passed passed, $failed failed"
-[[ $failed -eq 0 ]]
+pool run_mutant_checked "${selected[@]}"
+report
