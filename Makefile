@@ -49,7 +49,7 @@ include dv/targets/targets.mk
 .PHONY: help ci lint elab model format tool-versions clean
 
 help:
-	@echo "make ci              lint, test and elab, as CI runs them"
+	@echo "make ci              every stage that CI runs, side by side (give -j)"
 	@echo "make lint            Verilator -Wall and slang on every lint top"
 	@echo "make elab            synthesis elaboration with the chip rules"
 	@echo "make test [T=NAME]   every registered test (or one) in the simulator"
@@ -65,13 +65,40 @@ help:
 	@echo "make targets [TR=..] the requirement target runs on the full matrix"
 	@echo "make format          Verible formatting of rtl/ and dv/"
 
-# Sequential, so that the test summary is the last line of a run
-ci:
-	@$(MAKE) --no-print-directory lint
-	@$(MAKE) --no-print-directory elab
-	@$(MAKE) --no-print-directory formal
-	@$(MAKE) --no-print-directory mutants
-	@$(MAKE) --no-print-directory test
+# CI stages
+# Every stage is a sub-make of its own, and all of them share the job slots of
+# this one, so a short stage never leaves the slots idle. A stage logs to a
+# file rather than the terminal, and a failed stage does not stop the others.
+# The logs are printed in CI_STAGES order once all stages have ended, so the
+# test summary is still the last line, while CI_START_ORDER starts the
+# stages with the longest jobs first.
+CI_STAGES := lint elab formal mutants coverage test
+CI_START_ORDER := test mutants coverage formal elab lint
+CI_LOGS := $(BUILD_DIR)/ci
+CI_STAGE_TARGETS := $(addprefix ci-stage/,$(CI_START_ORDER))
+.PHONY: $(CI_STAGE_TARGETS)
+
+# Stage options and first jobs
+# Formal runs its tasks one at a time here, because its own pool would run
+# two processes on the one job slot that the stage holds. The chip builds of
+# coverage are named ahead of the stage, so that make starts them first.
+CI_ARGS_formal := FORMAL_JOBS=1
+CI_ARGS_coverage := $(addprefix verilator-build/,$(sort $(foreach test,$(filter top_%,$(COVERAGE_TESTS)),$(call verilator_build,$(test)))))
+
+ci: $(CI_STAGE_TARGETS)
+	@dv/mk/ci_report.sh $(CI_LOGS) $(CI_STAGES)
+
+$(CI_STAGE_TARGETS): ci-stage/%:
+	@mkdir -p $(CI_LOGS)
+	@rm -f $(CI_LOGS)/$*.status
+	@start=$$EPOCHSECONDS; \
+	$(MAKE) --no-print-directory $(CI_ARGS_$*) $* > $(CI_LOGS)/$*.log 2>&1; \
+	status=$$?; \
+	times > $(CI_LOGS)/$*.times; \
+	cpu=$$(awk 'NR == 2 { split($$1, user, "m"); split($$2, kernel, "m"); \
+	  printf "%.0f", 60 * (user[1] + kernel[1]) + user[2] + kernel[2] }' $(CI_LOGS)/$*.times); \
+	echo "$$status $$((EPOCHSECONDS - start)) $$cpu" > $(CI_LOGS)/$*.status; \
+	echo "ci: $* ended after $$((EPOCHSECONDS - start)) s, exit $$status"
 
 # Lint
 LINT_VERILATOR_TARGETS := $(addprefix lint-verilator/,$(VERILATOR_LINT_TOPS))
