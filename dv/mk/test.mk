@@ -47,7 +47,12 @@ test-list:
 SIM_RUN_TARGETS := $(addprefix sim-run/,$(TEST_RUNS))
 .PHONY: $(SIM_RUN_TARGETS)
 
-test: test-check-names $(SIM_RUN_TARGETS)
+# The longest runs start first, so that none of them is left to run alone at
+# the end of a parallel run
+SIM_FIRST_TESTS := top_full_matrix top_random_mix_64 top_hit_counters top_table_full top_mode_change
+SIM_FIRST_RUNS := $(foreach test,$(SIM_FIRST_TESTS),$(filter $(test)/%,$(TEST_RUNS)))
+
+test: test-check-names $(addprefix sim-run/,$(SIM_FIRST_RUNS)) $(SIM_RUN_TARGETS)
 	@KNOWN_FAILING="$(KNOWN_FAILING)" dv/mk/summary.sh $(SIM_RESULTS) $(TEST_RUNS)
 
 run_kind = $($(call run_test,$(1))_KIND)
