@@ -49,7 +49,9 @@ SIM_RUN_TARGETS := $(addprefix sim-run/,$(TEST_RUNS))
 
 # The longest runs start first, so that none of them is left to run alone at
 # the end of a parallel run
-SIM_FIRST_TESTS := top_full_matrix top_random_mix_64 top_hit_counters top_table_full top_mode_change
+SIM_FIRST_TESTS := top_full_matrix top_full_height_counters top_full_height top_random_mix_64 \
+  top_matrix_read_order top_matrix_read_same_core top_hit_counters top_resync_full_table \
+  top_mode_sweep top_table_full_counters
 SIM_FIRST_RUNS := $(foreach test,$(SIM_FIRST_TESTS),$(filter $(test)/%,$(TEST_RUNS)))
 
 test: test-check-names $(addprefix sim-run/,$(SIM_FIRST_RUNS)) $(SIM_RUN_TARGETS)
