@@ -27,9 +27,14 @@ mutants: $(addprefix mutant-run/,$(MUTANT_RUNS))
 mutant-setup:
 	@dv/mutants/run.sh --step setup $(MUTANT_BUILD)
 
+# Every other baseline waits for the one of the first row, so that make gives
+# the next free slot to the first mutant rather than to another baseline
+mutant_field = $(word $(2),$(subst :, ,$(1)))
+MUTANT_FIRST_TEST := $(call mutant_field,$(firstword $(MUTANT_PLAN)),2)
+
 define mutant_baseline_rule
 .PHONY: mutant-baseline/$(1)
-mutant-baseline/$(1): mutant-setup
+mutant-baseline/$(1): mutant-setup $(if $(filter-out $(MUTANT_FIRST_TEST),$(1)),| mutant-baseline/$(MUTANT_FIRST_TEST))
 	@dv/mutants/run.sh --step baseline $(MUTANT_BUILD) $(1)
 endef
 
@@ -38,7 +43,6 @@ define mutant_rule
 mutant-run/$(1): mutant-baseline/$(2)
 	@dv/mutants/run.sh --step mutant $(MUTANT_BUILD) $(1)
 endef
-mutant_field = $(word $(2),$(subst :, ,$(1)))
 $(foreach test,$(sort $(foreach entry,$(MUTANT_PLAN),$(call mutant_field,$(entry),2))),$(eval $(call mutant_baseline_rule,$(test))))
 $(foreach entry,$(MUTANT_PLAN),$(eval $(call mutant_rule,$(call mutant_field,$(entry),1),$(call mutant_field,$(entry),2))))
 
