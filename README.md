@@ -118,24 +118,27 @@ The test command, which CI runs through `.ci/run`, is
 make ci
 ```
 
-It runs lint, elaboration, the formal proofs, the mutation test and every
-registered test. From a clean clone with an empty HOME, `.ci/run` took 25
-minutes on the machine with eight cores (80 minutes of user CPU time), while a
-full-size target run held two of its cores for the first 15 minutes: lint,
-elaboration, 12 formal tasks, the 30 mutants (28 killed, 2 waived, 458 s) and
-137 simulator and C test runs, of which 136 passed and one is known failing.
-It has not been run on two cores, where its CPU time alone comes to over 40
-minutes. The individual targets:
+It runs lint, elaboration, the formal proofs, the mutation test, coverage
+(the Verilator builds and runs of the tests, then the coverage report) and
+every registered test side by side under one make, so give it `-j`. Each
+stage writes its log to `build/ci/`. When every stage has ended, the logs are
+printed in that order, then a table of the stages with their wall and
+processor time, then the test log, so the test summary is the last line. A
+failed stage fails `make ci` without stopping the others.
+
+@CI_TIMES@
+
+The individual targets:
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, waivers in `rtl/lint/` |
 | `make elab` | synthesis elaboration of `nd_top` at full size with the chip rules: no latch but the clock gates, no loop, no undriven or multiply driven net |
 | `make test` | unit tests, chip tests (`top_*`) and the model's C tests, under the main simulator |
-| `make test-verilator` | the same simulator tests built with Verilator, one build per testbench and file list. Chip builds compile the core once, as a hierarchical block |
+| `make test-verilator` | the same simulator tests built with Verilator, one build per testbench and file list. Chip, column and matrix builds compile the core once, as a hierarchical block, and `top_token_upset` has a flat build of its own |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
-| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test. A run cut off at its wall-clock limit counts as a survivor |
-| `make coverage` | the test-verilator runs, then line, branch, cover-point and covergroup coverage (outside CI, see known issues) |
+| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test, each baseline and mutant a make job of its own (give `-j`). A run cut off at its wall-clock limit counts as a survivor |
+| `make coverage` | the test-verilator runs but the 64 x 64, 384 x 16 and full-size chip tests, then line, branch, cover-point and covergroup coverage. It fails below 90 % of lines or branches, on a cover point or bin that no run hits and that is not excluded in `dv/coverage/exclusions.tsv`, on an excluded point that is hit, and on a failed run |
 | `make synth` | hierarchical synthesis of the full-size chip and timing of every block (outside CI) |
 | `make netlist-test` | TMR flops and upsets in synthesized netlists, and chip scenarios on a 16 x 16 chip netlist (outside CI) |
 | `make equiv` | equivalence of each synthesized block with its RTL (outside CI) |
@@ -321,29 +324,45 @@ reported on a line of their own, and they do not fail the run.
   cannot reach into a core built as a block. Verilator ignores the scope of
   `$assertoff`, so in that run every chip assertion is off from the upset
   until the upset core's assertions are on again.
-- `make coverage` is not part of `make ci`, so CI checks no coverage. Over
-  the Verilator runs of every unit and formal testbench and the 16 x 16 and
-  32 x 32 chip tests, one cover point, `readback_follows_send_c` of
-  `nd_core_chain`, was hit by no run, and the last merges (the core's
-  readback store and the column test's held reads) change the cover points
-  of that path, so the report has to be rerun. `token_held_c` is excluded by
-  a reading of the core's cycle timing, not by a proof, and
-  `top_core_backlog` does not reach it. The column unit test's Verilator
-  build is flat (with the core as a block it failed core assertions at time
-  0, for a reason not found) and took 46 minutes on a loaded machine, too
-  long for CI. `make coverage` leaves out the 64 x 64, 384 x 16 and full-size
-  chip tests.
-- Coverage from the Verilator chip builds that keep the core in a
-  hierarchical block is not valid for the core's modules: their counters do
-  not start from zero (apparently from the random initial state), so a rerun of `make coverage` on the
-  merged block (without `column`, 7.4 minutes on eight cores) counted
-  billions of hits on every point inside the core, `token_held_c` included.
-  The coverage figures above come from flat builds. The counters must be
-  cleared at the start of a run before block builds can be used for
-  coverage.
-- Under Verilator the chip builds keep the core in a hierarchical block,
-  which the testbench cannot reach into, so `top_token_upset` refuses its
-  upset there (`KNOWN_FAILING_VERILATOR`).
+- `make coverage` (and so `make ci`) leaves out the 64 x 64, 384 x 16 and
+  full-size chip tests, to keep CI short. Their Verilator builds pass, but
+  `make test-verilator` as a whole, which runs them, is not part of CI.
+- `readback_follows_send_c` of `nd_core_chain` is hit only by the core unit
+  test, where the testbench times the output release to the cycle. A chip
+  scenario with 127 queued reads of one core over three seeds did not hit
+  it, and whether it can be reached from the chip's ports is not settled.
+  `token_held_c` is excluded by a reading of the core's cycle timing, not by
+  a proof. BCR with the trigger table empty is hit only by
+  `top_counter_resets_empty`, and a resync applied while another column is
+  pending only by `top_stuck_column` seed 1.
+- Verilator's wrapper of a hierarchical block creates the block's model in
+  an initial block and deletes it in a final block, and that model holds the
+  block's coverage counters. The Verilator builds therefore run a simulation
+  loop of our own (`dv/tb/verilator_main.cpp`), which writes the counters
+  before the final blocks run. The loop of `--main` wrote them afterwards and
+  read freed memory, which gave billions of hits inside the core.
+- The same wrapper evaluates a block once at time 0 on its own random clock
+  and reset ports, before the parent has passed any value in, so a core's
+  assertions fired on its random start state. The build edits the generated
+  wrapper (`dv/mk/verilator_block_start.awk`) so that a block is first
+  evaluated at its first clocked update. The edit depends on the text of
+  Verilator 5.052's wrapper, and a build whose wrapper differs fails. The
+  target runs' Verilator build (`dv/targets/`) does not have this edit.
+- Verilator counts the line of a combinational block whose loop it unrolls
+  and splits only in its settle evaluation at time 0 (126 lines, all of
+  `nd_framer_scrambler` among them), so these lines count as hit in any run,
+  while their branches are counted every cycle. Line and branch counts of
+  combinational code inside the core are up to 69 times lower with the core
+  as a block than flat, because the block is evaluated less often, though
+  the same points are hit and cover-point counts are equal. The report has
+  no upper bound on a count.
+- `ram_models_unknown` needs four-state values, so Verilator skips it, and
+  the RAM models' lines for unknown controls are excluded from coverage.
+- The chip model does not check the spacing of service frames after a
+  `SERVICE_RATIO` write. The substitution of 1 by 2 is checked only by the
+  `config` unit test, and the spacing only by the framer test.
+- The mutation test's baselines rerun tests that the test stage also runs,
+  about 20 minutes of processor time in `make ci`.
 - The full-size runs of the results table were checked by the model as it
   was before it took a hit as seen in an event only when the event holds a
   hit for each of its pixel's edges in the window. They were not rerun, and
@@ -369,7 +388,8 @@ reported on a line of their own, and they do not fail the run.
   to the `READBACK_DROPPED` count (16 cycles at most) comes from the column
   and matrix unit tests, not from the chip.
 - `top_full_matrix`, the one full-size chip test in `make test`, takes about
-  seven minutes and up to 12.5 GB, and starts from unknown values (X) rather
+  seven minutes alone and up to 15 beside the other CI jobs, and up to
+  13.5 GB, and starts from unknown values (X) rather
   than a random state. Each 384 x 16 chip test takes one to five minutes.
 - The model's checks are loose in these places: core counter readbacks are
   compared by value only where every slot outcome of the core is known and
