@@ -94,6 +94,14 @@ Verification beyond the unit tests:
   table, and the RAM macro models are tested directly (`ram_models`), with
   write masks, separate read and write clocks and, in four states only,
   unknown controls (`ram_models_unknown`).
+- The core unit test piles pixel reads of one core up behind a held output
+  and releases it at each of 24 cycle offsets, so a read reaches the
+  readback store in the cycle it sends an earlier one, and checks that each
+  core answers in command order.
+- The chip testbench's covergroups hold the test plan's crosses (lane count
+  by output mode, window by latency at 16 and 1,000, table occupancy against
+  BCR and ECR, builder timeout against resync, every prefix-table entry),
+  sampled only after the first reset. Simulator runs print the bins hit.
 - Formal proofs (`make formal`), all unbounded: slot ownership and per-tag
   gathering across the region buffers and the core's gather engine (once per
   tag, only its run's tags, none missed), event builder tag order, the exact
