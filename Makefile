@@ -82,9 +82,7 @@ CI_STAGE_TARGETS := $(addprefix ci-stage/,$(CI_START_ORDER))
 # Formal runs its tasks one at a time here, because its own pool would run
 # two processes on the one job slot that the stage holds. The chip builds and
 # the longest unit builds are named ahead of the coverage stage, so that make
-# starts them first. The flat column build is left out of that list, because
-# its compile jobs take up to 1.6 GB each, and started early they would run
-# beside the full-size chip test, which takes 12 GB.
+# starts them first.
 CI_ARGS_formal := FORMAL_JOBS=1
 CI_COVERAGE_FIRST_TESTS := $(filter $(COVERAGE_TESTS),matrix_sums matrix core)
 CI_COVERAGE_FIRST_BUILDS := $(foreach test,$(CI_COVERAGE_FIRST_TESTS),$(call verilator_build,$(test))) \
