@@ -78,11 +78,11 @@ VERILATOR_SKIP := $(VERILATOR_SKIP_SIZE) $(VERILATOR_SKIP_FOUR_STATE)
 VERILATOR_TESTS := $(filter-out $(VERILATOR_SKIP),$(HDL_TESTS))
 VERILATOR_RUNS := $(foreach test,$(VERILATOR_TESTS),$(foreach seed,$($(test)_SEEDS),$(test)/$(seed)))
 
-# Chip, column and matrix builds verilate and compile the core once, as a
-# hierarchical block, rather than once an instance. A testbench cannot reach
+# Chip, column, matrix and matrix sums builds verilate and compile the core
+# once, as a hierarchical block, rather than once an instance. A testbench cannot reach
 # into a block, so a test that forces a register inside a core gets a flat
 # build of its own. The chip testbench refuses the token upset in a block build.
-VERILATOR_BLOCK_TOPS := tb_top tb_column tb_matrix
+VERILATOR_BLOCK_TOPS := tb_top tb_column tb_matrix tb_matrix_sums
 VERILATOR_BLOCK_ARGS := --hierarchical dv/mk/verilator_core.vlt +define+TB_CORE_BLOCK
 
 # The upset clears the token register of one core
