@@ -143,7 +143,7 @@ The individual targets:
 | `make lint` | Verilator `-Wall` and slang on the shipped build, waivers in `rtl/lint/` |
 | `make elab` | synthesis elaboration of `nd_top` at full size with the chip rules: no latch but the clock gates, no loop, no undriven or multiply driven net |
 | `make test` | unit tests, chip tests (`top_*`) and the model's C tests, under the main simulator |
-| `make test-verilator` | the same simulator tests built with Verilator, one build per testbench and file list. Chip, column and matrix builds compile the core once, as a hierarchical block, and `top_token_upset` has a flat build of its own |
+| `make test-verilator` | the same simulator tests built with Verilator, one build per testbench and file list. Chip, column, matrix and matrix sums builds compile the core once, as a hierarchical block, and `top_token_upset` has a flat build of its own |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test, each baseline and mutant a make job of its own (give `-j`). A run cut off at its wall-clock limit counts as a survivor |
 | `make coverage` | the test-verilator runs but the 64 x 64, 384 x 16 and full-size chip tests, then line, branch, cover-point and covergroup coverage. It fails below 90 % of lines or branches, on a cover point or bin that no run hits and that is not excluded in `dv/coverage/exclusions.tsv`, on an excluded point that is hit, and on a failed run |
