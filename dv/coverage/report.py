@@ -182,10 +182,13 @@ def main():
     cache = {}
     excluded = []
     for key in list(counts):
-        path, line, _, kind, _ = key
+        path, line, _, kind, side = key
         if kind == "user":
             continue
+        # A branch rule also sees the side of the branch (cond_then, say)
         text = source_line(cache, path, line)
+        if kind == "branch":
+            text = f"{text}\t{side}"
         for rule in rules:
             if (
                 rule["type"] == kind
