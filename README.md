@@ -240,9 +240,10 @@ crossing strobe and by the core's pending work and chain state.
 | formal, 12 tasks on two jobs, every property unbounded (table below) | 12 proved, 136 s on a loaded machine | `make formal` |
 | per-tag gather proof on two regions | proved, 352 s | `make formal-long` |
 | mutants, 30 deliberate test bugs | 28 killed by a failing check that ends the run, m25 and m31 waived with equivalence proofs, no survivor, 945 s on two jobs | `make mutants` |
-| line and branch coverage under Verilator, every unit and formal testbench and the 16 x 16 and 32 x 32 chip tests, flat builds (128 runs, before the last merges) | 98.8 % of lines, 99.0 % of branches (target 90 %), 34 of 37 cover points hit and one excluded, 121 of 121 covergroup bins | `make coverage-report` |
-| least-covered files under Verilator, same runs | lines: `nd_model_regfile` 54.5 %, `nd_model_sram` 55.6 %, `nd_framer_lane` 72.4 %; branches: `nd_config` 90.0 %, `nd_calibration` 91.7 % | `make coverage-report` |
-| Verilator chip builds with the core as a block, 16 x 16, 32 x 32, 64 x 64 and 384 x 16, loaded machine | 262, 267, 297 and 298 s of CPU, peak 316 to 402 MB (16 x 16 flat: 317 s, 433 MB), 32 x 32 in 72 s wall on a quiet machine | `make test-verilator` |
+| line and branch coverage under Verilator, every unit and formal testbench and the 16 x 16 and 32 x 32 chip tests, the core as a block (134 runs, all passing, in `make ci`) | 99.7 % of lines (1,927 of 1,933), 99.6 % of branches (513 of 515, target 90 % each), 38 of 39 cover points hit and `token_held_c` excluded, 121 of 121 covergroup bins, 9 points excluded by 4 rules | `make coverage` |
+| least-covered files under Verilator, same runs | lines: `nd_event_builder` 98.3 %, `nd_hitmap_encoder` 98.9 %, `nd_trigger_broadcast` 99.1 %; branches: `nd_trigger_table` 95.8 %, `nd_trigger_broadcast` 96.7 %, every other file 100 % | `make coverage` |
+| Verilator builds in `make ci` beside the other stages (wall time) | 16 x 16 and 32 x 32 chip blocks 415 and 401 s, 32 x 32 flat for `top_token_upset` 949 s, core 370 s, matrix block 284 s, column block under 3 minutes (46 minutes flat) | `make coverage` |
+| Verilator chip builds with the core as a block, 64 x 64 and 384 x 16, loaded machine | 297 and 298 s of CPU, peak 316 to 402 MB | `make test-verilator` |
 
 The formal proofs of `make formal`, each also run as concurrent assertions
 in the simulator tests (`dv/formal/bind/` in the reduced-size chip tests, and
