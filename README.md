@@ -134,7 +134,17 @@ printed in that order, then a table of the stages with their wall and
 processor time, then the test log, so the test summary is the last line. A
 failed stage fails `make ci` without stopping the others.
 
-@CI_TIMES@
+From a clean clone with an empty HOME, `.ci/run` (`make -j8 ci`) took 33.5
+minutes on the machine with eight cores, and 213 minutes of processor time,
+while a two-core run of the same tree shared the machine. The stages ran side
+by side for 597 s (lint), 226 s (elaboration), 353 s (12 formal tasks),
+1,457 s (30 mutants, 28 killed and 2 waived), 2,006 s (coverage, 134
+Verilator runs) and 1,808 s (144 simulator and C test runs, all passing).
+That run's coverage report failed on an exclusion that also took out the hit
+side of its branch. Exclusions can now name the side, and the report rerun
+on the same runs passed every check. Later changes built the matrix sums
+test as a block (under 3 minutes, 18 flat) and touched comments and this
+file. @TWO_CORES@
 
 The individual targets:
 
@@ -421,4 +431,8 @@ reported on a line of their own, and they do not fail the run.
   uses, assumes the macro keeps its read data through write and idle cycles.
 - Rejection counts saturate at 65,535 per marker, and the stream packer
   stalls its input for a few cycles at every stream boundary.
-- `make ci` has not been run on a machine with two cores.
+- Missed after two attempts: `make ci` takes 33.5 minutes on eight cores,
+  over the half hour that CI aims at (first attempt 47 minutes, with the
+  column unit test's flat Verilator build). Its processor time, 213 minutes,
+  is about a third coverage, a fifth the simulator tests and an eighth the
+  mutants, so eight cores fully used would still need about 27 minutes.
