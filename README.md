@@ -434,5 +434,5 @@ reported on a line of their own, and they do not fail the run.
 - Missed after two attempts: `make ci` takes 33.5 minutes on eight cores,
   over the half hour that CI aims at (first attempt 47 minutes, with the
   column unit test's flat Verilator build). Its processor time, 213 minutes,
-  is about a third coverage, a fifth the simulator tests and an eighth the
+  is about half coverage, a third the simulator tests and an eighth the
   mutants, so eight cores fully used would still need about 27 minutes.
