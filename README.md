@@ -123,7 +123,7 @@ of the plan is [doc/design_review.rst](doc/design_review.rst).
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make ci
+make -j"$(nproc)" ci
 ```
 
 It runs lint, elaboration, the formal proofs, the mutation test, coverage
