@@ -134,17 +134,18 @@ printed in that order, then a table of the stages with their wall and
 processor time, then the test log, so the test summary is the last line. A
 failed stage fails `make ci` without stopping the others.
 
-From a clean clone with an empty HOME, `.ci/run` (`make -j8 ci`) took 33.5
-minutes on the machine with eight cores, and 213 minutes of processor time,
-while a two-core run of the same tree shared the machine. The stages ran side
-by side for 597 s (lint), 226 s (elaboration), 353 s (12 formal tasks),
-1,457 s (30 mutants, 28 killed and 2 waived), 2,006 s (coverage, 134
-Verilator runs) and 1,808 s (144 simulator and C test runs, all passing).
-That run's coverage report failed on an exclusion that also took out the hit
-side of its branch. Exclusions can now name the side, and the report rerun
-on the same runs passed every check. Later changes built the matrix sums
-test as a block (under 3 minutes, 18 flat) and touched comments and this
-file. @TWO_CORES@
+From a clean clone with an empty HOME, `.ci/run` (`make -j8 ci`) passed in 25
+minutes on the machine with eight cores, with 165 minutes of processor time,
+while a two-core run of an earlier tree shared the machine. The stages ran
+side by side for 418 s (lint), 175 s (elaboration), 277 s (12 formal tasks),
+1,152 s (30 mutants, 28 killed and 2 waived), 1,491 s (coverage, 134
+Verilator runs) and 1,326 s (144 simulator and C test runs, all passing).
+On two cores of the same machine (`taskset -c 0,1`, so `make -j2 ci`), an
+earlier tree took 109 minutes, with 164 minutes of processor time, while the
+other runs shared the machine. Its coverage stage failed on the calibration
+exclusion, which then also took out the hit side of its branch, and its
+matrix sums test was still a flat Verilator build (18 minutes of processor
+time, 3 minutes as a block). Both were fixed before the eight-core run.
 
 The individual targets:
 
@@ -252,7 +253,7 @@ crossing strobe and by the core's pending work and chain state.
 | mutants, 30 deliberate test bugs | 28 killed by a failing check that ends the run, m25 and m31 waived with equivalence proofs, no survivor, 945 s on two jobs | `make mutants` |
 | line and branch coverage under Verilator, every unit and formal testbench and the 16 x 16 and 32 x 32 chip tests, the core as a block (134 runs, all passing, in `make ci`) | 99.7 % of lines (1,927 of 1,933), 99.6 % of branches (513 of 515, target 90 % each), 38 of 39 cover points hit and `token_held_c` excluded, 121 of 121 covergroup bins, 9 points excluded by 4 rules | `make coverage` |
 | least-covered files under Verilator, same runs | lines: `nd_event_builder` 98.3 %, `nd_hitmap_encoder` 98.9 %, `nd_trigger_broadcast` 99.1 %; branches: `nd_trigger_table` 95.8 %, `nd_trigger_broadcast` 96.7 %, every other file 100 % | `make coverage` |
-| Verilator builds in `make ci` beside the other stages (wall time) | 16 x 16 and 32 x 32 chip blocks 415 and 401 s, 32 x 32 flat for `top_token_upset` 949 s, core 370 s, matrix block 284 s, column block under 3 minutes (46 minutes flat) | `make coverage` |
+| Verilator builds in `make ci` beside the other stages | 16 x 16 and 32 x 32 chip blocks 321 and 333 s (247 and 246 s of processor time), 32 x 32 flat for `top_token_upset` 661 s (1,097 s), core 293 s, column block 279 s (a flat build took 46 minutes), matrix block 228 s, matrix sums block 211 s | `make coverage` |
 | Verilator chip builds with the core as a block, 64 x 64 and 384 x 16, loaded machine | 297 and 298 s of CPU, peak 316 to 402 MB | `make test-verilator` |
 
 The formal proofs of `make formal`, each also run as concurrent assertions
@@ -344,7 +345,9 @@ reported on a line of their own, and they do not fail the run.
   `$assertoff`, so in that run every chip assertion is off from the upset
   until the upset core's assertions are on again.
 - `make coverage` (and so `make ci`) leaves out the 64 x 64, 384 x 16 and
-  full-size chip tests, to keep CI short. Their Verilator builds pass, but
+  full-size chip tests, to keep CI short. The 64 x 64 and 384 x 16 ones
+  (`top_hit_counters`, `top_random_mix_64`, `top_full_height` and
+  `top_full_height_counters`) pass under Verilator as block builds, but
   `make test-verilator` as a whole, which runs them, is not part of CI.
 - `readback_follows_send_c` of `nd_core_chain` is hit only by the core unit
   test, where the testbench times the output release to the cycle. A chip
@@ -431,8 +434,3 @@ reported on a line of their own, and they do not fail the run.
   uses, assumes the macro keeps its read data through write and idle cycles.
 - Rejection counts saturate at 65,535 per marker, and the stream packer
   stalls its input for a few cycles at every stream boundary.
-- Missed after two attempts: `make ci` takes 33.5 minutes on eight cores,
-  over the half hour that CI aims at (first attempt 47 minutes, with the
-  column unit test's flat Verilator build). Its processor time, 213 minutes,
-  is about half coverage, a third the simulator tests and an eighth the
-  mutants, so eight cores fully used would still need about 27 minutes.
