@@ -306,7 +306,8 @@ Addr  Name               Access Reset      Fields
 0x13  PIX_READ           WO     \-         write: read the addressed pair
 0x14  CORE_SELECT        RW     0          [5:0] core column, [11:6] core row
 0x15  CORE_READ          WO     \-         write D: read the selected core's
-                                           counter, D[0] = 0 stored, 1 lost
+                                           counter, D[1:0] = 0 stored, 1 lost,
+                                           2 dropped (3 is taken as 2)
 0x16  MON_CONTROL        WO     \-         write with [0] set clears every
                                            monitor counter
 0x17  STATUS             RO     \-         [5:0] table entries held, [6]
@@ -356,16 +357,21 @@ k     Name                   Counts
 18    HITS_STORED            pixel hits stored in region slots, all columns
 19    READBACK_DROPPED       readback entries dropped with the readback queue
                              full, and matrix reads dropped with their core's
-                             readback store full (`Matrix reads`_)
+                             readback store full or their column disabled
+                             (`Matrix reads`_)
+20    HITS_DROPPED           pixel hits dropped by a column resync, all columns
+                             (`Dropped hits`_)
 ===== ====================== ==================================================
 
 Per-core counters
 ~~~~~~~~~~~~~~~~~
 
-Every core has two 16-bit wrapping counters, pixel hits stored and pixel hits
-lost, read through ``CORE_SELECT`` and ``CORE_READ``. For every core the
-pixel leading edges seen equal hits stored plus hits lost. Cores of a disabled
-column take no hits and count none.
+Every core has three 16-bit wrapping counters, pixel hits stored, pixel hits
+lost and pixel hits dropped, read through ``CORE_SELECT`` and ``CORE_READ``.
+For every core the pixel leading edges seen equal hits stored plus hits lost.
+Hits dropped counts the stored hits that a column resync took from the core
+before they were read out (`Dropped hits`_). Cores of a disabled column take
+no hits and count none.
 
 
 Data format
@@ -542,7 +548,7 @@ lane 0 is at position 20, lane 0 still sends its service frame at position
 49, and then one every 10 frames.
 
 A service frame carries the oldest readback entry if one is queued, otherwise
-the next monitor counter in a rotation over counters 0 to 19 shared by all
+the next monitor counter in a rotation over counters 0 to 20 shared by all
 lanes. The readback queue holds 16 entries. An entry that finds it full is
 dropped and counts ``READBACK_DROPPED``. Every other entry leaves on exactly
 one service frame.
@@ -555,6 +561,7 @@ Source        Address                                   Data
                                                         byte
 2 stored      ``{core column[5:0], core row[5:0]}``     core counter
 3 lost        ``{core column[5:0], core row[5:0]}``     core counter
+4 dropped     ``{core column[5:0], core row[5:0]}``     core counter
 ============= ========================================= =========================
 
 The content of a service frame is fixed when the lane chooses it, which is at
@@ -579,6 +586,13 @@ word. The core puts the answer into its own readback store, which sends its
 entries in read order into the column chain whenever the core holds no token
 and its chain stage has room. At the foot of the column the entry goes to the
 readback queue and leaves like any other readback entry.
+
+A pixel or core counter read of a core in a disabled column is not sent to
+the matrix. It is dropped when its command is carried out and counts
+``READBACK_DROPPED`` once, within 16 cycles of the strobe of its last
+symbol. The column enable in force for this is the register value at that
+strobe, so a read in the same command period as an enable write follows the
+write.
 
 The store of every core holds 4 entries. A read that finds it full is dropped
 at the core. It is never answered and counts ``READBACK_DROPPED`` once, within
@@ -652,8 +666,8 @@ owed time of a column runs in every cycle in which it owes a late done marker.
 A late done marker does not restart it, because a column whose token was lost
 can deliver every marker late without owing any single one for long. Only a
 done marker of that column taken on time, or a resync, clears it. The
-column's queued data, token state and matched slots are dropped without
-being counted (the resync itself is counted), and it restarts at the next tag
+column's queued data, token state and matched slots are dropped, and the
+hits they hold are counted (`Dropped hits`_). The column restarts at the next tag
 the builder expects from it. That tag is taken when the resync is applied,
 not when it is requested. Every core of the column then gathers from exactly
 that tag on, because every earlier tag has closed and its slots were dropped.
@@ -663,6 +677,33 @@ pixel and core counter reads of that column that are still in a core's
 readback store, its chain or its end-of-column buffer, so those reads are not
 answered and not counted. A readback that has
 already reached the column's readback output is kept.
+
+Dropped hits
+~~~~~~~~~~~~
+
+Every hit that a resync drops is counted once where it was held, in the same
+unit as a pixel hit stored:
+
+* A matched slot counts its pixel hits once, whatever the number of tags
+  left in its run. A slot that is still waiting for its decision is not
+  matched, and a resync does not touch it, so it is decided as usual.
+* A region record in the core's queue or its chain stage counts its pixel
+  hits (its non-zero ToT values).
+* A region record on the column's link or in its end-of-column buffer counts
+  its pixel hits.
+
+Note that one hit can be counted more than once. A slot gathered for tag
+``G`` and still matched for ``G+1`` is held both as a record and as a slot,
+and both are counted. The count therefore equals the number of times a stored
+hit misses an event it was owed.
+
+The hits of the first two kinds go into the dropped counter of their core, at
+the crossing edge that applies the resync, and into ``HITS_DROPPED`` through
+the crossing sums, with the same delay as ``HITS_STORED``. The hits of the
+third kind belong to no single core, so they go into ``HITS_DROPPED`` only,
+when the end-of-column buffer discards them. Readback items and done markers
+count nothing. A column disable is followed by a resync, so its hits are
+counted the same way.
 
 Resync timing
 ~~~~~~~~~~~~~

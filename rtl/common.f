@@ -8,6 +8,7 @@ rtl/common/nd_ram_1rw_tile.sv
 rtl/common/nd_clock_gate.sv
 rtl/common/nd_sync.sv
 rtl/common/nd_reset_sync.sv
+rtl/common/nd_pipe.sv
 rtl/common/nd_tmr_copy.sv
 rtl/common/nd_tmr_reg.sv
 -f rtl/macros.f

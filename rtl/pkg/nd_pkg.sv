@@ -25,6 +25,13 @@ package nd_pkg;
   localparam int unsigned CoreHitCountWidth = $clog2(CoreSize * CoreSize + 1);
   localparam int unsigned HitSumWidth = $clog2(MatrixRows * MatrixCols + 1);
 
+  // Floorplan
+  // A core is a 400 um square, so a single-cycle hop of at most 2 mm spans five
+  // core columns along the periphery or five cores up a column. The event
+  // builder, trigger unit and configuration sit at the middle of the periphery.
+  localparam int unsigned HopColumns = 5;
+  localparam int unsigned HopCores = 5;
+
   // Time
   localparam int unsigned CyclesPerCrossing = 12;
   localparam int unsigned CrossingsPerSymbol = 4;
@@ -239,7 +246,8 @@ package nd_pkg;
   typedef enum logic [1:0] {
     ReadbackPixel  = 2'd0,
     ReadbackStored = 2'd1,
-    ReadbackLost   = 2'd2
+    ReadbackLost   = 2'd2,
+    ReadbackDropped = 2'd3
   } nd_readback_kind_e;
 
   // Field use by kind:
@@ -320,7 +328,8 @@ package nd_pkg;
     SourceRegister = 4'd0,
     SourcePixel    = 4'd1,
     SourceStored   = 4'd2,
-    SourceLost     = 4'd3
+    SourceLost     = 4'd3,
+    SourceDropped  = 4'd4
   } nd_readback_source_e;
 
   typedef struct packed {
@@ -350,8 +359,19 @@ package nd_pkg;
     MonIgnoredTriggers  = 5'd16,
     MonLateDiscards     = 5'd17,
     MonHitsStored       = 5'd18,
-    MonReadbackDropped  = 5'd19
+    MonReadbackDropped  = 5'd19,
+    MonHitsDropped      = 5'd20
   } nd_monitor_index_e;
+
+  // Hops from the middle of the periphery to the foot of core column COLUMN of
+  // NUM_COLUMNS, counted in whole hops of HopColumns
+  function automatic int unsigned nd_column_hops(input int unsigned column,
+                                                 input int unsigned num_columns);
+    int unsigned distance;
+    distance = (2 * column + 1 > num_columns) ? 2 * column + 1 - num_columns :
+        num_columns - 2 * column - 1;
+    return (distance + 2 * HopColumns - 1) / (2 * HopColumns);
+  endfunction
 
   // Lane count decode
   function automatic logic [ActiveLaneCountWidth-1:0] nd_lane_count(input nd_lane_code_e code);
