@@ -49,9 +49,20 @@ The cycle in which ``cmd_valid_i`` is high is phase 0 of a crossing. The chip
 aligns its 12-cycle phase counter to every strobe, so the strobe must come
 every 48 cycles. Crossing ``n`` is the 12 cycles from one phase 0 to the next.
 The testbench drives ``disc_i`` for crossing ``n`` at the start of its phase 0
-and holds it for the 12 cycles of the crossing. The chip samples it once per
-crossing. Crossings before the first strobe after reset or after lock is
-regained are not aligned, and hits in them are not defined.
+and holds it for the 12 cycles of the crossing. Every pixel of the matrix
+samples it once per crossing, at the rising edge of ``clk_i`` that ends phase 8
+of crossing ``n``. This is the crossing edge of crossing ``n``, at which the
+matrix also applies the broadcast word of that crossing.
+
+The matrix runs 15 cycles behind the trigger unit, because the crossing strobe
+and the broadcast word reach every core through the same pipeline (see
+`Floorplan links`_). Each word therefore leaves the trigger unit two crossings
+before the crossing it serves. The first crossing sampled after reset is
+crossing ``s+2``, where ``s`` is the crossing of the first symbol strobe.
+Hits in crossings ``s`` and ``s+1`` are never stored. After lock is regained,
+crossing ``s`` of the first strobe may still be sampled in the old alignment,
+so hits are defined from crossing ``s+1`` on. Hits in crossings before these
+are not defined.
 
 A symbol whose strobe is at phase 0 of crossing ``s`` belongs to the symbol
 period ``s`` to ``s+3``. Its trigger bits name the four crossings before it,
@@ -73,12 +84,15 @@ Reset
 ``rst_ni`` is the only reset of the chip's single clock domain. It clears all
 state: trigger table, counters, queues, slots, pixel configuration (every
 byte to 0, so no pixel is masked), registers (to the reset values in the
-register map), scramblers and the phase alignment. The internal reset is
-released at the second rising edge of ``clk_i`` after ``rst_ni`` rises. Until
-then ``lane_valid_o`` is low, ``inject_o`` is low, and ``cmd_valid_i`` is
-ignored. From the cycle after the release the chip takes every strobe, so a
-symbol in the first cycle after reset is decoded. The first frame is offered in
-that cycle too. After reset the stream number is 0, the L1ID is 0 and every
+register map), scramblers and the phase alignment. The reset reaches every
+unit asynchronously, but its release passes a synchronizer and then a
+pipeline of 14 registers that has the same depth to every core and every
+periphery unit, so the whole chip leaves reset on one edge. This internal
+reset is released at the 16th rising edge of ``clk_i`` after ``rst_ni`` rises.
+Until then ``lane_valid_o`` is low, ``inject_o`` is low, and ``cmd_valid_i``
+is ignored. From the cycle after the release the chip takes every strobe, so
+a symbol in the first cycle after reset is decoded. The first frame is offered
+in that cycle too. After reset the stream number is 0, the L1ID is 0 and every
 scrambler holds all ones. The stamp counter and BCID hold at 0 until the
 first symbol strobe, and the crossing of that strobe has stamp 0 and BCID 0.
 The lock synchronizer leaves reset in the locked state, so a lock that is low
@@ -179,7 +193,7 @@ Decision and region slots
 Each 2x2-pixel region has eight slots. All leading edges of one region in one
 crossing share one slot. A leading edge that finds no free slot is lost, and
 each of its pixels counts one lost hit. The slot of stamp ``k`` is decided in
-crossing ``k + L + W - 1 + D_DEC``, where ``D_DEC = 6``. If no accepted trigger
+crossing ``k + L + W - 1 + D_DEC``, where ``D_DEC = 7``. If no accepted trigger
 selects it, it is free again in that same crossing and can take a leading edge
 of that crossing. Otherwise it stays occupied until the core has read it out
 for its last trigger. This gives the rule the reference model uses for loss:
@@ -229,8 +243,11 @@ digital injection and masking) of all pixels with ``hitor_enable`` set in
 enabled columns. For each
 crossing ``h`` in which it is high and was low in ``h-1``, a trigger is made
 for crossing ``t = h + L + W - 1``, so its window is ``h`` to ``h+W-1``.
-It reaches the trigger table ``HitOrDelay`` (8) crossings after ``h``, so the
-minimum latency of 16 holds in this mode too. A self trigger's extended tag is
+The hit-OR of crossing ``h`` reaches the trigger unit 17 cycles after the
+crossing edge of ``h`` (phase 1 of crossing ``h+2``), and the trigger is in the
+table by the end of phase 3 of crossing ``h+2``. Its decision is made for a
+word that leaves the trigger unit in crossing ``h + L + W - 3 + D_DEC``, so
+the minimum latency of 16 holds in this mode too. A self trigger's extended tag is
 the low 7 bits of the number of self triggers made before it since reset (the
 first is 0), and the event header's self-trigger flag is set. Its BCID is
 that of crossing ``t`` as counted when the trigger is made. After self-trigger
@@ -254,10 +271,15 @@ mask register reloads it.
   exactly 12 cycles, from phase 9 of crossing ``f-1`` to phase 8 of crossing
   ``f``, and every other ``inject_o`` stays low. Each ``inject_o`` comes
   straight from a register, so it never glitches. The front end may answer
-  with a hit.
+  with a hit. The cores take the pulse from the broadcast word of crossing
+  ``f`` as it arrives, one crossing before they apply that word.
 * Digital (digital bit 1): the discriminator of each injected pixel is forced
   high inside the chip for ``CAL_CONTROL.width`` crossings (0 is taken as 1)
   from ``f``, ORed with ``disc_i``.
+
+Either kind is carried in the broadcast word of crossing ``f`` (see
+`Pixel configuration timing`_), which leaves the trigger unit in crossing
+``f-2``.
 
 
 Register map
@@ -325,8 +347,33 @@ wins. Monitor counters wrap.
 
 The pixel configuration byte (``nd_pixel_config_t``) holds trim [3:0], mask
 [4], inject_enable [5], hitor_enable [6] and a reserved bit [7] that reads 0.
-A masked pixel gives no hits and no hit-OR. Writes reach the matrix within two
-symbol periods, in command order.
+A masked pixel gives no hits and no hit-OR. Writes reach the matrix in
+command order, at the crossing given in `Pixel configuration timing`_.
+
+Pixel configuration timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Pixel writes (``PIX_WRITE``) and matrix reads (``PIX_READ``, ``CORE_READ``)
+travel to the cores as the operation of a broadcast word. Each crossing has
+one word, and the word of crossing ``x`` is applied at the crossing edge of
+``x``. Let crossing ``s`` hold the strobe of the last symbol of the WRITE. The
+operation goes into the word of crossing ``s+2``, or into the word of crossing
+``s+3`` when the word of ``s+2`` carries an injection (see `Calibration`_). An
+operation is never delayed by a resync.
+
+The regions take a written byte at the edge that applies its word, after
+sampling with the old byte. So with the word of crossing ``x``, hits of
+crossings up to ``x`` follow the old mask, trim, injection and hit-OR enable,
+and hits from crossing ``x+1`` on follow the new ones. For example, a mask
+write whose last symbol has its strobe in crossing 100 goes into the word of
+crossing 102. A hit with its leading edge in crossing 102 is stored, and one
+in crossing 103 is not. If the word of crossing 102 carries an injection, the
+write goes into the word of 103 and the hit of 103 is still stored.
+
+A write of ``COL_ENABLE_n`` takes effect in the matrix in the same way as a
+word, without an operation. The enables are sampled in phase 5 of every
+crossing and travel beside the word of two crossings later, so a write whose
+last symbol has its strobe in crossing ``s`` applies from crossing ``s+2``.
 
 Monitor counters
 ~~~~~~~~~~~~~~~~
@@ -596,7 +643,8 @@ write.
 
 The store of every core holds 4 entries. A read that finds it full is dropped
 at the core. It is never answered and counts ``READBACK_DROPPED`` once, within
-16 cycles of its crossing edge. The store counts as full at that edge even if
+18 cycles of its crossing edge, because the flag travels with the crossing
+sums. The store counts as full at that edge even if
 its oldest entry leaves in the same cycle. The host therefore sees such a drop
 as a missing readback and one more count. Each read is a three-symbol WRITE,
 so the host can read one core at most once every 12 crossings, and at that
@@ -709,25 +757,25 @@ Resync timing
 ~~~~~~~~~~~~~
 
 Let crossing ``s`` hold the strobe of the last symbol of a write to
-``COL_ENABLE_n``. Hits of crossings up to ``s-1`` follow the old enables, hits
-of crossings from ``s+1`` on follow the new ones, and crossing ``s`` may follow
-either. The resync of a column whose enable changed is applied at a crossing
-edge no later than crossing ``s+3``.
+``COL_ENABLE_n``. Hits of crossings up to ``s+1`` follow the old enables, and
+hits of crossings from ``s+2`` on follow the new ones. The resync of a column
+whose enable changed is applied at a crossing edge no later than crossing
+``s+4``.
 
 A column that owes late done markers is marked for resync once its owed time
 passes ``RESYNC_BOUND`` x 64 cycles. The owed time is kept in steps of 64
 owed cycles, so the mark comes at most 64 owed cycles after that point. While
 the column owes without a break this is at most 64 cycles of wall time, and
 when it owes only now and then the mark comes correspondingly later. The
-resync is then applied within three crossings. A ``RESYNC_BOUND`` of 65535
+resync is then applied within four crossings. A ``RESYNC_BOUND`` of 65535
 turns the bound off, because the owed count saturates just below it, so such
 a column is never marked.
 
 Resyncs are applied one column at a time, lowest column first, and each one
-takes two crossings, so the k-th of several columns marked together is
-applied up to 2(k-1) crossings later than the figures above. Every crossing
-whose broadcast word carries an injection delays the next resync by one more
-crossing.
+takes three crossings, so the k-th of several columns marked together is
+applied up to 3(k-1) crossings later than the figures above. Every crossing
+whose broadcast word carries an injection or a pixel configuration operation
+delays the next resync by one more crossing.
 
 Resync word
 ~~~~~~~~~~~
@@ -846,16 +894,65 @@ Reads in flight together                            Register reads enter the
 Timing figures
 --------------
 
-================================================================ ============
-Quantity                                                         Value
-================================================================ ============
-``D_DEC``, crossings from the last window crossing to decision   6
-close of a tag to its done marker at the builder, empty column   under 100
-                                                                 cycles
-hit-OR delay, crossings                                          8
-payload buffer                                                   1,024 x 64
-readback queue                                                   16 entries
-================================================================ ============
+=============================================================== ===============
+Quantity                                                        Value
+=============================================================== ===============
+``D_DEC``, crossings from the last window crossing to decision  7
+sampling edge of ``disc_i`` for crossing ``n``                  end of phase 8
+                                                                of ``n``
+first crossing sampled after reset, first strobe in ``s``       ``s+2``
+first crossing defined after lock regain, first strobe in ``s`` ``s+1``
+internal reset release, rising edges after ``rst_ni`` rises     16
+close of a tag to its done marker at the builder, empty column  under 100
+                                                                cycles
+hit-OR of crossing ``h`` at the trigger unit                    17 cycles after
+                                                                the edge of
+                                                                ``h``
+crossing sums counted in the monitor counters                   18 cycles after
+                                                                the edge
+payload buffer                                                  1,024 x 64
+readback queue                                                  16 entries
+=============================================================== ===============
+
+``D_DEC`` covers the broadcast pipeline. The word of crossing ``c`` leaves the
+trigger unit in phase 5 of crossing ``c-2`` and decides the triggers for
+crossings up to ``c - D_DEC``. The last of them, ``c-7``, is named at the
+latest by bit 3 of the symbol of crossing ``c-3``, which is in the table by
+phase 4 of that crossing, a crossing ahead of the word. The stamp wrap still
+holds, since 1,000 + 4 - 1 + 7 = 1,010 is below 1,024.
+
+
+Floorplan links
+---------------
+
+The matrix is 20.0 mm wide and 19.2 mm tall, and the periphery is a strip
+under it as wide as the chip, with the trigger unit and the registers in the
+middle and the foot of each column at its own position. No single-cycle path
+is longer than about 2 mm, so every link that crosses the floorplan is a
+register pipeline. Along the periphery a hop covers five columns, and up a
+column it covers five cores. Shorter paths are padded, so that every core
+and every column sees the same depth and the figures below hold at every
+matrix size.
+
+======================= ======================= ================ =========================
+Link                    Span                    Register depth   Latency
+======================= ======================= ================ =========================
+strobe and word         trigger unit to every   15: 1 at the     15 cycles to each core's
+                        core, up to 10 mm along trigger unit, 5  copy of the word, which
+                        the periphery and 19.2  along the        is applied at the next
+                        mm up a column          periphery, 9 up  crossing edge
+                                                the column
+column enable, resync   as above                as above         enables sampled in phase
+                                                                 5 apply two crossings
+                                                                 later
+reset release           synchronizer to every   2 + 14           16 edges after ``rst_ni``
+                        core and every                           rises
+                        periphery unit
+sums and hit-OR         every core to the       1 + 10 up the    17 cycles from the
+                        trigger unit and the    column, 6 along  crossing edge to the
+                        monitor counters        the periphery    trigger unit, 18 to the
+                                                                 counters
+======================= ======================= ================ =========================
 
 
 Protocol models
