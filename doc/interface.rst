@@ -59,7 +59,9 @@ and the broadcast word reach every core through the same pipeline (see
 `Floorplan links`_). Each word therefore leaves the trigger unit two crossings
 before the crossing it serves. The first crossing sampled after reset is
 crossing ``s+2``, where ``s`` is the crossing of the first symbol strobe.
-Hits in crossings ``s`` and ``s+1`` are never stored. After lock is regained,
+Hits in crossings ``s`` and ``s+1`` are never stored. Crossing ``s+1`` is
+sampled only as the state before ``s+2``, as in a disabled column, so a pixel
+that is already high in ``s+1`` has no leading edge in ``s+2``. After lock is regained,
 crossing ``s`` of the first strobe may still be sampled in the old alignment,
 so hits are defined from crossing ``s+1`` on. Hits in crossings before these
 are not defined.
@@ -368,7 +370,10 @@ and hits from crossing ``x+1`` on follow the new ones. For example, a mask
 write whose last symbol has its strobe in crossing 100 goes into the word of
 crossing 102. A hit with its leading edge in crossing 102 is stored, and one
 in crossing 103 is not. If the word of crossing 102 carries an injection, the
-write goes into the word of 103 and the hit of 103 is still stored.
+write goes into the word of 103 and the hit of 103 is still stored. An analog
+injection in crossing ``f`` reads ``inject_enable`` at the edge of ``f-1``, so
+it follows a write in the word of ``x`` from ``f = x+2`` on. ``trim_o``
+changes in the cycle after the edge of ``x``.
 
 A write of ``COL_ENABLE_n`` takes effect in the matrix in the same way as a
 word, without an operation. The enables are sampled in phase 5 of every
