@@ -31,6 +31,19 @@ package nd_pkg;
   // builder, trigger unit and configuration sit at the middle of the periphery.
   localparam int unsigned HopColumns = 5;
   localparam int unsigned HopCores = 5;
+  localparam int unsigned FloorColumns = 50;
+  localparam int unsigned FloorCoreRows = 48;
+
+  // Register depths of the links across the floorplan. Every link is padded to
+  // the full-size depth, so reduced matrices keep the timing of the chip.
+  localparam int unsigned PeripheryHops = (FloorColumns + 2 * HopColumns - 2) / (2 * HopColumns);
+  localparam int unsigned ColumnGroupsMax = (FloorCoreRows + HopCores - 1) / HopCores;
+  localparam int unsigned ColumnHops = ColumnGroupsMax - 1;
+  localparam int unsigned ResetDepth = PeripheryHops + ColumnHops;
+  localparam int unsigned BcastDepth = 1 + PeripheryHops + ColumnHops;
+  localparam int unsigned SumColumnStages = ColumnGroupsMax;
+  localparam int unsigned SumPeripheryStages = PeripheryHops + 1;
+  localparam int unsigned ColumnSumWidth = $clog2(FloorCoreRows * CoreSize * CoreSize + 1);
 
   // Time
   localparam int unsigned CyclesPerCrossing = 12;
@@ -47,7 +60,7 @@ package nd_pkg;
   localparam int unsigned LatencyWidth = 10;
   localparam int unsigned WindowMax = 4;
   localparam int unsigned WindowWidth = 2;
-  localparam int unsigned DecideDelay = 6;
+  localparam int unsigned DecideDelay = 7;
   localparam int unsigned SettleCrossings = 1024;
   localparam int unsigned NumTags = 32;
   localparam int unsigned TagWidth = 5;
@@ -60,7 +73,6 @@ package nd_pkg;
   localparam int unsigned ExtTagWidth = SymbolTagWidth + 2;
   localparam int unsigned RejectCountWidth = 16;
   localparam int unsigned FlagWidth = 2;
-  localparam int unsigned HitOrDelay = 8;
 
   // Region buffer
   localparam int unsigned RegionSlots = 8;
