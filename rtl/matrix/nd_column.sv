@@ -1,9 +1,11 @@
 // One core column: CORE_ROWS cores, the bottom link and the end-of-column buffer.
-// The cores are split into groups of GroupCores. Each group has its own copy of
-// the crossing strobe, broadcast word and column enable, one cycle behind the
-// inputs, and its own stage of the crossing sums, which run from the top group
-// to the bottom one cycle per group. Records and tokens pass from core to core
-// and then, one register later, into the end-of-column buffer against credits.
+// The cores are split into groups of HopCores, one register hop apart. The
+// crossing strobe, broadcast word, column enable and reset release climb the
+// column one group a cycle and are padded at each group, so every core sees
+// them ColumnHops cycles after the foot. The crossing sums run the other way,
+// from the top group to the bottom one cycle per group. Records and tokens pass
+// from core to core and then, one register later, into the end-of-column
+// buffer against credits.
 
 `include "nd_assert.svh"
 
@@ -38,36 +40,84 @@ module nd_column
     output logic                                                             sum_dropped_o
 );
 
-  localparam int unsigned GroupCores = 6;
+  localparam int unsigned GroupCores = HopCores;
   localparam int unsigned Groups = (CORE_ROWS + GroupCores - 1) / GroupCores;
+  localparam int unsigned BottomGroup = Groups - 1;
   localparam int unsigned EocDepth = 32;
   localparam int unsigned CreditWidth = $clog2(EocDepth + 1);
   localparam logic [CreditWidth-1:0] FullCredits = CreditWidth'(EocDepth);
 
   // The sum of group g is taken in the (g+1)-th cycle after the crossing edge,
   // while the core outputs still hold that crossing's counts.
-  if (Groups > CyclesPerCrossing - 1) begin : gen_groups_check
+  if ((Groups > CyclesPerCrossing - 1) || (Groups > ColumnGroupsMax)) begin : gen_groups_check
     $error("nd_column: too many groups for the crossing sums");
   end
 
-  // Group copies of the broadcast
-  logic [Groups-1:0] group_stb_q;
-  nd_bcast_t [Groups-1:0] group_bcast_q;
-  logic [Groups-1:0] group_enable_q;
+  // Broadcast and reset up the column
+  // Hop h counts from the foot, and the group h hops up pads the rest of
+  // ColumnHops where it is placed. The reset release travels the same way and
+  // is asserted at once by the column reset.
+  typedef struct packed {
+    logic stb;
+    logic enable;
+    nd_bcast_t word;
+  } feed_t;
 
-  for (genvar group = 0; group < Groups; group++) begin : gen_group_bcast
+  feed_t [Groups-1:0] hop_feed;
+  logic [Groups-1:0] hop_release;
+  feed_t [Groups-1:0] group_feed;
+  logic [Groups-1:0] group_rst_n;
+  logic foot_rst_n;
+
+  assign hop_feed[0] = '{stb: crossing_stb_i, enable: column_enable_i, word: bcast_i};
+  assign hop_release[0] = 1'b1;
+
+  for (genvar hop = 1; hop < Groups; hop++) begin : gen_hop
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        group_stb_q[group] <= 1'b0;
-        group_bcast_q[group] <= '0;
-        group_enable_q[group] <= 1'b0;
+        hop_feed[hop] <= '0;
+        hop_release[hop] <= 1'b0;
       end else begin
-        group_stb_q[group] <= crossing_stb_i;
-        group_bcast_q[group] <= bcast_i;
-        group_enable_q[group] <= column_enable_i;
+        hop_feed[hop] <= hop_feed[hop-1];
+        hop_release[hop] <= hop_release[hop-1];
       end
     end
   end
+
+  for (genvar group = 0; group < Groups; group++) begin : gen_group_feed
+    localparam int unsigned Hop = BottomGroup - group;
+
+    nd_pipe #(
+        .WIDTH($bits(feed_t)),
+        .DEPTH(ColumnHops - Hop)
+    ) u_feed_pad (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   (hop_feed[Hop]),
+        .q_o   (group_feed[group])
+    );
+
+    nd_pipe #(
+        .WIDTH(1),
+        .DEPTH(ColumnHops - Hop)
+    ) u_release_pad (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   (hop_release[Hop]),
+        .q_o   (group_rst_n[group])
+    );
+  end
+
+  // The foot logic leaves reset with the cores
+  nd_pipe #(
+      .WIDTH(1),
+      .DEPTH(ColumnHops)
+  ) u_foot_release (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (1'b1),
+      .q_o   (foot_rst_n)
+  );
 
   // Cores
   logic [CORE_ROWS:0] chain_valid;
@@ -86,13 +136,13 @@ module nd_column
 
     nd_core u_core (
         .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .crossing_stb_i (group_stb_q[Group]),
-        .bcast_i        (group_bcast_q[Group]),
+        .rst_ni         (group_rst_n[Group]),
+        .crossing_stb_i (group_feed[Group].stb),
+        .bcast_i        (group_feed[Group].word),
         .core_row_i     (CoreRowWidth'(row)),
         .core_col_i     (core_col_i),
         .is_top_i       (row == 0),
-        .column_enable_i(group_enable_q[Group]),
+        .column_enable_i(group_feed[Group].enable),
         .disc_i         (disc_i[row]),
         .trim_o         (trim_o[row]),
         .inject_o       (inject_o[row]),
@@ -122,8 +172,24 @@ module nd_column
   nd_chain_item_t link_item_q;
   logic [CreditWidth-1:0] eoc_held;
 
-  assign flush = group_stb_q[Groups-1] && (group_bcast_q[Groups-1].op.op == BcastResync) &&
-      (group_bcast_q[Groups-1].op.column == core_col_i);
+  // Resync at the foot
+  // The foot keeps whether the arriving word resyncs this column and flushes
+  // at the next crossing edge, when the cores apply that word.
+  logic foot_stb;
+  logic resync_next_q;
+
+  assign foot_stb = group_feed[BottomGroup].stb;
+
+  always_ff @(posedge clk_i or negedge foot_rst_n) begin
+    if (!foot_rst_n) begin
+      resync_next_q <= 1'b0;
+    end else if (foot_stb) begin
+      resync_next_q <= (group_feed[BottomGroup].word.op.op == BcastResync) &&
+          (group_feed[BottomGroup].word.op.column == core_col_i);
+    end
+  end
+
+  assign flush = foot_stb && resync_next_q;
   assign chain_ready[CORE_ROWS] = (credits_q != '0);
   assign send = chain_valid[CORE_ROWS] && chain_ready[CORE_ROWS];
 
@@ -139,8 +205,8 @@ module nd_column
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge foot_rst_n) begin
+    if (!foot_rst_n) begin
       credits_q <= FullCredits;
       link_valid_q <= 1'b0;
     end else begin
@@ -160,7 +226,7 @@ module nd_column
       .DEPTH(EocDepth)
   ) u_eoc_buffer (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (foot_rst_n),
       .flush_i         (flush),
       .in_valid_i      (link_valid_q),
       .in_item_i       (link_item_q),
@@ -175,11 +241,14 @@ module nd_column
   );
 
   // Crossing sums
-  // The stamp in force at the crossing edge is captured with the edge and
-  // starts down the column with the first stage one cycle later. Dropped reads
-  // travel as one flag, because a broadcast word carries one operation and a
-  // read in it names a single core.
+  // The stamp of the word applied at the crossing edge is captured with the
+  // edge and starts down the column with the first stage one cycle later. That
+  // word arrived one crossing earlier, so the top group keeps its stamp until
+  // then. Dropped reads travel as one flag, because a broadcast word carries
+  // one operation and a read in it names a single core.
+  logic top_stb;
   logic sum_start_q;
+  logic [StampWidth-1:0] stamp_next_q;
   logic [StampWidth-1:0] crossing_stamp_q;
   logic [Groups-1:0] stage_valid_q;
   logic [Groups-1:0][StampWidth-1:0] stage_stamp_q;
@@ -188,14 +257,18 @@ module nd_column
   logic [Groups-1:0][SumWidth-1:0] stage_lost_q;
   logic [Groups-1:0] stage_drop_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  assign top_stb = group_feed[0].stb;
+
+  always_ff @(posedge clk_i or negedge group_rst_n[0]) begin
+    if (!group_rst_n[0]) begin
       sum_start_q <= 1'b0;
+      stamp_next_q <= '0;
       crossing_stamp_q <= '0;
     end else begin
-      sum_start_q <= group_stb_q[0];
-      if (group_stb_q[0]) begin
-        crossing_stamp_q <= group_bcast_q[0].stamp;
+      sum_start_q <= top_stb;
+      if (top_stb) begin
+        stamp_next_q <= group_feed[0].word.stamp;
+        crossing_stamp_q <= stamp_next_q;
       end
     end
   end
@@ -245,8 +318,8 @@ module nd_column
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge group_rst_n[group]) begin
+      if (!group_rst_n[group]) begin
         stage_valid_q[group]  <= 1'b0;
         stage_stamp_q[group]  <= '0;
         stage_hitor_q[group]  <= 1'b0;
@@ -266,31 +339,71 @@ module nd_column
     end
   end
 
-  assign sum_valid_o   = stage_valid_q[Groups-1];
-  assign sum_stamp_o   = stage_stamp_q[Groups-1];
-  assign sum_hitor_o   = stage_hitor_q[Groups-1];
-  assign sum_stored_o  = stage_stored_q[Groups-1];
-  assign sum_lost_o    = stage_lost_q[Groups-1];
-  assign sum_dropped_o = stage_drop_q[Groups-1];
+  // A shorter column pads its sums to the full-size depth
+  typedef struct packed {
+    logic valid;
+    logic [StampWidth-1:0] stamp;
+    logic hitor;
+    logic [SumWidth-1:0] stored;
+    logic [SumWidth-1:0] lost;
+    logic dropped;
+  } sum_t;
+
+  sum_t column_sum;
+  sum_t padded_sum;
+
+  assign column_sum = '{
+          valid: stage_valid_q[BottomGroup],
+          stamp: stage_stamp_q[BottomGroup],
+          hitor: stage_hitor_q[BottomGroup],
+          stored: stage_stored_q[BottomGroup],
+          lost: stage_lost_q[BottomGroup],
+          dropped: stage_drop_q[BottomGroup]
+      };
+
+  nd_pipe #(
+      .WIDTH($bits(sum_t)),
+      .DEPTH(SumColumnStages - Groups)
+  ) u_sum_pad (
+      .clk_i (clk_i),
+      .rst_ni(foot_rst_n),
+      .d_i   (column_sum),
+      .q_o   (padded_sum)
+  );
+
+  assign sum_valid_o   = padded_sum.valid;
+  assign sum_stamp_o   = padded_sum.stamp;
+  assign sum_hitor_o   = padded_sum.hitor;
+  assign sum_stored_o  = padded_sum.stored;
+  assign sum_lost_o    = padded_sum.lost;
+  assign sum_dropped_o = padded_sum.dropped;
 
   // Assertions
-  `ND_ASSERT(credits_in_range_a, credits_q <= FullCredits, clk_i, rst_ni)
-  `ND_ASSERT(no_send_without_credit_a, send |-> (credits_q != '0), clk_i, rst_ni)
+  logic [Groups-1:0] group_stb;
+
+  for (genvar group = 0; group < Groups; group++) begin : gen_group_stb
+    assign group_stb[group] = group_feed[group].stb;
+  end
+
+  `ND_ASSERT(credits_in_range_a, credits_q <= FullCredits, clk_i, foot_rst_n)
+  `ND_ASSERT(no_send_without_credit_a, send |-> (credits_q != '0), clk_i, foot_rst_n)
   `ND_ASSERT(credit_not_overfilled_a, !(credit_return && !send && (credits_q == FullCredits)),
-             clk_i, rst_ni)
+             clk_i, foot_rst_n)
   `ND_ASSERT(
       credits_conserved_a,
       (CreditWidth + 1)'(credits_q) + (CreditWidth + 1)'(link_valid_q) + (CreditWidth + 1)'(eoc_held) == (CreditWidth + 1)'(EocDepth),
-      clk_i, rst_ni)
+      clk_i, foot_rst_n)
   `ND_ASSERT(
       bottom_handshake_a,
       (chain_valid[CORE_ROWS] && !chain_ready[CORE_ROWS] && !flush) |=> (chain_valid[CORE_ROWS] && $stable
-      (chain_item[CORE_ROWS])), clk_i, rst_ni)
-  `ND_ASSERT(one_drop_per_crossing_a, $onehot0(core_drop), clk_i, rst_ni)
-  `ND_ASSERT(group_strobes_equal_a, (group_stb_q == '0) || (group_stb_q == '1), clk_i, rst_ni)
+      (chain_item[CORE_ROWS])), clk_i, foot_rst_n)
+  `ND_ASSERT(one_drop_per_crossing_a, $onehot0(core_drop), clk_i, foot_rst_n)
+  `ND_ASSERT(group_strobes_equal_a, (group_stb == '0) || (group_stb == '1), clk_i, foot_rst_n)
+  `ND_ASSERT(group_resets_equal_a, (group_rst_n == '0) || (group_rst_n == '1), clk_i, rst_ni)
+  `ND_ASSERT(foot_leaves_reset_with_cores_a, group_rst_n == {Groups{foot_rst_n}}, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(inputs_known_a, {crossing_stb_i, column_enable_i, eoc_pop_i, readback_ready_i},
-                   clk_i, rst_ni)
-  `ND_COVER(out_of_credits_c, chain_valid[CORE_ROWS] && (credits_q == '0), clk_i, rst_ni)
-  `ND_COVER(flush_with_items_c, flush && (eoc_held != '0), clk_i, rst_ni)
+                   clk_i, foot_rst_n)
+  `ND_COVER(out_of_credits_c, chain_valid[CORE_ROWS] && (credits_q == '0), clk_i, foot_rst_n)
+  `ND_COVER(flush_with_items_c, flush && (eoc_held != '0), clk_i, foot_rst_n)
 
 endmodule

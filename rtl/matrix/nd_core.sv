@@ -1,8 +1,10 @@
 // One 8x8-pixel core: sixteen region buffers, the gather engine and the
 // column chain stage. The regions run on a crossing clock that pulses once per
 // crossing, the rest on a core clock that runs only while the core has work.
-// Broadcast operations for this core (pixel configuration, counter reads,
-// injection, resync) are decoded here at the crossing edge.
+// The broadcast word arrives with its crossing strobe and is kept in the
+// core's own copy, which the regions apply at the next crossing edge.
+// Operations for this core (pixel configuration, counter reads, injection,
+// resync) are decoded from that copy.
 
 `include "nd_assert.svh"
 
@@ -37,6 +39,25 @@ module nd_core
   localparam int unsigned CrossingCountWidth = 7;
   localparam int unsigned RegionCountWidth = 3;
 
+  // Word copy
+  // The copy loads only at crossing edges and the regions take it at the next
+  // one, so the paths from it into the regions are the only ones that may use
+  // the twelve cycles of a crossing. It resets to a word with the column
+  // disabled, which the first edge after reset applies.
+  logic clk_bx;
+  nd_bcast_t word_q;
+  logic enable_q;
+
+  always_ff @(posedge clk_bx or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_q   <= '0;
+      enable_q <= 1'b0;
+    end else begin
+      word_q   <= bcast_i;
+      enable_q <= column_enable_i;
+    end
+  end
+
   // Operation decode
   logic op_in_column;
   logic op_in_core_row;
@@ -49,24 +70,23 @@ module nd_core
   logic [InjectMaskWidth-1:0] op_row_mask;
   logic [InjectMaskWidth-1:0] op_col_mask;
 
-  assign op_in_column = column_enable_i && (bcast_i.op.column == core_col_i);
-  assign op_in_core_row = (bcast_i.op.row[PixelRowWidth-1:3] == core_row_i);
-  assign op_row_in_core = bcast_i.op.row[PixelInCoreWidth-1:0];
-  assign pixel_write = (bcast_i.op.op == BcastPixWrite) && (bcast_i.op.column == core_col_i)
-      && (bcast_i.op.all_rows || op_in_core_row);
-  assign pixel_read = (bcast_i.op.op == BcastPixRead) && op_in_column && op_in_core_row;
-  assign count_read = (bcast_i.op.op == BcastCountRead) && op_in_column
-      && (bcast_i.op.row[CoreRowWidth-1:0] == core_row_i);
-  assign resync = (bcast_i.op.op == BcastResync) && (bcast_i.op.column == core_col_i);
-  assign inject = (bcast_i.op.op == BcastInject);
-  assign op_row_mask = bcast_i.op.data[InjectMaskWidth-1:0];
-  assign op_col_mask = bcast_i.op.data[2*InjectMaskWidth-1:InjectMaskWidth];
+  assign op_in_column = enable_q && (word_q.op.column == core_col_i);
+  assign op_in_core_row = (word_q.op.row[PixelRowWidth-1:3] == core_row_i);
+  assign op_row_in_core = word_q.op.row[PixelInCoreWidth-1:0];
+  assign pixel_write = (word_q.op.op == BcastPixWrite) && (word_q.op.column == core_col_i)
+      && (word_q.op.all_rows || op_in_core_row);
+  assign pixel_read = (word_q.op.op == BcastPixRead) && op_in_column && op_in_core_row;
+  assign count_read = (word_q.op.op == BcastCountRead) && op_in_column
+      && (word_q.op.row[CoreRowWidth-1:0] == core_row_i);
+  assign resync = (word_q.op.op == BcastResync) && (word_q.op.column == core_col_i);
+  assign inject = (word_q.op.op == BcastInject);
+  assign op_row_mask = word_q.op.data[InjectMaskWidth-1:0];
+  assign op_col_mask = word_q.op.data[2*InjectMaskWidth-1:InjectMaskWidth];
 
   // Clocks
   // Both gates stay open while reset is asserted. Verilator disables a check
   // only at a tick of its own clock, so without edges in reset a check begun
   // on a gated clock before reset would outlive it.
-  logic clk_bx;
   logic clk_core;
   logic core_busy;
   logic crossing_enable;
@@ -104,7 +124,7 @@ module nd_core
   logic [InjectMaskWidth-1:0] force_row_mask;
   logic [InjectMaskWidth-1:0] force_col_mask;
 
-  assign digital_now = inject && bcast_i.op.digital;
+  assign digital_now = inject && word_q.op.digital;
   assign force_held = (inject_left_q != '0);
   assign force_row_mask = digital_now ? op_row_mask : inject_row_mask_q;
   assign force_col_mask = digital_now ? op_col_mask : inject_col_mask_q;
@@ -112,7 +132,7 @@ module nd_core
   always_comb begin
     inject_left_d = force_held ? inject_left_q - 1'b1 : '0;
     if (digital_now) begin
-      inject_left_d = (bcast_i.op.width == '0) ? '0 : bcast_i.op.width - 1'b1;
+      inject_left_d = (word_q.op.width == '0) ? '0 : word_q.op.width - 1'b1;
     end
   end
 
@@ -132,8 +152,12 @@ module nd_core
 
   // Analog injection
   // The pulses come from registers, so that no glitch reaches the front end
-  // while the word changes. They follow the word applied at each crossing
-  // edge, and the calibration unit sends an analog injection one word early.
+  // while the word changes. They are taken from the arriving word, one
+  // crossing before it is applied, so that the pulse ends at the edge of the
+  // injection crossing.
+  logic analog_next;
+  logic [InjectMaskWidth-1:0] analog_row_mask;
+  logic [InjectMaskWidth-1:0] analog_col_mask;
   logic [CoreSize*CoreSize-1:0] inject_d;
   logic [CoreSize*CoreSize-1:0] inject_q;
 
@@ -146,6 +170,9 @@ module nd_core
   end
 
   assign inject_o = inject_q;
+  assign analog_next = (bcast_i.op.op == BcastInject) && !bcast_i.op.digital;
+  assign analog_row_mask = bcast_i.op.data[InjectMaskWidth-1:0];
+  assign analog_col_mask = bcast_i.op.data[2*InjectMaskWidth-1:InjectMaskWidth];
 
   // Regions
   nd_pixel_config_t [CoreRegions-1:0][RegionPixels-1:0] region_cfg;
@@ -158,7 +185,7 @@ module nd_core
 
   // A resync drops the matched slots at its own edge, and a disabled column
   // keeps dropping them
-  assign drop_matched = resync || !column_enable_i;
+  assign drop_matched = resync || !enable_q;
 
   for (genvar region = 0; region < CoreRegions; region++) begin : gen_region
     localparam int unsigned RegionRow = region / RegionCols;
@@ -181,23 +208,23 @@ module nd_core
       assign disc[pixel] = disc_i[Index];
       assign force_hit[pixel] = (digital_now || force_held) && inject_enable
           && force_row_mask[Row] && force_col_mask[Col];
-      assign analog_pulse[pixel] = inject && !bcast_i.op.digital && inject_enable
-          && op_row_mask[Row] && op_col_mask[Col];
-      assign cfg_write[pixel] = pixel_write && (bcast_i.op.pair == PairInCoreWidth'(RegionCol))
-          && (bcast_i.op.all_rows || (op_row_in_core == PixelInCoreWidth'(Row)));
+      assign analog_pulse[pixel] = analog_next && inject_enable && analog_row_mask[Row]
+          && analog_col_mask[Col];
+      assign cfg_write[pixel] = pixel_write && (word_q.op.pair == PairInCoreWidth'(RegionCol))
+          && (word_q.op.all_rows || (op_row_in_core == PixelInCoreWidth'(Row)));
       assign trim_o[Index] = region_cfg[region][pixel].trim;
       assign inject_d[Index] = analog_pulse[pixel];
     end
 
     for (genvar col = 0; col < RegionSize; col++) begin : gen_cfg_data
-      assign cfg_data[col] = bcast_i.op.data[col*PixelConfigWidth+:PixelConfigWidth];
+      assign cfg_data[col] = word_q.op.data[col*PixelConfigWidth+:PixelConfigWidth];
     end
 
     nd_region_buffer u_region (
         .clk_bx_i      (clk_bx),
         .rst_ni        (rst_ni),
-        .bcast_i       (bcast_i),
-        .enable_i      (column_enable_i),
+        .bcast_i       (word_q),
+        .enable_i      (enable_q),
         .disc_i        (disc),
         .force_i       (force_hit),
         .cfg_write_i   (cfg_write),
@@ -258,12 +285,12 @@ module nd_core
   logic [RegDataWidth-1:0] count_data;
   nd_readback_kind_e count_kind;
 
-  assign read_region = {op_row_in_core[2:1], bcast_i.op.pair};
+  assign read_region = {op_row_in_core[2:1], word_q.op.pair};
   assign read_row_in_region = op_row_in_core[0];
   assign read_cfg = region_cfg[read_region];
   assign pixel_data = read_row_in_region ? {read_cfg[3], read_cfg[2]} : {read_cfg[1], read_cfg[0]};
-  assign count_kind = bcast_i.op.data[0] ? ReadbackLost : ReadbackStored;
-  assign count_data = bcast_i.op.data[0] ? lost_count_d : stored_count_d;
+  assign count_kind = word_q.op.data[0] ? ReadbackLost : ReadbackStored;
+  assign count_data = word_q.op.data[0] ? lost_count_d : stored_count_d;
   assign readback_valid = crossing_stb_i && (pixel_read || count_read);
 
   always_comb begin
@@ -288,10 +315,10 @@ module nd_core
       .clk_core_i      (clk_core),
       .rst_ni          (rst_ni),
       .crossing_stb_i  (crossing_stb_i),
-      .column_enable_i (column_enable_i),
+      .column_enable_i (enable_q),
       .is_top_i        (is_top_i),
       .core_row_i      (core_row_i),
-      .bcast_i         (bcast_i),
+      .bcast_i         (word_q),
       .resync_i        (resync),
       .slot_i          (region_slots),
       .slot_advance_o  (region_advance),
@@ -324,7 +351,7 @@ module nd_core
   assign read_dropped_o = read_dropped_q;
 
   // Assertions
-  `ND_ASSERT(disabled_chain_empty_a, !column_enable_i |=> !out_valid_o, clk_i, rst_ni)
+  `ND_ASSERT(disabled_chain_empty_a, !enable_q |=> !out_valid_o, clk_i, rst_ni)
   `ND_ASSERT(item_taken_when_clocked_a, (in_valid_i && in_ready_o) |-> core_enable, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(inputs_known_a, {crossing_stb_i, column_enable_i, is_top_i, in_valid_i,
                                     out_ready_i}, clk_i, rst_ni)

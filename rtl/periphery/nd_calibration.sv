@@ -1,8 +1,7 @@
-// Calibration. A CAL command arms a countdown of crossing strobes, and when the
-// injection crossing f is next, inject_req_o asks the trigger unit to put the
-// inject operation into the broadcast word of f. An analog injection goes into
-// the word of f-1 instead. The row mask can step after every injection, so a
-// scan needs no pixel writes between steps.
+// Calibration. A CAL command arms a countdown of crossing strobes, and two
+// crossings before the injection crossing f, inject_req_o asks the trigger unit
+// to put the inject operation into the broadcast word of f. The row mask can
+// step after every injection, so a scan needs no pixel writes between steps.
 
 `include "nd_assert.svh"
 
@@ -26,15 +25,13 @@ module nd_calibration
 
   // Countdown
   // The count is the number of crossing strobes still to pass, the last of
-  // them being the strobe of crossing f-1, in which the request is sampled.
+  // them being the strobe of crossing f-2, in which the request is sampled.
   logic pending_q;
   logic digital_q;
   logic [SymbolDataWidth-1:0] count_q;
   logic [SymbolDataWidth-1:0] delay;
   logic fire;
 
-  // The cores register an analog pulse at the crossing edge that applies its
-  // word, so we send it one strobe early to keep the pulse in crossing f-1.
   assign delay = (cal_delay_i < DelayMin) ? DelayMin : cal_delay_i;
 
   assign fire = crossing_stb_i && pending_q && (count_q == SymbolDataWidth'(1));
@@ -47,7 +44,7 @@ module nd_calibration
     end else if (cal_i) begin
       pending_q <= 1'b1;
       digital_q <= cal_digital_i;
-      count_q   <= cal_digital_i ? delay : delay - SymbolDataWidth'(1);
+      count_q   <= delay - SymbolDataWidth'(1);
     end else if (fire) begin
       pending_q <= 1'b0;
     end else if (crossing_stb_i && pending_q) begin

@@ -1,5 +1,6 @@
-// Broadcast word and settling. In the crossing_stb cycle of crossing c-1 the
-// word for crossing c is built and registered: the stamp of c, the decision for
+// Broadcast word and settling. The matrix applies a word two crossings after it
+// leaves here, so in the crossing_stb cycle of crossing c-2 the word for
+// crossing c is built and registered: the stamp of c, the decision for
 // stamp(c) - L - W + 1 - D_DEC with the accepted triggers for crossings
 // c-W+1-D_DEC to c-D_DEC, the close of the trigger for c-W+1-D_DEC, the flush
 // of an apply and one operation. Accepted triggers are in crossing order with
@@ -14,7 +15,7 @@ module nd_trigger_broadcast
   import nd_pkg::*;
   import nd_reg_pkg::*;
 #(
-    parameter int unsigned MATRIX_DELAY = 2
+    parameter int unsigned MATRIX_DELAY = BcastDepth - 1
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
@@ -47,6 +48,7 @@ module nd_trigger_broadcast
   localparam int unsigned SettleCountWidth = $clog2(SettleCrossings + 1);
   localparam logic [SettleCountWidth-1:0] SettleLast = SettleCountWidth'(SettleCrossings - 1);
   localparam logic [StampWidth-1:0] DecideDelayStamp = StampWidth'(DecideDelay);
+  localparam logic [StampWidth-1:0] WordLead = StampWidth'(2);
   localparam logic [LatencyWidth-1:0] LatencyLow = LatencyWidth'(LatencyMin);
   localparam logic [LatencyWidth-1:0] LatencyHigh = LatencyWidth'(LatencyMax);
   // Largest distance from the window start to a held trigger's crossing
@@ -131,7 +133,7 @@ module nd_trigger_broadcast
   logic [TagSeqWidth-1:0] close_seq_q;
   logic [TagWidth-1:0] close_ptr;
   logic [TagWidth:0] open_count_q;
-  logic [StampWidth-1:0] stamp_next;
+  logic [StampWidth-1:0] stamp_word;
   logic [StampWidth-1:0] window_first;
   logic [Candidates-1:0][StampWidth-1:0] candidate_q;
   logic [TagWidth:0] open_seen_q;
@@ -140,8 +142,8 @@ module nd_trigger_broadcast
   logic close;
 
   assign close_ptr    = close_seq_q[TagWidth-1:0];
-  assign stamp_next   = stamp_i + StampWidth'(1);
-  assign window_first = stamp_next - span_q;
+  assign stamp_word   = stamp_i + WordLead;
+  assign window_first = stamp_word - span_q;
 
   // Candidates, selected a cycle early
   // The select of the four targets from the close pointer has a large fan-out,
@@ -224,25 +226,27 @@ module nd_trigger_broadcast
     resync_data.restart_tag = resync_tag_i[TagWidth-1:0];
   end
 
-  // Operation, inject first, then resync, then configuration
+  // Operation, inject first, then configuration, then resync
+  // A configuration operation never waits for a resync, so that a pixel write
+  // reaches the matrix in a crossing the host can know.
   logic resync_busy_q;
   logic resync_place;
   nd_bcast_op_t op;
 
-  assign resync_place   = resync_req_i && !resync_busy_q && !inject_req_i;
-  assign cfg_op_ready_o = crossing_stb_i && !inject_req_i && !(resync_req_i && !resync_busy_q);
+  assign resync_place   = resync_req_i && !resync_busy_q && !inject_req_i && !cfg_op_valid_i;
+  assign cfg_op_ready_o = crossing_stb_i && !inject_req_i;
 
   always_comb begin
     op = '0;
     op.op = BcastNone;
     if (inject_req_i) begin
       op = inject_op_i;
+    end else if (cfg_op_valid_i) begin
+      op = cfg_op_i;
     end else if (resync_place) begin
       op.op = BcastResync;
       op.column = resync_column_i;
       op.data = resync_data;
-    end else if (cfg_op_valid_i) begin
-      op = cfg_op_i;
     end
   end
 
@@ -253,7 +257,7 @@ module nd_trigger_broadcast
     if (!rst_ni) begin
       bcast_q <= '0;
     end else if (crossing_stb_i) begin
-      bcast_q.stamp <= stamp_next;
+      bcast_q.stamp <= stamp_word;
       bcast_q.decide_valid <= !apply && (blind_q == '0);
       bcast_q.decide_stamp <= window_first - latency_q;
       bcast_q.first_tag <= close_ptr;

@@ -9,8 +9,8 @@ module nd_trigger_unit
   import nd_pkg::*;
   import nd_reg_pkg::*;
 #(
-    // Register stages of crossing_stb and bcast in the matrix before the cores
-    parameter int unsigned MATRIX_DELAY = 2,
+    // Cycles from crossing_stb to the strobe at the cores, less one
+    parameter int unsigned MATRIX_DELAY = BcastDepth - 1,
     // Cycles from the strobe at the chip input to symbol_stb_i
     parameter int unsigned SYMBOL_DELAY = 1
 ) (

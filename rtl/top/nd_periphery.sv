@@ -4,9 +4,12 @@
 //
 // Commands come in through the decoder and drive the trigger unit, the
 // calibration unit and the registers. The trigger unit times the matrix with
-// its broadcast word. Selected hits come back from the end-of-column buffers
-// and pass through the event builder, the hit-map encoder, the stream packer
-// and the payload buffer to the lane framer.
+// its broadcast word, which runs with the crossing strobe and column enables to
+// every column foot through equal-depth hops along the periphery. The reset
+// release takes the same hops, and the crossing sums of the columns come back
+// through an equal-depth tree. Selected hits come back from the end-of-column
+// buffers and pass through the event builder, the hit-map encoder, the stream
+// packer and the payload buffer to the lane framer.
 
 module nd_periphery
   import nd_pkg::*;
@@ -28,9 +31,14 @@ module nd_periphery
   output logic           [    NumLanes-1:0]             lane_valid_o,
   input  logic           [    NumLanes-1:0]             lane_ready_i,
 
+  // Reset release
+  output logic                                          unit_rst_no,
+  output logic                                          lanes_on_o,
+  output logic           [  NumColumns-1:0]             column_rst_no,
+
   // Matrix
-  output logic                                          crossing_stb_o,
-  output nd_bcast_t                                     bcast_o,
+  output logic           [  NumColumns-1:0]             column_stb_o,
+  output nd_bcast_t      [  NumColumns-1:0]             column_bcast_o,
   output logic           [  NumColumns-1:0]             column_enable_o,
   input  logic           [  NumColumns-1:0]             eoc_valid_i,
   input  nd_chain_item_t [  NumColumns-1:0]             eoc_item_i,
@@ -39,16 +47,55 @@ module nd_periphery
   input  nd_chain_item_t                                readback_item_i,
   input  logic           [CoreColWidth-1:0]             readback_column_i,
   output logic                                          readback_ready_o,
-  input  logic                                          hitor_valid_i,
-  input  logic                                          hitor_i,
-  input  logic           [  StampWidth-1:0]             hitor_stamp_i,
-  input  logic                                          hits_valid_i,
-  input  logic           [     HitSumWidth-1:0]             hits_stored_i,
-  input  logic           [     HitSumWidth-1:0]             hits_lost_i,
-  input  logic                                          read_dropped_i
+  input  logic           [  NumColumns-1:0]             sum_valid_i,
+  input  logic           [  NumColumns-1:0][StampWidth-1:0] sum_stamp_i,
+  input  logic           [  NumColumns-1:0]             sum_hitor_i,
+  input  logic           [  NumColumns-1:0][ColumnSumWidth-1:0] sum_stored_i,
+  input  logic           [  NumColumns-1:0][ColumnSumWidth-1:0] sum_lost_i,
+  input  logic           [  NumColumns-1:0]             sum_dropped_i
 );
 
   localparam int unsigned IncrementWidth = HitSumWidth;
+
+  // Reset release
+  // Every periphery unit leaves reset after ResetDepth cycles, as the cores do
+  // after PeripheryHops here and ColumnHops up their column. The lanes take a
+  // copy of the last stage, so that the outputs do not hang on the reset tree.
+  logic rst_n;
+
+  nd_pipe #(
+    .WIDTH(1),
+    .DEPTH(ResetDepth)
+  ) u_unit_release (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (1'b1),
+    .q_o   (rst_n)
+  );
+
+  nd_pipe #(
+    .WIDTH(1),
+    .DEPTH(ResetDepth)
+  ) u_lane_release (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (1'b1),
+    .q_o   (lanes_on_o)
+  );
+
+  for (genvar column = 0; column < NumColumns; column++) begin : gen_column_release
+    nd_pipe #(
+      .WIDTH(1),
+      .DEPTH(PeripheryHops)
+    ) u_release (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (1'b1),
+      .q_o   (column_rst_no[column])
+    );
+  end
+
+  assign unit_rst_no = rst_n;
 
   // Command decoder
   logic symbol_stb;
@@ -71,7 +118,7 @@ module nd_periphery
 
   nd_cmd_decoder u_cmd_decoder (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (rst_n),
     .symbol_i        (cmd_symbol_i),
     .valid_i         (cmd_valid_i),
     .lock_i          (cmd_lock_i),
@@ -116,7 +163,7 @@ module nd_periphery
 
   nd_config u_config (
     .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
+    .rst_ni            (rst_n),
     .chip_id_i         (chip_id_i),
     .reg_write_i       (reg_write),
     .reg_read_i        (reg_read),
@@ -145,16 +192,19 @@ module nd_periphery
     .readback_dropped_o(queue_dropped)
   );
 
-  assign column_enable_o = config_q.column_enable[NumColumns-1:0];
+  logic [NumColumns-1:0] column_enable;
+
+  assign column_enable = config_q.column_enable[NumColumns-1:0];
 
   // Calibration
+  logic crossing_stb;
   logic inject_req;
   nd_bcast_op_t inject_op;
 
   nd_calibration u_calibration (
     .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .crossing_stb_i(crossing_stb_o),
+    .rst_ni        (rst_n),
+    .crossing_stb_i(crossing_stb),
     .cal_i         (cal),
     .cal_digital_i (cal_digital),
     .cal_delay_i   (cal_delay),
@@ -186,10 +236,16 @@ module nd_periphery
   logic [MonitorStepWidth-1:0] rejected_settling;
   logic [MonitorStepWidth-1:0] self_triggers;
   logic [MonitorStepWidth-1:0] ignored_triggers;
+  nd_bcast_t bcast;
+  logic hitor_valid;
+  logic hitor;
+  logic [StampWidth-1:0] hitor_stamp;
 
-  nd_trigger_unit u_trigger_unit (
+  nd_trigger_unit #(
+    .MATRIX_DELAY(BcastDepth - 1)
+  ) u_trigger_unit (
     .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
+    .rst_ni             (rst_n),
     .symbol_stb_i       (symbol_stb),
     .trig_valid_i       (trig_valid),
     .trig_pattern_i     (trig_pattern),
@@ -198,13 +254,13 @@ module nd_periphery
     .ecr_i              (ecr),
     .config_i           (config_q),
     .timing_write_i     (timing_write),
-    .crossing_stb_o     (crossing_stb_o),
+    .crossing_stb_o     (crossing_stb),
     .stamp_o            (stamp),
     .aligned_o          (aligned),
-    .bcast_o            (bcast_o),
-    .hitor_valid_i      (hitor_valid_i),
-    .hitor_i            (hitor_i),
-    .hitor_stamp_i      (hitor_stamp_i),
+    .bcast_o            (bcast),
+    .hitor_valid_i      (hitor_valid),
+    .hitor_i            (hitor),
+    .hitor_stamp_i      (hitor_stamp),
     .inject_req_i       (inject_req),
     .inject_op_i        (inject_op),
     .cfg_op_valid_i     (cfg_op_valid),
@@ -234,6 +290,112 @@ module nd_periphery
     .ignored_o          (ignored_triggers)
   );
 
+  // Broadcast along the periphery
+  // The word leaves the trigger unit with the strobe delayed to match it, and
+  // the enables are sampled at the same strobe, so all three arrive together.
+  typedef struct packed {
+    logic stb;
+    nd_bcast_t word;
+  } feed_t;
+
+  logic launch_stb_q;
+  logic [NumColumns-1:0] launch_enable_q;
+  feed_t [NumColumns-1:0] column_feed;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_stb_q <= 1'b0;
+      launch_enable_q <= '0;
+    end else begin
+      launch_stb_q <= crossing_stb;
+      if (crossing_stb) begin
+        launch_enable_q <= column_enable;
+      end
+    end
+  end
+
+  nd_floor_fanout #(
+    .WIDTH      ($bits(feed_t)),
+    .NUM_COLUMNS(NumColumns),
+    .DEPTH      (PeripheryHops)
+  ) u_bcast_fanout (
+    .clk_i (clk_i),
+    .rst_ni(rst_n),
+    .d_i   ({launch_stb_q, bcast}),
+    .q_o   (column_feed)
+  );
+
+  for (genvar column = 0; column < NumColumns; column++) begin : gen_column_feed
+    assign column_stb_o[column]   = column_feed[column].stb;
+    assign column_bcast_o[column] = column_feed[column].word;
+
+    nd_pipe #(
+      .WIDTH(1),
+      .DEPTH(PeripheryHops)
+    ) u_enable (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .d_i   (launch_enable_q[column]),
+      .q_o   (column_enable_o[column])
+    );
+  end
+
+  // Crossing sums along the periphery
+  // Every column gives its sums in the same cycle, so column 0 gives the valid
+  // strobe and the stamp for all of them.
+  localparam int unsigned NumSums = 2;
+  localparam int unsigned NumFlags = 2;
+
+  logic [NumColumns-1:0][NumSums-1:0][ColumnSumWidth-1:0] column_sums;
+  logic [NumColumns-1:0][NumFlags-1:0] column_flags;
+  logic [NumSums-1:0][HitSumWidth-1:0] total_sums;
+  logic [NumFlags-1:0] total_flags;
+  logic hits_valid;
+  logic [HitSumWidth-1:0] hits_stored;
+  logic [HitSumWidth-1:0] hits_lost;
+  logic read_dropped;
+
+  for (genvar column = 0; column < NumColumns; column++) begin : gen_column_sums
+    assign column_sums[column] = {sum_lost_i[column], sum_stored_i[column]};
+    assign column_flags[column] = {sum_dropped_i[column], sum_hitor_i[column]};
+  end
+
+  nd_floor_sum #(
+    .NUM_COLUMNS(NumColumns),
+    .NUM_SUMS   (NumSums),
+    .NUM_FLAGS  (NumFlags),
+    .IN_WIDTH   (ColumnSumWidth),
+    .OUT_WIDTH  (HitSumWidth),
+    .DEPTH      (SumPeripheryStages)
+  ) u_sum_tree (
+    .clk_i  (clk_i),
+    .rst_ni (rst_n),
+    .sums_i (column_sums),
+    .flags_i(column_flags),
+    .sums_o (total_sums),
+    .flags_o(total_flags)
+  );
+
+  nd_pipe #(
+    .WIDTH(1 + StampWidth),
+    .DEPTH(SumPeripheryStages)
+  ) u_sum_stamp (
+    .clk_i (clk_i),
+    .rst_ni(rst_n),
+    .d_i   ({sum_valid_i[0], sum_stamp_i[0]}),
+    .q_o   ({hits_valid, hitor_stamp})
+  );
+
+  // The other columns' copies of the valid strobe and stamp are equal
+  logic unused_sum_copies;
+  assign unused_sum_copies = ^{sum_valid_i, sum_stamp_i};
+
+  assign hitor_valid = hits_valid;
+  assign hitor = total_flags[0];
+  assign hits_stored = total_sums[0];
+  assign hits_lost = total_sums[1];
+  assign read_dropped = hits_valid && total_flags[1];
+
   // Event builder
   logic build_valid;
   logic build_ready;
@@ -248,7 +410,7 @@ module nd_periphery
     .NUM_COLUMNS(NumColumns)
   ) u_event_builder (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
+    .rst_ni         (rst_n),
     .eoc_valid_i    (eoc_valid_i),
     .eoc_item_i     (eoc_item_i),
     .eoc_pop_o      (eoc_pop_o),
@@ -266,7 +428,7 @@ module nd_periphery
     .resync_column_o(resync_column),
     .resync_tag_o   (resync_tag),
     .resync_ack_i   (resync_ack),
-    .column_enable_i(column_enable_o),
+    .column_enable_i(column_enable),
     .build_timeout_i(config_q.build_timeout),
     .resync_bound_i (config_q.resync_bound),
     .out_valid_o    (build_valid),
@@ -286,7 +448,7 @@ module nd_periphery
 
   nd_hitmap_encoder u_hitmap_encoder (
     .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
+    .rst_ni     (rst_n),
     .in_valid_i (build_valid),
     .in_ready_o (build_ready),
     .in_item_i  (build_item),
@@ -308,7 +470,7 @@ module nd_periphery
 
   nd_stream_packer u_stream_packer (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (rst_n),
     .in_valid_i      (field_valid),
     .in_ready_o      (field_ready),
     .in_field_i      (field),
@@ -321,7 +483,7 @@ module nd_periphery
 
   nd_payload_buffer u_payload_buffer (
     .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
+    .rst_ni       (rst_n),
     .in_valid_i   (packed_valid),
     .in_ready_o   (packed_ready),
     .in_payload_i (packed_payload),
@@ -335,7 +497,7 @@ module nd_periphery
   // Lanes
   nd_lane_framer u_lane_framer (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (rst_n),
     .in_valid_i      (payload_valid),
     .in_ready_o      (payload_ready),
     .in_payload_i    (payload),
@@ -360,7 +522,7 @@ module nd_periphery
     increments[MonTriggersAccepted] = IncrementWidth'(trig_accepted);
     increments[MonRejectedFull] = IncrementWidth'(rejected_full);
     increments[MonRejectedSettling] = IncrementWidth'(rejected_settling);
-    increments[MonHitsLost] = hits_valid_i ? hits_lost_i : '0;
+    increments[MonHitsLost] = hits_valid ? hits_lost : '0;
     increments[MonColumnTimeouts] = IncrementWidth'(column_timeout);
     increments[MonColumnResyncs] = IncrementWidth'(column_resync);
     increments[MonBuilderStalls] = IncrementWidth'(builder_stall);
@@ -373,16 +535,16 @@ module nd_periphery
     increments[MonSelfTriggers] = IncrementWidth'(self_triggers);
     increments[MonIgnoredTriggers] = IncrementWidth'(ignored_triggers);
     increments[MonLateDiscards] = IncrementWidth'(late_discard);
-    increments[MonHitsStored] = hits_valid_i ? hits_stored_i : '0;
+    increments[MonHitsStored] = hits_valid ? hits_stored : '0;
     increments[MonReadbackDropped] = IncrementWidth'(queue_dropped)
-        + IncrementWidth'(read_dropped_i);
+        + IncrementWidth'(read_dropped);
   end
 
   nd_monitor #(
     .IncrementWidth(IncrementWidth)
   ) u_monitor (
     .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
+    .rst_ni     (rst_n),
     .clear_i    (monitor_clear),
     .increment_i(increments),
     .value_o    (monitor_values)

@@ -3,8 +3,9 @@
 // Naiad-ROC chip top
 //
 // The pixel matrix and the periphery share one clock. Reset is asserted
-// asynchronously and released through a synchronizer, so every unit leaves
-// reset on the same edge.
+// asynchronously and released through a synchronizer and then an equal-depth
+// register tree to every core and periphery unit, so every unit leaves reset on
+// the same edge.
 
 module nd_top
   import nd_pkg::*;
@@ -28,22 +29,25 @@ module nd_top
 
   localparam int unsigned NumColumns = COLS / CoreSize;
 
-  logic rst_n;
-
-  // Reset release
+  logic rst_sync_n;
+  logic unit_rst_n;
   logic lanes_on;
+  logic [NumColumns-1:0] column_rst_n;
+
+  // Reset synchronizer
+  logic unused_sync_copy;
 
   nd_reset_sync u_reset_sync (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .rst_no (rst_n),
-    .copy_no(lanes_on)
+    .rst_no (rst_sync_n),
+    .copy_no(unused_sync_copy)
   );
 
   // Matrix to periphery
   logic [NumLanes-1:0] framer_valid;
-  logic crossing_stb;
-  nd_bcast_t bcast;
+  logic [NumColumns-1:0] column_stb;
+  nd_bcast_t [NumColumns-1:0] column_bcast;
   logic [NumColumns-1:0] column_enable;
   logic [NumColumns-1:0] eoc_valid;
   nd_chain_item_t [NumColumns-1:0] eoc_item;
@@ -52,22 +56,22 @@ module nd_top
   nd_chain_item_t readback_item;
   logic [CoreColWidth-1:0] readback_column;
   logic readback_ready;
-  logic hitor_valid;
-  logic hitor;
-  logic [StampWidth-1:0] hitor_stamp;
-  logic hits_valid;
-  logic [HitSumWidth-1:0] hits_stored;
-  logic [HitSumWidth-1:0] hits_lost;
-  logic read_dropped;
+  logic [NumColumns-1:0] sum_valid;
+  logic [NumColumns-1:0][StampWidth-1:0] sum_stamp;
+  logic [NumColumns-1:0] sum_hitor;
+  logic [NumColumns-1:0][ColumnSumWidth-1:0] sum_stored;
+  logic [NumColumns-1:0][ColumnSumWidth-1:0] sum_lost;
+  logic [NumColumns-1:0] sum_dropped;
 
   nd_matrix #(
     .ROWS(ROWS),
     .COLS(COLS)
   ) u_matrix (
     .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .crossing_stb_i   (crossing_stb),
-    .bcast_i          (bcast),
+    .rst_ni           (unit_rst_n),
+    .column_rst_ni    (column_rst_n),
+    .column_stb_i     (column_stb),
+    .column_bcast_i   (column_bcast),
     .column_enable_i  (column_enable),
     .disc_i           (disc_i),
     .trim_o           (trim_o),
@@ -79,20 +83,19 @@ module nd_top
     .readback_item_o  (readback_item),
     .readback_column_o(readback_column),
     .readback_ready_i (readback_ready),
-    .hitor_valid_o    (hitor_valid),
-    .hitor_o          (hitor),
-    .hitor_stamp_o    (hitor_stamp),
-    .hits_valid_o     (hits_valid),
-    .hits_stored_o    (hits_stored),
-    .hits_lost_o      (hits_lost),
-    .read_dropped_o   (read_dropped)
+    .sum_valid_o      (sum_valid),
+    .sum_stamp_o      (sum_stamp),
+    .sum_hitor_o      (sum_hitor),
+    .sum_stored_o     (sum_stored),
+    .sum_lost_o       (sum_lost),
+    .sum_dropped_o    (sum_dropped)
   );
 
   nd_periphery #(
     .NumColumns(NumColumns)
   ) u_periphery (
     .clk_i            (clk_i),
-    .rst_ni           (rst_n),
+    .rst_ni           (rst_sync_n),
     .chip_id_i        (chip_id_i),
     .cmd_symbol_i     (cmd_symbol_i),
     .cmd_valid_i      (cmd_valid_i),
@@ -100,8 +103,11 @@ module nd_top
     .lane_frame_o     (lane_frame_o),
     .lane_valid_o     (framer_valid),
     .lane_ready_i     (lane_ready_i),
-    .crossing_stb_o   (crossing_stb),
-    .bcast_o          (bcast),
+    .unit_rst_no      (unit_rst_n),
+    .lanes_on_o       (lanes_on),
+    .column_rst_no    (column_rst_n),
+    .column_stb_o     (column_stb),
+    .column_bcast_o   (column_bcast),
     .column_enable_o  (column_enable),
     .eoc_valid_i      (eoc_valid),
     .eoc_item_i       (eoc_item),
@@ -110,21 +116,38 @@ module nd_top
     .readback_item_i  (readback_item),
     .readback_column_i(readback_column),
     .readback_ready_o (readback_ready),
-    .hitor_valid_i    (hitor_valid),
-    .hitor_i          (hitor),
-    .hitor_stamp_i    (hitor_stamp),
-    .hits_valid_i     (hits_valid),
-    .hits_stored_i    (hits_stored),
-    .hits_lost_i      (hits_lost),
-    .read_dropped_i   (read_dropped)
+    .sum_valid_i      (sum_valid),
+    .sum_stamp_i      (sum_stamp),
+    .sum_hitor_i      (sum_hitor),
+    .sum_stored_i     (sum_stored),
+    .sum_lost_i       (sum_lost),
+    .sum_dropped_i    (sum_dropped)
   );
 
   // Lane valids
-  // They come from a copy of the last reset synchronizer stage, so that the
-  // outputs do not hang on the reset tree, which reaches every register.
+  // They come from a copy of the last stage of the periphery's reset release,
+  // so that the outputs do not hang on the reset tree.
   assign lane_valid_o = {NumLanes{lanes_on}};
 
-  `ND_ASSERT(no_frame_in_reset_a, !rst_n |-> (lane_valid_o == '0), clk_i, 1'b1)
+  // Reset release of every unit
+  // Each column checks that its cores and its foot leave reset together, so
+  // here one core reset of each column stands for the whole column.
+  logic [NumColumns-1:0] core_rst_n;
+
+`ifndef SYNTHESIS
+  for (genvar column = 0; column < NumColumns; column++) begin : gen_core_reset
+    assign core_rst_n[column] = u_matrix.gen_column[column].u_column.group_rst_n[0];
+  end
+`else
+  assign core_rst_n = '0;
+`endif
+
+  logic unused_core_reset;
+  assign unused_core_reset = ^core_rst_n;
+
+  `ND_ASSERT(no_frame_in_reset_a, !unit_rst_n |-> (lane_valid_o == '0), clk_i, 1'b1)
   `ND_ASSERT(lane_valid_copy_a, lane_valid_o == framer_valid, clk_i, rst_ni)
+  `ND_ASSERT(units_leave_reset_together_a,
+             (core_rst_n == {NumColumns{unit_rst_n}}) && (lanes_on == unit_rst_n), clk_i, rst_ni)
 
 endmodule
