@@ -14,7 +14,7 @@ module nd_floor_fanout
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
-    input  logic [            WIDTH-1:0]      d_i,
+    input  logic [      WIDTH-1:0]            d_i,
     output logic [NUM_COLUMNS-1:0][WIDTH-1:0] q_o
 );
 

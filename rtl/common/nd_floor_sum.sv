@@ -17,12 +17,12 @@ module nd_floor_sum
     parameter int unsigned OUT_WIDTH = HitSumWidth,
     parameter int unsigned DEPTH = SumPeripheryStages
 ) (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
-    input  logic [NUM_COLUMNS-1:0][ NUM_SUMS-1:0][ IN_WIDTH-1:0] sums_i,
-    input  logic [NUM_COLUMNS-1:0][NUM_FLAGS-1:0]                flags_i,
-    output logic [   NUM_SUMS-1:0][OUT_WIDTH-1:0]                sums_o,
-    output logic [  NUM_FLAGS-1:0]                               flags_o
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  logic [NUM_COLUMNS-1:0][ NUM_SUMS-1:0][IN_WIDTH-1:0] sums_i,
+    input  logic [NUM_COLUMNS-1:0][NUM_FLAGS-1:0]               flags_i,
+    output logic [   NUM_SUMS-1:0][OUT_WIDTH-1:0]               sums_o,
+    output logic [  NUM_FLAGS-1:0]                              flags_o
 );
 
   localparam int unsigned Hops = DEPTH - 1;

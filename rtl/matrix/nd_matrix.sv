@@ -14,28 +14,28 @@ module nd_matrix
     localparam int unsigned NC = COLS / CoreSize,
     localparam int unsigned SumWidth = ColumnSumWidth
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic           [                 NC-1:0] column_rst_ni,
-    input  logic           [                 NC-1:0] column_stb_i,
-    input  nd_bcast_t      [                 NC-1:0] column_bcast_i,
-    input  logic           [                 NC-1:0] column_enable_i,
-    input  logic           [          ROWS*COLS-1:0] disc_i,
-    output logic           [ROWS*COLS*TrimWidth-1:0] trim_o,
-    output logic           [          ROWS*COLS-1:0] inject_o,
-    output logic           [                 NC-1:0] eoc_valid_o,
-    output nd_chain_item_t [                 NC-1:0] eoc_item_o,
-    input  logic           [                 NC-1:0] eoc_pop_i,
-    output logic                                     readback_valid_o,
-    output nd_chain_item_t                           readback_item_o,
-    output logic           [       CoreColWidth-1:0] readback_column_o,
-    input  logic                                     readback_ready_i,
-    output logic           [                 NC-1:0] sum_valid_o,
-    output logic           [NC-1:0][ StampWidth-1:0] sum_stamp_o,
-    output logic           [                 NC-1:0] sum_hitor_o,
-    output logic           [NC-1:0][SumWidth-1:0]    sum_stored_o,
-    output logic           [NC-1:0][SumWidth-1:0]    sum_lost_o,
-    output logic           [                 NC-1:0] sum_dropped_o
+    input  logic                                                     clk_i,
+    input  logic                                                     rst_ni,
+    input  logic           [                 NC-1:0]                 column_rst_ni,
+    input  logic           [                 NC-1:0]                 column_stb_i,
+    input  nd_bcast_t      [                 NC-1:0]                 column_bcast_i,
+    input  logic           [                 NC-1:0]                 column_enable_i,
+    input  logic           [          ROWS*COLS-1:0]                 disc_i,
+    output logic           [ROWS*COLS*TrimWidth-1:0]                 trim_o,
+    output logic           [          ROWS*COLS-1:0]                 inject_o,
+    output logic           [                 NC-1:0]                 eoc_valid_o,
+    output nd_chain_item_t [                 NC-1:0]                 eoc_item_o,
+    input  logic           [                 NC-1:0]                 eoc_pop_i,
+    output logic                                                     readback_valid_o,
+    output nd_chain_item_t                                           readback_item_o,
+    output logic           [       CoreColWidth-1:0]                 readback_column_o,
+    input  logic                                                     readback_ready_i,
+    output logic           [                 NC-1:0]                 sum_valid_o,
+    output logic           [                 NC-1:0][StampWidth-1:0] sum_stamp_o,
+    output logic           [                 NC-1:0]                 sum_hitor_o,
+    output logic           [                 NC-1:0][  SumWidth-1:0] sum_stored_o,
+    output logic           [                 NC-1:0][  SumWidth-1:0] sum_lost_o,
+    output logic           [                 NC-1:0]                 sum_dropped_o
 );
 
   localparam int unsigned CoreRows = ROWS / CoreSize;
@@ -89,7 +89,7 @@ module nd_matrix
     // Columns shorter than the full height give narrower sums
     if (OwnSumWidth < SumWidth) begin : gen_extend
       assign sum_stored_o[column][SumWidth-1:OwnSumWidth] = '0;
-      assign sum_lost_o[column][SumWidth-1:OwnSumWidth] = '0;
+      assign sum_lost_o[column][SumWidth-1:OwnSumWidth]   = '0;
     end
   end
 
