@@ -1,10 +1,13 @@
 // Stimulus, reference and checks shared by the column and matrix testbenches.
 // The including module imports nd_pkg, declares NumColumns, CoreRows,
-// EdgeDelay and ColumnBase, the clock, crossing_stb, bcast and drive_disc.
+// EdgeDelay (cycles from a column foot to its cores) and ColumnBase, the clock,
+// crossing_stb, bcast and drive_disc.
 
 localparam int unsigned CorePixels = CoreSize * CoreSize;
 localparam int unsigned NumPixels = NumColumns * CoreRows * CorePixels;
 localparam int unsigned DecideDelayCrossings = DecideDelay;
+// Phase of the strobe at the column feet, so that the cores' edge is at phase 8
+localparam int unsigned StrobePhase = (8 + 2 * CyclesPerCrossing - EdgeDelay) % CyclesPerCrossing;
 localparam int unsigned OutstandingTagsMax = 12;
 localparam int unsigned StartCrossing = NumColumns * 4 + 4;
 localparam int unsigned CountReadInterval = 16;
@@ -66,6 +69,8 @@ int optional_readbacks[NumColumns][$];
 // Every read by crossing, and the reads of its core then still unanswered
 int read_value_at[int];
 int read_column_at[int];
+int read_row_at[int];
+bit read_lost_at[int];
 int read_waiting_at[int];
 // Core row read every HeldReadInterval crossings instead of the random reads
 int held_read_row = -1;
@@ -260,7 +265,7 @@ endfunction
 // Operation of the broadcast word: pixel configuration first, then counter reads
 function automatic nd_bcast_op_t make_op(input int crossing);
   nd_bcast_op_t op = '0;
-  int config_index = crossing - 1;
+  int config_index = crossing - 2;
   if (config_index >= 0 && config_index < NumColumns * 4) begin
     op.op = BcastPixWrite;
     op.column = CoreColWidth'(ColumnBase + config_index / 4);
@@ -304,8 +309,11 @@ function automatic nd_bcast_op_t make_op(input int crossing);
     int column = $urandom_range(NumColumns - 1, 0);
     int core_row = (held_read_row >= 0) ? held_read_row : $urandom_range(CoreRows - 1, 0);
     bit lost = $urandom_range(1, 0);
-    int count = lost ? core_lost[column][core_row] : core_stored[column][core_row];
-    int value = (core_row << 20) | ((lost ? 2 : 1) << 16) | (count & 16'hFFFF);
+    // The word is built before the hits of the crossing ahead of it are made,
+    // so the count is filled in when they are (fill_read)
+    int value = (core_row << 20) | (3 << 16) | (crossing & 16'hFFFF);
+    read_lost_at[crossing] = lost;
+    read_row_at[crossing] = core_row;
     op.op = BcastCountRead;
     op.column = CoreColWidth'(ColumnBase + column);
     op.row = PixelRowWidth'(core_row);
@@ -320,6 +328,31 @@ function automatic nd_bcast_op_t make_op(input int crossing);
   end
   return op;
 endfunction
+
+// Count of a read, once the hits of every crossing before its own are made
+task automatic fill_read(input int crossing);
+  int column;
+  int core_row;
+  int count;
+  int value;
+  if (!read_row_at.exists(crossing)) return;
+  column = read_column_at[crossing];
+  core_row = read_row_at[crossing];
+  count = read_lost_at[crossing] ? core_lost[column][core_row] : core_stored[column][core_row];
+  value = (core_row << 20) | ((read_lost_at[crossing] ? 2 : 1) << 16) | (count & 16'hFFFF);
+  foreach (expected_readbacks[column][index]) begin
+    if (expected_readbacks[column][index] == read_value_at[crossing]) begin
+      expected_readbacks[column][index] = value;
+    end
+  end
+  foreach (optional_readbacks[column][index]) begin
+    if (optional_readbacks[column][index] == read_value_at[crossing]) begin
+      optional_readbacks[column][index] = value;
+    end
+  end
+  read_value_at[crossing] = value;
+  read_row_at.delete(crossing);
+endtask
 
 // Items at the head of one end-of-column buffer
 task automatic check_item(input int column, input nd_chain_item_t item);
@@ -563,14 +596,18 @@ task automatic drive_crossings(input int first, input int last, input bit edges,
         end
         free_slots(crossing);
         make_hits(crossing, edges && (crossing >= int'(StartCrossing)));
+        fill_read(crossing + 1);
         if (triggers) make_trigger(crossing);
         drive_disc();
       end
-      crossing_stb = (phase == 5);
-      if (phase == 5) strobe_cycle_at[crossing] = cycle;
-      if (phase == 6) begin
-        int closing = crossing + 1 - int'(window) + 1 - int'(DecideDelayCrossings);
-        bcast = make_bcast(crossing + 1, make_op(crossing + 1));
+      // The word goes in with its strobe two crossings ahead, as from the
+      // periphery. The cores keep it and apply it EdgeDelay cycles after the
+      // next strobe, at phase 8 of its crossing.
+      crossing_stb = (phase == StrobePhase);
+      if (phase == StrobePhase) begin
+        int closing = crossing + 2 - int'(window) + 1 - int'(DecideDelayCrossings);
+        strobe_cycle_at[crossing+1] = cycle;
+        bcast = make_bcast(crossing + 2, make_op(crossing + 2));
         if (trigger_at.exists(closing)) begin
           close_edge_cycle[trigger_at[closing]] = cycle + CyclesPerCrossing + EdgeDelay;
         end

@@ -6,7 +6,7 @@ module tb_column;
 
   localparam int unsigned NumColumns = 1;
   localparam int unsigned CoreRows = 48;
-  localparam int unsigned EdgeDelay = 1;
+  localparam int unsigned EdgeDelay = ColumnHops;
   localparam int unsigned ColumnBase = 5;
   localparam int unsigned SumWidth = $clog2(CoreRows * CoreSize * CoreSize + 1);
   localparam longint WatchdogCycles = 200000;

@@ -28,6 +28,7 @@ module tb_core;
   logic crossing_stb;
   nd_bcast_t bcast;
   logic column_enable;
+  logic column_enable_next;
   logic [Cores-1:0][CorePixels-1:0] disc;
   logic [Cores-1:0][CorePixels-1:0][TrimWidth-1:0] trim;
   logic [Cores-1:0][CorePixels-1:0] inject;
@@ -53,7 +54,7 @@ module tb_core;
       .core_row_i     (6'd0),
       .core_col_i     (Column),
       .is_top_i       (1'b1),
-      .column_enable_i(column_enable),
+      .column_enable_i(column_enable_next),
       .disc_i         (disc[0]),
       .trim_o         (trim[0]),
       .inject_o       (inject[0]),
@@ -76,7 +77,7 @@ module tb_core;
       .core_row_i     (6'd1),
       .core_col_i     (Column),
       .is_top_i       (1'b0),
-      .column_enable_i(column_enable),
+      .column_enable_i(column_enable_next),
       .disc_i         (disc[1]),
       .trim_o         (trim[1]),
       .inject_o       (inject[1]),
@@ -117,7 +118,8 @@ module tb_core;
 
   // A resync drops whatever the chain holds, so an item may vanish at its edge
   logic resync_edge;
-  assign resync_edge = crossing_stb && (bcast.op.op == BcastResync) && (bcast.op.column == Column);
+  assign resync_edge = crossing_stb && (u_top.word_q.op.op == BcastResync) &&
+      (u_top.word_q.op.column == Column);
 
   `ND_ASSERT(link_held_a, (link_valid && !link_ready && !resync_edge) |=> (link_valid && $stable
                           (link_item)), clk, rst_n)
@@ -275,7 +277,13 @@ module tb_core;
       // Closed tags from the restart tag, this word's close included
       nd_resync_data_t resync_data = '0;
       int closed = 0;
-      while (closed < int'(NumTags) && tag_closed[(expected_done_tag+closed)%NumTags]) closed++;
+      // The word before this one is built but not yet applied, so its close
+      // counts as well
+      while (closed < int'(NumTags) && (tag_closed[(expected_done_tag+closed)%NumTags] ||
+             (word_built.close_valid &&
+              (int'(word_built.close_tag) == (expected_done_tag + closed) % NumTags)))) begin
+        closed++;
+      end
       if (word.close_valid && (int'(word.close_tag) == (expected_done_tag + closed) % NumTags)) begin
         closed++;
       end
@@ -729,8 +737,12 @@ module tb_core;
   endtask
 
   // Cycle loop
+  // The cores keep the word that comes with a strobe and apply it at the next
+  // one, so each word is built and driven one crossing before the model
+  // applies it.
   nd_bcast_t word_now;
-  // Word applied at the edge before, which the analog pulses show
+  nd_bcast_t word_built;
+  // Word the analog pulses show, taken by the cores as it arrived
   nd_bcast_t analog_word;
 
   always @(posedge clk) begin
@@ -740,12 +752,16 @@ module tb_core;
 
       if (phase == 5) begin
         model_edge(crossing, word_now);
+        word_now = word_built;
         analog_word = word_now;
-        word_now = make_word(crossing + 1);
-        bcast <= word_now;
-        // No item is taken between the resync word and its edge
-        if (hold_ready_plan.exists(crossing + 1) || (word_now.op.op == BcastResync)) begin
-          ready_hold = 13;
+        word_built = make_word(crossing + 2);
+        bcast <= word_built;
+        // No item is taken between building the resync word and its edge, as
+        // its restart tag is taken when it is built
+        if (word_built.op.op == BcastResync) begin
+          ready_hold = CyclesPerCrossing + 13;
+        end else if (hold_ready_plan.exists(crossing + 1) || (word_now.op.op == BcastResync)) begin
+          if (ready_hold < 13) ready_hold = 13;
         end else if (hold_cycles_plan.exists(crossing + 1)) begin
           ready_hold = hold_cycles_plan[crossing+1];
         end
@@ -756,6 +772,7 @@ module tb_core;
         phase = 0;
         disc <= disc_plan.exists(crossing) ? disc_plan[crossing] : '0;
         column_enable <= !disable_plan.exists(crossing);
+        column_enable_next <= !disable_plan.exists(crossing + 1);
       end else begin
         phase++;
       end
@@ -822,15 +839,24 @@ module tb_core;
     phase = 0;
     ready_hold = 0;
     column_enable = 1'b1;
+    column_enable_next = !disable_plan.exists(1);
     crossing_stb = 1'b0;
     out_ready = 1'b0;
     disc = disc_plan.exists(0) ? disc_plan[0] : '0;
+    word_built = '0;
     word_now = make_word(0);
+    word_built = make_word(1);
     analog_word = '0;
-    bcast = word_now;
+    bcast = word_built;
     repeat (4) @(posedge clk);
     #0.2 rst_n = 1'b1;
-    repeat (2) @(posedge clk);
+    // One strobe of its own brings the first word into the cores' copy before
+    // the first crossing, as the periphery does after reset
+    @(posedge clk);
+    #0.2 crossing_stb = 1'b1;
+    @(posedge clk);
+    #0.2 crossing_stb = 1'b0;
+    @(posedge clk);
     #0.2 running = 1'b1;
   endtask
 
@@ -1204,6 +1230,7 @@ module tb_core;
     running = 1'b0;
     rst_n = 1'b1;
     column_enable = 1'b1;
+    column_enable_next = 1'b1;
     crossing_stb = 1'b0;
     out_ready = 1'b0;
     bcast = '0;

@@ -8,7 +8,7 @@ module tb_matrix;
   localparam int unsigned Cols = 32;
   localparam int unsigned NumColumns = Cols / CoreSize;
   localparam int unsigned CoreRows = Rows / CoreSize;
-  localparam int unsigned EdgeDelay = 3;
+  localparam int unsigned EdgeDelay = ColumnHops;
   localparam int unsigned ColumnBase = 0;
   localparam int unsigned HitsWidth = 18;
   localparam longint WatchdogCycles = 200000;
@@ -33,10 +33,11 @@ module tb_matrix;
   logic hits_valid;
   logic [HitsWidth-1:0] hits_stored;
   logic [HitsWidth-1:0] hits_lost;
+  logic read_dropped;
 
   `include "matrix_tb.svh"
 
-nd_matrix #(
+tb_matrix_dut #(
       .ROWS(Rows),
       .COLS(Cols)
   ) u_dut (
@@ -60,7 +61,8 @@ nd_matrix #(
       .hitor_stamp_o    (hitor_stamp),
       .hits_valid_o     (hits_valid),
       .hits_stored_o    (hits_stored),
-      .hits_lost_o      (hits_lost)
+      .hits_lost_o      (hits_lost),
+      .read_dropped_o   (read_dropped)
   );
 
   // Matrix pixel (row, col) is pixel (row mod 8)*8 + (col mod 8) of core row/8 in column col/8

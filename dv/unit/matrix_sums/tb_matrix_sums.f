@@ -2,4 +2,5 @@
 -f rtl/pkg.f
 -f rtl/common.f
 -f rtl/matrix.f
+dv/unit/matrix/tb_matrix_dut.sv
 dv/unit/matrix_sums/tb_matrix_sums.sv

@@ -1,5 +1,6 @@
-// Crossing sums of a matrix one and a half sum groups wide, against a slot-count model,
-// then the dropped-read flag of two held columns in different sum groups
+// Crossing sums of a twelve-column matrix through the periphery's sum tree, whose
+// outer columns are a hop further out, against a slot-count model, then the
+// dropped-read flag of two held columns on different hops
 
 module tb_matrix_sums;
 
@@ -9,6 +10,7 @@ module tb_matrix_sums;
   localparam int unsigned Cols = 96;
   localparam int unsigned NumColumns = Cols / CoreSize;
   localparam int unsigned HitsWidth = 18;
+  localparam int unsigned StrobePhase = (8 + 2 * CyclesPerCrossing - ColumnHops) % CyclesPerCrossing;
   localparam int unsigned RegionRows = Rows / RegionSize;
   localparam int unsigned RegionCols = Cols / RegionSize;
   localparam int unsigned QuietCrossings = 4;
@@ -42,7 +44,7 @@ module tb_matrix_sums;
   logic [HitsWidth-1:0] hits_lost;
   logic read_dropped;
 
-  nd_matrix #(
+  tb_matrix_dut #(
       .ROWS(Rows),
       .COLS(Cols)
   ) u_dut (
@@ -172,11 +174,13 @@ module tb_matrix_sums;
             expected_lost[crossing] = 0;
           end
         end
-        crossing_stb = (phase == 5);
-        if ((phase == 5) && read_value_at.exists(crossing)) read_strobe_at[crossing] = cycle;
-        if (phase == 6) begin
-          bcast.stamp = StampWidth'(crossing + 1);
-          bcast.op = make_read(crossing + 1);
+        // Strobe and word go in together two crossings ahead, as from the
+        // periphery, so that the cores apply the word at phase 8 of its crossing
+        crossing_stb = (phase == StrobePhase);
+        if (phase == StrobePhase) begin
+          if (read_value_at.exists(crossing + 1)) read_strobe_at[crossing+1] = cycle;
+          bcast.stamp = StampWidth'(crossing + 2);
+          bcast.op = make_read(crossing + 2);
         end
       end
     end
@@ -229,10 +233,12 @@ module tb_matrix_sums;
   // Dropped-read flag
   // A core drops a read only with its store full, so at least
   // ReadbackStoreDepth earlier reads of that core are still unanswered, and
-  // the dropped read is the newest one of its core.
+  // the dropped read is the newest one of its core up to its own crossing.
   task automatic check_drop(input int crossing);
     int column;
     int delay;
+    int newer;
+    int index;
     if (!read_value_at.exists(crossing)) begin
       fail($sformatf("read dropped in crossing %0d, which carried no read", crossing));
       return;
@@ -246,8 +252,11 @@ module tb_matrix_sums;
            read_waiting_at[crossing]
            ));
     end
-    if ((expected_reads[column].size() == 0)
-        || (expected_reads[column][$] != read_value_at[crossing])) begin
+    // Words are built two crossings ahead, so the read of crossing+2 may
+    // already wait behind it on the same column
+    newer = (read_value_at.exists(crossing + 2) && (read_column_at[crossing+2] == column)) ? 1 : 0;
+    index = expected_reads[column].size() - 1 - newer;
+    if ((index < 0) || (expected_reads[column][index] != read_value_at[crossing])) begin
       fail($sformatf(
            "read of column %0d in crossing %0d dropped, but it is not the newest waiting",
            column,
@@ -255,7 +264,7 @@ module tb_matrix_sums;
            ));
       return;
     end
-    void'(expected_reads[column].pop_back());
+    expected_reads[column].delete(index);
     delay = int'(cycle - read_strobe_at[crossing]);
     if (drop_delay_min < 0 || delay < drop_delay_min) drop_delay_min = delay;
     if (delay > drop_delay_max) drop_delay_max = delay;
@@ -278,23 +287,16 @@ module tb_matrix_sums;
     end
   endtask
 
-  // Column groups of the sums
-  // Twelve columns make two groups of the matrix's first sum stage, which must
-  // cover every column once and in order. A group whose bounds run out of range
-  // turns its summing loop into billions of steps, so we check the bounds at
-  // time 0 and end with $stop. After $finish (and so $fatal) the simulator
-  // still settles every level block of time 0, and that settle would run the
-  // loop for minutes before the run ends.
+  // Hops of the sum tree
+  // The outer columns must sit one hop further out than the inner ones, so
+  // that the tree adds padded groups into its chains.
   initial begin
-    if ((u_dut.gen_sum_group[0].FirstColumn != 0)
-        || (u_dut.gen_sum_group[0].LastColumn < u_dut.gen_sum_group[0].FirstColumn)
-        || (u_dut.gen_sum_group[1].FirstColumn != u_dut.gen_sum_group[0].LastColumn + 1)
-        || (u_dut.gen_sum_group[1].LastColumn < u_dut.gen_sum_group[1].FirstColumn)
-        || (u_dut.gen_sum_group[1].LastColumn != NumColumns - 1)) begin
-      $display("sum groups cover columns %0d to %0d and %0d to %0d of %0d",
-               u_dut.gen_sum_group[0].FirstColumn, u_dut.gen_sum_group[0].LastColumn,
-               u_dut.gen_sum_group[1].FirstColumn, u_dut.gen_sum_group[1].LastColumn, NumColumns);
-      fail("sum groups do not cover the columns");
+    if ((nd_column_hops(
+            0, NumColumns
+        ) < 2) || (nd_column_hops(
+            NumColumns / 2, NumColumns
+        ) != 1)) begin
+      fail("the columns do not span two hops of the sum tree");
       $display("TEST FAILED with %0d errors", errors);
       $stop;
     end
@@ -374,7 +376,9 @@ module tb_matrix_sums;
     end
     if (reads_answered + reads_dropped != reads_made) fail("reads neither answered nor dropped");
     if (reads_dropped == 0) fail("no read was dropped with the readback port held");
-    for (int crossing = 0; crossing < int'(Crossings); crossing++) begin
+    // The first crossing is sampled with the word the cores hold from reset,
+    // which brings stamp 0 again
+    for (int crossing = 2; crossing < int'(Crossings); crossing++) begin
       if (!sum_seen.exists(crossing)) fail($sformatf("no sums for crossing %0d", crossing));
     end
     if (stored_total == 0 || lost_total == 0) fail("no stored or no lost hits were driven");

@@ -7,7 +7,9 @@ module tb_trigger_unit;
   import nd_pkg::*;
   import nd_reg_pkg::*;
 
-  localparam int unsigned MatrixDelay = 2;
+  localparam int unsigned MatrixDelay = BcastDepth - 1;
+  // Crossings from building a word to the crossing it serves
+  localparam longint WordLead = 2;
   // The decoder's strobe and command delays from the strobe at the chip input
   localparam int unsigned SymbolDelay = 1;
   localparam int unsigned CommandDelay = 2;
@@ -368,7 +370,7 @@ module tb_trigger_unit;
         if (word_known && masked_word(bcast) !== masked_word(expected_word)) begin
           fail($sformatf(
                "word for crossing %0d is %p, expected %p",
-               crossing + (phase > StrobePhase),
+               crossing + WordLead - 1 + (phase > StrobePhase),
                bcast,
                expected_word
                ));
@@ -438,7 +440,7 @@ module tb_trigger_unit;
               accepted_by_target[offer.target] = int'(model_next_tag);
               model_target[model_next_tag] = offer.target;
               close_cycle[offer.target] = (offer.target + longint'(model_window) - 1 +
-                longint'(DecideDelay)) * Phases + StrobePhase;
+                longint'(DecideDelay) - WordLead + 1) * Phases + StrobePhase;
               model_last_tag = int'(model_next_tag);
               model_next_tag = (model_next_tag + 1) % 32;
             end
@@ -534,8 +536,9 @@ module tb_trigger_unit;
             model_waiting = 1'b0;
             model_latency = pending_latency;
             model_window = pending_window;
-            model_flush_word = crossing + 1;
-            model_blind_end = crossing + 1 + longint'(model_latency + model_window - 1 + DecideDelay);
+            model_flush_word = crossing + WordLead;
+            model_blind_end = crossing + WordLead +
+                longint'(model_latency + model_window - 1 + DecideDelay);
             model_settle_strobes = 0;
             count_flush++;
             count_window[model_window]++;
@@ -543,11 +546,15 @@ module tb_trigger_unit;
           end else if (model_settling && !model_waiting) begin
             model_settle_strobes++;
           end
-          expected_word = model_word(crossing + 1);
+          expected_word = model_word(crossing + WordLead);
           op = '0;
           if (inject_req) begin
             op = inject_op;
             count_inject++;
+          end else if (cfg_op_valid) begin
+            expect_ready = 1'b1;
+            op = cfg_op;
+            count_cfg++;
           end else if (resync_req && !resync_in_flight) begin
             op.op = BcastResync;
             op.column = resync_column;
@@ -560,12 +567,9 @@ module tb_trigger_unit;
             resync_in_flight = 1'b1;
             resync_ack_cycle = (crossing + 1) * Phases + StrobePhase + MatrixDelay + 1;
             count_resync++;
+            expect_ready = 1'b1;
           end else begin
             expect_ready = 1'b1;
-            if (cfg_op_valid) begin
-              op = cfg_op;
-              count_cfg++;
-            end
           end
           expected_word.op = op;
           if (expected_word.close_valid) model_closes++;

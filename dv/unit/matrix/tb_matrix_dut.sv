@@ -1,0 +1,116 @@
+// Matrix with the periphery's column feed and sum tree, as the matrix tests see it.
+// Every column foot gets the same strobe, word, enable and reset, which is what
+// the periphery's equal-depth hops deliver, and the column sums are merged by
+// the periphery's tree.
+
+module tb_matrix_dut
+  import nd_pkg::*;
+#(
+    parameter int unsigned ROWS = 16,
+    parameter int unsigned COLS = 32,
+    localparam int unsigned NC = COLS / CoreSize,
+    localparam int unsigned HitsWidth = HitSumWidth
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     crossing_stb_i,
+    input  nd_bcast_t                                bcast_i,
+    input  logic           [                 NC-1:0] column_enable_i,
+    input  logic           [          ROWS*COLS-1:0] disc_i,
+    output logic           [ROWS*COLS*TrimWidth-1:0] trim_o,
+    output logic           [          ROWS*COLS-1:0] inject_o,
+    output logic           [                 NC-1:0] eoc_valid_o,
+    output nd_chain_item_t [                 NC-1:0] eoc_item_o,
+    input  logic           [                 NC-1:0] eoc_pop_i,
+    output logic                                     readback_valid_o,
+    output nd_chain_item_t                           readback_item_o,
+    output logic           [       CoreColWidth-1:0] readback_column_o,
+    input  logic                                     readback_ready_i,
+    output logic                                     hitor_valid_o,
+    output logic                                     hitor_o,
+    output logic           [         StampWidth-1:0] hitor_stamp_o,
+    output logic                                     hits_valid_o,
+    output logic           [          HitsWidth-1:0] hits_stored_o,
+    output logic           [          HitsWidth-1:0] hits_lost_o,
+    output logic                                     read_dropped_o
+);
+
+  logic [NC-1:0] sum_valid;
+  logic [NC-1:0][StampWidth-1:0] sum_stamp;
+  logic [NC-1:0] sum_hitor;
+  logic [NC-1:0][ColumnSumWidth-1:0] sum_stored;
+  logic [NC-1:0][ColumnSumWidth-1:0] sum_lost;
+  logic [NC-1:0] sum_dropped;
+
+  nd_matrix #(
+      .ROWS(ROWS),
+      .COLS(COLS)
+  ) u_matrix (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .column_rst_ni    ({NC{rst_ni}}),
+      .column_stb_i     ({NC{crossing_stb_i}}),
+      .column_bcast_i   ({NC{bcast_i}}),
+      .column_enable_i  (column_enable_i),
+      .disc_i           (disc_i),
+      .trim_o           (trim_o),
+      .inject_o         (inject_o),
+      .eoc_valid_o      (eoc_valid_o),
+      .eoc_item_o       (eoc_item_o),
+      .eoc_pop_i        (eoc_pop_i),
+      .readback_valid_o (readback_valid_o),
+      .readback_item_o  (readback_item_o),
+      .readback_column_o(readback_column_o),
+      .readback_ready_i (readback_ready_i),
+      .sum_valid_o      (sum_valid),
+      .sum_stamp_o      (sum_stamp),
+      .sum_hitor_o      (sum_hitor),
+      .sum_stored_o     (sum_stored),
+      .sum_lost_o       (sum_lost),
+      .sum_dropped_o    (sum_dropped)
+  );
+
+  // Sum tree
+  logic [NC-1:0][1:0][ColumnSumWidth-1:0] column_sums;
+  logic [NC-1:0][1:0] column_flags;
+  logic [1:0][HitSumWidth-1:0] total_sums;
+  logic [1:0] total_flags;
+
+  for (genvar column = 0; column < NC; column++) begin : gen_column
+    assign column_sums[column]  = {sum_lost[column], sum_stored[column]};
+    assign column_flags[column] = {sum_dropped[column], sum_hitor[column]};
+  end
+
+  nd_floor_sum #(
+      .NUM_COLUMNS(NC),
+      .NUM_SUMS   (2),
+      .NUM_FLAGS  (2),
+      .IN_WIDTH   (ColumnSumWidth),
+      .OUT_WIDTH  (HitSumWidth),
+      .DEPTH      (SumPeripheryStages)
+  ) u_sum_tree (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .sums_i (column_sums),
+      .flags_i(column_flags),
+      .sums_o (total_sums),
+      .flags_o(total_flags)
+  );
+
+  nd_pipe #(
+      .WIDTH(1 + StampWidth),
+      .DEPTH(SumPeripheryStages)
+  ) u_sum_stamp (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   ({sum_valid[0], sum_stamp[0]}),
+      .q_o   ({hits_valid_o, hitor_stamp_o})
+  );
+
+  assign hitor_valid_o  = hits_valid_o;
+  assign hitor_o        = total_flags[0];
+  assign hits_stored_o  = total_sums[0];
+  assign hits_lost_o    = total_sums[1];
+  assign read_dropped_o = hits_valid_o && total_flags[1];
+
+endmodule
