@@ -40,22 +40,11 @@ set_max_capacitance 8 [current_design]
 # The reset net is not buffered before placement, so only data pins are timed.
 set_false_path -from [get_ports rst_ni]
 
-# Group copies
-# Every group of six cores has its own copy of the crossing strobe, broadcast
-# word and column enable. Synthesis would join the equal copies into one
-# register for all 48 cores, and places no buffer before a core's pins, so the
-# copies of each group are kept apart.
-set copies [dict create]
-set groups [llength [get_cells group_stb_q*]]
-set word_bits [expr {[llength [get_cells group_bcast_q*]] / $groups}]
-foreach cell [get_cells group_*_q*] {
-  if {[regexp {^group_(stb|enable|bcast)_q\[([0-9]+)\]} [get_full_name $cell] -> kind index]} {
-    if {$kind eq "bcast"} {
-      set index [expr {$index / $word_bits}]
-    }
-    dict lappend copies $index $cell
-  }
-}
-dict for {group cells} $copies {
-  set_dont_touch $cells
-}
+# Broadcast and reset hops
+# The hop registers climb the column one group of cores at a time, and each
+# group pads its feed where it is placed. A group's first pad register holds
+# the same value as the next hop register up, and the reset releases of all
+# groups are equal, so synthesis would join them into registers far from the
+# cores they feed. Every hop and pad register is kept apart.
+set_dont_touch [get_cells {hop_feed* hop_release*}]
+set_dont_touch [get_cells -hierarchical {*u_feed_pad* *u_release_pad* *u_foot_release* *u_sum_pad*}]

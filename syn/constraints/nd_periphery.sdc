@@ -37,3 +37,12 @@ set_max_capacitance 8 [current_design]
 # timed. The deserializer lock passes through a two-flop synchronizer.
 set_false_path -from [get_ports rst_ni]
 set_false_path -from [get_ports cmd_lock_i]
+
+# Floorplan hops
+# The broadcast, enable and reset registers along the periphery, and the sum
+# tree, are placed at their own column positions. Many of them hold equal
+# values (a column foot register equals the next chain register, and every
+# reset release is the same), so synthesis would join them into registers
+# that span the chip. They are kept apart.
+set_dont_touch [get_cells -hierarchical {*u_bcast_fanout* *gen_column_release* *gen_column_feed* *u_sum_tree* *u_sum_stamp* *u_unit_release* *u_lane_release*}]
+set_dont_touch [get_cells {launch_stb_q* launch_enable_q*}]
