@@ -85,21 +85,26 @@ foreach gate [get_cells -hierarchical * -filter "ref_name =~ ICG*"] {
 close $channel
 
 # Broadcast exception
-# Every region register that the broadcast reaches is listed with its
-# required time, and the one-cycle paths into the region state beside it.
+# Every region register that the core's word copy reaches is listed with its
+# required time, then the start points of the paths into the region state and
+# the worst one-cycle paths beside them.
 if {[setting TIMING_CHECKS] == 1} {
   set region_state [get_cells -hierarchical *u_region*]
+  set word_copy [get_cells {word_q* enable_q*}]
   set channel [open $out/multicycle.rpt w]
   puts $channel "region registers: [llength $region_state]"
+  puts $channel "word copy registers: [llength $word_copy]"
   close $channel
-  report_checks -path_delay max -scenes WC -from [get_ports bcast_i*] -to $region_state \
+  report_checks -path_delay max -scenes WC -from $word_copy -to $region_state \
     -group_path_count 100000 -format end -digits 1 >> $out/multicycle.rpt
-  report_checks -path_delay max -scenes WC -from [get_ports bcast_i*] -to $region_state \
+  report_checks -path_delay max -scenes WC -from $word_copy -to $region_state \
     -group_path_count 1 -digits 1 > $out/multicycle_worst.rpt
   report_checks -path_delay max -scenes WC -to $region_state -group_path_count 1 \
     -digits 1 >> $out/multicycle_worst.rpt
   report_checks -path_delay max -scenes WC -from [get_ports bcast_i*] \
     -group_path_count 5 -format end -digits 1 > $out/broadcast_other.rpt
+  report_checks -path_delay max -scenes WC -from $word_copy -group_path_count 5 \
+    -format end -digits 1 >> $out/broadcast_other.rpt
   report_checks -path_delay max -scenes WC -from [get_cells -hierarchical *pending_q*] \
     -to $region_state -group_path_count 5 -format end -digits 1 > $out/one_cycle_into_regions.rpt
 }
