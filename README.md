@@ -64,6 +64,13 @@ its line names another target.
   full is dropped and counted in `READBACK_DROPPED`.
 - Triplicated global registers with voting and refresh, per-core hit
   counters, 20 monitor counters.
+- Every control path that spans the chip is a register pipeline with hops of
+  at most about 2 mm and the same depth to every core. The crossing strobe,
+  broadcast word and column enables reach each core 15 cycles after the
+  trigger unit, each core keeps its own copy of the word, loaded once per
+  crossing, and the reset release reaches every core and periphery unit 14
+  cycles after the synchronizer. The crossing sums, dropped-read flag and
+  hit-OR come back through equal-depth trees (section "Floorplan").
 - The payload buffer (1,024 x 67 bits) is built from sixteen 128 x 64
   register file macros of the PDK behind `nd_ram_1r1w`. Arrays over 4,096
   bits map to macros through the RAM wrappers, smaller ones stay in flops.
@@ -117,6 +124,27 @@ Verification beyond the unit tests:
 
 The specification is [doc/interface.rst](doc/interface.rst), and the review
 of the plan is [doc/design_review.rst](doc/design_review.rst).
+
+## Floorplan
+
+The matrix is 20.0 mm wide (50 core columns of 400 um) and 19.2 mm tall (48
+cores of 400 um). The periphery is a strip under it as wide as the chip, with
+the trigger unit and the registers in the middle and the foot of each column
+at its own position. No single-cycle path runs more than about 2 mm, that is
+five columns along the periphery (`HopColumns`) or five cores up a column
+(`HopCores`). Every link is padded to its full-size depth, so reduced matrices
+keep the chip's timing.
+
+| Link | Where the registers are | Depth |
+| --- | --- | --- |
+| crossing strobe, broadcast word, column enables | trigger unit, then `nd_floor_fanout` in `nd_periphery` (a chain to each side, a register at every column foot), then one hop per group of five cores in `nd_column` | 1 + 5 + 9, then the core's own copy |
+| reset release | `nd_reset_sync`, then the same hops as the broadcast, and 14 local registers for the periphery units | 2 + 14 |
+| crossing sums, dropped-read flag, hit-OR | one stage per group of five cores in `nd_column` (padded to 10), then `nd_floor_sum` in `nd_periphery` | 1 + 10 + 6 |
+
+The core's word copy is the only start point of the twelve-cycle multicycle
+into its region registers (`syn/constraints/nd_core.sdc`). The hop and pad
+registers hold equal values in many places, so the constraints keep synthesis
+from joining them.
 
 ## Building and testing
 
@@ -234,11 +262,17 @@ builder's timeout fixes. Rerun alone after them, the core block gave 37,603
 cells, 5,098 um2, +392.2 ps by the timer and +8.1 ps by the estimate, and the
 periphery (with the builder fixes, before the readback drop count) 59,681
 cells, 12,766 um2, +12.9 ps and -16 ps. The matrix, the top and the chip row
-were not rerun.
+were not rerun. With the pipelined broadcast and the core's own word copy,
+the core block alone gave 36,641 cells, 5,048 um2, +449.4 ps by the timer,
++28.3 ps by the estimate and -58.6 ps of hold at BC. The column, matrix,
+periphery and top were not synthesized again after that change.
 
-The twelve-cycle broadcast exception reaches all 4,720 region registers of
-the core and nothing else, and the paths from the slot advances into the
-region state keep one cycle. The core's two clock gates are enabled by the
+The twelve-cycle broadcast exception starts only at the core's 79 word-copy
+registers (78 bits of the word and the column enable), which load once per
+crossing, and reaches all 4,720 region registers of the core and nothing
+else (`multicycle.rpt` of the core's timing). The arriving word, the slot
+advances and the pixel inputs reach the region state and the analog pulse
+registers in one cycle. The core's two clock gates are enabled by the
 crossing strobe and by the core's pending work and chain state.
 
 | Figure | Value | Measured by |
