@@ -10,10 +10,11 @@
 module nd_column
   import nd_pkg::*;
 #(
-    parameter  int unsigned CORE_ROWS  = 48,
+    parameter int unsigned CORE_ROWS = 48,
     localparam int unsigned CorePixels = CoreSize * CoreSize,
     localparam int unsigned CountWidth = $clog2(CorePixels + 1),
-    localparam int unsigned SumWidth   = $clog2(CORE_ROWS * CorePixels + 1)
+    localparam int unsigned SumWidth = $clog2(CORE_ROWS * CorePixels + 1),
+    localparam int unsigned DropSumWidth = $clog2(CORE_ROWS * CoreDropMax + 1)
 ) (
     input  logic                                                             clk_i,
     input  logic                                                             rst_ni,
@@ -35,12 +36,12 @@ module nd_column
     output logic                                                             sum_hitor_o,
     output logic           [    SumWidth-1:0]                                sum_stored_o,
     output logic           [    SumWidth-1:0]                                sum_lost_o,
+    output logic           [DropSumWidth-1:0]                                sum_hits_dropped_o,
     output logic                                                             sum_dropped_o
 );
 
   localparam int unsigned GroupCores = 6;
   localparam int unsigned Groups = (CORE_ROWS + GroupCores - 1) / GroupCores;
-  localparam int unsigned EocDepth = 32;
   localparam int unsigned CreditWidth = $clog2(EocDepth + 1);
   localparam logic [CreditWidth-1:0] FullCredits = CreditWidth'(EocDepth);
 
@@ -76,6 +77,7 @@ module nd_column
   logic [CORE_ROWS-1:0] core_hitor;
   logic [CORE_ROWS-1:0][CountWidth-1:0] core_stored;
   logic [CORE_ROWS-1:0][CountWidth-1:0] core_lost;
+  logic [CORE_ROWS-1:0][CoreDropCountWidth-1:0] core_hits_dropped;
   logic [CORE_ROWS-1:0] core_drop;
 
   assign chain_valid[0] = 1'b0;
@@ -105,6 +107,7 @@ module nd_column
         .hitor_o        (core_hitor[row]),
         .stored_o       (core_stored[row]),
         .lost_o         (core_lost[row]),
+        .dropped_o      (core_hits_dropped[row]),
         .read_dropped_o (core_drop[row])
     );
   end
@@ -186,6 +189,7 @@ module nd_column
   logic [Groups-1:0] stage_hitor_q;
   logic [Groups-1:0][SumWidth-1:0] stage_stored_q;
   logic [Groups-1:0][SumWidth-1:0] stage_lost_q;
+  logic [Groups-1:0][DropSumWidth-1:0] stage_hits_dropped_q;
   logic [Groups-1:0] stage_drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -210,10 +214,12 @@ module nd_column
     logic hitor_in;
     logic [SumWidth-1:0] stored_in;
     logic [SumWidth-1:0] lost_in;
+    logic [DropSumWidth-1:0] hits_dropped_in;
     logic drop_in;
     logic hitor_group;
     logic [SumWidth-1:0] stored_group;
     logic [SumWidth-1:0] lost_group;
+    logic [DropSumWidth-1:0] hits_dropped_group;
     logic drop_group;
 
     if (group == 0) begin : gen_first
@@ -222,6 +228,7 @@ module nd_column
       assign hitor_in = 1'b0;
       assign stored_in = '0;
       assign lost_in = '0;
+      assign hits_dropped_in = '0;
       assign drop_in = 1'b0;
     end else begin : gen_next
       assign enable = stage_valid_q[group-1];
@@ -229,38 +236,43 @@ module nd_column
       assign hitor_in = stage_hitor_q[group-1];
       assign stored_in = stage_stored_q[group-1];
       assign lost_in = stage_lost_q[group-1];
+      assign hits_dropped_in = stage_hits_dropped_q[group-1];
       assign drop_in = stage_drop_q[group-1];
     end
 
     always_comb begin
-      hitor_group  = hitor_in;
+      hitor_group = hitor_in;
       stored_group = stored_in;
-      lost_group   = lost_in;
-      drop_group   = drop_in;
+      lost_group = lost_in;
+      hits_dropped_group = hits_dropped_in;
+      drop_group = drop_in;
       for (int unsigned row = FirstRow; row <= LastRow; row++) begin
         hitor_group |= core_hitor[row];
         stored_group += SumWidth'(core_stored[row]);
         lost_group += SumWidth'(core_lost[row]);
+        hits_dropped_group += DropSumWidth'(core_hits_dropped[row]);
         drop_group |= core_drop[row];
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        stage_valid_q[group]  <= 1'b0;
-        stage_stamp_q[group]  <= '0;
-        stage_hitor_q[group]  <= 1'b0;
+        stage_valid_q[group] <= 1'b0;
+        stage_stamp_q[group] <= '0;
+        stage_hitor_q[group] <= 1'b0;
         stage_stored_q[group] <= '0;
-        stage_lost_q[group]   <= '0;
-        stage_drop_q[group]   <= 1'b0;
+        stage_lost_q[group] <= '0;
+        stage_hits_dropped_q[group] <= '0;
+        stage_drop_q[group] <= 1'b0;
       end else begin
         stage_valid_q[group] <= enable;
         if (enable) begin
-          stage_stamp_q[group]  <= stamp_in;
-          stage_hitor_q[group]  <= hitor_group;
+          stage_stamp_q[group] <= stamp_in;
+          stage_hitor_q[group] <= hitor_group;
           stage_stored_q[group] <= stored_group;
-          stage_lost_q[group]   <= lost_group;
-          stage_drop_q[group]   <= drop_group;
+          stage_lost_q[group] <= lost_group;
+          stage_hits_dropped_q[group] <= hits_dropped_group;
+          stage_drop_q[group] <= drop_group;
         end
       end
     end
@@ -271,6 +283,7 @@ module nd_column
   assign sum_hitor_o   = stage_hitor_q[Groups-1];
   assign sum_stored_o  = stage_stored_q[Groups-1];
   assign sum_lost_o    = stage_lost_q[Groups-1];
+  assign sum_hits_dropped_o = stage_hits_dropped_q[Groups-1];
   assign sum_dropped_o = stage_drop_q[Groups-1];
 
   // Assertions

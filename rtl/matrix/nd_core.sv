@@ -9,27 +9,28 @@
 module nd_core
   import nd_pkg::*;
 (
-    input  logic                                                  clk_i,
-    input  logic                                                  rst_ni,
-    input  logic                                                  crossing_stb_i,
-    input  nd_bcast_t                                             bcast_i,
-    input  logic           [     CoreRowWidth-1:0]                core_row_i,
-    input  logic           [     CoreColWidth-1:0]                core_col_i,
-    input  logic                                                  is_top_i,
-    input  logic                                                  column_enable_i,
-    input  logic           [CoreSize*CoreSize-1:0]                disc_i,
-    output logic           [CoreSize*CoreSize-1:0][TrimWidth-1:0] trim_o,
-    output logic           [CoreSize*CoreSize-1:0]                inject_o,
-    input  logic                                                  in_valid_i,
-    output logic                                                  in_ready_o,
-    input  nd_chain_item_t                                        in_item_i,
-    output logic                                                  out_valid_o,
-    input  logic                                                  out_ready_i,
-    output nd_chain_item_t                                        out_item_o,
-    output logic                                                  hitor_o,
-    output logic           [CoreHitCountWidth-1:0]                stored_o,
-    output logic           [CoreHitCountWidth-1:0]                lost_o,
-    output logic                                                  read_dropped_o
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  logic                                                   crossing_stb_i,
+    input  nd_bcast_t                                              bcast_i,
+    input  logic           [      CoreRowWidth-1:0]                core_row_i,
+    input  logic           [      CoreColWidth-1:0]                core_col_i,
+    input  logic                                                   is_top_i,
+    input  logic                                                   column_enable_i,
+    input  logic           [ CoreSize*CoreSize-1:0]                disc_i,
+    output logic           [ CoreSize*CoreSize-1:0][TrimWidth-1:0] trim_o,
+    output logic           [ CoreSize*CoreSize-1:0]                inject_o,
+    input  logic                                                   in_valid_i,
+    output logic                                                   in_ready_o,
+    input  nd_chain_item_t                                         in_item_i,
+    output logic                                                   out_valid_o,
+    input  logic                                                   out_ready_i,
+    output nd_chain_item_t                                         out_item_o,
+    output logic                                                   hitor_o,
+    output logic           [ CoreHitCountWidth-1:0]                stored_o,
+    output logic           [ CoreHitCountWidth-1:0]                lost_o,
+    output logic           [CoreDropCountWidth-1:0]                dropped_o,
+    output logic                                                   read_dropped_o
 );
 
   localparam int unsigned RegionCols = CoreSize / RegionSize;
@@ -153,6 +154,7 @@ module nd_core
   logic [CoreRegions-1:0][RegionSlots-1:0][TagCountWidth-1:0] region_advance;
   logic [CoreRegions-1:0][RegionCountWidth-1:0] region_stored;
   logic [CoreRegions-1:0][RegionCountWidth-1:0] region_lost;
+  logic [CoreRegions-1:0][RegionDropCountWidth-1:0] region_dropped;
   logic [CoreRegions-1:0] region_hitor;
   logic drop_matched;
 
@@ -208,6 +210,7 @@ module nd_core
         .drop_matched_i(drop_matched),
         .stored_o      (region_stored[region]),
         .lost_o        (region_lost[region]),
+        .dropped_o     (region_dropped[region]),
         .hitor_o       (region_hitor[region])
     );
   end
@@ -215,36 +218,46 @@ module nd_core
   // Per-crossing sums
   logic [CrossingCountWidth-1:0] stored_sum;
   logic [CrossingCountWidth-1:0] lost_sum;
+  logic [CoreDropCountWidth-1:0] dropped_sum;
+  logic [ CoreHeldHitsWidth-1:0] queue_dropped;
+  logic [ CoreHeldHitsWidth-1:0] queue_dropped_q;
 
   always_comb begin
     stored_sum = '0;
-    lost_sum   = '0;
+    lost_sum = '0;
+    dropped_sum = CoreDropCountWidth'(queue_dropped_q);
     for (int region = 0; region < CoreRegions; region++) begin
       stored_sum = stored_sum + CrossingCountWidth'(region_stored[region]);
-      lost_sum   = lost_sum + CrossingCountWidth'(region_lost[region]);
+      lost_sum = lost_sum + CrossingCountWidth'(region_lost[region]);
+      dropped_sum = dropped_sum + CoreDropCountWidth'(region_dropped[region]);
     end
   end
 
-  assign stored_o = stored_sum;
-  assign lost_o   = lost_sum;
-  assign hitor_o  = |region_hitor;
+  assign stored_o  = stored_sum;
+  assign lost_o    = lost_sum;
+  assign dropped_o = dropped_sum;
+  assign hitor_o   = |region_hitor;
 
   // Hit counters
   // The sums of the last edge are added at the next one. A read takes the
   // counter with those sums included, so it covers every crossing before its own.
   logic [CounterWidth-1:0] stored_count_d, stored_count_q;
   logic [CounterWidth-1:0] lost_count_d, lost_count_q;
+  logic [CounterWidth-1:0] dropped_count_d, dropped_count_q;
 
-  assign stored_count_d = stored_count_q + CounterWidth'(stored_sum);
-  assign lost_count_d   = lost_count_q + CounterWidth'(lost_sum);
+  assign stored_count_d  = stored_count_q + CounterWidth'(stored_sum);
+  assign lost_count_d    = lost_count_q + CounterWidth'(lost_sum);
+  assign dropped_count_d = dropped_count_q + CounterWidth'(dropped_sum);
 
   always_ff @(posedge clk_bx or negedge rst_ni) begin
     if (!rst_ni) begin
-      stored_count_q <= '0;
-      lost_count_q   <= '0;
+      stored_count_q  <= '0;
+      lost_count_q    <= '0;
+      dropped_count_q <= '0;
     end else begin
-      stored_count_q <= stored_count_d;
-      lost_count_q   <= lost_count_d;
+      stored_count_q  <= stored_count_d;
+      lost_count_q    <= lost_count_d;
+      dropped_count_q <= dropped_count_d;
     end
   end
 
@@ -257,13 +270,30 @@ module nd_core
   logic [RegDataWidth-1:0] pixel_data;
   logic [RegDataWidth-1:0] count_data;
   nd_readback_kind_e count_kind;
+  nd_count_select_e count_select;
 
   assign read_region = {op_row_in_core[2:1], bcast_i.op.pair};
   assign read_row_in_region = op_row_in_core[0];
   assign read_cfg = region_cfg[read_region];
   assign pixel_data = read_row_in_region ? {read_cfg[3], read_cfg[2]} : {read_cfg[1], read_cfg[0]};
-  assign count_kind = bcast_i.op.data[0] ? ReadbackLost : ReadbackStored;
-  assign count_data = bcast_i.op.data[0] ? lost_count_d : stored_count_d;
+  assign count_select = nd_count_select_e'(bcast_i.op.data[CountSelectWidth-1:0]);
+
+  always_comb begin
+    case (count_select)
+      CountStored: begin
+        count_kind = ReadbackStored;
+        count_data = stored_count_d;
+      end
+      CountLost: begin
+        count_kind = ReadbackLost;
+        count_data = lost_count_d;
+      end
+      default: begin
+        count_kind = ReadbackDropped;
+        count_data = dropped_count_d;
+      end
+    endcase
+  end
   assign readback_valid = crossing_stb_i && (pixel_read || count_read);
 
   always_comb begin
@@ -304,8 +334,22 @@ module nd_core
       .out_ready_i     (out_ready_i),
       .out_item_o      (out_item_o),
       .read_dropped_o  (read_dropped),
+      .dropped_o       (queue_dropped),
       .busy_o          (core_busy)
   );
+
+  // Records dropped by a flush, taken at the crossing edge like the region counts
+  logic drop_edge_q;
+
+  always_ff @(posedge clk_bx or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_dropped_q <= '0;
+      drop_edge_q <= 1'b0;
+    end else begin
+      queue_dropped_q <= queue_dropped;
+      drop_edge_q <= drop_matched;
+    end
+  end
 
   // Dropped read flag
   // A read reaches the chain only in the cycle of the crossing strobe, so the
@@ -329,6 +373,9 @@ module nd_core
   `ND_ASSERT_KNOWN(inputs_known_a, {crossing_stb_i, column_enable_i, is_top_i, in_valid_i,
                                     out_ready_i}, clk_i, rst_ni)
   `ND_ASSERT(drop_only_at_strobe_a, read_dropped |-> crossing_stb_i, clk_i, rst_ni)
+  `ND_ASSERT(hits_dropped_by_flush_only_a, (dropped_sum != '0) |-> drop_edge_q, clk_i, rst_ni)
+  `ND_ASSERT(hits_dropped_in_range_a, dropped_sum <= CoreDropCountWidth'(CoreDropMax), clk_i,
+             rst_ni)
   `ND_COVER(core_clock_idle_c, !core_enable, clk_i, rst_ni)
 
 endmodule

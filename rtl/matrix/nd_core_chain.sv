@@ -32,7 +32,7 @@ module nd_core_chain
     output logic                          busy_o
 );
 
-  localparam int unsigned StageDepth = 2;
+  localparam int unsigned StageDepth = ChainStageDepth;
   localparam int unsigned StageCountWidth = $clog2(StageDepth + 1);
   localparam int unsigned ItemWidth = $bits(nd_chain_item_t);
   localparam int unsigned ReadbackCountWidth = $clog2(ReadbackStoreDepth + 1);

@@ -4,41 +4,44 @@
 // first, one per cycle into the queue, then write the end-of-tag entry. Tags
 // taken from a slot are held as pending updates until the next crossing edge,
 // and the match sees each slot through them, so a slot can be gathered for
-// consecutive tags within one crossing and never twice for one tag.
+// consecutive tags within one crossing and never twice for one tag. We keep a
+// running count of the pixel hits held in the queue and the chain stage, so a
+// flush knows how many it drops without looking at the entries.
 
 `include "nd_assert.svh"
 
 module nd_core_ctrl
   import nd_pkg::*;
 (
-    input  logic                                                                  clk_bx_i,
-    input  logic                                                                  clk_core_i,
-    input  logic                                                                  rst_ni,
-    input  logic                                                                  crossing_stb_i,
-    input  logic                                                                  column_enable_i,
-    input  logic                                                                  is_top_i,
-    input  logic           [CoreRowWidth-1:0]                                     core_row_i,
-    input  nd_bcast_t                                                             bcast_i,
-    input  logic                                                                  resync_i,
-    input  nd_slot_view_t  [ CoreRegions-1:0][RegionSlots-1:0]                    slot_i,
-    output logic           [ CoreRegions-1:0][RegionSlots-1:0][TagCountWidth-1:0] slot_advance_o,
-    input  logic                                                                  readback_valid_i,
-    input  nd_chain_item_t                                                        readback_item_i,
-    input  logic                                                                  in_valid_i,
-    output logic                                                                  in_ready_o,
-    input  nd_chain_item_t                                                        in_item_i,
-    output logic                                                                  out_valid_o,
-    input  logic                                                                  out_ready_i,
-    output nd_chain_item_t                                                        out_item_o,
-    output logic                                                                  read_dropped_o,
-    output logic                                                                  busy_o
+    input logic clk_bx_i,
+    input logic clk_core_i,
+    input logic rst_ni,
+    input logic crossing_stb_i,
+    input logic column_enable_i,
+    input logic is_top_i,
+    input logic [CoreRowWidth-1:0] core_row_i,
+    input nd_bcast_t bcast_i,
+    input logic resync_i,
+    input nd_slot_view_t [CoreRegions-1:0][RegionSlots-1:0] slot_i,
+    output logic [CoreRegions-1:0][RegionSlots-1:0][TagCountWidth-1:0] slot_advance_o,
+    input logic readback_valid_i,
+    input nd_chain_item_t readback_item_i,
+    input logic in_valid_i,
+    output logic in_ready_o,
+    input nd_chain_item_t in_item_i,
+    output logic out_valid_o,
+    input logic out_ready_i,
+    output nd_chain_item_t out_item_o,
+    output logic read_dropped_o,
+    output logic [CoreHeldHitsWidth-1:0] dropped_o,
+    output logic busy_o
 );
 
   localparam int unsigned CoreSlots = CoreRegions * RegionSlots;
   localparam int unsigned ScanWidth = $clog2(CoreSlots);
   localparam int unsigned GroupCount = CoreRegions;
   localparam int unsigned TotalWidth = TagWidth + 1;
-  localparam int unsigned QueueDepth = 16;
+  localparam int unsigned QueueDepth = CoreQueueDepth;
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam logic [TotalWidth-1:0] AllTagsClosed = TotalWidth'(NumTags);
 
@@ -242,13 +245,17 @@ module nd_core_ctrl
   assign queue_push = (select_q || end_of_tag_q) && !flush;
 
   // Pending updates, handed to the regions at the crossing edge
+  // A disable keeps the updates of the records already queued until the next
+  // edge, where the regions drop the slots. A slot gathered for its last tag
+  // then frees without a count, as it would at a resync, because its record
+  // is counted in the queue.
   always_comb begin
     pending_d = crossing_stb_i ? '0 : pending_q;
-    if (select_q) begin
+    if (select_q && !flush) begin
       pending_d[selected_region][selected_slot] =
           (crossing_stb_i ? '0 : pending_q[selected_region][selected_slot]) + 1'b1;
     end
-    if (flush) begin
+    if (resync_now) begin
       pending_d = '0;
     end
   end
@@ -336,9 +343,60 @@ module nd_core_ctrl
       .busy_o          (chain_busy)
   );
 
+  // Hits held
+  // Records move from the queue to the chain stage inside the core, so only
+  // pushes into the queue, records from the core above and records to the core
+  // below change the count. A flush drops what would be held after the cycle,
+  // which includes a record taken from above in that cycle, because the core
+  // above has let it go.
+  logic [CoreHeldHitsWidth-1:0] held_d, held_q;
+  logic [CoreHeldHitsWidth-1:0] held_next;
+  logic [CoreHeldHitsWidth-1:0] held_in;
+  logic [CoreHeldHitsWidth-1:0] held_out;
+  logic [CoreHeldHitsWidth-1:0] drop_now;
+  logic [CoreHeldHitsWidth-1:0] drop_total;
+  logic [CoreHeldHitsWidth-1:0] drop_pending_d, drop_pending_q;
+  logic taken_from_above;
+  logic given_below;
+
+  assign taken_from_above = in_valid_i && in_ready_o && (in_item_i.kind == ItemRecord);
+  assign given_below = out_valid_o && out_ready_i && (out_item_o.kind == ItemRecord);
+
+  always_comb begin
+    held_in = '0;
+    if (queue_push && (queue_entry.kind == ItemRecord)) begin
+      held_in = CoreHeldHitsWidth'(nd_record_hits(queue_entry.tot));
+    end
+    if (taken_from_above) begin
+      held_in = held_in + CoreHeldHitsWidth'(nd_record_hits(in_item_i.tot));
+    end
+    held_out = given_below ? CoreHeldHitsWidth'(nd_record_hits(out_item_o.tot)) : '0;
+  end
+
+  assign held_next = held_q + held_in - held_out;
+  assign held_d = flush ? '0 : held_next;
+  assign drop_now = flush ? held_next : '0;
+
+  // A disable flushes between crossing edges, so its count waits here for
+  // the next edge, where the crossing clock takes it
+  assign drop_total = drop_pending_q + drop_now;
+  assign drop_pending_d = crossing_stb_i ? '0 : drop_total;
+  assign dropped_o = drop_total;
+
+  always_ff @(posedge clk_core_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      drop_pending_q <= '0;
+    end else begin
+      held_q <= held_d;
+      drop_pending_q <= drop_pending_d;
+    end
+  end
+
   // Work for the core clock, all from registers
   assign busy_o = (outstanding != '0) || (gather_state_q != GatherIdle) || select_q
-      || end_of_tag_q || queue_valid || (pending_q != '0) || chain_busy;
+      || end_of_tag_q || queue_valid || (pending_q != '0) || chain_busy
+      || (drop_pending_q != '0);
 
   // Assertions
   logic unused_bcast;
@@ -383,7 +441,16 @@ module nd_core_ctrl
       clk_core_i, rst_ni)
   `ND_ASSERT_KNOWN(control_known_a, {crossing_stb_i, column_enable_i, resync_i, in_valid_i,
                                      out_ready_i, readback_valid_i}, clk_core_i, rst_ni)
+  `ND_ASSERT(held_in_range_a, held_q <= CoreHeldHitsWidth'(CoreHeldHitsMax), clk_core_i, rst_ni)
+  `ND_ASSERT(held_empty_a, (!queue_valid && !out_valid_o) |-> (held_q == '0), clk_core_i, rst_ni)
+  `ND_ASSERT(held_never_below_zero_a, held_out <= held_q + held_in, clk_core_i, rst_ni)
+  `ND_ASSERT(one_drop_per_crossing_a, (drop_now != '0) |-> (drop_pending_q == '0), clk_core_i,
+             rst_ni)
+  `ND_ASSERT(drop_only_at_flush_a, (drop_now != '0) |-> flush, clk_core_i, rst_ni)
   `ND_COVER(queue_full_c, !queue_in_ready, clk_core_i, rst_ni)
+  `ND_COVER(drop_held_c, drop_now != '0, clk_core_i, rst_ni)
+  `ND_COVER(drop_waits_for_edge_c, (drop_now != '0) && !crossing_stb_i, clk_core_i, rst_ni)
+  `ND_COVER(drop_takes_from_above_c, flush && taken_from_above, clk_core_i, rst_ni)
   `ND_COVER(gather_at_edge_c, select_q && crossing_stb_i, clk_core_i, rst_ni)
   `ND_COVER(tags_beyond_queue_c, outstanding > TotalWidth'(QueueDepth), clk_core_i, rst_ni)
 

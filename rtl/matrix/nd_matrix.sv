@@ -14,7 +14,8 @@ module nd_matrix
     parameter int unsigned ROWS = MatrixRows,
     parameter int unsigned COLS = MatrixCols,
     localparam int unsigned NC = COLS / CoreSize,
-    localparam int unsigned HitsWidth = HitSumWidth
+    localparam int unsigned HitsWidth = HitSumWidth,
+    localparam int unsigned DropsWidth = HitDropSumWidth
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -37,6 +38,7 @@ module nd_matrix
     output logic                                     hits_valid_o,
     output logic           [          HitsWidth-1:0] hits_stored_o,
     output logic           [          HitsWidth-1:0] hits_lost_o,
+    output logic           [         DropsWidth-1:0] hits_dropped_o,
     output logic                                     read_dropped_o
 );
 
@@ -46,6 +48,8 @@ module nd_matrix
   localparam int unsigned SumGroupColumns = 8;
   localparam int unsigned SumGroups = (NC + SumGroupColumns - 1) / SumGroupColumns;
   localparam int unsigned GroupSumWidth = $clog2(SumGroupColumns * CoreRows * CorePixels + 1);
+  localparam int unsigned ColumnDropWidth = $clog2(CoreRows * CoreDropMax + 1);
+  localparam int unsigned GroupDropWidth = $clog2(SumGroupColumns * CoreRows * CoreDropMax + 1);
   localparam int unsigned ReadbackGroupColumns = 8;
   localparam int unsigned ReadbackGroups = (NC + ReadbackGroupColumns - 1) / ReadbackGroupColumns;
   localparam int unsigned ItemWidth = $bits(nd_chain_item_t);
@@ -82,6 +86,7 @@ module nd_matrix
   logic [NC-1:0] sum_hitor;
   logic [NC-1:0][ColumnSumWidth-1:0] sum_stored;
   logic [NC-1:0][ColumnSumWidth-1:0] sum_lost;
+  logic [NC-1:0][ColumnDropWidth-1:0] sum_hits_dropped;
   logic [NC-1:0] sum_dropped;
 
   for (genvar column = 0; column < NC; column++) begin : gen_column
@@ -104,27 +109,28 @@ module nd_matrix
     nd_column #(
         .CORE_ROWS(CoreRows)
     ) u_column (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .crossing_stb_i  (column_stb_q),
-        .bcast_i         (column_bcast_q),
-        .column_enable_i (column_enable_q),
-        .core_col_i      (CoreColWidth'(column)),
-        .disc_i          (column_disc[column]),
-        .trim_o          (column_trim[column]),
-        .inject_o        (column_inject[column]),
-        .eoc_valid_o     (eoc_valid_o[column]),
-        .eoc_item_o      (eoc_item_o[column]),
-        .eoc_pop_i       (eoc_pop_i[column]),
-        .readback_valid_o(column_readback_valid[column]),
-        .readback_item_o (column_readback_item[column]),
-        .readback_ready_i(column_readback_ready[column]),
-        .sum_valid_o     (sum_valid[column]),
-        .sum_stamp_o     (sum_stamp[column]),
-        .sum_hitor_o     (sum_hitor[column]),
-        .sum_stored_o    (sum_stored[column]),
-        .sum_lost_o      (sum_lost[column]),
-        .sum_dropped_o   (sum_dropped[column])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .crossing_stb_i    (column_stb_q),
+        .bcast_i           (column_bcast_q),
+        .column_enable_i   (column_enable_q),
+        .core_col_i        (CoreColWidth'(column)),
+        .disc_i            (column_disc[column]),
+        .trim_o            (column_trim[column]),
+        .inject_o          (column_inject[column]),
+        .eoc_valid_o       (eoc_valid_o[column]),
+        .eoc_item_o        (eoc_item_o[column]),
+        .eoc_pop_i         (eoc_pop_i[column]),
+        .readback_valid_o  (column_readback_valid[column]),
+        .readback_item_o   (column_readback_item[column]),
+        .readback_ready_i  (column_readback_ready[column]),
+        .sum_valid_o       (sum_valid[column]),
+        .sum_stamp_o       (sum_stamp[column]),
+        .sum_hitor_o       (sum_hitor[column]),
+        .sum_stored_o      (sum_stored[column]),
+        .sum_lost_o        (sum_lost[column]),
+        .sum_hits_dropped_o(sum_hits_dropped[column]),
+        .sum_dropped_o     (sum_dropped[column])
     );
   end
 
@@ -211,6 +217,7 @@ module nd_matrix
   logic [SumGroups-1:0] group_hitor_q;
   logic [SumGroups-1:0][GroupSumWidth-1:0] group_stored_q;
   logic [SumGroups-1:0][GroupSumWidth-1:0] group_lost_q;
+  logic [SumGroups-1:0][GroupDropWidth-1:0] group_hits_dropped_q;
   logic [SumGroups-1:0] group_drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,32 +240,37 @@ module nd_matrix
     logic hitor_d;
     logic [GroupSumWidth-1:0] stored_d;
     logic [GroupSumWidth-1:0] lost_d;
+    logic [GroupDropWidth-1:0] hits_dropped_d;
     logic drop_d;
 
     always_comb begin
-      hitor_d  = 1'b0;
+      hitor_d = 1'b0;
       stored_d = '0;
-      lost_d   = '0;
-      drop_d   = 1'b0;
+      lost_d = '0;
+      hits_dropped_d = '0;
+      drop_d = 1'b0;
       for (int unsigned column = FirstColumn; column <= LastColumn; column++) begin
         hitor_d |= sum_hitor[column];
         stored_d += GroupSumWidth'(sum_stored[column]);
         lost_d += GroupSumWidth'(sum_lost[column]);
+        hits_dropped_d += GroupDropWidth'(sum_hits_dropped[column]);
         drop_d |= sum_dropped[column];
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        group_hitor_q[group]  <= 1'b0;
+        group_hitor_q[group] <= 1'b0;
         group_stored_q[group] <= '0;
-        group_lost_q[group]   <= '0;
-        group_drop_q[group]   <= 1'b0;
+        group_lost_q[group] <= '0;
+        group_hits_dropped_q[group] <= '0;
+        group_drop_q[group] <= 1'b0;
       end else if (sum_valid[0]) begin
-        group_hitor_q[group]  <= hitor_d;
+        group_hitor_q[group] <= hitor_d;
         group_stored_q[group] <= stored_d;
-        group_lost_q[group]   <= lost_d;
-        group_drop_q[group]   <= drop_d;
+        group_lost_q[group] <= lost_d;
+        group_hits_dropped_q[group] <= hits_dropped_d;
+        group_drop_q[group] <= drop_d;
       end
     end
   end
@@ -269,38 +281,44 @@ module nd_matrix
   logic total_hitor_q;
   logic [HitsWidth-1:0] total_stored_q;
   logic [HitsWidth-1:0] total_lost_q;
+  logic [DropsWidth-1:0] total_hits_dropped_q;
   logic total_drop_q;
   logic total_hitor_d;
   logic [HitsWidth-1:0] total_stored_d;
   logic [HitsWidth-1:0] total_lost_d;
+  logic [DropsWidth-1:0] total_hits_dropped_d;
 
   always_comb begin
-    total_hitor_d  = 1'b0;
+    total_hitor_d = 1'b0;
     total_stored_d = '0;
-    total_lost_d   = '0;
+    total_lost_d = '0;
+    total_hits_dropped_d = '0;
     for (int unsigned group = 0; group < SumGroups; group++) begin
       total_hitor_d |= group_hitor_q[group];
       total_stored_d += HitsWidth'(group_stored_q[group]);
       total_lost_d += HitsWidth'(group_lost_q[group]);
+      total_hits_dropped_d += DropsWidth'(group_hits_dropped_q[group]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      total_valid_q  <= 1'b0;
-      total_stamp_q  <= '0;
-      total_hitor_q  <= 1'b0;
+      total_valid_q <= 1'b0;
+      total_stamp_q <= '0;
+      total_hitor_q <= 1'b0;
       total_stored_q <= '0;
-      total_lost_q   <= '0;
-      total_drop_q   <= 1'b0;
+      total_lost_q <= '0;
+      total_hits_dropped_q <= '0;
+      total_drop_q <= 1'b0;
     end else begin
       total_valid_q <= group_valid_q;
       if (group_valid_q) begin
-        total_stamp_q  <= group_stamp_q;
-        total_hitor_q  <= total_hitor_d;
+        total_stamp_q <= group_stamp_q;
+        total_hitor_q <= total_hitor_d;
         total_stored_q <= total_stored_d;
-        total_lost_q   <= total_lost_d;
-        total_drop_q   <= |group_drop_q;
+        total_lost_q <= total_lost_d;
+        total_hits_dropped_q <= total_hits_dropped_d;
+        total_drop_q <= |group_drop_q;
       end
     end
   end
@@ -311,6 +329,7 @@ module nd_matrix
   assign hits_valid_o = total_valid_q;
   assign hits_stored_o = total_stored_q;
   assign hits_lost_o = total_lost_q;
+  assign hits_dropped_o = total_hits_dropped_q;
   assign read_dropped_o = total_valid_q && total_drop_q;
 
   // Assertions

@@ -4,28 +4,30 @@
 // slot that is free once this edge's frees are applied. A slot stays waiting
 // until its stamp is decided, then either frees or holds its tag run until the
 // core has gathered it for every tag. ToT counts the crossings a pixel stays
-// high after its leading edge, saturating at 15.
+// high after its leading edge, saturating at 15. A drop of the matched slots
+// counts the pixel hits of every slot that still had tags to give.
 
 `include "nd_assert.svh"
 
 module nd_region_buffer
   import nd_pkg::*;
 (
-    input  logic                                                   clk_bx_i,
-    input  logic                                                   rst_ni,
-    input  nd_bcast_t                                              bcast_i,
-    input  logic                                                   enable_i,
-    input  logic             [RegionPixels-1:0]                    disc_i,
-    input  logic             [RegionPixels-1:0]                    force_i,
-    input  logic             [RegionPixels-1:0]                    cfg_write_i,
-    input  nd_pixel_config_t [  RegionSize-1:0]                    cfg_data_i,
-    output nd_pixel_config_t [RegionPixels-1:0]                    cfg_o,
-    output nd_slot_view_t    [ RegionSlots-1:0]                    slot_o,
-    input  logic             [ RegionSlots-1:0][TagCountWidth-1:0] slot_advance_i,
-    input  logic                                                   drop_matched_i,
-    output logic             [RegionHitCountWidth-1:0]                    stored_o,
-    output logic             [RegionHitCountWidth-1:0]                    lost_o,
-    output logic                                                   hitor_o
+    input  logic                                                           clk_bx_i,
+    input  logic                                                           rst_ni,
+    input  nd_bcast_t                                                      bcast_i,
+    input  logic                                                           enable_i,
+    input  logic             [        RegionPixels-1:0]                    disc_i,
+    input  logic             [        RegionPixels-1:0]                    force_i,
+    input  logic             [        RegionPixels-1:0]                    cfg_write_i,
+    input  nd_pixel_config_t [          RegionSize-1:0]                    cfg_data_i,
+    output nd_pixel_config_t [        RegionPixels-1:0]                    cfg_o,
+    output nd_slot_view_t    [         RegionSlots-1:0]                    slot_o,
+    input  logic             [         RegionSlots-1:0][TagCountWidth-1:0] slot_advance_i,
+    input  logic                                                           drop_matched_i,
+    output logic             [ RegionHitCountWidth-1:0]                    stored_o,
+    output logic             [ RegionHitCountWidth-1:0]                    lost_o,
+    output logic             [RegionDropCountWidth-1:0]                    dropped_o,
+    output logic                                                           hitor_o
 );
 
   localparam int unsigned PixelCountWidth = 3;
@@ -84,6 +86,7 @@ module nd_region_buffer
   logic           [RegionSlots-1:0][  StampWidth-1:0] label_freed;
   logic           [RegionSlots-1:0]                   free_after;
   logic           [RegionSlots-1:0]                   allocate;
+  logic           [RegionSlots-1:0]                   drop_slot;
 
   // Frees and decisions of this edge
   for (genvar slot = 0; slot < RegionSlots; slot++) begin : gen_update
@@ -126,6 +129,10 @@ module nd_region_buffer
     end
 
     assign free_after[slot] = (state_freed[slot] == SlotFree);
+
+    // A slot whose last tag was gathered frees at this edge anyway, so the
+    // drop does not count it
+    assign drop_slot[slot]  = drop_matched_i && (state_q[slot] == SlotMatched) && (advance < count);
   end
 
   // Lowest free slot
@@ -171,16 +178,27 @@ module nd_region_buffer
   end
 
   // Per-edge counts
-  logic [PixelCountWidth-1:0] leading_count;
-  logic                       stored;
-  logic [PixelCountWidth-1:0] stored_q;
-  logic [PixelCountWidth-1:0] lost_q;
-  logic                       hitor_q;
+  logic [     PixelCountWidth-1:0] leading_count;
+  logic                            stored;
+  logic [     PixelCountWidth-1:0] stored_q;
+  logic [     PixelCountWidth-1:0] lost_q;
+  logic                            hitor_q;
+  logic [RegionDropCountWidth-1:0] drop_count;
+  logic [RegionDropCountWidth-1:0] dropped_q;
 
   always_comb begin
     leading_count = '0;
     for (int pixel = 0; pixel < RegionPixels; pixel++) begin
       leading_count = leading_count + PixelCountWidth'(leading[pixel]);
+    end
+  end
+
+  always_comb begin
+    drop_count = '0;
+    for (int slot = 0; slot < RegionSlots; slot++) begin
+      if (drop_slot[slot]) begin
+        drop_count = drop_count + RegionDropCountWidth'(nd_record_hits(tot_q[slot]));
+      end
     end
   end
 
@@ -195,6 +213,7 @@ module nd_region_buffer
       counting_q <= '0;
       stored_q <= '0;
       lost_q <= '0;
+      dropped_q <= '0;
       hitor_q <= 1'b0;
     end else begin
       sample_q <= sample;
@@ -203,6 +222,7 @@ module nd_region_buffer
       counting_q <= counting_d;
       stored_q <= stored ? leading_count : '0;
       lost_q <= stored ? '0 : leading_count;
+      dropped_q <= drop_count;
       hitor_q <= enable_i && |(sample & hitor_enabled);
     end
   end
@@ -218,6 +238,7 @@ module nd_region_buffer
 
   assign stored_o = stored_q;
   assign lost_o = lost_q;
+  assign dropped_o = dropped_q;
   assign hitor_o = hitor_q;
 
   // Assertions
@@ -247,9 +268,18 @@ module nd_region_buffer
   `ND_ASSERT(lost_only_when_full_a, (any_leading && !stored) |-> (free_after == '0), clk_bx_i,
              rst_ni)
   `ND_ASSERT(pixel_counts_once_a, &counting_once, clk_bx_i, rst_ni)
+  `ND_ASSERT(drop_matched_only_a, (drop_slot & ~in_use) == '0, clk_bx_i, rst_ni)
+  `ND_ASSERT(drop_counted_when_dropping_a, (drop_count != '0) |-> drop_matched_i, clk_bx_i, rst_ni)
+  `ND_ASSERT(dropped_slot_holds_hits_a,
+             (drop_slot != '0) |-> (drop_count >= RegionDropCountWidth'($countones(drop_slot))),
+             clk_bx_i, rst_ni)
   `ND_ASSERT_KNOWN(inputs_known_a, {enable_i, disc_i, force_i, drop_matched_i, slot_advance_i},
                    clk_bx_i, rst_ni)
   `ND_COVER(region_full_loss_c, any_leading && !stored, clk_bx_i, rst_ni)
   `ND_COVER(free_and_reuse_c, |(allocate & in_use), clk_bx_i, rst_ni)
+  `ND_COVER(drop_counted_c, drop_count != '0, clk_bx_i, rst_ni)
+  `ND_COVER(drop_keeps_waiting_c, drop_matched_i && |(in_use & ~free_after), clk_bx_i, rst_ni)
+  `ND_COVER(drop_skips_gathered_c, drop_matched_i && |(in_use & advanced & ~drop_slot), clk_bx_i,
+            rst_ni)
 
 endmodule

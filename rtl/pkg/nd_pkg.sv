@@ -102,7 +102,7 @@ package nd_pkg;
   localparam int unsigned RegDataWidth = 16;
   localparam int unsigned ChipIdWidth = 3;
   localparam int unsigned ReadbackAddrWidth = 20;
-  localparam int unsigned NumMonitorCounters = 20;
+  localparam int unsigned NumMonitorCounters = 21;
   localparam int unsigned MonitorWidth = 32;
   localparam int unsigned ServiceRatioWidth = 8;
   localparam int unsigned BuildTimeoutWidth = 16;
@@ -188,7 +188,7 @@ package nd_pkg;
   // Operation fields by op:
   //   PixWrite  column (core column), row (pixel row), pair (pair in core, 0..3), all_rows, data
   //   PixRead   column, row, pair, data ignored
-  //   CountRead column, row[5:0] (core row), data[0] (0 stored, 1 lost)
+  //   CountRead column, row[5:0] (core row), data[1:0] as nd_count_select_e
   //   Inject    data {column mask, row mask}, digital, width
   //   Resync    column, data as nd_resync_data_t
   typedef struct packed {
@@ -201,6 +201,15 @@ package nd_pkg;
     logic [InjectWidthWidth-1:0] width;
     logic [RegDataWidth-1:0] data;
   } nd_bcast_op_t;
+
+  // Core counter of a count read
+  typedef enum logic [1:0] {
+    CountStored  = 2'd0,
+    CountLost    = 2'd1,
+    CountDropped = 2'd2
+  } nd_count_select_e;
+
+  localparam int unsigned CountSelectWidth = $bits(nd_count_select_e);
 
   // Resync data: the restart tag and the number of tags from it that have
   // closed, this word's close included (0 to 32)
@@ -244,9 +253,9 @@ package nd_pkg;
   } nd_item_kind_e;
 
   typedef enum logic [1:0] {
-    ReadbackPixel  = 2'd0,
+    ReadbackPixel = 2'd0,
     ReadbackStored = 2'd1,
-    ReadbackLost   = 2'd2,
+    ReadbackLost = 2'd2,
     ReadbackDropped = 2'd3
   } nd_readback_kind_e;
 
@@ -265,6 +274,39 @@ package nd_pkg;
 
   // Readbacks a core holds while its chain stage is busy
   localparam int unsigned ReadbackStoreDepth = 4;
+
+  // Items held in a column
+  localparam int unsigned CoreQueueDepth = 16;
+  localparam int unsigned ChainStageDepth = 2;
+  localparam int unsigned EocDepth = 32;
+
+  // Hits dropped by a resync
+  // A core drops its matched slots and the records in its queue and chain
+  // stage, and takes one more record from the core above in the same cycle.
+  // The end-of-column buffer drops its entries, the item on the link and the
+  // item leaving the bottom core.
+  localparam int unsigned RegionDropMax = RegionSlots * RegionPixels;
+  localparam int unsigned CoreHeldHitsMax = (CoreQueueDepth + ChainStageDepth + 1) * RegionPixels;
+  localparam int unsigned CoreDropMax = CoreRegions * RegionDropMax + CoreHeldHitsMax;
+  localparam int unsigned EocDropMax = (EocDepth + 2) * RegionPixels;
+  localparam int unsigned RegionDropCountWidth = $clog2(RegionDropMax + 1);
+  localparam int unsigned CoreHeldHitsWidth = $clog2(CoreHeldHitsMax + 1);
+  localparam int unsigned CoreDropCountWidth = $clog2(CoreDropMax + 1);
+  localparam int unsigned EocDropCountWidth = $clog2(EocDropMax + 1);
+  localparam int unsigned HitDropSumWidth = $clog2(
+      (MatrixRows / CoreSize) * (MatrixCols / CoreSize) * CoreDropMax + 1
+  );
+
+  // Pixel hits of a region record: its non-zero ToT values
+  function automatic logic [RegionHitCountWidth-1:0] nd_record_hits(
+      input logic [RegionPixels-1:0][TotWidth-1:0] tot);
+    logic [RegionHitCountWidth-1:0] hits;
+    hits = '0;
+    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+      hits = hits + RegionHitCountWidth'(tot[pixel] != '0);
+    end
+    return hits;
+  endfunction
 
   // Trigger table entry
   typedef struct packed {

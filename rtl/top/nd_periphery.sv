@@ -45,10 +45,12 @@ module nd_periphery
   input  logic                                          hits_valid_i,
   input  logic           [     HitSumWidth-1:0]             hits_stored_i,
   input  logic           [     HitSumWidth-1:0]             hits_lost_i,
+  input  logic           [ HitDropSumWidth-1:0]             hits_dropped_i,
   input  logic                                          read_dropped_i
 );
 
-  localparam int unsigned IncrementWidth = HitSumWidth;
+  localparam int unsigned IncrementWidth =
+      (HitDropSumWidth > HitSumWidth) ? HitDropSumWidth : HitSumWidth;
 
   // Command decoder
   logic symbol_stb;
@@ -360,7 +362,7 @@ module nd_periphery
     increments[MonTriggersAccepted] = IncrementWidth'(trig_accepted);
     increments[MonRejectedFull] = IncrementWidth'(rejected_full);
     increments[MonRejectedSettling] = IncrementWidth'(rejected_settling);
-    increments[MonHitsLost] = hits_valid_i ? hits_lost_i : '0;
+    increments[MonHitsLost] = hits_valid_i ? IncrementWidth'(hits_lost_i) : '0;
     increments[MonColumnTimeouts] = IncrementWidth'(column_timeout);
     increments[MonColumnResyncs] = IncrementWidth'(column_resync);
     increments[MonBuilderStalls] = IncrementWidth'(builder_stall);
@@ -373,9 +375,10 @@ module nd_periphery
     increments[MonSelfTriggers] = IncrementWidth'(self_triggers);
     increments[MonIgnoredTriggers] = IncrementWidth'(ignored_triggers);
     increments[MonLateDiscards] = IncrementWidth'(late_discard);
-    increments[MonHitsStored] = hits_valid_i ? hits_stored_i : '0;
+    increments[MonHitsStored] = hits_valid_i ? IncrementWidth'(hits_stored_i) : '0;
     increments[MonReadbackDropped] = IncrementWidth'(queue_dropped)
         + IncrementWidth'(read_dropped_i);
+    increments[MonHitsDropped] = hits_valid_i ? hits_dropped_i : '0;
   end
 
   nd_monitor #(

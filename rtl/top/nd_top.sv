@@ -58,6 +58,7 @@ module nd_top
   logic hits_valid;
   logic [HitSumWidth-1:0] hits_stored;
   logic [HitSumWidth-1:0] hits_lost;
+  logic [HitDropSumWidth-1:0] hits_dropped;
   logic read_dropped;
 
   nd_matrix #(
@@ -85,6 +86,7 @@ module nd_top
     .hits_valid_o     (hits_valid),
     .hits_stored_o    (hits_stored),
     .hits_lost_o      (hits_lost),
+    .hits_dropped_o   (hits_dropped),
     .read_dropped_o   (read_dropped)
   );
 
@@ -116,6 +118,7 @@ module nd_top
     .hits_valid_i     (hits_valid),
     .hits_stored_i    (hits_stored),
     .hits_lost_i      (hits_lost),
+    .hits_dropped_i   (hits_dropped),
     .read_dropped_i   (read_dropped)
   );
 
