@@ -4,6 +4,8 @@
 // inputs, and its own stage of the crossing sums, which run from the top group
 // to the bottom one cycle per group. Records and tokens pass from core to core
 // and then, one register later, into the end-of-column buffer against credits.
+// A resync flushes the buffer and the link, and we count the pixel hits of the
+// records they held, with the one leaving the bottom core in that cycle.
 
 `include "nd_assert.svh"
 
@@ -16,28 +18,29 @@ module nd_column
     localparam int unsigned SumWidth = $clog2(CORE_ROWS * CorePixels + 1),
     localparam int unsigned DropSumWidth = $clog2(CORE_ROWS * CoreDropMax + 1)
 ) (
-    input  logic                                                             clk_i,
-    input  logic                                                             rst_ni,
-    input  logic                                                             crossing_stb_i,
-    input  nd_bcast_t                                                        bcast_i,
-    input  logic                                                             column_enable_i,
-    input  logic           [CoreColWidth-1:0]                                core_col_i,
-    input  logic           [   CORE_ROWS-1:0][CorePixels-1:0]                disc_i,
-    output logic           [   CORE_ROWS-1:0][CorePixels-1:0][TrimWidth-1:0] trim_o,
-    output logic           [   CORE_ROWS-1:0][CorePixels-1:0]                inject_o,
-    output logic                                                             eoc_valid_o,
-    output nd_chain_item_t                                                   eoc_item_o,
-    input  logic                                                             eoc_pop_i,
-    output logic                                                             readback_valid_o,
-    output nd_chain_item_t                                                   readback_item_o,
-    input  logic                                                             readback_ready_i,
-    output logic                                                             sum_valid_o,
-    output logic           [  StampWidth-1:0]                                sum_stamp_o,
-    output logic                                                             sum_hitor_o,
-    output logic           [    SumWidth-1:0]                                sum_stored_o,
-    output logic           [    SumWidth-1:0]                                sum_lost_o,
-    output logic           [DropSumWidth-1:0]                                sum_hits_dropped_o,
-    output logic                                                             sum_dropped_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic crossing_stb_i,
+    input nd_bcast_t bcast_i,
+    input logic column_enable_i,
+    input logic [CoreColWidth-1:0] core_col_i,
+    input logic [CORE_ROWS-1:0][CorePixels-1:0] disc_i,
+    output logic [CORE_ROWS-1:0][CorePixels-1:0][TrimWidth-1:0] trim_o,
+    output logic [CORE_ROWS-1:0][CorePixels-1:0] inject_o,
+    output logic eoc_valid_o,
+    output nd_chain_item_t eoc_item_o,
+    input logic eoc_pop_i,
+    output logic readback_valid_o,
+    output nd_chain_item_t readback_item_o,
+    input logic readback_ready_i,
+    output logic sum_valid_o,
+    output logic [StampWidth-1:0] sum_stamp_o,
+    output logic sum_hitor_o,
+    output logic [SumWidth-1:0] sum_stored_o,
+    output logic [SumWidth-1:0] sum_lost_o,
+    output logic [DropSumWidth-1:0] sum_hits_dropped_o,
+    output logic sum_dropped_o,
+    output logic [EocDropCountWidth-1:0] eoc_hits_dropped_o
 );
 
   localparam int unsigned GroupCores = 6;
@@ -124,6 +127,7 @@ module nd_column
   logic link_valid_d, link_valid_q;
   nd_chain_item_t link_item_q;
   logic [CreditWidth-1:0] eoc_held;
+  logic [EocDropCountWidth-1:0] buffer_hits_dropped;
 
   assign flush = group_stb_q[Groups-1] && (group_bcast_q[Groups-1].op.op == BcastResync) &&
       (group_bcast_q[Groups-1].op.column == core_col_i);
@@ -169,6 +173,7 @@ module nd_column
       .in_item_i       (link_item_q),
       .credit_o        (credit_return),
       .held_o          (eoc_held),
+      .hits_dropped_o  (buffer_hits_dropped),
       .eoc_valid_o     (eoc_valid_o),
       .eoc_item_o      (eoc_item_o),
       .eoc_pop_i       (eoc_pop_i),
@@ -176,6 +181,24 @@ module nd_column
       .readback_item_o (readback_item_o),
       .readback_ready_i(readback_ready_i)
   );
+
+  // Hits dropped at the foot of the column
+  // The buffer gives its count one cycle after the flush, which is when we
+  // add the record sent from the bottom core into the flushed link.
+  logic [EocDropCountWidth-1:0] link_hits_dropped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_hits_dropped_q <= '0;
+    end else begin
+      link_hits_dropped_q <= '0;
+      if (flush && send && (chain_item[CORE_ROWS].kind == ItemRecord)) begin
+        link_hits_dropped_q <= EocDropCountWidth'(nd_record_hits(chain_item[CORE_ROWS].tot));
+      end
+    end
+  end
+
+  assign eoc_hits_dropped_o = buffer_hits_dropped + link_hits_dropped_q;
 
   // Crossing sums
   // The stamp in force at the crossing edge is captured with the edge and

@@ -3,7 +3,8 @@
 // credit per free entry and returns one through credit_o for every entry that
 // leaves. Records and done markers wait at the head for the event builder,
 // while a readback item at the head is moved into its own holding register for
-// the readback arbiter, so it never blocks the builder.
+// the readback arbiter, so it never blocks the builder. A running count of the
+// pixel hits held gives the hits a flush drops.
 
 `include "nd_assert.svh"
 
@@ -11,7 +12,8 @@ module nd_eoc_buffer
   import nd_pkg::*;
 #(
     parameter int unsigned DEPTH = 32,
-    localparam int unsigned CountWidth = $clog2(DEPTH + 1)
+    localparam int unsigned CountWidth = $clog2(DEPTH + 1),
+    localparam int unsigned HitsWidth = $clog2((DEPTH + 1) * RegionPixels + 1)
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -20,6 +22,7 @@ module nd_eoc_buffer
     input  nd_chain_item_t                  in_item_i,
     output logic                            credit_o,
     output logic           [CountWidth-1:0] held_o,
+    output logic           [ HitsWidth-1:0] hits_dropped_o,
     output logic                            eoc_valid_o,
     output nd_chain_item_t                  eoc_item_o,
     input  logic                            eoc_pop_i,
@@ -111,6 +114,37 @@ module nd_eoc_buffer
   assign credit_o = credit_q;
   assign held_o   = count + CountWidth'(credit_q);
 
+  // Hits held
+  // A flush drops the entries and the item arriving in its cycle, but not the
+  // head the builder pops in that cycle.
+  logic [HitsWidth-1:0] hits_in;
+  logic [HitsWidth-1:0] hits_out;
+  logic [HitsWidth-1:0] hits_next;
+  logic [HitsWidth-1:0] hits_held_d, hits_held_q;
+  logic [HitsWidth-1:0] hits_dropped_d, hits_dropped_q;
+
+  assign hits_in = (in_valid_i && (in_item_i.kind == ItemRecord)) ? HitsWidth'(nd_record_hits(
+      in_item_i.tot
+  )) : '0;
+  assign hits_out = (pop && (head_item.kind == ItemRecord)) ? HitsWidth'(nd_record_hits(
+      head_item.tot
+  )) : '0;
+  assign hits_next = hits_held_q + hits_in - hits_out;
+  assign hits_held_d = flush_i ? '0 : hits_next;
+  assign hits_dropped_d = flush_i ? hits_next : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hits_held_q <= '0;
+      hits_dropped_q <= '0;
+    end else begin
+      hits_held_q <= hits_held_d;
+      hits_dropped_q <= hits_dropped_d;
+    end
+  end
+
+  assign hits_dropped_o = hits_dropped_q;
+
   // Assertions
   `ND_ASSERT(push_has_room_a, in_valid_i |-> in_ready, clk_i, rst_ni)
   `ND_ASSERT(pop_has_item_a, eoc_pop_i |-> eoc_valid_o, clk_i, rst_ni)
@@ -122,7 +156,13 @@ module nd_eoc_buffer
                        clk_i, rst_ni)
   `ND_ASSERT(head_held_a, (eoc_valid_o && !eoc_pop_i && !flush_i) |=> (eoc_valid_o && $stable
                           (eoc_item_o)), clk_i, rst_ni)
+  `ND_ASSERT(hits_empty_a, (count == '0) |-> (hits_held_q == '0), clk_i, rst_ni)
+  `ND_ASSERT(hits_in_range_a, hits_held_q <= HitsWidth'(DEPTH * RegionPixels), clk_i, rst_ni)
+  `ND_ASSERT(hits_never_below_zero_a, hits_out <= hits_held_q, clk_i, rst_ni)
+  `ND_ASSERT(hits_dropped_by_flush_a, (hits_dropped_o != '0) |-> $past(flush_i), clk_i, rst_ni)
   `ND_COVER(full_c, count == CountWidth'(DEPTH), clk_i, rst_ni)
+  `ND_COVER(flush_drops_hits_c, flush_i && (hits_next != '0), clk_i, rst_ni)
+  `ND_COVER(flush_keeps_popped_c, flush_i && (hits_out != '0), clk_i, rst_ni)
   `ND_COVER(readback_waits_c, readback_valid_o && !readback_ready_i && head_is_readback, clk_i,
             rst_ni)
 

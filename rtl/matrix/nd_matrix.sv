@@ -39,7 +39,8 @@ module nd_matrix
     output logic           [          HitsWidth-1:0] hits_stored_o,
     output logic           [          HitsWidth-1:0] hits_lost_o,
     output logic           [         DropsWidth-1:0] hits_dropped_o,
-    output logic                                     read_dropped_o
+    output logic                                     read_dropped_o,
+    output logic           [  EocDropCountWidth-1:0] eoc_hits_dropped_o
 );
 
   localparam int unsigned CoreRows = ROWS / CoreSize;
@@ -88,6 +89,7 @@ module nd_matrix
   logic [NC-1:0][ColumnSumWidth-1:0] sum_lost;
   logic [NC-1:0][ColumnDropWidth-1:0] sum_hits_dropped;
   logic [NC-1:0] sum_dropped;
+  logic [NC-1:0][EocDropCountWidth-1:0] eoc_hits_dropped;
 
   for (genvar column = 0; column < NC; column++) begin : gen_column
     logic column_stb_q;
@@ -130,7 +132,8 @@ module nd_matrix
         .sum_stored_o      (sum_stored[column]),
         .sum_lost_o        (sum_lost[column]),
         .sum_hits_dropped_o(sum_hits_dropped[column]),
-        .sum_dropped_o     (sum_dropped[column])
+        .sum_dropped_o     (sum_dropped[column]),
+        .eoc_hits_dropped_o(eoc_hits_dropped[column])
     );
   end
 
@@ -332,7 +335,59 @@ module nd_matrix
   assign hits_dropped_o = total_hits_dropped_q;
   assign read_dropped_o = total_valid_q && total_drop_q;
 
+  // Hits dropped at the column feet
+  // A broadcast word resyncs one column, so one column at most has a count in
+  // a cycle, and an OR merges them in the same two stages as the sums.
+  logic [SumGroups-1:0][EocDropCountWidth-1:0] group_eoc_dropped_q;
+  logic [EocDropCountWidth-1:0] total_eoc_dropped_d, total_eoc_dropped_q;
+  logic [NC-1:0] column_eoc_dropping;
+
+  for (genvar group = 0; group < SumGroups; group++) begin : gen_eoc_group
+    localparam int unsigned FirstColumn = group * SumGroupColumns;
+    localparam int unsigned LastColumn = (FirstColumn + SumGroupColumns > NC) ?
+        NC - 1 : FirstColumn + SumGroupColumns - 1;
+
+    logic [EocDropCountWidth-1:0] dropped_d;
+
+    always_comb begin
+      dropped_d = '0;
+      for (int unsigned column = FirstColumn; column <= LastColumn; column++) begin
+        dropped_d |= eoc_hits_dropped[column];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        group_eoc_dropped_q[group] <= '0;
+      end else begin
+        group_eoc_dropped_q[group] <= dropped_d;
+      end
+    end
+  end
+
+  always_comb begin
+    total_eoc_dropped_d = '0;
+    for (int unsigned group = 0; group < SumGroups; group++) begin
+      total_eoc_dropped_d |= group_eoc_dropped_q[group];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      total_eoc_dropped_q <= '0;
+    end else begin
+      total_eoc_dropped_q <= total_eoc_dropped_d;
+    end
+  end
+
+  assign eoc_hits_dropped_o = total_eoc_dropped_q;
+
+  for (genvar column = 0; column < NC; column++) begin : gen_eoc_dropping
+    assign column_eoc_dropping[column] = (eoc_hits_dropped[column] != '0);
+  end
+
   // Assertions
+  `ND_ASSERT(one_eoc_dropping_a, $onehot0(column_eoc_dropping), clk_i, rst_ni)
   `ND_ASSERT(column_sums_aligned_a, (sum_valid == '0) || (sum_valid == '1), clk_i, rst_ni)
   `ND_ASSERT(column_stamps_equal_a, sum_valid[0] |-> (sum_stamp == {NC{sum_stamp[0]}}), clk_i,
              rst_ni)

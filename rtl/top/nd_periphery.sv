@@ -46,7 +46,8 @@ module nd_periphery
   input  logic           [     HitSumWidth-1:0]             hits_stored_i,
   input  logic           [     HitSumWidth-1:0]             hits_lost_i,
   input  logic           [ HitDropSumWidth-1:0]             hits_dropped_i,
-  input  logic                                          read_dropped_i
+  input  logic                                          read_dropped_i,
+  input  logic           [EocDropCountWidth-1:0]            eoc_hits_dropped_i
 );
 
   localparam int unsigned IncrementWidth =
@@ -378,7 +379,8 @@ module nd_periphery
     increments[MonHitsStored] = hits_valid_i ? IncrementWidth'(hits_stored_i) : '0;
     increments[MonReadbackDropped] = IncrementWidth'(queue_dropped)
         + IncrementWidth'(read_dropped_i);
-    increments[MonHitsDropped] = hits_valid_i ? hits_dropped_i : '0;
+    increments[MonHitsDropped] = (hits_valid_i ? hits_dropped_i : '0)
+        + IncrementWidth'(eoc_hits_dropped_i);
   end
 
   nd_monitor #(

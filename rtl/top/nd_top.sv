@@ -60,6 +60,7 @@ module nd_top
   logic [HitSumWidth-1:0] hits_lost;
   logic [HitDropSumWidth-1:0] hits_dropped;
   logic read_dropped;
+  logic [EocDropCountWidth-1:0] eoc_hits_dropped;
 
   nd_matrix #(
     .ROWS(ROWS),
@@ -87,7 +88,8 @@ module nd_top
     .hits_stored_o    (hits_stored),
     .hits_lost_o      (hits_lost),
     .hits_dropped_o   (hits_dropped),
-    .read_dropped_o   (read_dropped)
+    .read_dropped_o   (read_dropped),
+    .eoc_hits_dropped_o(eoc_hits_dropped)
   );
 
   nd_periphery #(
@@ -119,7 +121,8 @@ module nd_top
     .hits_stored_i    (hits_stored),
     .hits_lost_i      (hits_lost),
     .hits_dropped_i   (hits_dropped),
-    .read_dropped_i   (read_dropped)
+    .read_dropped_i   (read_dropped),
+    .eoc_hits_dropped_i(eoc_hits_dropped)
   );
 
   // Lane valids
