@@ -95,7 +95,8 @@ enum nd_monitor_counter {
   ND_MON_LATE_DISCARDS = 17,
   ND_MON_HITS_STORED = 18,
   ND_MON_READBACK_DROPPED = 19,
-  ND_MON_COUNT = 20
+  ND_MON_HITS_DROPPED = 20,
+  ND_MON_COUNT = 21
 };
 
 /* Readback sources in service frames */
@@ -103,7 +104,15 @@ enum nd_readback_source {
   ND_READBACK_REGISTER = 0,
   ND_READBACK_PIXEL = 1,
   ND_READBACK_STORED = 2,
-  ND_READBACK_LOST = 3
+  ND_READBACK_LOST = 3,
+  ND_READBACK_DROPPED = 4
+};
+
+/* CORE_READ data: the counter to read (3 is taken as 2) */
+enum nd_core_counter {
+  ND_CORE_STORED = 0,
+  ND_CORE_LOST = 1,
+  ND_CORE_DROPPED = 2
 };
 
 #endif

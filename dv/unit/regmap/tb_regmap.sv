@@ -54,6 +54,15 @@ module tb_regmap;
     check("MON_TMR_CORRECTIONS", int'(MonTmrCorrections));
     check("MON_HITS_STORED", int'(MonHitsStored));
     check("MON_READBACK_DROPPED", int'(MonReadbackDropped));
+    check("MON_HITS_DROPPED", int'(MonHitsDropped));
+    check("READBACK_REGISTER", int'(SourceRegister));
+    check("READBACK_PIXEL", int'(SourcePixel));
+    check("READBACK_STORED", int'(SourceStored));
+    check("READBACK_LOST", int'(SourceLost));
+    check("READBACK_DROPPED", int'(SourceDropped));
+    check("CORE_STORED", int'(CountStored));
+    check("CORE_LOST", int'(CountLost));
+    check("CORE_DROPPED", int'(CountDropped));
     errors += regmap_missing();
 
     if (errors == 0) begin
