@@ -5,7 +5,8 @@
 // Register writes and reads come from the command decoder one at a time. Every
 // read-write register sits in a triplicated cell, so the units always see the
 // voted value. Pixel and core accesses become broadcast operations, queued
-// here until the trigger unit has a free broadcast word. Reads of every kind
+// here until the trigger unit has a free broadcast word. A pixel or core read
+// of a disabled column is dropped here and counted instead. Reads of every kind
 // end up in one readback queue that the lane framer drains into service frames.
 
 module nd_config
@@ -53,7 +54,8 @@ module nd_config
 
     // Monitor events
     output logic tmr_corrected_o,
-    output logic readback_dropped_o
+    output logic readback_dropped_o,
+    output logic read_disabled_o
 );
 
   localparam int unsigned OpQueueDepth = 4;
@@ -332,7 +334,17 @@ module nd_config
 
   // Broadcast operation queue
   logic op_push;
+  logic op_request;
+  logic op_is_read;
+  logic op_column_enabled;
+  logic read_disabled_q;
   nd_bcast_op_t op_new;
+  logic [CountSelectWidth-1:0] count_select;
+
+  logic [CoreColsMax-1:0] column_present_enabled;
+
+  assign count_select = (reg_wdata_i[CountSelectWidth-1:0] > CountSelectWidth'(CountDropped)) ?
+      CountSelectWidth'(CountDropped) : reg_wdata_i[CountSelectWidth-1:0];
 
   always_comb begin
     op_new = '0;
@@ -341,24 +353,44 @@ module nd_config
     op_new.pair = pix_pair_q[PairInCoreWidth-1:0];
     op_new.all_rows = pix_pair_q[PairColWidth];
     op_new.data = reg_wdata_i;
-    op_push = 1'b0;
+    op_request = 1'b0;
+    op_is_read = 1'b0;
     if (reg_write_i && (reg_addr_i == RegPixWrite)) begin
-      op_new.op = BcastPixWrite;
-      op_push   = 1'b1;
+      op_new.op  = BcastPixWrite;
+      op_request = 1'b1;
     end else if (reg_write_i && (reg_addr_i == RegPixRead)) begin
       op_new.op = BcastPixRead;
       op_new.all_rows = 1'b0;
-      op_push = 1'b1;
+      op_request = 1'b1;
+      op_is_read = 1'b1;
     end else if (reg_write_i && (reg_addr_i == RegCoreRead)) begin
       op_new.op = BcastCountRead;
       op_new.column = core_select_q[CoreColWidth-1:0];
       op_new.row = PixelRowWidth'(core_select_q[CoreSelectWidth-1:CoreColWidth]);
       op_new.pair = '0;
       op_new.all_rows = 1'b0;
-      op_new.data = {15'd0, reg_wdata_i[0]};
-      op_push = 1'b1;
+      op_new.data = RegDataWidth'(count_select);
+      op_request = 1'b1;
+      op_is_read = 1'b1;
     end
   end
+
+  // Reads of a disabled column
+  // Columns past the last one have no enable and no core, so their reads go
+  // out as before and nothing answers them.
+  assign column_present_enabled = {{(CoreColsMax - NumColumnsMax) {1'b1}}, column_enable_q};
+  assign op_column_enabled = column_present_enabled[op_new.column];
+  assign op_push = op_request && !(op_is_read && !op_column_enabled);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_disabled_q <= 1'b0;
+    end else begin
+      read_disabled_q <= op_request && op_is_read && !op_column_enabled;
+    end
+  end
+
+  assign read_disabled_o = read_disabled_q;
 
   logic op_queue_ready;
   logic [$clog2(OpQueueDepth+1)-1:0] op_count;
@@ -466,6 +498,10 @@ module nd_config
         matrix_entry.source  = SourceLost;
         matrix_entry.address = ReadbackAddrWidth'({matrix_column_i, matrix_item_i.core_row});
       end
+      ReadbackDropped: begin
+        matrix_entry.source  = SourceDropped;
+        matrix_entry.address = ReadbackAddrWidth'({matrix_column_i, matrix_item_i.core_row});
+      end
       default: begin
         matrix_entry.source = SourcePixel;
         matrix_entry.address = ReadbackAddrWidth'({
@@ -521,5 +557,9 @@ module nd_config
   `ND_ASSERT(ReadbackPopValid, readback_pop_i |-> readback_valid_o, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(RegWriteKnown, reg_write_i, clk_i, rst_ni)
   `ND_ASSERT(OneAccessPerCycle, !(reg_write_i && reg_read_i), clk_i, rst_ni)
+  `ND_ASSERT(DisabledReadNotSent, (op_request && !op_push) |-> (op_is_read && !op_column_enabled),
+             clk_i, rst_ni)
+  `ND_ASSERT(DisabledReadCountedOnce, read_disabled_o |=> !read_disabled_o, clk_i, rst_ni)
+  `ND_COVER(DisabledReadDropped, read_disabled_o, clk_i, rst_ni)
 
 endmodule

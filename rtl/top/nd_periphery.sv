@@ -116,6 +116,7 @@ module nd_periphery
   logic service_pop;
   logic tmr_corrected;
   logic queue_dropped;
+  logic read_disabled;
 
   nd_config u_config (
     .clk_i             (clk_i),
@@ -145,7 +146,8 @@ module nd_periphery
     .readback_o        (service_entry),
     .readback_pop_i    (service_pop),
     .tmr_corrected_o   (tmr_corrected),
-    .readback_dropped_o(queue_dropped)
+    .readback_dropped_o(queue_dropped),
+    .read_disabled_o   (read_disabled)
   );
 
   assign column_enable_o = config_q.column_enable[NumColumns-1:0];
@@ -378,7 +380,7 @@ module nd_periphery
     increments[MonLateDiscards] = IncrementWidth'(late_discard);
     increments[MonHitsStored] = hits_valid_i ? IncrementWidth'(hits_stored_i) : '0;
     increments[MonReadbackDropped] = IncrementWidth'(queue_dropped)
-        + IncrementWidth'(read_dropped_i);
+        + IncrementWidth'(read_dropped_i) + IncrementWidth'(read_disabled);
     increments[MonHitsDropped] = (hits_valid_i ? hits_dropped_i : '0)
         + IncrementWidth'(eoc_hits_dropped_i);
   end

@@ -40,6 +40,7 @@ module tb_config;
   logic readback_pop;
   logic tmr_corrected;
   logic readback_dropped;
+  logic read_disabled;
 
   nd_config u_dut (
       .clk_i             (clk),
@@ -69,7 +70,8 @@ module tb_config;
       .readback_o        (readback),
       .readback_pop_i    (readback_pop),
       .tmr_corrected_o   (tmr_corrected),
-      .readback_dropped_o(readback_dropped)
+      .readback_dropped_o(readback_dropped),
+      .read_disabled_o   (read_disabled)
   );
 
   // Register map
@@ -154,9 +156,19 @@ module tb_config;
     return shadow[address];
   endfunction
 
-  // Operation a write queues, if any
+  // Enable of a core column, as the column enable registers hold it; columns
+  // past the last one have no enable bit
+  function automatic bit column_enabled(input int column);
+    logic [63:0] enables;
+    enables = {14'h3FFF, shadow['h0C][1:0], shadow['h0B], shadow['h0A], shadow['h09]};
+    return enables[column];
+  endfunction
+
+  // Operation a write queues, if any. A pixel or counter read of a disabled
+  // column queues none and is counted as dropped instead.
   function automatic bit expected_op(input int address, input logic [15:0] data,
-                                     output nd_bcast_op_t value);
+                                     output nd_bcast_op_t value, output bit dropped);
+    dropped = 1'b0;
     value = '0;
     value.column = shadow['h11][7:2];
     value.row = shadow['h10][8:0];
@@ -173,10 +185,15 @@ module tb_config;
         value.column = shadow['h14][5:0];
         value.row = 9'(shadow['h14][11:6]);
         value.pair = '0;
-        value.data = {15'd0, data[0]};
+        // Counter 0 stored, 1 lost, 2 and 3 dropped
+        value.data = (data[1:0] == 2'd3) ? 16'd2 : {14'd0, data[1:0]};
       end
       default: return 0;
     endcase
+    if ((value.op != BcastPixWrite) && !column_enabled(int'(value.column))) begin
+      dropped = 1'b1;
+      return 0;
+    end
     return 1;
   endfunction
 
@@ -232,6 +249,11 @@ module tb_config;
   int unsigned readback_checks;
   int unsigned op_checks;
   bit overflow;
+  longint cycle;
+  longint disabled_read_cycles[$];
+  int unsigned disabled_reads;
+  int unsigned disabled_counts;
+  int unsigned counter_reads[4];
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -243,6 +265,27 @@ module tb_config;
       substitutions[1] += int'(shadow['h05][7:0] == 8'd0);
       substitutions[2] += int'(shadow['h06][7:0] == 8'd1);
       substitutions[3] += int'(shadow['h0D][3:0] == 4'd0);
+    end
+  end
+
+  // A dropped read of a disabled column counts once, within 16 cycles of its write
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && read_disabled) begin
+      if (disabled_read_cycles.size() == 0) begin
+        check(0, "disabled-column read counted with none dropped");
+      end else begin
+        check(cycle - disabled_read_cycles[0] <= 16, $sformatf(
+              "disabled-column read counted %0d cycles after its write",
+              cycle - disabled_read_cycles[0]
+              ));
+        void'(disabled_read_cycles.pop_front());
+        disabled_counts++;
+      end
+    end
+    if (rst_n && (disabled_read_cycles.size() != 0) && (cycle - disabled_read_cycles[0] > 16)) begin
+      check(0, "disabled-column read not counted within 16 cycles");
+      void'(disabled_read_cycles.pop_front());
     end
   end
 
@@ -272,12 +315,17 @@ module tb_config;
     logic [15:0] data;
     nd_bcast_op_t new_op;
     nd_readback_t entry;
+    bit read_dropped;
 
     errors = 0;
     checks = 0;
     readback_checks = 0;
     op_checks = 0;
     overflow = 1'b0;
+    cycle = 0;
+    disabled_reads = 0;
+    disabled_counts = 0;
+    counter_reads = '{default: 0};
     substitutions = '{default: 0};
     define_map();
     foreach (shadow[index]) shadow[index] = reset_value[index];
@@ -338,7 +386,12 @@ module tb_config;
         entry.data = expected_read(address);
         readbacks.push_back(entry);
       end else begin
-        if (expected_op(address, data, new_op)) ops.push_back(new_op);
+        if (expected_op(address, data, new_op, read_dropped)) ops.push_back(new_op);
+        if (read_dropped) begin
+          disabled_read_cycles.push_back(cycle);
+          disabled_reads++;
+        end
+        if (address == 'h15) counter_reads[data[1:0]]++;
         shadow[address] = (shadow[address] & ~writable[address]) | (data & writable[address]);
       end
 
@@ -364,6 +417,12 @@ module tb_config;
 
     check(readbacks.size() == 0 && ops.size() == 0, $sformatf(
           "%0d readbacks and %0d operations never came", readbacks.size(), ops.size()));
+    check(disabled_read_cycles.size() == 0 && disabled_counts == disabled_reads, $sformatf(
+          "%0d reads of disabled columns, %0d counted", disabled_reads, disabled_counts));
+    check(disabled_reads > 0, "no read of a disabled column");
+    foreach (counter_reads[index]) begin
+      check(counter_reads[index] > 0, $sformatf("no core counter read with code %0d", index));
+    end
 
     // Readback queue overflow
     // With nothing popped, the queue takes exactly its 16 entries and drops
@@ -398,10 +457,12 @@ module tb_config;
     foreach (substitutions[index]) begin
       check(substitutions[index] > 0, $sformatf("substituted value %0d never held", index));
     end
-    check(readback_checks > Accesses / 4 && op_checks > Accesses / 40, $sformatf(
-          "only %0d readbacks and %0d operations checked", readback_checks, op_checks));
-    $display("%0d checks, %0d readbacks, %0d operations, %0d errors", checks, readback_checks,
-             op_checks, errors);
+    check(
+        readback_checks > Accesses / 4 && op_checks + disabled_reads > Accesses / 40, $sformatf(
+        "only %0d readbacks and %0d operations checked", readback_checks, op_checks + disabled_reads
+        ));
+    $display("%0d checks, %0d readbacks, %0d operations, %0d disabled-column reads, %0d errors",
+             checks, readback_checks, op_checks, disabled_reads, errors);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED, %0d errors", errors);
     $finish;
