@@ -10,23 +10,29 @@
 module nd_framer_lane
   import nd_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 take_i,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      take_i,
     input  logic              [ServiceRatioWidth-1:0] service_ratio_i,
-    output logic                                 service_due_o,
-    input  logic                                 readback_grant_i,
-    input  nd_readback_t                         readback_i,
-    input  nd_monitor_index_e                    monitor_index_i,
-    input  logic              [MonitorWidth-1:0] monitor_value_i,
-    input  logic                                 data_valid_i,
-    input  logic              [PayloadWidth-1:0] data_i,
-    output logic                                 data_pop_o,
-    output logic                                 data_offered_o,
-    output logic              [  FrameWidth-1:0] frame_o
+    output logic                                      service_due_o,
+    input  logic                                      readback_grant_i,
+    input  nd_readback_t                              readback_i,
+    input  nd_monitor_index_e                         monitor_index_i,
+    input  logic              [     MonitorWidth-1:0] monitor_value_i,
+    input  logic                                      data_valid_i,
+    input  logic              [     PayloadWidth-1:0] data_i,
+    output logic                                      data_pop_o,
+    output logic                                      data_offered_o,
+    output logic              [       FrameWidth-1:0] frame_o
 );
 
-  localparam logic [PayloadWidth-1:0] IdlePayload = {BlockIdle, 56'd0};
+  // Zero fills of the frame payloads
+  localparam int unsigned IdleFillWidth = PayloadWidth - BlockTypeWidth;
+  localparam int unsigned ReadbackFillWidth =
+      IdleFillWidth - ReadbackSourceWidth - ReadbackAddrWidth - RegDataWidth;
+  localparam int unsigned MonitorFillWidth = IdleFillWidth - MonitorSelectWidth - MonitorWidth;
+
+  localparam logic [PayloadWidth-1:0] IdlePayload = {BlockIdle, IdleFillWidth'(0)};
 
   if (nd_reg_pkg::ResetServiceRatio == 1) begin : gen_ratio_check
     $error("frame 0 must be an idle frame under the reset service ratio");
@@ -75,9 +81,11 @@ module nd_framer_lane
     sync = SyncControl;
     payload = IdlePayload;
     if (service_due_o && readback_grant_i) begin
-      payload = {BlockReadback, readback_i.source, readback_i.address, 16'd0, readback_i.data};
+      payload = {
+        BlockReadback, readback_i.source, readback_i.address, ReadbackFillWidth'(0), readback_i.data
+      };
     end else if (service_due_o) begin
-      payload = {BlockMonitor, monitor_index_i, 19'd0, monitor_value_i};
+      payload = {BlockMonitor, monitor_index_i, MonitorFillWidth'(0), monitor_value_i};
     end else if (data_valid_i) begin
       sync = SyncData;
       payload = data_i;

@@ -12,16 +12,16 @@ module nd_stream_packer
   import nd_pkg::*;
   import nd_reg_pkg::*;
 (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              in_valid_i,
-    output logic              in_ready_o,
-    input  nd_field_t         in_field_i,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                in_valid_i,
+    output logic                                in_ready_o,
+    input  nd_field_t                           in_field_i,
     input  logic        [StreamEventsWidth-1:0] stream_events_i,
-    input  logic              buffer_empty_i,
-    output logic              out_valid_o,
-    input  logic              out_ready_i,
-    output nd_payload_t       out_payload_o
+    input  logic                                buffer_empty_i,
+    output logic                                out_valid_o,
+    input  logic                                out_ready_i,
+    output nd_payload_t                         out_payload_o
 );
 
   localparam int unsigned BitWindowWidth = 2 * PayloadWidth;
@@ -99,7 +99,8 @@ module nd_stream_packer
   assign can_emit = ((state_q == PackOpen) && (fill_q >= capacity))
       || ((state_q == PackClosing) && ((fill_q != '0) || (lane_phase_q != '0)));
   assign emit = can_emit && output_ready;
-  assign lane_phase_next = (3'(lane_phase_q) + 3'd1 == lane_count) ? 2'd0 : lane_phase_q + 2'd1;
+  assign lane_phase_next = (ActiveLaneCountWidth'(lane_phase_q) + ActiveLaneCountWidth'(1)
+      == lane_count) ? '0 : lane_phase_q + LaneSelectWidth'(1);
 
   always_comb begin
     window_after = window_q;
@@ -164,7 +165,7 @@ module nd_stream_packer
           state_d = PackOpen;
           stream_mode_d = opening_mode;
           last_mode_d = opening_mode;
-          event_limit_d = (stream_events_i == '0) ? 8'd1 : stream_events_i;
+          event_limit_d = (stream_events_i == '0) ? StreamEventsWidth'(1) : stream_events_i;
           event_count_d = '0;
           payload_index_d = '0;
           lane_phase_d = '0;
@@ -189,7 +190,7 @@ module nd_stream_packer
       fill_d = fill_after + FillWidth'(in_field_i.length);
       boundary_d = in_field_i.last;
       if (in_field_i.first && in_field_i.is_event) begin
-        event_count_d = ((state_q == PackIdle) ? 8'd0 : event_count_q) + 8'd1;
+        event_count_d = ((state_q == PackIdle) ? '0 : event_count_q) + StreamEventsWidth'(1);
       end
     end
   end
@@ -202,7 +203,7 @@ module nd_stream_packer
       stream_mode_q <= ResetOutputMode;
       last_mode_q <= ResetOutputMode;
       stream_number_q <= '0;
-      event_limit_q <= 8'd1;
+      event_limit_q <= StreamEventsWidth'(1);
       event_count_q <= '0;
       boundary_q <= 1'b0;
       payload_index_q <= '0;
