@@ -1,5 +1,6 @@
 // Crossing sums of a matrix one and a half sum groups wide, against a slot-count model,
-// then the dropped-read flag of two held columns in different sum groups
+// then the dropped-read flag of two held columns in different sum groups, then the
+// hits that a resync of every column drops from its matched slots
 
 module tb_matrix_sums;
 
@@ -16,10 +17,13 @@ module tb_matrix_sums;
   localparam int unsigned DrainCrossings = 8;
   localparam int unsigned ReadCrossings = 120;
   localparam int unsigned AnswerCrossings = 200;
+  localparam int unsigned DropCrossings = 200;
+  localparam int unsigned DropHitsWidth = HitDropSumWidth;
   localparam int unsigned CoreColumns = CoreSize / RegionSize;
   localparam int ReadColumns[2] = '{1, NumColumns - 1};
   localparam longint WatchdogCycles =
-      (Crossings + DrainCrossings + ReadCrossings + AnswerCrossings + 10) * CyclesPerCrossing;
+      (Crossings + DrainCrossings + ReadCrossings + AnswerCrossings + DropCrossings + 10)
+      * CyclesPerCrossing;
 
   logic clk;
   logic rst_n;
@@ -40,34 +44,38 @@ module tb_matrix_sums;
   logic hits_valid;
   logic [HitsWidth-1:0] hits_stored;
   logic [HitsWidth-1:0] hits_lost;
+  logic [DropHitsWidth-1:0] hits_dropped;
   logic read_dropped;
+  logic [EocDropCountWidth-1:0] eoc_hits_dropped;
 
   nd_matrix #(
       .ROWS(Rows),
       .COLS(Cols)
   ) u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .crossing_stb_i   (crossing_stb),
-      .bcast_i          (bcast),
-      .column_enable_i  ('1),
-      .disc_i           (disc),
-      .trim_o           (trim),
-      .inject_o         (inject),
-      .eoc_valid_o      (eoc_valid),
-      .eoc_item_o       (eoc_item),
-      .eoc_pop_i        ('0),
-      .readback_valid_o (readback_valid),
-      .readback_item_o  (readback_item),
-      .readback_column_o(readback_column),
-      .readback_ready_i (readback_ready),
-      .hitor_valid_o    (hitor_valid),
-      .hitor_o          (hitor),
-      .hitor_stamp_o    (hitor_stamp),
-      .hits_valid_o     (hits_valid),
-      .hits_stored_o    (hits_stored),
-      .hits_lost_o      (hits_lost),
-      .read_dropped_o   (read_dropped)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .crossing_stb_i    (crossing_stb),
+      .bcast_i           (bcast),
+      .column_enable_i   ('1),
+      .disc_i            (disc),
+      .trim_o            (trim),
+      .inject_o          (inject),
+      .eoc_valid_o       (eoc_valid),
+      .eoc_item_o        (eoc_item),
+      .eoc_pop_i         ('0),
+      .readback_valid_o  (readback_valid),
+      .readback_item_o   (readback_item),
+      .readback_column_o (readback_column),
+      .readback_ready_i  (readback_ready),
+      .hitor_valid_o     (hitor_valid),
+      .hitor_o           (hitor),
+      .hitor_stamp_o     (hitor_stamp),
+      .hits_valid_o      (hits_valid),
+      .hits_stored_o     (hits_stored),
+      .hits_lost_o       (hits_lost),
+      .hits_dropped_o    (hits_dropped),
+      .read_dropped_o    (read_dropped),
+      .eoc_hits_dropped_o(eoc_hits_dropped)
   );
 
   // Reference
@@ -83,6 +91,20 @@ module tb_matrix_sums;
   int unsigned sums_checked = 0;
   int unsigned stored_total = 0;
   int unsigned lost_total = 0;
+
+  // Slots of the reference by region and stamp, with the pixel hits each
+  // holds. A decision with triggers matches a slot, and a resync of its
+  // column then drops it and counts its hits.
+  int slot_hits[RegionRows*RegionCols][int];
+  bit slot_matched[RegionRows*RegionCols][int];
+  int expected_dropped[int];
+  int dropped_plan[int];
+  nd_bcast_t decide_plan[int];
+  nd_bcast_op_t op_plan[int];
+  int unsigned core_dropped[NumColumns];
+  int unsigned dropped_total = 0;
+  int unsigned resyncs_checked = 0;
+  int next_crossing;
   longint cycle = 0;
   bit checking = 1'b0;
 
@@ -111,7 +133,8 @@ module tb_matrix_sums;
     int unsigned edges[RegionRows*RegionCols];
     int unsigned density = $urandom_range(12, 1);
     expected_stored[crossing] = 0;
-    expected_lost[crossing]   = 0;
+    expected_lost[crossing] = 0;
+    expected_dropped[crossing] = 0;
     for (int pixel = 0; pixel < int'(Rows * Cols); pixel++) begin
       bit level = ($urandom_range(99, 0) < density);
       int row = pixel / Cols;
@@ -126,6 +149,7 @@ module tb_matrix_sums;
       if (edges[region] == 0) continue;
       if (slots_taken[region] < RegionSlots) begin
         slots_taken[region]++;
+        slot_hits[region][crossing] = edges[region];
         expected_stored[crossing] += edges[region];
         core_stored[column] += edges[region];
       end else begin
@@ -157,6 +181,60 @@ module tb_matrix_sums;
     return op;
   endfunction
 
+  // Decision of one stamp: its slots are matched to a run of up to four tags,
+  // or freed when no trigger selects them
+  task automatic plan_decision(input int crossing, input int stamp);
+    nd_bcast_t   word = '0;
+    int unsigned tags = $urandom_range(WindowMax, 0);
+    word.decide_valid = 1'b1;
+    word.decide_stamp = StampWidth'(stamp);
+    word.first_tag = TagWidth'($urandom);
+    word.tag_count = TagCountWidth'(tags);
+    decide_plan[crossing] = word;
+    foreach (slot_hits[region]) begin
+      if (!slot_hits[region].exists(stamp)) continue;
+      if (tags != 0) slot_matched[region][stamp] = 1'b1;
+      else slot_hits[region].delete(stamp);
+    end
+  endtask
+
+  // Resync of one column, which drops every matched slot of its regions.
+  // Nothing has closed, so the restart tag comes with a closed count of 0.
+  task automatic plan_resync(input int crossing, input int column);
+    nd_bcast_op_t op = '0;
+    int dropped = 0;
+    int dropped_regions[$];
+    int dropped_stamps[$];
+    op.op = BcastResync;
+    op.column = CoreColWidth'(column);
+    op_plan[crossing] = op;
+    foreach (slot_matched[region, stamp]) begin
+      if ((region % RegionCols) / CoreColumns != column) continue;
+      dropped += slot_hits[region][stamp];
+      dropped_regions.push_back(region);
+      dropped_stamps.push_back(stamp);
+    end
+    foreach (dropped_regions[index]) begin
+      slot_hits[dropped_regions[index]].delete(dropped_stamps[index]);
+      slot_matched[dropped_regions[index]].delete(dropped_stamps[index]);
+    end
+    dropped_plan[crossing] = dropped;
+    core_dropped[column] += dropped;
+    dropped_total += dropped;
+  endtask
+
+  // Dropped-counter read of core row 0 of one column
+  task automatic plan_dropped_read(input int crossing, input int column);
+    nd_bcast_op_t op = '0;
+    op.op = BcastCountRead;
+    op.column = CoreColWidth'(column);
+    op.data = RegDataWidth'(CountDropped);
+    op_plan[crossing] = op;
+    expected_reads[column].push_back(
+        (int'(ReadbackDropped) << 16) | (core_dropped[column] & 16'hFFFF));
+    reads_made++;
+  endtask
+
   // Stimulus, inputs changed between clock edges
   task automatic drive_crossings(input int first, input int last, input bit hits);
     for (int crossing = first; crossing <= last; crossing++) begin
@@ -170,13 +248,19 @@ module tb_matrix_sums;
             pixel_previous = '{default: 1'b0};
             expected_stored[crossing] = 0;
             expected_lost[crossing] = 0;
+            expected_dropped[crossing] = dropped_plan.exists(crossing) ? dropped_plan[crossing] : 0;
           end
         end
         crossing_stb = (phase == 5);
         if ((phase == 5) && read_value_at.exists(crossing)) read_strobe_at[crossing] = cycle;
         if (phase == 6) begin
+          nd_bcast_t decision = decide_plan.exists(crossing + 1) ? decide_plan[crossing+1] : '0;
           bcast.stamp = StampWidth'(crossing + 1);
-          bcast.op = make_read(crossing + 1);
+          bcast.decide_valid = decision.decide_valid;
+          bcast.decide_stamp = decision.decide_stamp;
+          bcast.first_tag = decision.first_tag;
+          bcast.tag_count = decision.tag_count;
+          bcast.op = op_plan.exists(crossing + 1) ? op_plan[crossing+1] : make_read(crossing + 1);
         end
       end
     end
@@ -201,6 +285,16 @@ module tb_matrix_sums;
           fail($sformatf("sums for stamp %0d, which is not due", crossing));
         end else begin
           sum_seen[crossing] = 1'b1;
+          if (int'(hits_dropped) != expected_dropped[crossing]) begin
+            fail($sformatf(
+                 "crossing %0d: %0d hits dropped, expected %0d",
+                 crossing,
+                 hits_dropped,
+                 expected_dropped[crossing]
+                 ));
+          end else if (dropped_plan.exists(crossing)) begin
+            resyncs_checked++;
+          end
           if ((int'(hits_stored) != expected_stored[crossing])
               || (int'(hits_lost) != expected_lost[crossing]) || hitor) begin
             fail($sformatf(
@@ -219,6 +313,7 @@ module tb_matrix_sums;
       end
       if ((inject != '0) || (trim != '0)) fail("injection or trim without configuration");
       if (eoc_valid != '0) fail("column output without a trigger");
+      if (eoc_hits_dropped != '0) fail("hits dropped from an empty end-of-column buffer");
       if (readback_valid && (reads_made == 0)) fail("readback without a read");
       if (read_dropped) check_drop(int'(hitor_stamp));
       if (read_dropped && !hits_valid) fail("dropped-read flag outside the sums");
@@ -350,6 +445,7 @@ module tb_matrix_sums;
                     1'b0);
     reading = 1'b0;
     readback_ready = 1'b1;
+    next_crossing = Crossings + DrainCrossings + ReadCrossings;
     for (
         int crossing = Crossings + DrainCrossings + ReadCrossings;
         crossing < int'(Crossings + DrainCrossings + ReadCrossings + AnswerCrossings);
@@ -358,9 +454,39 @@ module tb_matrix_sums;
       if ((expected_reads[ReadColumns[0]].size() == 0) && (expected_reads[ReadColumns[1]].size() == 0))
         break;
       drive_crossings(crossing, crossing, 1'b0);
+      next_crossing = crossing + 1;
+    end
+
+    // Decisions for every stamp that took slots, then a resync of each column,
+    // a second one that finds nothing, and a read of every dropped counter
+    begin
+      // The word of the first crossing was set before these plans
+      automatic int first = next_crossing;
+      automatic int crossing = first + 1;
+      for (int stamp = QuietCrossings; stamp < int'(Crossings); stamp++) begin
+        plan_decision(crossing++, stamp);
+      end
+      crossing += 2;
+      for (int column = 0; column < int'(NumColumns); column++) begin
+        plan_resync(crossing, column);
+        crossing += 2;
+      end
+      plan_resync(crossing, 0);
+      crossing += 2;
+      for (int column = 0; column < int'(NumColumns); column++) begin
+        plan_dropped_read(crossing, column);
+        crossing += 2;
+      end
+      drive_crossings(first, crossing + 40, 1'b0);
+      for (int check = first; check < crossing; check++) begin
+        if (!sum_seen.exists(check)) fail($sformatf("no sums for crossing %0d", check));
+      end
     end
 
     $display("sums %0d, pixel hits stored %0d, lost %0d", sums_checked, stored_total, lost_total);
+    $display("resyncs %0d checked, pixel hits dropped %0d", resyncs_checked, dropped_total);
+    if (resyncs_checked != NumColumns + 1) fail("not every resync had its sums checked");
+    if (dropped_total == 0) fail("no matched slot was dropped");
     $display("reads %0d, answered %0d, dropped %0d, flag %0d to %0d cycles after the strobe",
              reads_made, reads_answered, reads_dropped, drop_delay_min, drop_delay_max);
     foreach (ReadColumns[index]) begin
