@@ -34,6 +34,7 @@ module tb_core;
   logic [Cores-1:0] hitor;
   logic [Cores-1:0][6:0] stored;
   logic [Cores-1:0][6:0] lost;
+  logic [Cores-1:0][CoreDropCountWidth-1:0] dropped;
   logic link_valid;
   logic link_ready;
   nd_chain_item_t link_item;
@@ -65,7 +66,8 @@ module tb_core;
       .out_item_o     (link_item),
       .hitor_o        (hitor[0]),
       .stored_o       (stored[0]),
-      .lost_o         (lost[0])
+      .lost_o         (lost[0]),
+      .dropped_o      (dropped[0])
   );
 
   nd_core u_second (
@@ -88,7 +90,8 @@ module tb_core;
       .out_item_o     (out_item),
       .hitor_o        (hitor[1]),
       .stored_o       (stored[1]),
-      .lost_o         (lost[1])
+      .lost_o         (lost[1]),
+      .dropped_o      (dropped[1])
   );
 
   // Per-region loss of the last edge. The specification leaves the readout
@@ -159,6 +162,7 @@ module tb_core;
     int stamp;
     bit [RegionPixels-1:0] counting;
     int tot[RegionPixels];
+    int first_tag;
     int last_tag;
     int last_close;
     bit certain_free;
@@ -172,6 +176,21 @@ module tb_core;
   int lost_count[Cores];
   int edge_stored[Cores];
   int edge_lost[Cores];
+
+  // Hits a resync or disable drops at the last edge. A slot whose tags have
+  // not closed is counted once by its own core. Once a tag has closed, its
+  // record may sit in the queue or in a chain stage of either core, so then
+  // only bounds on the sum over both cores are known: every slot with tags
+  // left counts at least once and at most once for each of them.
+  int edge_drop_exact[Cores];
+  int edge_drop_low;
+  int edge_drop_high;
+  bit edge_drop_known;
+  int drops_checked;
+  int drops_exact;
+  int dropped_hits;
+  int dropped_count[Cores];
+  bit dropped_count_known;
   bit edge_hitor[Cores];
   int force_left;
   logic [InjectMaskWidth-1:0] force_row_mask;
@@ -293,6 +312,55 @@ module tb_core;
     row = (pixel % CorePixels) / CoreSize;
     col = pixel % CoreSize;
     return pixel_cfg[pixel].inject_enable && row_mask[row] && col_mask[col];
+  endfunction
+
+  // Tags of a slot's run not yet seen at the output, split into closed ones
+  // and ones still to close
+  function automatic void drop_bounds(input int region, input int index);
+    int hits;
+    int closed_left;
+    int open_left;
+    int run;
+    model_slot_t slot;
+    slot = slots[region][index];
+    hits = 0;
+    for (int pixel = 0; pixel < RegionPixels; pixel++) hits += (slot.tot[pixel] != 0);
+    closed_left = 0;
+    open_left = 0;
+    run = (slot.last_tag - slot.first_tag + NumTags) % NumTags + 1;
+    for (int offset = 0; offset < run; offset++) begin
+      int tag;
+      int key;
+      int pixel_tot;
+      bit received;
+      tag = (slot.first_tag + offset) % NumTags;
+      pixel_tot = 0;
+      for (int pixel = RegionPixels - 1; pixel >= 0; pixel--) begin
+        pixel_tot = (pixel_tot << 4) | slot.tot[pixel];
+      end
+      key = record_key(region / CoreRegions, region % CoreRegions, 16'(pixel_tot));
+      received = 1'b0;
+      foreach (received_records[tag][item]) begin
+        if (received_records[tag][item] == key) received = 1'b1;
+      end
+      // A tag whose done token has left is no longer owed
+      if (received || !tag_busy[tag]) continue;
+      if (tag_closed[tag]) closed_left++;
+      else open_left++;
+    end
+    if (closed_left + open_left == 0) return;
+    edge_drop_low += hits;
+    edge_drop_high += hits * (closed_left + ((open_left > 0) ? 1 : 0));
+    if (closed_left == 0) edge_drop_exact[region/CoreRegions] += hits;
+    else edge_drop_known = 1'b0;
+  endfunction
+
+  function automatic void count_drops();
+    for (int region = 0; region < AllRegions; region++) begin
+      for (int index = 0; index < slots[region].size(); index++) begin
+        if (slots[region][index].state == 2) drop_bounds(region, index);
+      end
+    end
   endfunction
 
   // Slot release after a done token
@@ -478,6 +546,34 @@ module tb_core;
       edge_region[region] = 0;
     end
 
+    // Dropped hits of the last edge
+    begin
+      int total;
+      total = int'(dropped[0]) + int'(dropped[1]);
+      if (edge_drop_known) begin
+        for (int core = 0; core < Cores; core++) begin
+          if (int'(dropped[core]) != edge_drop_exact[core]) begin
+            fail($sformatf(
+                 "core %0d dropped %0d hits, expected %0d",
+                 core,
+                 dropped[core],
+                 edge_drop_exact[core]
+                 ));
+          end
+        end
+        if (edge_drop_high != 0) drops_exact++;
+      end else if ((total < edge_drop_low) || (total > edge_drop_high)) begin
+        fail($sformatf(
+             "cores dropped %0d hits, expected %0d to %0d", total, edge_drop_low, edge_drop_high));
+      end
+      if (edge_drop_high != 0) drops_checked++;
+      dropped_hits += total;
+      edge_drop_exact = '{default: 0};
+      edge_drop_low   = 0;
+      edge_drop_high  = 0;
+      edge_drop_known = 1'b1;
+    end
+
     // Outputs of the last edge
     for (int core = 0; core < Cores; core++) begin
       if ((int'(stored[core]) != edge_stored[core]) || (int'(lost[core]) != edge_lost[core])) begin
@@ -521,6 +617,9 @@ module tb_core;
     end
 
     // Resync drops matched slots and restarts the tag order
+    if (((word.op.op == BcastResync) && (word.op.column == Column)) || !column_enable) begin
+      count_drops();
+    end
     if ((word.op.op == BcastResync) && (word.op.column == Column)) begin
       for (int region = 0; region < AllRegions; region++) begin
         for (int index = slots[region].size() - 1; index >= 0; index--) begin
@@ -562,6 +661,7 @@ module tb_core;
                 pixel_tot = (pixel_tot << 4) | slots[region][index].tot[pixel];
               end
               slots[region][index].state = 2;
+              slots[region][index].first_tag = first;
               slots[region][index].last_tag = (first + count - 1) % NumTags;
               slots[region][index].last_close = tag_close_crossing[(first+count-1)%NumTags];
               for (int offset = 0; offset < count; offset++) begin
@@ -645,6 +745,7 @@ module tb_core;
         slot.stamp = n;
         slot.counting = leading;
         for (int pixel = 0; pixel < RegionPixels; pixel++) slot.tot[pixel] = leading[pixel] ? 1 : 0;
+        slot.first_tag = -1;
         slot.last_tag = -1;
         slot.last_close = 0;
         slot.certain_free = 1'b0;
@@ -674,10 +775,22 @@ module tb_core;
       if ((word.op.op == BcastCountRead) && (word.op.column == Column)
           && (int'(word.op.row[5:0]) == core)) begin
         int value;
-        value = word.op.data[0] ? lost_count[core] : stored_count[core];
-        expected_readback.push_back(
-            readback_key(
-            core, {1'b0, word.op.data[0] ? 2'(ReadbackLost) : 2'(ReadbackStored)}, 0, 16'(value)));
+        nd_readback_kind_e kind;
+        case (word.op.data[1:0])
+          2'd0: begin
+            value = stored_count[core];
+            kind  = ReadbackStored;
+          end
+          2'd1: begin
+            value = lost_count[core];
+            kind  = ReadbackLost;
+          end
+          default: begin
+            value = dropped_count[core];
+            kind  = ReadbackDropped;
+          end
+        endcase
+        expected_readback.push_back(readback_key(core, {1'b0, 2'(kind)}, 0, 16'(value)));
       end
     end
     if ((word.op.op == BcastPixRead) && (word.op.column == Column) && (word.op.row < 16)) begin
@@ -713,7 +826,9 @@ module tb_core;
     for (int core = 0; core < Cores; core++) begin
       stored_count[core] += edge_stored[core];
       lost_count[core] += edge_lost[core];
+      dropped_count[core] += edge_drop_exact[core];
     end
+    if (!edge_drop_known) dropped_count_known = 1'b0;
     if (word.close_valid) begin
       tag_closed[word.close_tag]  = 1'b1;
       close_cycle[word.close_tag] = cycle;
@@ -812,11 +927,20 @@ module tb_core;
       lost_count[core] = 0;
       edge_stored[core] = 0;
       edge_lost[core] = 0;
+      edge_drop_exact[core] = 0;
+      dropped_count[core] = 0;
       edge_hitor[core] = 1'b0;
     end
     previous_sample = '0;
     force_left = 0;
     expected_done_tag = 0;
+    edge_drop_low = 0;
+    edge_drop_high = 0;
+    edge_drop_known = 1'b1;
+    drops_checked = 0;
+    drops_exact = 0;
+    dropped_hits = 0;
+    dropped_count_known = 1'b1;
     expected_readback.delete();
     crossing = 0;
     phase = 0;
@@ -839,19 +963,19 @@ module tb_core;
     int start_errors;
     start_errors = errors;
     wait (crossing >= crossings + drain);
-    // Read both counters of both cores
+    // Read the counters of both cores, the dropped one where its value is known
     for (int core = 0; core < Cores; core++) begin
-      for (int kind = 0; kind < 2; kind++) begin
+      for (int kind = 0; kind < (dropped_count_known ? 3 : 2); kind++) begin
         nd_bcast_op_t op;
         op = '0;
         op.op = BcastCountRead;
         op.column = Column;
         op.row = 9'(core);
         op.data = 16'(kind);
-        op_plan[crossing+2+core*2+kind] = op;
+        op_plan[crossing+2+core*3+kind] = op;
       end
     end
-    wait (crossing >= crossings + drain + 8);
+    wait (crossing >= crossings + drain + 10);
     repeat (200) @(posedge clk);
     if (expected_readback.size() != 0)
       fail($sformatf("%0d readbacks missing", expected_readback.size()));
@@ -870,6 +994,8 @@ module tb_core;
         "[%s] done: %0d errors, records %0d, done tokens %0d, readbacks %0d, stored %0d/%0d, lost %0d/%0d",
         case_name, errors - start_errors, records_checked, dones_checked, readbacks_checked,
         stored_count[0], stored_count[1], lost_count[0], lost_count[1]);
+    $display("[%s] dropped hits %0d at %0d edges, %0d of them exact, counters %s", case_name,
+             dropped_hits, drops_checked, drops_exact, dropped_count_known ? "read" : "not read");
     running = 1'b0;
     @(posedge clk);
   endtask
@@ -1048,6 +1174,21 @@ module tb_core;
     start_case("resync in mid-traffic", 20, 2);
     finish_case(80);
   endtask
+  // Slots of stamp 100 are matched at edge 125 and their tag closes at edge
+  // 128, so the resync at 126 drops exactly their hits, while stamps 101 to
+  // 103 are decided at its edge and read out as usual
+  task automatic case_resync_before_close();
+    clear_plan();
+    crossings = 300;
+    ready_percent = 100;
+    random_hits(100, 103, 300, 2, 2'b11);
+    trigger_plan[119] = 1'b1;
+    op_plan[126] = pixel_op(BcastResync, 0, 0, 0, 16'd0);
+    op_plan[200] = pixel_op(BcastResync, 0, 0, 0, 16'd0);
+    start_case("resync between decision and close", 16, 4);
+    finish_case(20);
+  endtask
+
   task automatic case_column_disable();
     clear_plan();
     crossings = 500;
@@ -1217,6 +1358,7 @@ module tb_core;
     case_every_pixel();
     case_full_queue();
     case_resync();
+    case_resync_before_close();
     case_column_disable();
     case_flush();
     case_all_tags_waiting();
