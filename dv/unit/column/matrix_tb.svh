@@ -90,6 +90,14 @@ bit reads_off;
 bit resync_pending;
 bit builder_stalled;
 int unsigned resyncs_done;
+
+// Hits the last resync may drop. Every matched slot with a record still owed
+// counts at least once, and at most once per owed record, depending on how
+// many of its tags the core had gathered by the resync. With one owed record
+// a slot the two bounds meet.
+int resync_drop_low;
+int resync_drop_high;
+int resync_drop_crossing = -1;
 longint cycle;
 
 task automatic fail(input string message);
@@ -257,6 +265,40 @@ function automatic nd_bcast_t make_bcast(input int crossing, input nd_bcast_op_t
   return word;
 endfunction
 
+function automatic void resync_drop_bounds(input int column);
+  resync_drop_low  = 0;
+  resync_drop_high = 0;
+  foreach (live_slots[key]) begin
+    int core_row = (key / CoreRegions) % CoreRows;
+    int region = key % CoreRegions;
+    if (key / (CoreRows * CoreRegions) != column) continue;
+    foreach (live_slots[key][index]) begin
+      slot_t slot = live_slots[key][index];
+      int hits = 0;
+      int owed = 0;
+      int value = (region << 16) | int'(slot.tot);
+      if (!slot.selected) continue;
+      for (int pixel = 0; pixel < int'(RegionPixels); pixel++) hits += int'(slot.tot[pixel] != '0);
+      for (
+          int trigger = slot.stamp_crossing + int'(latency);
+          trigger < slot.stamp_crossing + int'(latency + window);
+          trigger++
+      ) begin
+        longint record;
+        bit found = 1'b0;
+        if (!trigger_at.exists(trigger) || (trigger_at[trigger] < column_serial[column])) continue;
+        record = record_key(trigger_at[trigger], column, core_row);
+        if (!expected_records.exists(record)) continue;
+        foreach (expected_records[record][item]) found |= (expected_records[record][item] == value);
+        owed += int'(found);
+      end
+      if (owed == 0) continue;
+      resync_drop_low += hits;
+      resync_drop_high += hits * owed;
+    end
+  end
+endfunction
+
 // Operation of the broadcast word: pixel configuration first, then counter reads
 function automatic nd_bcast_op_t make_op(input int crossing);
   nd_bcast_op_t op = '0;
@@ -286,8 +328,10 @@ function automatic nd_bcast_op_t make_op(input int crossing);
     op.op = BcastResync;
     op.column = CoreColWidth'(ColumnBase);
     op.data = resync_data;
-    $display("resync at crossing %0d, restart tag %0d, %0d tags closed", crossing,
-             restart % NumTags, closed);
+    resync_drop_bounds(0);
+    resync_drop_crossing = crossing;
+    $display("resync at crossing %0d, restart tag %0d, %0d tags closed, %0d to %0d hits to drop",
+             crossing, restart % NumTags, closed, resync_drop_low, resync_drop_high);
     for (int serial = restart; serial < next_serial; serial++) begin
       for (int core_row = 0; core_row < CoreRows; core_row++) begin
         expected_records.delete(record_key(serial, 0, core_row));

@@ -31,33 +31,37 @@ module tb_column;
   logic [SumWidth-1:0] sum_stored;
   logic [SumWidth-1:0] sum_lost;
   logic sum_dropped;
+  logic [$clog2(CoreRows * CoreDropMax + 1)-1:0] sum_hits_dropped;
+  logic [EocDropCountWidth-1:0] eoc_hits_dropped;
 
   `include "matrix_tb.svh"
 
 nd_column #(
       .CORE_ROWS(CoreRows)
   ) u_dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .crossing_stb_i  (crossing_stb),
-      .bcast_i         (bcast),
-      .column_enable_i (1'b1),
-      .core_col_i      (CoreColWidth'(ColumnBase)),
-      .disc_i          (disc),
-      .trim_o          (trim),
-      .inject_o        (inject),
-      .eoc_valid_o     (eoc_valid),
-      .eoc_item_o      (eoc_item),
-      .eoc_pop_i       (eoc_pop),
-      .readback_valid_o(readback_valid),
-      .readback_item_o (readback_item),
-      .readback_ready_i(readback_ready),
-      .sum_valid_o     (sum_valid),
-      .sum_stamp_o     (sum_stamp),
-      .sum_hitor_o     (sum_hitor),
-      .sum_stored_o    (sum_stored),
-      .sum_lost_o      (sum_lost),
-      .sum_dropped_o   (sum_dropped)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .crossing_stb_i    (crossing_stb),
+      .bcast_i           (bcast),
+      .column_enable_i   (1'b1),
+      .core_col_i        (CoreColWidth'(ColumnBase)),
+      .disc_i            (disc),
+      .trim_o            (trim),
+      .inject_o          (inject),
+      .eoc_valid_o       (eoc_valid),
+      .eoc_item_o        (eoc_item),
+      .eoc_pop_i         (eoc_pop),
+      .readback_valid_o  (readback_valid),
+      .readback_item_o   (readback_item),
+      .readback_ready_i  (readback_ready),
+      .sum_valid_o       (sum_valid),
+      .sum_stamp_o       (sum_stamp),
+      .sum_hitor_o       (sum_hitor),
+      .sum_stored_o      (sum_stored),
+      .sum_lost_o        (sum_lost),
+      .sum_dropped_o     (sum_dropped),
+      .sum_hits_dropped_o(sum_hits_dropped),
+      .eoc_hits_dropped_o(eoc_hits_dropped)
   );
 
   task automatic drive_disc();
@@ -79,6 +83,43 @@ nd_column #(
     if (cycle > WatchdogCycles) begin
       fail("watchdog: the run did not finish");
       report_results();
+    end
+  end
+
+  // Dropped hits
+  // The crossing sums and the buffer count of a resync come within a few
+  // cycles of its edge, so they are added up and checked four crossings later.
+  // Outside that window nothing may be dropped.
+  int unsigned dropped_seen;
+  int unsigned dropped_checked;
+  int unsigned resync_drops_checked;
+  int unsigned resync_drops_exact;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (sum_valid) dropped_seen += sum_hits_dropped;
+      dropped_seen += eoc_hits_dropped;
+      if (resync_drop_crossing >= 0) begin
+        if (current_crossing >= resync_drop_crossing + 4) begin
+          automatic int dropped = int'(dropped_seen - dropped_checked);
+          if ((dropped < resync_drop_low) || (dropped > resync_drop_high)) begin
+            fail($sformatf(
+                 "resync at crossing %0d dropped %0d hits, expected %0d to %0d",
+                 resync_drop_crossing,
+                 dropped,
+                 resync_drop_low,
+                 resync_drop_high
+                 ));
+          end
+          resync_drops_checked++;
+          if (resync_drop_low == resync_drop_high) resync_drops_exact++;
+          dropped_checked = dropped_seen;
+          resync_drop_crossing = -1;
+        end
+      end else if (dropped_seen != dropped_checked) begin
+        fail($sformatf("%0d hits dropped without a resync", dropped_seen - dropped_checked));
+        dropped_checked = dropped_seen;
+      end
     end
   end
 
@@ -121,6 +162,10 @@ nd_column #(
 
   initial begin
     cycle = 0;
+    dropped_seen = 0;
+    dropped_checked = 0;
+    resync_drops_checked = 0;
+    resync_drops_exact = 0;
     rst_n = 1'b0;
     crossing_stb = 1'b0;
     bcast = '0;
@@ -247,7 +292,11 @@ nd_column #(
     end
 
     reads_off = 1'b1;
-    drive_crossings(crossing_after_drain, crossing_after_drain + 3, 1'b0, 1'b0);
+    drive_crossings(crossing_after_drain, crossing_after_drain + 5, 1'b0, 1'b0);
+    $display("%0d resyncs with their dropped hits checked, %0d exactly, %0d hits dropped",
+             resync_drops_checked, resync_drops_exact, dropped_seen);
+    if (resync_drops_checked != resyncs_done) fail("a resync went without its dropped-hit check");
+    if (dropped_seen == 0) fail("no resync dropped a hit");
     report_results();
   end
 
