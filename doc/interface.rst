@@ -697,13 +697,24 @@ Note that one hit can be counted more than once. A slot gathered for tag
 and both are counted. The count therefore equals the number of times a stored
 hit misses an event it was owed.
 
+A slot whose last tag the core has already gathered is no longer matched, so
+only its record counts. A record that moves from one core to the next, or from
+the bottom core onto the link, in the cycle of the resync counts where it was
+going.
+
 The hits of the first two kinds go into the dropped counter of their core, at
 the crossing edge that applies the resync, and into ``HITS_DROPPED`` through
 the crossing sums, with the same delay as ``HITS_STORED``. The hits of the
 third kind belong to no single core, so they go into ``HITS_DROPPED`` only,
 when the end-of-column buffer discards them. Readback items and done markers
-count nothing. A column disable is followed by a resync, so its hits are
-counted the same way.
+count nothing.
+
+A column disable is followed by a resync, and its hits are counted the same
+way, except that the cores drop and count their slots and records at the
+first crossing edge at which they see the disable. That edge is no later than
+the one that applies the resync. A slot that is still waiting at that edge is
+decided as usual, and if it is matched it is dropped and counted at the next
+crossing edge, because a disabled column gathers nothing.
 
 Resync timing
 ~~~~~~~~~~~~~

@@ -61,9 +61,16 @@ its line names another target.
   written to one pixel pair or to a pair in every row, read back through
   service frames, with trim on `trim_o`. Each core keeps up to four pixel or
   core counter readbacks waiting in read order, and a read that finds them
-  full is dropped and counted in `READBACK_DROPPED`.
-- Triplicated global registers with voting and refresh, per-core hit
-  counters, 20 monitor counters.
+  full is dropped and counted in `READBACK_DROPPED`. A pixel or core counter
+  read of a disabled column is not sent to the matrix and is counted there
+  too.
+- Triplicated global registers with voting and refresh, per-core stored,
+  lost and dropped hit counters, 21 monitor counters.
+- Hits dropped by a column resync or disable are counted: a matched slot
+  once, and every record in a core queue, a chain stage, the bottom link or
+  the end-of-column buffer. The cores' counts go into their dropped counters
+  and down the crossing sums into `HITS_DROPPED`, and the end-of-column
+  count goes into `HITS_DROPPED` on its own path.
 - The payload buffer (1,024 x 67 bits) is built from sixteen 128 x 64
   register file macros of the PDK behind `nd_ram_1r1w`. Arrays over 4,096
   bits map to macros through the RAM wrappers, smaller ones stay in flops.
@@ -316,13 +323,29 @@ reported on a line of their own, and they do not fail the run.
   multicycle, so above the core the broadcast is timed as one cycle.
 - Layout (`make pnr`) is not built, so no routed netlist, router DRC or
   post-layout timing exists.
-- A column resync drops the matched slots, queued records and end-of-column
-  items of its column without counting the hits they hold (the resync itself
-  is counted in `COLUMN_RESYNCS`), as the specification's section "Column
-  timeout and resync" states. So after a resync a core's hits in no longer
-  equal its hits out plus counted losses, which the requirements ask for.
-  Counting them needs a per-region drop count summed into `HITS_LOST` or a
-  counter of its own, which is not built.
+- The model in `dv/model` does not know monitor counter 20 (`HITS_DROPPED`)
+  or the dropped core counter yet, so every chip test that sees a monitor
+  frame of counter 20 fails on it ("monitor frame 0x2da0... with a bad
+  counter index"). Of the chip tests run, `top_single_hit`,
+  `top_column_toggle`, `top_token_upset`, `top_stuck_column`,
+  `top_register_readback` and `top_hit_counters` fail only on such frames.
+  With the model and chip tests that check the dropped counts, these six and
+  `top_column_disable`, `top_resync_full_table` and
+  `top_timeout_during_resync` pass on this RTL.
+- A disabled column drops its matched slots and core records, and counts
+  them, at the first crossing edge at which its cores see the disable. That
+  edge comes no later than the one that applies the resync, so
+  `HITS_DROPPED` can count a disable a few crossings before its resync. A
+  slot decided while its column is disabled is matched and then dropped and
+  counted at the next edge.
+- The drop counts are checked by assertions and by the `core`, `column`,
+  `matrix_sums` and chip tests, not by a formal proof. Where a dropped slot
+  still owed records of closed tags, the unit tests know only bounds on the
+  count, because how far the core had gathered is not seen from outside.
+- The core's dropped-hit sum (16 region counts of up to 32 and a queue count
+  of up to 76) is an adder over registers that feeds the column's group
+  adder of six cores in the same cycle, like the stored and lost sums but
+  ten bits wide. Its timing has not been checked by synthesis.
 - `top_token_upset` reads `HITS_LOST` exactly because the model proves that
   no region of the upset core can have filled. The resync is not visible at
   the ports, so the model treats each slot of a timed-out tag as held until
@@ -402,8 +425,6 @@ reported on a line of their own, and they do not fail the run.
   cannot be added to the gather proof alone, because without the resync that
   follows an enable change a slot for a tag the core skipped stays matched.
   The resync being applied within three crossings is not proved.
-- A pixel or core counter read of a core in a disabled column is neither
-  answered nor counted.
 - The model accepts an unanswered matrix read as dropped in its core's
   readback store when four earlier reads of that core were answered after
   it, because it cannot see the store. The delay from a core's crossing edge
