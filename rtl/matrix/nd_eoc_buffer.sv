@@ -117,18 +117,18 @@ module nd_eoc_buffer
   // Hits held
   // A flush drops the entries and the item arriving in its cycle, but not the
   // head the builder pops in that cycle.
+  logic [RegionHitCountWidth-1:0] in_hits;
+  logic [RegionHitCountWidth-1:0] head_hits;
   logic [HitsWidth-1:0] hits_in;
   logic [HitsWidth-1:0] hits_out;
   logic [HitsWidth-1:0] hits_next;
   logic [HitsWidth-1:0] hits_held_d, hits_held_q;
   logic [HitsWidth-1:0] hits_dropped_d, hits_dropped_q;
 
-  assign hits_in = (in_valid_i && (in_item_i.kind == ItemRecord)) ? HitsWidth'(nd_record_hits(
-      in_item_i.tot
-  )) : '0;
-  assign hits_out = (pop && (head_item.kind == ItemRecord)) ? HitsWidth'(nd_record_hits(
-      head_item.tot
-  )) : '0;
+  assign in_hits = nd_record_hits(in_item_i.tot);
+  assign head_hits = nd_record_hits(head_item.tot);
+  assign hits_in = (in_valid_i && (in_item_i.kind == ItemRecord)) ? HitsWidth'(in_hits) : '0;
+  assign hits_out = (pop && (head_item.kind == ItemRecord)) ? HitsWidth'(head_hits) : '0;
   assign hits_next = hits_held_q + hits_in - hits_out;
   assign hits_held_d = flush_i ? '0 : hits_next;
   assign hits_dropped_d = flush_i ? hits_next : '0;
