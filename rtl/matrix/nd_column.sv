@@ -5,45 +5,49 @@
 // them ColumnHops cycles after the foot. The crossing sums run the other way,
 // from the top group to the bottom one cycle per group. Records and tokens pass
 // from core to core and then, one register later, into the end-of-column
-// buffer against credits.
+// buffer against credits. A resync flushes the buffer and the link, and we
+// count the pixel hits of the records they held, with the one leaving the
+// bottom core in that cycle.
 
 `include "nd_assert.svh"
 
 module nd_column
   import nd_pkg::*;
 #(
-    parameter  int unsigned CORE_ROWS  = 48,
+    parameter int unsigned CORE_ROWS = 48,
     localparam int unsigned CorePixels = CoreSize * CoreSize,
     localparam int unsigned CountWidth = $clog2(CorePixels + 1),
-    localparam int unsigned SumWidth   = $clog2(CORE_ROWS * CorePixels + 1)
+    localparam int unsigned SumWidth = $clog2(CORE_ROWS * CorePixels + 1),
+    localparam int unsigned DropSumWidth = $clog2(CORE_ROWS * CoreDropMax + 1)
 ) (
-    input  logic                                                             clk_i,
-    input  logic                                                             rst_ni,
-    input  logic                                                             crossing_stb_i,
-    input  nd_bcast_t                                                        bcast_i,
-    input  logic                                                             column_enable_i,
-    input  logic           [CoreColWidth-1:0]                                core_col_i,
-    input  logic           [   CORE_ROWS-1:0][CorePixels-1:0]                disc_i,
-    output logic           [   CORE_ROWS-1:0][CorePixels-1:0][TrimWidth-1:0] trim_o,
-    output logic           [   CORE_ROWS-1:0][CorePixels-1:0]                inject_o,
-    output logic                                                             eoc_valid_o,
-    output nd_chain_item_t                                                   eoc_item_o,
-    input  logic                                                             eoc_pop_i,
-    output logic                                                             readback_valid_o,
-    output nd_chain_item_t                                                   readback_item_o,
-    input  logic                                                             readback_ready_i,
-    output logic                                                             sum_valid_o,
-    output logic           [  StampWidth-1:0]                                sum_stamp_o,
-    output logic                                                             sum_hitor_o,
-    output logic           [    SumWidth-1:0]                                sum_stored_o,
-    output logic           [    SumWidth-1:0]                                sum_lost_o,
-    output logic                                                             sum_dropped_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic crossing_stb_i,
+    input nd_bcast_t bcast_i,
+    input logic column_enable_i,
+    input logic [CoreColWidth-1:0] core_col_i,
+    input logic [CORE_ROWS-1:0][CorePixels-1:0] disc_i,
+    output logic [CORE_ROWS-1:0][CorePixels-1:0][TrimWidth-1:0] trim_o,
+    output logic [CORE_ROWS-1:0][CorePixels-1:0] inject_o,
+    output logic eoc_valid_o,
+    output nd_chain_item_t eoc_item_o,
+    input logic eoc_pop_i,
+    output logic readback_valid_o,
+    output nd_chain_item_t readback_item_o,
+    input logic readback_ready_i,
+    output logic sum_valid_o,
+    output logic [StampWidth-1:0] sum_stamp_o,
+    output logic sum_hitor_o,
+    output logic [SumWidth-1:0] sum_stored_o,
+    output logic [SumWidth-1:0] sum_lost_o,
+    output logic [DropSumWidth-1:0] sum_hits_dropped_o,
+    output logic sum_dropped_o,
+    output logic [EocDropCountWidth-1:0] eoc_hits_dropped_o
 );
 
   localparam int unsigned GroupCores = HopCores;
   localparam int unsigned Groups = (CORE_ROWS + GroupCores - 1) / GroupCores;
   localparam int unsigned BottomGroup = Groups - 1;
-  localparam int unsigned EocDepth = 32;
   localparam int unsigned CreditWidth = $clog2(EocDepth + 1);
   localparam logic [CreditWidth-1:0] FullCredits = CreditWidth'(EocDepth);
 
@@ -126,6 +130,7 @@ module nd_column
   logic [CORE_ROWS-1:0] core_hitor;
   logic [CORE_ROWS-1:0][CountWidth-1:0] core_stored;
   logic [CORE_ROWS-1:0][CountWidth-1:0] core_lost;
+  logic [CORE_ROWS-1:0][CoreDropCountWidth-1:0] core_hits_dropped;
   logic [CORE_ROWS-1:0] core_drop;
 
   assign chain_valid[0] = 1'b0;
@@ -155,6 +160,7 @@ module nd_column
         .hitor_o        (core_hitor[row]),
         .stored_o       (core_stored[row]),
         .lost_o         (core_lost[row]),
+        .dropped_o      (core_hits_dropped[row]),
         .read_dropped_o (core_drop[row])
     );
   end
@@ -171,6 +177,7 @@ module nd_column
   logic link_valid_d, link_valid_q;
   nd_chain_item_t link_item_q;
   logic [CreditWidth-1:0] eoc_held;
+  logic [EocDropCountWidth-1:0] buffer_hits_dropped;
 
   // Resync at the foot
   // The foot keeps whether the arriving word resyncs this column and flushes
@@ -232,6 +239,7 @@ module nd_column
       .in_item_i       (link_item_q),
       .credit_o        (credit_return),
       .held_o          (eoc_held),
+      .hits_dropped_o  (buffer_hits_dropped),
       .eoc_valid_o     (eoc_valid_o),
       .eoc_item_o      (eoc_item_o),
       .eoc_pop_i       (eoc_pop_i),
@@ -239,6 +247,24 @@ module nd_column
       .readback_item_o (readback_item_o),
       .readback_ready_i(readback_ready_i)
   );
+
+  // Hits dropped at the foot of the column
+  // The buffer gives its count one cycle after the flush, which is when we
+  // add the record sent from the bottom core into the flushed link.
+  logic [EocDropCountWidth-1:0] link_hits_dropped_q;
+
+  always_ff @(posedge clk_i or negedge foot_rst_n) begin
+    if (!foot_rst_n) begin
+      link_hits_dropped_q <= '0;
+    end else begin
+      link_hits_dropped_q <= '0;
+      if (flush && send && (chain_item[CORE_ROWS].kind == ItemRecord)) begin
+        link_hits_dropped_q <= EocDropCountWidth'(nd_record_hits(chain_item[CORE_ROWS].tot));
+      end
+    end
+  end
+
+  assign eoc_hits_dropped_o = buffer_hits_dropped + link_hits_dropped_q;
 
   // Crossing sums
   // The stamp of the word applied at the crossing edge is captured with the
@@ -255,6 +281,7 @@ module nd_column
   logic [Groups-1:0] stage_hitor_q;
   logic [Groups-1:0][SumWidth-1:0] stage_stored_q;
   logic [Groups-1:0][SumWidth-1:0] stage_lost_q;
+  logic [Groups-1:0][DropSumWidth-1:0] stage_hits_dropped_q;
   logic [Groups-1:0] stage_drop_q;
 
   assign top_stb = group_feed[0].stb;
@@ -283,10 +310,12 @@ module nd_column
     logic hitor_in;
     logic [SumWidth-1:0] stored_in;
     logic [SumWidth-1:0] lost_in;
+    logic [DropSumWidth-1:0] hits_dropped_in;
     logic drop_in;
     logic hitor_group;
     logic [SumWidth-1:0] stored_group;
     logic [SumWidth-1:0] lost_group;
+    logic [DropSumWidth-1:0] hits_dropped_group;
     logic drop_group;
 
     if (group == 0) begin : gen_first
@@ -295,6 +324,7 @@ module nd_column
       assign hitor_in = 1'b0;
       assign stored_in = '0;
       assign lost_in = '0;
+      assign hits_dropped_in = '0;
       assign drop_in = 1'b0;
     end else begin : gen_next
       assign enable = stage_valid_q[group-1];
@@ -302,38 +332,43 @@ module nd_column
       assign hitor_in = stage_hitor_q[group-1];
       assign stored_in = stage_stored_q[group-1];
       assign lost_in = stage_lost_q[group-1];
+      assign hits_dropped_in = stage_hits_dropped_q[group-1];
       assign drop_in = stage_drop_q[group-1];
     end
 
     always_comb begin
-      hitor_group  = hitor_in;
+      hitor_group = hitor_in;
       stored_group = stored_in;
-      lost_group   = lost_in;
-      drop_group   = drop_in;
+      lost_group = lost_in;
+      hits_dropped_group = hits_dropped_in;
+      drop_group = drop_in;
       for (int unsigned row = FirstRow; row <= LastRow; row++) begin
         hitor_group |= core_hitor[row];
         stored_group += SumWidth'(core_stored[row]);
         lost_group += SumWidth'(core_lost[row]);
+        hits_dropped_group += DropSumWidth'(core_hits_dropped[row]);
         drop_group |= core_drop[row];
       end
     end
 
     always_ff @(posedge clk_i or negedge group_rst_n[group]) begin
       if (!group_rst_n[group]) begin
-        stage_valid_q[group]  <= 1'b0;
-        stage_stamp_q[group]  <= '0;
-        stage_hitor_q[group]  <= 1'b0;
+        stage_valid_q[group] <= 1'b0;
+        stage_stamp_q[group] <= '0;
+        stage_hitor_q[group] <= 1'b0;
         stage_stored_q[group] <= '0;
-        stage_lost_q[group]   <= '0;
-        stage_drop_q[group]   <= 1'b0;
+        stage_lost_q[group] <= '0;
+        stage_hits_dropped_q[group] <= '0;
+        stage_drop_q[group] <= 1'b0;
       end else begin
         stage_valid_q[group] <= enable;
         if (enable) begin
-          stage_stamp_q[group]  <= stamp_in;
-          stage_hitor_q[group]  <= hitor_group;
+          stage_stamp_q[group] <= stamp_in;
+          stage_hitor_q[group] <= hitor_group;
           stage_stored_q[group] <= stored_group;
-          stage_lost_q[group]   <= lost_group;
-          stage_drop_q[group]   <= drop_group;
+          stage_lost_q[group] <= lost_group;
+          stage_hits_dropped_q[group] <= hits_dropped_group;
+          stage_drop_q[group] <= drop_group;
         end
       end
     end
@@ -346,6 +381,7 @@ module nd_column
     logic hitor;
     logic [SumWidth-1:0] stored;
     logic [SumWidth-1:0] lost;
+    logic [DropSumWidth-1:0] hits_dropped;
     logic dropped;
   } sum_t;
 
@@ -358,6 +394,7 @@ module nd_column
           hitor: stage_hitor_q[BottomGroup],
           stored: stage_stored_q[BottomGroup],
           lost: stage_lost_q[BottomGroup],
+          hits_dropped: stage_hits_dropped_q[BottomGroup],
           dropped: stage_drop_q[BottomGroup]
       };
 
@@ -371,11 +408,12 @@ module nd_column
       .q_o   (padded_sum)
   );
 
-  assign sum_valid_o   = padded_sum.valid;
-  assign sum_stamp_o   = padded_sum.stamp;
-  assign sum_hitor_o   = padded_sum.hitor;
-  assign sum_stored_o  = padded_sum.stored;
-  assign sum_lost_o    = padded_sum.lost;
+  assign sum_valid_o = padded_sum.valid;
+  assign sum_stamp_o = padded_sum.stamp;
+  assign sum_hitor_o = padded_sum.hitor;
+  assign sum_stored_o = padded_sum.stored;
+  assign sum_lost_o = padded_sum.lost;
+  assign sum_hits_dropped_o = padded_sum.hits_dropped;
   assign sum_dropped_o = padded_sum.dropped;
 
   // Assertions
@@ -404,6 +442,9 @@ module nd_column
   `ND_ASSERT_KNOWN(inputs_known_a, {crossing_stb_i, column_enable_i, eoc_pop_i, readback_ready_i},
                    clk_i, foot_rst_n)
   `ND_COVER(out_of_credits_c, chain_valid[CORE_ROWS] && (credits_q == '0), clk_i, foot_rst_n)
+  `ND_ASSERT(foot_drops_at_flush_a, (eoc_hits_dropped_o != '0) |-> $past(flush), clk_i, foot_rst_n)
+  `ND_COVER(flush_drops_sent_record_c, flush && send && (chain_item[CORE_ROWS].kind == ItemRecord),
+            clk_i, foot_rst_n)
   `ND_COVER(flush_with_items_c, flush && (eoc_held != '0), clk_i, foot_rst_n)
 
 endmodule

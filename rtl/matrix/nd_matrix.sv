@@ -12,35 +12,39 @@ module nd_matrix
     parameter int unsigned ROWS = MatrixRows,
     parameter int unsigned COLS = MatrixCols,
     localparam int unsigned NC = COLS / CoreSize,
-    localparam int unsigned SumWidth = ColumnSumWidth
+    localparam int unsigned SumWidth = ColumnSumWidth,
+    localparam int unsigned DropWidth = ColumnDropSumWidth
 ) (
-    input  logic                                                     clk_i,
-    input  logic                                                     rst_ni,
-    input  logic           [                 NC-1:0]                 column_rst_ni,
-    input  logic           [                 NC-1:0]                 column_stb_i,
-    input  nd_bcast_t      [                 NC-1:0]                 column_bcast_i,
-    input  logic           [                 NC-1:0]                 column_enable_i,
-    input  logic           [          ROWS*COLS-1:0]                 disc_i,
-    output logic           [ROWS*COLS*TrimWidth-1:0]                 trim_o,
-    output logic           [          ROWS*COLS-1:0]                 inject_o,
-    output logic           [                 NC-1:0]                 eoc_valid_o,
-    output nd_chain_item_t [                 NC-1:0]                 eoc_item_o,
-    input  logic           [                 NC-1:0]                 eoc_pop_i,
-    output logic                                                     readback_valid_o,
-    output nd_chain_item_t                                           readback_item_o,
-    output logic           [       CoreColWidth-1:0]                 readback_column_o,
-    input  logic                                                     readback_ready_i,
-    output logic           [                 NC-1:0]                 sum_valid_o,
-    output logic           [                 NC-1:0][StampWidth-1:0] sum_stamp_o,
-    output logic           [                 NC-1:0]                 sum_hitor_o,
-    output logic           [                 NC-1:0][  SumWidth-1:0] sum_stored_o,
-    output logic           [                 NC-1:0][  SumWidth-1:0] sum_lost_o,
-    output logic           [                 NC-1:0]                 sum_dropped_o
+    input  logic                                                            clk_i,
+    input  logic                                                            rst_ni,
+    input  logic           [                 NC-1:0]                        column_rst_ni,
+    input  logic           [                 NC-1:0]                        column_stb_i,
+    input  nd_bcast_t      [                 NC-1:0]                        column_bcast_i,
+    input  logic           [                 NC-1:0]                        column_enable_i,
+    input  logic           [          ROWS*COLS-1:0]                        disc_i,
+    output logic           [ROWS*COLS*TrimWidth-1:0]                        trim_o,
+    output logic           [          ROWS*COLS-1:0]                        inject_o,
+    output logic           [                 NC-1:0]                        eoc_valid_o,
+    output nd_chain_item_t [                 NC-1:0]                        eoc_item_o,
+    input  logic           [                 NC-1:0]                        eoc_pop_i,
+    output logic                                                            readback_valid_o,
+    output nd_chain_item_t                                                  readback_item_o,
+    output logic           [       CoreColWidth-1:0]                        readback_column_o,
+    input  logic                                                            readback_ready_i,
+    output logic           [                 NC-1:0]                        sum_valid_o,
+    output logic           [                 NC-1:0][       StampWidth-1:0] sum_stamp_o,
+    output logic           [                 NC-1:0]                        sum_hitor_o,
+    output logic           [                 NC-1:0][         SumWidth-1:0] sum_stored_o,
+    output logic           [                 NC-1:0][         SumWidth-1:0] sum_lost_o,
+    output logic           [                 NC-1:0][        DropWidth-1:0] sum_hits_dropped_o,
+    output logic           [                 NC-1:0]                        sum_dropped_o,
+    output logic           [                 NC-1:0][EocDropCountWidth-1:0] eoc_hits_dropped_o
 );
 
   localparam int unsigned CoreRows = ROWS / CoreSize;
   localparam int unsigned CorePixels = CoreSize * CoreSize;
   localparam int unsigned OwnSumWidth = $clog2(CoreRows * CorePixels + 1);
+  localparam int unsigned OwnDropWidth = $clog2(CoreRows * CoreDropMax + 1);
   localparam int unsigned ReadbackGroupColumns = 8;
   localparam int unsigned ReadbackGroups = (NC + ReadbackGroupColumns - 1) / ReadbackGroupColumns;
   localparam int unsigned ItemWidth = $bits(nd_chain_item_t);
@@ -63,33 +67,39 @@ module nd_matrix
     nd_column #(
         .CORE_ROWS(CoreRows)
     ) u_column (
-        .clk_i           (clk_i),
-        .rst_ni          (column_rst_ni[column]),
-        .crossing_stb_i  (column_stb_i[column]),
-        .bcast_i         (column_bcast_i[column]),
-        .column_enable_i (column_enable_i[column]),
-        .core_col_i      (CoreColWidth'(column)),
-        .disc_i          (column_disc[column]),
-        .trim_o          (column_trim[column]),
-        .inject_o        (column_inject[column]),
-        .eoc_valid_o     (eoc_valid_o[column]),
-        .eoc_item_o      (eoc_item_o[column]),
-        .eoc_pop_i       (eoc_pop_i[column]),
-        .readback_valid_o(column_readback_valid[column]),
-        .readback_item_o (column_readback_item[column]),
-        .readback_ready_i(column_readback_ready[column]),
-        .sum_valid_o     (sum_valid_o[column]),
-        .sum_stamp_o     (sum_stamp_o[column]),
-        .sum_hitor_o     (sum_hitor_o[column]),
-        .sum_stored_o    (sum_stored_o[column][OwnSumWidth-1:0]),
-        .sum_lost_o      (sum_lost_o[column][OwnSumWidth-1:0]),
-        .sum_dropped_o   (sum_dropped_o[column])
+        .clk_i             (clk_i),
+        .rst_ni            (column_rst_ni[column]),
+        .crossing_stb_i    (column_stb_i[column]),
+        .bcast_i           (column_bcast_i[column]),
+        .column_enable_i   (column_enable_i[column]),
+        .core_col_i        (CoreColWidth'(column)),
+        .disc_i            (column_disc[column]),
+        .trim_o            (column_trim[column]),
+        .inject_o          (column_inject[column]),
+        .eoc_valid_o       (eoc_valid_o[column]),
+        .eoc_item_o        (eoc_item_o[column]),
+        .eoc_pop_i         (eoc_pop_i[column]),
+        .readback_valid_o  (column_readback_valid[column]),
+        .readback_item_o   (column_readback_item[column]),
+        .readback_ready_i  (column_readback_ready[column]),
+        .sum_valid_o       (sum_valid_o[column]),
+        .sum_stamp_o       (sum_stamp_o[column]),
+        .sum_hitor_o       (sum_hitor_o[column]),
+        .sum_stored_o      (sum_stored_o[column][OwnSumWidth-1:0]),
+        .sum_lost_o        (sum_lost_o[column][OwnSumWidth-1:0]),
+        .sum_hits_dropped_o(sum_hits_dropped_o[column][OwnDropWidth-1:0]),
+        .sum_dropped_o     (sum_dropped_o[column]),
+        .eoc_hits_dropped_o(eoc_hits_dropped_o[column])
     );
 
     // Columns shorter than the full height give narrower sums
     if (OwnSumWidth < SumWidth) begin : gen_extend
       assign sum_stored_o[column][SumWidth-1:OwnSumWidth] = '0;
       assign sum_lost_o[column][SumWidth-1:OwnSumWidth]   = '0;
+    end
+
+    if (OwnDropWidth < DropWidth) begin : gen_extend_drops
+      assign sum_hits_dropped_o[column][DropWidth-1:OwnDropWidth] = '0;
     end
   end
 
@@ -169,6 +179,13 @@ module nd_matrix
   assign {readback_column_o, readback_item_o} = readback_data;
 
   // Assertions
+  logic [NC-1:0] column_eoc_dropping;
+
+  for (genvar column = 0; column < NC; column++) begin : gen_eoc_dropping
+    assign column_eoc_dropping[column] = (eoc_hits_dropped_o[column] != '0);
+  end
+
+  `ND_ASSERT(one_eoc_dropping_a, $onehot0(column_eoc_dropping), clk_i, rst_ni)
   `ND_ASSERT(column_sums_aligned_a, (sum_valid_o == '0) || (sum_valid_o == '1), clk_i, rst_ni)
   `ND_ASSERT(column_stamps_equal_a, sum_valid_o[0] |-> (sum_stamp_o == {NC{sum_stamp_o[0]}}),
              clk_i, rst_ni)

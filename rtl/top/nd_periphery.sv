@@ -52,10 +52,13 @@ module nd_periphery
   input  logic           [  NumColumns-1:0]             sum_hitor_i,
   input  logic           [  NumColumns-1:0][ColumnSumWidth-1:0] sum_stored_i,
   input  logic           [  NumColumns-1:0][ColumnSumWidth-1:0] sum_lost_i,
-  input  logic           [  NumColumns-1:0]             sum_dropped_i
+  input  logic           [  NumColumns-1:0][ColumnDropSumWidth-1:0] sum_hits_dropped_i,
+  input  logic           [  NumColumns-1:0]             sum_dropped_i,
+  input  logic           [  NumColumns-1:0][EocDropCountWidth-1:0] eoc_hits_dropped_i
 );
 
-  localparam int unsigned IncrementWidth = HitSumWidth;
+  localparam int unsigned IncrementWidth =
+      (HitDropSumWidth > HitSumWidth) ? HitDropSumWidth : HitSumWidth;
 
   // Reset release
   // Every periphery unit leaves reset after ResetDepth cycles, as the cores do
@@ -160,6 +163,7 @@ module nd_periphery
   logic service_pop;
   logic tmr_corrected;
   logic queue_dropped;
+  logic read_disabled;
 
   nd_config u_config (
     .clk_i             (clk_i),
@@ -189,7 +193,8 @@ module nd_periphery
     .readback_o        (service_entry),
     .readback_pop_i    (service_pop),
     .tmr_corrected_o   (tmr_corrected),
-    .readback_dropped_o(queue_dropped)
+    .readback_dropped_o(queue_dropped),
+    .read_disabled_o   (read_disabled)
   );
 
   logic [NumColumns-1:0] column_enable;
@@ -342,21 +347,30 @@ module nd_periphery
 
   // Crossing sums along the periphery
   // Every column gives its sums in the same cycle, so column 0 gives the valid
-  // strobe and the stamp for all of them.
-  localparam int unsigned NumSums = 2;
+  // strobe and the stamp for all of them. The hits an end-of-column flush
+  // drops come at any cycle, one column at a time, and ride the same tree as a
+  // sum of their own that counts in every cycle.
+  localparam int unsigned NumSums = 4;
   localparam int unsigned NumFlags = 2;
+  localparam int unsigned SumInWidth =
+      (ColumnDropSumWidth > ColumnSumWidth) ? ColumnDropSumWidth : ColumnSumWidth;
 
-  logic [NumColumns-1:0][NumSums-1:0][ColumnSumWidth-1:0] column_sums;
+  logic [NumColumns-1:0][NumSums-1:0][SumInWidth-1:0] column_sums;
   logic [NumColumns-1:0][NumFlags-1:0] column_flags;
-  logic [NumSums-1:0][HitSumWidth-1:0] total_sums;
+  logic [NumSums-1:0][IncrementWidth-1:0] total_sums;
   logic [NumFlags-1:0] total_flags;
   logic hits_valid;
-  logic [HitSumWidth-1:0] hits_stored;
-  logic [HitSumWidth-1:0] hits_lost;
+  logic [IncrementWidth-1:0] hits_stored;
+  logic [IncrementWidth-1:0] hits_lost;
+  logic [IncrementWidth-1:0] hits_dropped;
+  logic [IncrementWidth-1:0] eoc_dropped;
   logic read_dropped;
 
   for (genvar column = 0; column < NumColumns; column++) begin : gen_column_sums
-    assign column_sums[column] = {sum_lost_i[column], sum_stored_i[column]};
+    assign column_sums[column][0] = SumInWidth'(sum_stored_i[column]);
+    assign column_sums[column][1] = SumInWidth'(sum_lost_i[column]);
+    assign column_sums[column][2] = sum_hits_dropped_i[column];
+    assign column_sums[column][3] = SumInWidth'(eoc_hits_dropped_i[column]);
     assign column_flags[column] = {sum_dropped_i[column], sum_hitor_i[column]};
   end
 
@@ -364,8 +378,8 @@ module nd_periphery
     .NUM_COLUMNS(NumColumns),
     .NUM_SUMS   (NumSums),
     .NUM_FLAGS  (NumFlags),
-    .IN_WIDTH   (ColumnSumWidth),
-    .OUT_WIDTH  (HitSumWidth),
+    .IN_WIDTH   (SumInWidth),
+    .OUT_WIDTH  (IncrementWidth),
     .DEPTH      (SumPeripheryStages)
   ) u_sum_tree (
     .clk_i  (clk_i),
@@ -394,6 +408,8 @@ module nd_periphery
   assign hitor = total_flags[0];
   assign hits_stored = total_sums[0];
   assign hits_lost = total_sums[1];
+  assign hits_dropped = total_sums[2];
+  assign eoc_dropped = total_sums[3];
   assign read_dropped = hits_valid && total_flags[1];
 
   // Event builder
@@ -537,7 +553,8 @@ module nd_periphery
     increments[MonLateDiscards] = IncrementWidth'(late_discard);
     increments[MonHitsStored] = hits_valid ? hits_stored : '0;
     increments[MonReadbackDropped] = IncrementWidth'(queue_dropped)
-        + IncrementWidth'(read_dropped);
+        + IncrementWidth'(read_dropped) + IncrementWidth'(read_disabled);
+    increments[MonHitsDropped] = (hits_valid ? hits_dropped : '0) + eoc_dropped;
   end
 
   nd_monitor #(

@@ -61,7 +61,9 @@ module nd_top
   logic [NumColumns-1:0] sum_hitor;
   logic [NumColumns-1:0][ColumnSumWidth-1:0] sum_stored;
   logic [NumColumns-1:0][ColumnSumWidth-1:0] sum_lost;
+  logic [NumColumns-1:0][ColumnDropSumWidth-1:0] sum_hits_dropped;
   logic [NumColumns-1:0] sum_dropped;
+  logic [NumColumns-1:0][EocDropCountWidth-1:0] eoc_hits_dropped;
 
   nd_matrix #(
     .ROWS(ROWS),
@@ -83,12 +85,14 @@ module nd_top
     .readback_item_o  (readback_item),
     .readback_column_o(readback_column),
     .readback_ready_i (readback_ready),
-    .sum_valid_o      (sum_valid),
-    .sum_stamp_o      (sum_stamp),
-    .sum_hitor_o      (sum_hitor),
-    .sum_stored_o     (sum_stored),
-    .sum_lost_o       (sum_lost),
-    .sum_dropped_o    (sum_dropped)
+    .sum_valid_o       (sum_valid),
+    .sum_stamp_o       (sum_stamp),
+    .sum_hitor_o       (sum_hitor),
+    .sum_stored_o      (sum_stored),
+    .sum_lost_o        (sum_lost),
+    .sum_hits_dropped_o(sum_hits_dropped),
+    .sum_dropped_o     (sum_dropped),
+    .eoc_hits_dropped_o(eoc_hits_dropped)
   );
 
   nd_periphery #(
@@ -116,12 +120,14 @@ module nd_top
     .readback_item_i  (readback_item),
     .readback_column_i(readback_column),
     .readback_ready_o (readback_ready),
-    .sum_valid_i      (sum_valid),
-    .sum_stamp_i      (sum_stamp),
-    .sum_hitor_i      (sum_hitor),
-    .sum_stored_i     (sum_stored),
-    .sum_lost_i       (sum_lost),
-    .sum_dropped_i    (sum_dropped)
+    .sum_valid_i       (sum_valid),
+    .sum_stamp_i       (sum_stamp),
+    .sum_hitor_i       (sum_hitor),
+    .sum_stored_i      (sum_stored),
+    .sum_lost_i        (sum_lost),
+    .sum_hits_dropped_i(sum_hits_dropped),
+    .sum_dropped_i     (sum_dropped),
+    .eoc_hits_dropped_i(eoc_hits_dropped)
   );
 
   // Lane valids

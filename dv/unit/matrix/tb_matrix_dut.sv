@@ -9,7 +9,8 @@ module tb_matrix_dut
     parameter int unsigned ROWS = 16,
     parameter int unsigned COLS = 32,
     localparam int unsigned NC = COLS / CoreSize,
-    localparam int unsigned HitsWidth = HitSumWidth
+    localparam int unsigned HitsWidth = HitSumWidth,
+    localparam int unsigned DropsWidth = HitDropSumWidth
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -32,61 +33,74 @@ module tb_matrix_dut
     output logic                                     hits_valid_o,
     output logic           [          HitsWidth-1:0] hits_stored_o,
     output logic           [          HitsWidth-1:0] hits_lost_o,
-    output logic                                     read_dropped_o
+    output logic           [         DropsWidth-1:0] hits_dropped_o,
+    output logic                                     read_dropped_o,
+    output logic           [  EocDropCountWidth-1:0] eoc_hits_dropped_o
 );
+
+  localparam int unsigned SumWidth = (HitsWidth > DropsWidth) ? HitsWidth : DropsWidth;
+  localparam int unsigned SumInWidth =
+      (ColumnDropSumWidth > ColumnSumWidth) ? ColumnDropSumWidth : ColumnSumWidth;
 
   logic [NC-1:0] sum_valid;
   logic [NC-1:0][StampWidth-1:0] sum_stamp;
   logic [NC-1:0] sum_hitor;
   logic [NC-1:0][ColumnSumWidth-1:0] sum_stored;
   logic [NC-1:0][ColumnSumWidth-1:0] sum_lost;
+  logic [NC-1:0][ColumnDropSumWidth-1:0] sum_hits_dropped;
   logic [NC-1:0] sum_dropped;
+  logic [NC-1:0][EocDropCountWidth-1:0] eoc_hits_dropped;
 
   nd_matrix #(
       .ROWS(ROWS),
       .COLS(COLS)
   ) u_matrix (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .column_rst_ni    ({NC{rst_ni}}),
-      .column_stb_i     ({NC{crossing_stb_i}}),
-      .column_bcast_i   ({NC{bcast_i}}),
-      .column_enable_i  (column_enable_i),
-      .disc_i           (disc_i),
-      .trim_o           (trim_o),
-      .inject_o         (inject_o),
-      .eoc_valid_o      (eoc_valid_o),
-      .eoc_item_o       (eoc_item_o),
-      .eoc_pop_i        (eoc_pop_i),
-      .readback_valid_o (readback_valid_o),
-      .readback_item_o  (readback_item_o),
-      .readback_column_o(readback_column_o),
-      .readback_ready_i (readback_ready_i),
-      .sum_valid_o      (sum_valid),
-      .sum_stamp_o      (sum_stamp),
-      .sum_hitor_o      (sum_hitor),
-      .sum_stored_o     (sum_stored),
-      .sum_lost_o       (sum_lost),
-      .sum_dropped_o    (sum_dropped)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .column_rst_ni     ({NC{rst_ni}}),
+      .column_stb_i      ({NC{crossing_stb_i}}),
+      .column_bcast_i    ({NC{bcast_i}}),
+      .column_enable_i   (column_enable_i),
+      .disc_i            (disc_i),
+      .trim_o            (trim_o),
+      .inject_o          (inject_o),
+      .eoc_valid_o       (eoc_valid_o),
+      .eoc_item_o        (eoc_item_o),
+      .eoc_pop_i         (eoc_pop_i),
+      .readback_valid_o  (readback_valid_o),
+      .readback_item_o   (readback_item_o),
+      .readback_column_o (readback_column_o),
+      .readback_ready_i  (readback_ready_i),
+      .sum_valid_o       (sum_valid),
+      .sum_stamp_o       (sum_stamp),
+      .sum_hitor_o       (sum_hitor),
+      .sum_stored_o      (sum_stored),
+      .sum_lost_o        (sum_lost),
+      .sum_hits_dropped_o(sum_hits_dropped),
+      .sum_dropped_o     (sum_dropped),
+      .eoc_hits_dropped_o(eoc_hits_dropped)
   );
 
-  // Sum tree
-  logic [NC-1:0][1:0][ColumnSumWidth-1:0] column_sums;
+  // Sum tree, with the end-of-column drops as a sum of their own
+  logic [NC-1:0][3:0][SumInWidth-1:0] column_sums;
   logic [NC-1:0][1:0] column_flags;
-  logic [1:0][HitSumWidth-1:0] total_sums;
+  logic [3:0][SumWidth-1:0] total_sums;
   logic [1:0] total_flags;
 
   for (genvar column = 0; column < NC; column++) begin : gen_column
-    assign column_sums[column]  = {sum_lost[column], sum_stored[column]};
-    assign column_flags[column] = {sum_dropped[column], sum_hitor[column]};
+    assign column_sums[column][0] = SumInWidth'(sum_stored[column]);
+    assign column_sums[column][1] = SumInWidth'(sum_lost[column]);
+    assign column_sums[column][2] = sum_hits_dropped[column];
+    assign column_sums[column][3] = SumInWidth'(eoc_hits_dropped[column]);
+    assign column_flags[column]   = {sum_dropped[column], sum_hitor[column]};
   end
 
   nd_floor_sum #(
       .NUM_COLUMNS(NC),
-      .NUM_SUMS   (2),
+      .NUM_SUMS   (4),
       .NUM_FLAGS  (2),
-      .IN_WIDTH   (ColumnSumWidth),
-      .OUT_WIDTH  (HitSumWidth),
+      .IN_WIDTH   (SumInWidth),
+      .OUT_WIDTH  (SumWidth),
       .DEPTH      (SumPeripheryStages)
   ) u_sum_tree (
       .clk_i  (clk_i),
@@ -107,10 +121,12 @@ module tb_matrix_dut
       .q_o   ({hits_valid_o, hitor_stamp_o})
   );
 
-  assign hitor_valid_o  = hits_valid_o;
-  assign hitor_o        = total_flags[0];
-  assign hits_stored_o  = total_sums[0];
-  assign hits_lost_o    = total_sums[1];
-  assign read_dropped_o = hits_valid_o && total_flags[1];
+  assign hitor_valid_o      = hits_valid_o;
+  assign hitor_o            = total_flags[0];
+  assign hits_stored_o      = HitsWidth'(total_sums[0]);
+  assign hits_lost_o        = HitsWidth'(total_sums[1]);
+  assign hits_dropped_o     = DropsWidth'(total_sums[2]);
+  assign eoc_hits_dropped_o = EocDropCountWidth'(total_sums[3]);
+  assign read_dropped_o     = hits_valid_o && total_flags[1];
 
 endmodule
