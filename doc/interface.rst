@@ -968,6 +968,8 @@ sums and hit-OR         every core to the       1 + 10 up the    17 cycles from 
                         trigger unit and the    column, 6 along  crossing edge to the
                         monitor counters        the periphery    trigger unit, 18 to the
                                                                  counters
+end-of-column drops     every column foot to    6 along the      8 cycles from the flush
+                        ``HITS_DROPPED``        periphery        to the counter
 ======================= ======================= ================ =========================
 
 
