@@ -357,6 +357,25 @@ reported on a line of their own, and they do not fail the run.
   multicycle, so above the core the broadcast is timed as one cycle.
 - Layout (`make pnr`) is not built, so no routed netlist, router DRC or
   post-layout timing exists.
+- Only the core was synthesized again after the broadcast, reset and sum
+  paths were pipelined. The column hops, the periphery's fanout and sum tree
+  and the constraints that keep their registers apart have not been through
+  synthesis, and the top level's -556 ps estimate was not traced to its
+  paths or rerun, so it is not known whether the pipelining removed it.
+- Realignment after a lock regain can bring two crossing strobes to the
+  cores fewer than 12 cycles apart. The regions then take the word copy
+  that was loaded at the first of them before the twelve-cycle multicycle
+  has passed. The specification leaves hits of those crossings undefined,
+  but the slot state of that one edge is not protected either. This was so
+  before the pipelining as well.
+- Padding every core group and column foot to the full depth costs about
+  54 word-wide registers per column (78 bits of word, strobe and enable) and
+  the periphery's foot pads, about 230,000 flops in the chip. Padding only
+  the strobe and letting the word wait in the hop registers would save most
+  of them, but the word would then no longer travel with its strobe.
+- The chip assertion that every unit leaves reset in one cycle reads one
+  core reset per column through a hierarchical reference, and each column
+  asserts that its groups and its foot leave reset together.
 - The model in `dv/model` does not know monitor counter 20 (`HITS_DROPPED`)
   or the dropped core counter yet, so every chip test that sees a monitor
   frame of counter 20 fails on it ("monitor frame 0x2da0... with a bad
