@@ -357,6 +357,17 @@ reported on a line of their own, and they do not fail the run.
   multicycle, so above the core the broadcast is timed as one cycle.
 - Layout (`make pnr`) is not built, so no routed netlist, router DRC or
   post-layout timing exists.
+- The chip tests need the reference model's figures for the pipelined
+  broadcast and reset release (the reset release at the 16th edge, the
+  first crossing sampled after reset, `D_DEC` of 7, the pixel write
+  crossing), which come from the verification branch and are not merged
+  here. With this branch's own model they fail at their reset checks. With
+  that model (not merged, checked out for the run) every chip test listed in
+  the report passes except `top_reset_phase_0` and `top_reset_phase_24`,
+  where the model's new check that monitor frames rotate through the
+  counters across the lanes finds a frame of counter 0 on lane 1 about 100
+  crossings after each reset (for example after counter 7). Whether the
+  framer or the model's rule is at fault was not settled.
 - Only the core was synthesized again after the broadcast, reset and sum
   paths were pipelined. The column hops, the periphery's fanout and sum tree
   and the constraints that keep their registers apart have not been through
@@ -502,7 +513,10 @@ reported on a line of their own, and they do not fail the run.
 - Verilator cannot lint the full 384 x 400 matrix in 24 GiB, so it lints
   `nd_top` at 48 x 48 pixels and a full-height column. slang reads the full
   size. Elaboration's search for races at clocks and gates runs out of work
-  above about 100 x 100 pixels, so it completes at 96 x 96 only.
+  above about 64 x 64 pixels since the hop and pad registers of the
+  floorplan links were added (it completed at 96 x 96 before), so it
+  completes at 64 x 64 only. The full-size reading was not run after the
+  pipelining, because the machine's lock for large jobs was held.
 - The 16 x 16 chip netlist is proved equal to its RTL only with the
   checker's control rule off, and `nd_ram_1rw`'s macro path, which no unit
   uses, assumes the macro keeps its read data through write and idle cycles.
