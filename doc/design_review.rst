@@ -164,3 +164,46 @@ in the test plan but has not run on the design yet. Test names are those of
      - The restart tag is taken when the resync is applied, from the tag the
        builder expects next, and held entries are released then.
      - ``event_builder``, ``make model`` (readout model)
+   * - 21
+     - The broadcast copies of a core group load every cycle, but the word is
+       timed into the regions with a twelve-cycle multicycle through them, so
+       a far core can apply a mix of two crossings' words, which neither
+       simulation nor static timing shows.
+     - wrong decisions
+     - Strobe and word travel together down one pipeline of single-cycle
+       hops of equal depth to every core. Each core keeps its own copy,
+       loaded once per crossing, and the multicycle starts only there.
+     - core synthesis report of the multicycle's start and end points (79
+       copy registers, 4,720 region registers), ``core``, ``column``,
+       ``matrix``, chip tests at the new delay
+   * - 22
+     - Launching the strobe early by the pipeline depth cannot serve the
+       first crossing after reset, and a phase counter per core brings back
+       case 15.
+     - spec violation
+     - Nothing is launched early. The trigger unit builds each word two
+       crossings ahead, the matrix samples at the end of phase 8 as before,
+       ``D_DEC`` is 7, and the specification gives the first sampled
+       crossing.
+     - ``top_reset_phase_0``, ``top_reset_phase_24``, ``top_lock_phase``
+       (with the updated reference model)
+   * - 23
+     - With a pipelined reset release, the lane valids still follow the
+       synchronizer and the decoder takes a symbol while the matrix is in
+       reset.
+     - spec violation at the ports
+     - The release passes 14 registers of equal depth to every core and
+       periphery unit, and the lane valids and the decoder come from its end.
+       An assertion in ``nd_top`` checks that every unit leaves reset in one
+       cycle.
+     - ``top_reset_traffic``, ``top_reset_phase_0``, ``top_lock_phase``
+       (with the updated reference model)
+   * - 24
+     - The sum adders and the hit-OR join all columns in one cycle across
+       the chip, and the path is never timed.
+     - unbuildable path, spec figure
+     - Groups of five cores up each column and an equal-depth tree of
+       two-millimetre stages along the periphery. The hit-OR, sum and
+       ``READBACK_DROPPED`` figures are revised in the specification.
+     - ``matrix_sums``, ``column``, ``top_self_trigger``; the periphery has
+       not been synthesized with the tree yet
