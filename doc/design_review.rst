@@ -4,7 +4,8 @@ Design review
 The architecture plan was reviewed against the requirements before any RTL
 was written, by working concrete cases through it: operations that meet on
 the same state, full queues, errors and resets in mid-operation, and the
-budgets recomputed. A second pass over the plan added cases 15 to 19. Each
+budgets recomputed. A second pass over the plan added cases 15 to 19, and a
+review of the floorplan and its long wires added the cases from 20 on. Each
 row gives the failing case as found, its severity, the fix now in the design
 and the test or run that covers it. A covering test marked "not yet run" is
 in the test plan but has not run on the design yet. Test names are those of
