@@ -1,5 +1,6 @@
 // Periphery units, paths from the repository root
 -f rtl/periphery_trigger.f
+-f rtl/periphery_links.f
 -f rtl/periphery_builder.f
 -f rtl/periphery_output.f
 -f rtl/periphery_framer.f

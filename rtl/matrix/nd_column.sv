@@ -1,9 +1,11 @@
-// One core column: CORE_ROWS cores, the bottom link and the end-of-column buffer.
+// One core column: CORE_ROWS cores and the foot of the column link.
 // The cores are split into groups of GroupCores. Each group has its own copy of
 // the crossing strobe, broadcast word and column enable, one cycle behind the
 // inputs, and its own stage of the crossing sums, which run from the top group
 // to the bottom one cycle per group. Records and tokens pass from core to core
-// and then, one register later, into the end-of-column buffer against credits.
+// and then, against credits, into the foot register, which drives the column
+// link to the buffer beside the event builder. A resync sends a flush marker
+// down the link in place of an item.
 
 `include "nd_assert.svh"
 
@@ -24,12 +26,9 @@ module nd_column
     input  logic           [   CORE_ROWS-1:0][CorePixels-1:0]                disc_i,
     output logic           [   CORE_ROWS-1:0][CorePixels-1:0][TrimWidth-1:0] trim_o,
     output logic           [   CORE_ROWS-1:0][CorePixels-1:0]                inject_o,
-    output logic                                                             eoc_valid_o,
-    output nd_chain_item_t                                                   eoc_item_o,
-    input  logic                                                             eoc_pop_i,
-    output logic                                                             readback_valid_o,
-    output nd_chain_item_t                                                   readback_item_o,
-    input  logic                                                             readback_ready_i,
+    output logic                                                             link_valid_o,
+    output nd_chain_item_t                                                   link_item_o,
+    input  logic                                                             link_credit_i,
     output logic                                                             sum_valid_o,
     output logic           [  StampWidth-1:0]                                sum_stamp_o,
     output logic                                                             sum_hitor_o,
@@ -40,8 +39,7 @@ module nd_column
 
   localparam int unsigned GroupCores = 6;
   localparam int unsigned Groups = (CORE_ROWS + GroupCores - 1) / GroupCores;
-  localparam int unsigned EocDepth = 32;
-  localparam int unsigned CreditWidth = $clog2(EocDepth + 1);
+  localparam int unsigned CreditWidth = EocCountWidth;
   localparam logic [CreditWidth-1:0] FullCredits = CreditWidth'(EocDepth);
 
   // The sum of group g is taken in the (g+1)-th cycle after the crossing edge,
@@ -113,29 +111,34 @@ module nd_column
   logic unused_top_ready;
   assign unused_top_ready = chain_ready[0];
 
-  // Bottom link
+  // Column foot
   logic flush;
   logic send;
-  logic credit_return;
   logic [CreditWidth-1:0] credits_d, credits_q;
   logic link_valid_d, link_valid_q;
-  nd_chain_item_t link_item_q;
-  logic [CreditWidth-1:0] eoc_held;
+  nd_chain_item_t link_item_d, link_item_q;
 
   assign flush = group_stb_q[Groups-1] && (group_bcast_q[Groups-1].op.op == BcastResync) &&
       (group_bcast_q[Groups-1].op.column == core_col_i);
-  assign chain_ready[CORE_ROWS] = (credits_q != '0);
+
+  // The bottom core keeps its item at the flush edge, so the cores drop and
+  // count it together with the rest of their chain stages.
+  assign chain_ready[CORE_ROWS] = (credits_q != '0) && !flush;
   assign send = chain_valid[CORE_ROWS] && chain_ready[CORE_ROWS];
 
-  // Credits
-  // The buffer is flushed at the same edge as the credits are refilled and the
-  // link is cleared, so no credit is owed to an item that the flush dropped.
+  // Items and the flush marker
+  // The marker takes no credit, because the far buffer never stores it, and
+  // the credits of the stale items ahead of it come back one by one after it
+  // arrives.
   always_comb begin
-    credits_d = credits_q - CreditWidth'(send) + CreditWidth'(credit_return);
-    link_valid_d = send;
+    credits_d = credits_q - CreditWidth'(send) + CreditWidth'(link_credit_i);
+    link_valid_d = send || flush;
+    link_item_d = link_item_q;
     if (flush) begin
-      credits_d = FullCredits;
-      link_valid_d = 1'b0;
+      link_item_d = '0;
+      link_item_d.kind = ItemFlush;
+    end else if (send) begin
+      link_item_d = chain_item[CORE_ROWS];
     end
   end
 
@@ -143,36 +146,16 @@ module nd_column
     if (!rst_ni) begin
       credits_q <= FullCredits;
       link_valid_q <= 1'b0;
+      link_item_q <= '0;
     end else begin
       credits_q <= credits_d;
       link_valid_q <= link_valid_d;
+      link_item_q <= link_item_d;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (send) begin
-      link_item_q <= chain_item[CORE_ROWS];
-    end
-  end
-
-  // End-of-column buffer
-  nd_eoc_buffer #(
-      .DEPTH(EocDepth)
-  ) u_eoc_buffer (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .flush_i         (flush),
-      .in_valid_i      (link_valid_q),
-      .in_item_i       (link_item_q),
-      .credit_o        (credit_return),
-      .held_o          (eoc_held),
-      .eoc_valid_o     (eoc_valid_o),
-      .eoc_item_o      (eoc_item_o),
-      .eoc_pop_i       (eoc_pop_i),
-      .readback_valid_o(readback_valid_o),
-      .readback_item_o (readback_item_o),
-      .readback_ready_i(readback_ready_i)
-  );
+  assign link_valid_o = link_valid_q;
+  assign link_item_o  = link_item_q;
 
   // Crossing sums
   // The stamp in force at the crossing edge is captured with the edge and
@@ -276,21 +259,19 @@ module nd_column
   // Assertions
   `ND_ASSERT(credits_in_range_a, credits_q <= FullCredits, clk_i, rst_ni)
   `ND_ASSERT(no_send_without_credit_a, send |-> (credits_q != '0), clk_i, rst_ni)
-  `ND_ASSERT(credit_not_overfilled_a, !(credit_return && !send && (credits_q == FullCredits)),
+  `ND_ASSERT(credit_not_overfilled_a, !(link_credit_i && !send && (credits_q == FullCredits)),
              clk_i, rst_ni)
-  `ND_ASSERT(
-      credits_conserved_a,
-      (CreditWidth + 1)'(credits_q) + (CreditWidth + 1)'(link_valid_q) + (CreditWidth + 1)'(eoc_held) == (CreditWidth + 1)'(EocDepth),
-      clk_i, rst_ni)
+  `ND_ASSERT(no_send_at_flush_a, flush |-> !send, clk_i, rst_ni)
   `ND_ASSERT(
       bottom_handshake_a,
       (chain_valid[CORE_ROWS] && !chain_ready[CORE_ROWS] && !flush) |=> (chain_valid[CORE_ROWS] && $stable
       (chain_item[CORE_ROWS])), clk_i, rst_ni)
+  `ND_ASSERT(no_flush_kind_in_chain_a,
+             chain_valid[CORE_ROWS] |-> (chain_item[CORE_ROWS].kind != ItemFlush), clk_i, rst_ni)
   `ND_ASSERT(one_drop_per_crossing_a, $onehot0(core_drop), clk_i, rst_ni)
   `ND_ASSERT(group_strobes_equal_a, (group_stb_q == '0) || (group_stb_q == '1), clk_i, rst_ni)
-  `ND_ASSERT_KNOWN(inputs_known_a, {crossing_stb_i, column_enable_i, eoc_pop_i, readback_ready_i},
-                   clk_i, rst_ni)
+  `ND_ASSERT_KNOWN(inputs_known_a, {crossing_stb_i, column_enable_i, link_credit_i}, clk_i, rst_ni)
   `ND_COVER(out_of_credits_c, chain_valid[CORE_ROWS] && (credits_q == '0), clk_i, rst_ni)
-  `ND_COVER(flush_with_items_c, flush && (eoc_held != '0), clk_i, rst_ni)
+  `ND_COVER(flush_with_credits_out_c, flush && (credits_q != FullCredits), clk_i, rst_ni)
 
 endmodule

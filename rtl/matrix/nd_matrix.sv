@@ -3,8 +3,9 @@
 // after they enter the matrix, through one register here, one per column and
 // one per group of cores inside the column, so the crossing edge of every core
 // is at the end of phase 8. The crossing sums of the columns are merged in two
-// register stages, readback items leave through a two-level round-robin
-// arbiter, and the pixel vectors are mapped between matrix and core order.
+// register stages, and the pixel vectors are mapped between matrix and core
+// order. Each column drives its own link to the periphery, which carries its
+// records, done markers and readback items.
 
 `include "nd_assert.svh"
 
@@ -24,13 +25,9 @@ module nd_matrix
     input  logic           [          ROWS*COLS-1:0] disc_i,
     output logic           [ROWS*COLS*TrimWidth-1:0] trim_o,
     output logic           [          ROWS*COLS-1:0] inject_o,
-    output logic           [                 NC-1:0] eoc_valid_o,
-    output nd_chain_item_t [                 NC-1:0] eoc_item_o,
-    input  logic           [                 NC-1:0] eoc_pop_i,
-    output logic                                     readback_valid_o,
-    output nd_chain_item_t                           readback_item_o,
-    output logic           [       CoreColWidth-1:0] readback_column_o,
-    input  logic                                     readback_ready_i,
+    output logic           [                 NC-1:0] link_valid_o,
+    output nd_chain_item_t [                 NC-1:0] link_item_o,
+    input  logic           [                 NC-1:0] link_credit_i,
     output logic                                     hitor_valid_o,
     output logic                                     hitor_o,
     output logic           [         StampWidth-1:0] hitor_stamp_o,
@@ -46,10 +43,6 @@ module nd_matrix
   localparam int unsigned SumGroupColumns = 8;
   localparam int unsigned SumGroups = (NC + SumGroupColumns - 1) / SumGroupColumns;
   localparam int unsigned GroupSumWidth = $clog2(SumGroupColumns * CoreRows * CorePixels + 1);
-  localparam int unsigned ReadbackGroupColumns = 8;
-  localparam int unsigned ReadbackGroups = (NC + ReadbackGroupColumns - 1) / ReadbackGroupColumns;
-  localparam int unsigned ItemWidth = $bits(nd_chain_item_t);
-  localparam int unsigned ReadbackWidth = CoreColWidth + ItemWidth;
 
   if ((ROWS % CoreSize != 0) || (COLS % CoreSize != 0) || (NC > 50) || (CoreRows > 48)) begin
     : gen_size_check
@@ -74,9 +67,6 @@ module nd_matrix
   logic [NC-1:0][ROWS-1:0][CoreSize-1:0] column_disc;
   logic [NC-1:0][ROWS-1:0][CoreSize-1:0][TrimWidth-1:0] column_trim;
   logic [NC-1:0][ROWS-1:0][CoreSize-1:0] column_inject;
-  logic [NC-1:0] column_readback_valid;
-  logic [NC-1:0] column_readback_ready;
-  nd_chain_item_t [NC-1:0] column_readback_item;
   logic [NC-1:0] sum_valid;
   logic [NC-1:0][StampWidth-1:0] sum_stamp;
   logic [NC-1:0] sum_hitor;
@@ -113,12 +103,9 @@ module nd_matrix
         .disc_i          (column_disc[column]),
         .trim_o          (column_trim[column]),
         .inject_o        (column_inject[column]),
-        .eoc_valid_o     (eoc_valid_o[column]),
-        .eoc_item_o      (eoc_item_o[column]),
-        .eoc_pop_i       (eoc_pop_i[column]),
-        .readback_valid_o(column_readback_valid[column]),
-        .readback_item_o (column_readback_item[column]),
-        .readback_ready_i(column_readback_ready[column]),
+        .link_valid_o    (link_valid_o[column]),
+        .link_item_o     (link_item_o[column]),
+        .link_credit_i   (link_credit_i[column]),
         .sum_valid_o     (sum_valid[column]),
         .sum_stamp_o     (sum_stamp[column]),
         .sum_hitor_o     (sum_hitor[column]),
@@ -151,57 +138,6 @@ module nd_matrix
 
   assign inject_o = inject_rows;
   assign trim_o   = trim_rows;
-
-  // Readback arbiter, first level over groups of columns
-  logic [ReadbackGroups-1:0] group_readback_valid;
-  logic [ReadbackGroups-1:0] group_readback_ready;
-  logic [ReadbackGroups-1:0][ReadbackWidth-1:0] group_readback_data;
-  logic [ReadbackWidth-1:0] readback_data;
-
-  for (genvar group = 0; group < ReadbackGroups; group++) begin : gen_readback_group
-    localparam int unsigned FirstColumn = group * ReadbackGroupColumns;
-    localparam int unsigned Inputs = (FirstColumn + ReadbackGroupColumns > NC) ?
-        NC - FirstColumn : ReadbackGroupColumns;
-
-    logic [Inputs-1:0][ReadbackWidth-1:0] tagged_items;
-
-    for (genvar input_index = 0; input_index < Inputs; input_index++) begin : gen_tag
-      assign tagged_items[input_index] = {
-        CoreColWidth'(FirstColumn + input_index), column_readback_item[FirstColumn+input_index]
-      };
-    end
-
-    nd_readback_arbiter #(
-        .NUM_INPUTS(Inputs),
-        .WIDTH     (ReadbackWidth)
-    ) u_arbiter (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (column_readback_valid[FirstColumn+:Inputs]),
-        .in_ready_o (column_readback_ready[FirstColumn+:Inputs]),
-        .in_data_i  (tagged_items),
-        .out_valid_o(group_readback_valid[group]),
-        .out_ready_i(group_readback_ready[group]),
-        .out_data_o (group_readback_data[group])
-    );
-  end
-
-  // Readback arbiter, second level
-  nd_readback_arbiter #(
-      .NUM_INPUTS(ReadbackGroups),
-      .WIDTH     (ReadbackWidth)
-  ) u_readback_arbiter (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (group_readback_valid),
-      .in_ready_o (group_readback_ready),
-      .in_data_i  (group_readback_data),
-      .out_valid_o(readback_valid_o),
-      .out_ready_i(readback_ready_i),
-      .out_data_o (readback_data)
-  );
-
-  assign {readback_column_o, readback_item_o} = readback_data;
 
   // Crossing sums, first stage over groups of columns
   // Every column produces its sums in the same cycle, so column 0 gives the
@@ -318,10 +254,6 @@ module nd_matrix
   `ND_ASSERT(column_stamps_equal_a, sum_valid[0] |-> (sum_stamp == {NC{sum_stamp[0]}}), clk_i,
              rst_ni)
   `ND_ASSERT(one_dropping_column_a, sum_valid[0] |-> $onehot0(sum_dropped), clk_i, rst_ni)
-  `ND_ASSERT(pop_only_valid_a, (eoc_pop_i & ~eoc_valid_o) == '0, clk_i, rst_ni)
-  `ND_ASSERT_KNOWN(inputs_known_a, {crossing_stb_i, column_enable_i, eoc_pop_i, readback_ready_i},
-                   clk_i, rst_ni)
-  `ND_ASSERT_HANDSHAKE(readback_handshake_a, readback_valid_o, readback_ready_i, readback_data,
-                       clk_i, rst_ni)
+  `ND_ASSERT_KNOWN(inputs_known_a, {crossing_stb_i, column_enable_i, link_credit_i}, clk_i, rst_ni)
 
 endmodule

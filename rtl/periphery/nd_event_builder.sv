@@ -1,4 +1,5 @@
-// Event builder: merges the 50 end-of-column buffers into events in tag order.
+// Event builder: merges the 50 end-of-column buffers, which sit beside it at
+// the far ends of the column links, into events in tag order.
 // For each tag we hand over a header, then the records of columns 0 to 49 in
 // order, up to each column's done marker, then an end item and the rejection
 // marker of the entry. Every cycle the columns from the current one up to the
@@ -37,6 +38,7 @@ module nd_event_builder
     output logic [CoreColWidth-1:0] resync_column_o,
     output logic [ TagSeqWidth-1:0] resync_tag_o,
     input  logic                    resync_ack_i,
+    input  logic [ NUM_COLUMNS-1:0] flushed_i,
 
     input logic [NUM_COLUMNS-1:0] column_enable_i,
     input logic [BuildTimeoutWidth-1:0] build_timeout_i,
@@ -411,6 +413,7 @@ module nd_event_builder
       .resync_column_o(resync_column_o),
       .resync_tag_o   (resync_tag_o),
       .resync_ack_i   (resync_ack_i),
+      .flushed_i      (flushed_i),
       .apply_o        (apply),
       .apply_column_o (apply_column),
       .resync_o       (resync_o)

@@ -32,6 +32,12 @@ package nd_pkg;
   localparam int unsigned HopColumns = 5;
   localparam int unsigned HopCores = 5;
 
+  // Column links
+  // Each column's buffer beside the event builder holds EocDepth items, and
+  // the column foot holds as many credits.
+  localparam int unsigned EocDepth = 32;
+  localparam int unsigned EocCountWidth = $clog2(EocDepth + 1);
+
   // Time
   localparam int unsigned CyclesPerCrossing = 12;
   localparam int unsigned CrossingsPerSymbol = 4;
@@ -240,7 +246,8 @@ package nd_pkg;
   typedef enum logic [1:0] {
     ItemRecord   = 2'd0,
     ItemDone     = 2'd1,
-    ItemReadback = 2'd2
+    ItemReadback = 2'd2,
+    ItemFlush    = 2'd3
   } nd_item_kind_e;
 
   typedef enum logic [1:0] {
@@ -255,6 +262,7 @@ package nd_pkg;
   //   Done      tag
   //   Readback  core_row, tag[1:0] readback kind, tag[2] pixel row in region,
   //             region (pixel reads), tot as 16 data bits
+  //   Flush     no field, on the column link only
   typedef struct packed {
     nd_item_kind_e kind;
     logic [TagWidth-1:0] tag;

@@ -4,8 +4,8 @@
 //
 // Commands come in through the decoder and drive the trigger unit, the
 // calibration unit and the registers. The trigger unit times the matrix with
-// its broadcast word. Selected hits come back from the end-of-column buffers
-// and pass through the event builder, the hit-map encoder, the stream packer
+// its broadcast word. Selected hits come up the column links into the
+// end-of-column buffers beside the event builder, and pass through the builder, the hit-map encoder, the stream packer
 // and the payload buffer to the lane framer.
 
 module nd_periphery
@@ -32,13 +32,9 @@ module nd_periphery
   output logic                                          crossing_stb_o,
   output nd_bcast_t                                     bcast_o,
   output logic           [  NumColumns-1:0]             column_enable_o,
-  input  logic           [  NumColumns-1:0]             eoc_valid_i,
-  input  nd_chain_item_t [  NumColumns-1:0]             eoc_item_i,
-  output logic           [  NumColumns-1:0]             eoc_pop_o,
-  input  logic                                          readback_valid_i,
-  input  nd_chain_item_t                                readback_item_i,
-  input  logic           [CoreColWidth-1:0]             readback_column_i,
-  output logic                                          readback_ready_o,
+  input  logic           [  NumColumns-1:0]             link_valid_i,
+  input  nd_chain_item_t [  NumColumns-1:0]             link_item_i,
+  output logic           [  NumColumns-1:0]             link_credit_o,
   input  logic                                          hitor_valid_i,
   input  logic                                          hitor_i,
   input  logic           [  StampWidth-1:0]             hitor_stamp_i,
@@ -95,6 +91,54 @@ module nd_periphery
     .err_lock_loss_o (err_lock_loss)
   );
 
+  // Column links
+  logic [NumColumns-1:0] eoc_valid;
+  nd_chain_item_t [NumColumns-1:0] eoc_item;
+  logic [NumColumns-1:0] eoc_pop;
+  logic [NumColumns-1:0] column_flushed;
+  logic [NumColumns-1:0] column_readback_valid;
+  logic [NumColumns-1:0] column_readback_ready;
+  nd_chain_item_t [NumColumns-1:0] column_readback_item;
+
+  for (genvar column = 0; column < NumColumns; column++) begin : gen_link
+    nd_column_link #(
+      .HOPS(nd_column_hops(column, NumColumns))
+    ) u_link (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .link_valid_i    (link_valid_i[column]),
+      .link_item_i     (link_item_i[column]),
+      .link_credit_o   (link_credit_o[column]),
+      .flushed_o       (column_flushed[column]),
+      .eoc_valid_o     (eoc_valid[column]),
+      .eoc_item_o      (eoc_item[column]),
+      .eoc_pop_i       (eoc_pop[column]),
+      .readback_valid_o(column_readback_valid[column]),
+      .readback_item_o (column_readback_item[column]),
+      .readback_ready_i(column_readback_ready[column])
+    );
+  end
+
+  // Readback merge
+  logic readback_valid;
+  nd_chain_item_t readback_item;
+  logic [CoreColWidth-1:0] readback_column;
+  logic readback_ready;
+
+  nd_readback_merge #(
+    .NUM_COLUMNS(NumColumns)
+  ) u_readback_merge (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .in_valid_i  (column_readback_valid),
+    .in_ready_o  (column_readback_ready),
+    .in_item_i   (column_readback_item),
+    .out_valid_o (readback_valid),
+    .out_ready_i (readback_ready),
+    .out_item_o  (readback_item),
+    .out_column_o(readback_column)
+  );
+
   // Registers
   nd_config_t config_q;
   logic timing_write;
@@ -129,10 +173,10 @@ module nd_periphery
     .op_valid_o        (cfg_op_valid),
     .op_o              (cfg_op),
     .op_ready_i        (cfg_op_ready),
-    .matrix_valid_i    (readback_valid_i),
-    .matrix_item_i     (readback_item_i),
-    .matrix_column_i   (readback_column_i),
-    .matrix_ready_o    (readback_ready_o),
+    .matrix_valid_i    (readback_valid),
+    .matrix_item_i     (readback_item),
+    .matrix_column_i   (readback_column),
+    .matrix_ready_o    (readback_ready),
     .occupancy_i       (occupancy),
     .settling_i        (settling),
     .aligned_i         (aligned),
@@ -249,9 +293,9 @@ module nd_periphery
   ) u_event_builder (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .eoc_valid_i    (eoc_valid_i),
-    .eoc_item_i     (eoc_item_i),
-    .eoc_pop_o      (eoc_pop_o),
+    .eoc_valid_i    (eoc_valid),
+    .eoc_item_i     (eoc_item),
+    .eoc_pop_o      (eoc_pop),
     .entry_valid_i  (entry_valid),
     .tag_closed_i   (tag_closed),
     .entries_i      (entries),
@@ -266,6 +310,7 @@ module nd_periphery
     .resync_column_o(resync_column),
     .resync_tag_o   (resync_tag),
     .resync_ack_i   (resync_ack),
+    .flushed_i      (column_flushed),
     .column_enable_i(column_enable_o),
     .build_timeout_i(config_q.build_timeout),
     .resync_bound_i (config_q.resync_bound),

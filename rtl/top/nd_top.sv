@@ -45,13 +45,9 @@ module nd_top
   logic crossing_stb;
   nd_bcast_t bcast;
   logic [NumColumns-1:0] column_enable;
-  logic [NumColumns-1:0] eoc_valid;
-  nd_chain_item_t [NumColumns-1:0] eoc_item;
-  logic [NumColumns-1:0] eoc_pop;
-  logic readback_valid;
-  nd_chain_item_t readback_item;
-  logic [CoreColWidth-1:0] readback_column;
-  logic readback_ready;
+  logic [NumColumns-1:0] link_valid;
+  nd_chain_item_t [NumColumns-1:0] link_item;
+  logic [NumColumns-1:0] link_credit;
   logic hitor_valid;
   logic hitor;
   logic [StampWidth-1:0] hitor_stamp;
@@ -72,13 +68,9 @@ module nd_top
     .disc_i           (disc_i),
     .trim_o           (trim_o),
     .inject_o         (inject_o),
-    .eoc_valid_o      (eoc_valid),
-    .eoc_item_o       (eoc_item),
-    .eoc_pop_i        (eoc_pop),
-    .readback_valid_o (readback_valid),
-    .readback_item_o  (readback_item),
-    .readback_column_o(readback_column),
-    .readback_ready_i (readback_ready),
+    .link_valid_o     (link_valid),
+    .link_item_o      (link_item),
+    .link_credit_i    (link_credit),
     .hitor_valid_o    (hitor_valid),
     .hitor_o          (hitor),
     .hitor_stamp_o    (hitor_stamp),
@@ -103,13 +95,9 @@ module nd_top
     .crossing_stb_o   (crossing_stb),
     .bcast_o          (bcast),
     .column_enable_o  (column_enable),
-    .eoc_valid_i      (eoc_valid),
-    .eoc_item_i       (eoc_item),
-    .eoc_pop_o        (eoc_pop),
-    .readback_valid_i (readback_valid),
-    .readback_item_i  (readback_item),
-    .readback_column_i(readback_column),
-    .readback_ready_o (readback_ready),
+    .link_valid_i     (link_valid),
+    .link_item_i      (link_item),
+    .link_credit_o    (link_credit),
     .hitor_valid_i    (hitor_valid),
     .hitor_i          (hitor),
     .hitor_stamp_i    (hitor_stamp),
@@ -126,5 +114,20 @@ module nd_top
 
   `ND_ASSERT(no_frame_in_reset_a, !rst_n |-> (lane_valid_o == '0), clk_i, 1'b1)
   `ND_ASSERT(lane_valid_copy_a, lane_valid_o == framer_valid, clk_i, rst_ni)
+
+  // Credits of each column link
+  // The column's credits, its foot register and what is on the far side of
+  // the link always add up to the depth of the far buffer.
+`ifndef SYNTHESIS
+  for (genvar column = 0; column < NumColumns; column++) begin : gen_link_check
+    logic [EocCountWidth+1:0] total;
+
+    assign total = (EocCountWidth + 2)'(u_matrix.gen_column[column].u_column.credits_q)
+        + (EocCountWidth + 2)'(link_valid[column] && (link_item[column].kind != ItemFlush))
+        + (EocCountWidth + 2)'(u_periphery.gen_link[column].u_link.in_flight);
+
+    `ND_ASSERT(link_credits_conserved_a, total == (EocCountWidth + 2)'(EocDepth), clk_i, rst_n)
+  end
+`endif
 
 endmodule

@@ -1,5 +1,4 @@
 // Column block, with the core read as its timing model
 -f rtl/pkg.f
 -f rtl/common.f
-rtl/matrix/nd_eoc_buffer.sv
 rtl/matrix/nd_column.sv

@@ -1,6 +1,5 @@
 // Matrix block, with the column read as a box
 -f rtl/pkg.f
 -f rtl/common.f
-rtl/matrix/nd_readback_arbiter.sv
 rtl/matrix/nd_matrix.sv
 rtl/matrix/nd_column.sv

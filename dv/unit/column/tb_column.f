@@ -2,5 +2,6 @@
 -f rtl/pkg.f
 -f rtl/common.f
 -f rtl/matrix.f
+-f rtl/periphery_links.f
 +incdir+dv/unit/column
 dv/unit/column/tb_column.sv

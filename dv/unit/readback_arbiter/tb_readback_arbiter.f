@@ -1,5 +1,5 @@
 // Files of the readback arbiter test, paths from the repository root
 -f rtl/pkg.f
 -f rtl/common.f
-rtl/matrix/nd_readback_arbiter.sv
+rtl/periphery/nd_readback_arbiter.sv
 dv/unit/readback_arbiter/tb_readback_arbiter.sv
