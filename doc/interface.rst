@@ -584,8 +584,12 @@ A pixel read (``PIX_READ``) or a core counter read (``CORE_READ``) is carried
 out by the addressed core at the crossing edge that applies its broadcast
 word. The core puts the answer into its own readback store, which sends its
 entries in read order into the column chain whenever the core holds no token
-and its chain stage has room. At the foot of the column the entry goes to the
-readback queue and leaves like any other readback entry.
+and its chain stage has room. At the foot of the column the entry travels down
+the column link with the column's records and done markers, is split off at
+the column's end-of-column buffer beside the event builder, and is merged with
+the entries of the other columns into the readback queue (`Floorplan links`_).
+From there it leaves like any other readback entry. The reads of one core
+share one chain and one link, so they are answered in command order.
 
 A pixel or core counter read of a core in a disabled column is not sent to
 the matrix. It is dropped when its command is carried out and counts
@@ -671,12 +675,24 @@ hits they hold are counted (`Dropped hits`_). The column restarts at the next ta
 the builder expects from it. That tag is taken when the resync is applied,
 not when it is requested. Every core of the column then gathers from exactly
 that tag on, because every earlier tag has closed and its slots were dropped.
-Table entries held for it are released. A resync counts ``COLUMN_RESYNCS``. A
-disabled column takes no hits. The items dropped include readback items of
-pixel and core counter reads of that column that are still in a core's
-readback store, its chain or its end-of-column buffer, so those reads are not
-answered and not counted. A readback that has
-already reached the column's readback output is kept.
+Table entries held for it are released when the builder applies the resync
+(`Resync word`_). A resync counts ``COLUMN_RESYNCS``. A disabled column takes
+no hits. The items dropped include readback items of pixel and core counter
+reads of that column that are still in a core's readback store or its chain
+at the crossing edge that applies the resync, or still in the column's
+end-of-column buffer when the flush marker reaches it, so those reads are not
+answered and not counted. A readback that has already moved from the head of
+the buffer into its readback register before the marker arrives is kept.
+
+The builder sees a column only through the column's end-of-column buffer
+beside it. The wait above counts the cycles in which that buffer is empty,
+and a done marker is on time when it reaches the head of the buffer. Every
+item reaches that head H + 1 cycles after it enters the column's foot
+register, where H is the column's hop count (`Floorplan links`_), so
+``BUILD_TIMEOUT`` covers the link's latency as well as the column's own
+delay. For example, the done marker of column 0 (H = 5) is taken on time
+only if it is in the column's foot register at least 6 cycles before the cycle
+its token would be due.
 
 Dropped hits
 ~~~~~~~~~~~~
@@ -701,7 +717,7 @@ The hits of the first two kinds go into the dropped counter of their core, at
 the crossing edge that applies the resync, and into ``HITS_DROPPED`` through
 the crossing sums, with the same delay as ``HITS_STORED``. The hits of the
 third kind belong to no single core, so they go into ``HITS_DROPPED`` only,
-when the end-of-column buffer discards them. Readback items and done markers
+when the flush marker reaches the end-of-column buffer and it discards them. Readback items and done markers
 count nothing. A column disable is followed by a resync, so its hits are
 counted the same way.
 
@@ -724,7 +740,8 @@ turns the bound off, because the owed count saturates just below it, so such
 a column is never marked.
 
 Resyncs are applied one column at a time, lowest column first, and each one
-takes two crossings, so the k-th of several columns marked together is
+takes two crossings at the columns, with the builder's part following each
+after the column's link latency, so the k-th of several columns marked together is
 applied up to 2(k-1) crossings later than the figures above. Every crossing
 whose broadcast word carries an injection delays the next resync by one more
 crossing.
@@ -758,8 +775,20 @@ queue, its token state and its matched slots, and takes R as the next tag to
 gather and to pass down the chain. It then treats R, R+1, ..., R+K-1 as
 closed and not yet gathered, and handles them in order as it would after a
 normal close. Their slots were dropped, so each comes out as an empty done
-marker. Closes in later words are handled as usual. The end-of-column
-buffer is flushed at the same edge.
+marker. Closes in later words are handled as usual.
+
+At the same edge the foot of the column sends a flush marker down the column
+link in place of an item, after every item that left the column before the
+edge. The marker takes no credit. It reaches the column's end-of-column
+buffer H + 1 cycles after the edge, and the buffer then discards every entry
+it holds, which is everything that was ahead of the marker. The buffer hands
+back one credit for each discarded entry through the credit pipe, one a
+cycle, and the column never refills its credits at once. The builder
+applies the resync in the cycle after the marker arrives, H + 2 cycles after
+the edge. Until then the column stays blocked, so the builder neither passes
+it nor pops it, and the table entries held for it are released from that
+cycle on. Items the column sends after the edge arrive after the marker and
+are kept.
 
 For example, tags 7 to 31 and 0 to 6 are all held and closed, the builder
 waits for tag 7 from column 12, and column 12 is resynced. The word carries
@@ -843,20 +872,62 @@ Reads in flight together                            Register reads enter the
 =================================================== ===========================
 
 
+Floorplan links
+---------------
+
+The matrix is 20.0 mm wide and a core column is 400 um wide. The periphery is
+a strip under the matrix as wide as the chip, and the foot of column ``c`` is
+placed at 400c + 200 um from its left edge. The event builder, the trigger
+unit and the registers sit at the middle of the periphery, 10.0 mm from
+either edge. No single-cycle path may run more than about 2 mm, so every link
+that crosses the floorplan is registered at least every 2 mm.
+
+The hop count H of a column is its foot's distance from the middle divided by
+2 mm and rounded up (``nd_column_hops``). It is 5 for columns 0 to 4 and 45 to
+49, and 1 for columns 20 to 29. A reduced matrix counts hops from its own
+middle, so every column of a matrix up to ten core columns wide has H = 1.
+
+Each column has its own link to the middle. Its foot register, in the column,
+takes items from the bottom core against credits, and its H register stages
+carry them to the column's end-of-column buffer beside the event builder,
+which holds 32 items. The buffer returns one credit for every entry that
+leaves, through H register stages back to the foot. The column starts with 32
+credits. A credit is away for 2H + 4 cycles, at most 14, so one column can
+still deliver one item a cycle. The builder scans and pops only these
+buffers, so columns that are empty for the tag still pass as a group in one
+cycle. Readback items ride the same link, leave the buffer's head through its
+readback register, and are merged over the columns by two round-robin
+stages of eight columns and of the groups, each with a two-entry queue.
+
+The latencies below are in cycles, with nothing waiting.
+
+=================== ================ ==================== ==========================
+Link                Span             Register depth       Latency
+=================== ================ ==================== ==========================
+column data         0.2 to 9.8 mm    foot register, H     H + 1, foot register to
+                                                          the buffer's head
+column credits      0.2 to 9.8 mm    credit register, H   H + 2, pop to the
+                                                          column's credit count
+column readback     0.2 to 9.8 mm    the data link's      H + 4, foot register to
+                                                          the readback merge output
+=================== ================ ==================== ==========================
+
 Timing figures
 --------------
 
-================================================================ ============
+================================================================ ==================
 Quantity                                                         Value
-================================================================ ============
+================================================================ ==================
 ``D_DEC``, crossings from the last window crossing to decision   6
-close of a tag to its done marker at the builder, empty column   under 100
-                                                                 cycles
+close of a tag to its done marker at the builder, empty column   under 100 cycles,
+                                                                 column link
+                                                                 included
+column link, foot register to the buffer's head, cycles          H + 1
+resync edge to the builder's apply, cycles                       H + 2
 hit-OR delay, crossings                                          8
 payload buffer                                                   1,024 x 64
 readback queue                                                   16 entries
-================================================================ ============
-
+================================================================ ==================
 
 Protocol models
 ---------------
