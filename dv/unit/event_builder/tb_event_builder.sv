@@ -37,6 +37,7 @@ module tb_event_builder;
   logic [CoreColWidth-1:0] resync_column;
   logic [TagSeqWidth-1:0] resync_tag;
   logic resync_ack;
+  logic [NumColumns-1:0] flushed;
   logic [NumColumns-1:0] column_enable;
   logic [15:0] build_timeout;
   logic [15:0] resync_bound;
@@ -71,6 +72,7 @@ module tb_event_builder;
       .resync_column_o (resync_column),
       .resync_tag_o    (resync_tag),
       .resync_ack_i    (resync_ack),
+      .flushed_i       (flushed),
       .column_enable_i (column_enable),
       .build_timeout_i (build_timeout),
       .resync_bound_i  (resync_bound),
@@ -204,6 +206,20 @@ module tb_event_builder;
   int resync_sampled_column;
   int resync_sampled_tag;
   bit ack_drive;
+
+  // Flush markers on their way down the links of acked columns. A marker can
+  // also come before its ack, which the chip never does, to exercise both
+  // orders in the builder.
+  int marker_column[$];
+  int marker_tag[$];
+  longint marker_due[$];
+  bit early_marker;
+  bit early_plan;
+  int planned_resyncs;
+  int flushed_column;
+  int flushed_tag;
+  int early_markers;
+  int waiting_overlaps;
   longint first_timeout_cycle[NumColumns];
   longint resync_request_cycle[NumColumns];
   int resync_requests[NumColumns];
@@ -702,15 +718,29 @@ module tb_event_builder;
         resync_sampled_column = int'(resync_column);
         resync_sampled_tag = int'(resync_tag);
         resync_state = 2;
+        planned_resyncs++;
+        early_plan = (planned_resyncs % 3 == 0);
       end
       if (ack_drive) begin
         check(
             resync_req && int'(resync_column) == resync_sampled_column
               && int'(resync_tag) == resync_sampled_tag,
             "resync request changed before its ack");
-        apply_resync(resync_sampled_column, resync_sampled_tag);
+        if (early_marker) begin
+          early_marker = 1'b0;
+        end else begin
+          marker_column.push_back(resync_sampled_column);
+          marker_tag.push_back(resync_sampled_tag);
+          marker_due.push_back(cycle + (($urandom_range(3) == 0) ? $urandom_range(20, 60) :
+                                         $urandom_range(0, 8)));
+        end
         resync_state = 0;
       end
+      if (flushed_column >= 0) begin
+        apply_resync(flushed_column, flushed_tag);
+        flushed_column = -1;
+      end
+      if (marker_column.size() > 1) waiting_overlaps++;
 
       // Triggers, rejections and closes
       if (triggers_on) begin
@@ -769,6 +799,22 @@ module tb_event_builder;
       if (resync_state == 2 && cycle + 1 >= resync_ack_at) begin
         resync_ack <= 1'b1;
         ack_drive = 1'b1;
+      end
+
+      flushed <= '0;
+      flushed_column = -1;
+      if (resync_state == 2 && early_plan && !ack_drive) begin
+        early_plan = 1'b0;
+        early_marker = 1'b1;
+        early_markers++;
+        flushed_column = resync_sampled_column;
+        flushed_tag = resync_sampled_tag;
+        flushed[resync_sampled_column] <= 1'b1;
+      end else if (marker_column.size() != 0 && marker_due[0] <= cycle) begin
+        flushed_column = marker_column.pop_front();
+        flushed_tag = marker_tag.pop_front();
+        void'(marker_due.pop_front());
+        flushed[flushed_column] <= 1'b1;
       end
       // Long downstream stalls, so that some fall inside a starved wait
       if (stall_left == 0 && $urandom_range(999) < stall_burst_per_mille) begin
@@ -833,7 +879,8 @@ module tb_event_builder;
     forever begin
       bit busy;
       @(negedge clk);
-      busy = pending_valid || out_valid || in_event || resync_state != 0;
+      busy = pending_valid || out_valid || in_event || resync_state != 0
+          || marker_column.size() != 0 || early_marker;
       for (int tag = 0; tag < Tags; tag++) busy = busy || table_valid[tag];
       if (!busy) break;
       waited++;
@@ -907,6 +954,13 @@ module tb_event_builder;
     triggers_on = 1'b0;
     set_defaults();
     resync_ack = 1'b0;
+    flushed = '0;
+    flushed_column = -1;
+    early_marker = 1'b0;
+    early_plan = 1'b0;
+    planned_resyncs = 0;
+    early_markers = 0;
+    waiting_overlaps = 0;
     out_ready = 1'b0;
     ack_drive = 1'b0;
     next_seq = 0;
@@ -1100,6 +1154,11 @@ module tb_event_builder;
     $display("events %0d, records %0d, timeouts %0d, markers %0d (%0d after events), releases %0d",
              events_out, records_out, timeouts_out, markers_out, reject_markers_out, releases);
     $display("hits out %0d, late discards %0d, checks %0d", hits_out_sum, late_discard_sum, checks);
+    $display("flush markers before their ack %0d, cycles with two or more markers on the way %0d",
+             early_markers, waiting_overlaps);
+    check(early_markers == planned_resyncs / 3, $sformatf("%0d flush markers before their ack, %0d planned",
+          early_markers, planned_resyncs / 3));
+    check(planned_resyncs >= 3, "fewer than three resyncs");
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
