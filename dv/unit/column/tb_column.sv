@@ -1,4 +1,5 @@
-// Column of 48 cores with random builder backpressure, checked against the reference
+// Column of 48 cores on the longest column link, with random builder
+// backpressure, checked against the reference
 
 module tb_column;
 
@@ -11,6 +12,7 @@ module tb_column;
   localparam int unsigned SumWidth = $clog2(CoreRows * CoreSize * CoreSize + 1);
   localparam longint WatchdogCycles = 200000;
   localparam int unsigned HeldReads = 48;
+  localparam int unsigned LinkHops = nd_column_hops(0, MatrixCols / CoreSize);
 
   logic clk;
   logic rst_n;
@@ -25,6 +27,10 @@ module tb_column;
   logic readback_valid;
   nd_chain_item_t readback_item;
   logic readback_ready;
+  logic link_valid;
+  nd_chain_item_t link_item;
+  logic link_credit;
+  logic flushed;
   logic sum_valid;
   logic [StampWidth-1:0] sum_stamp;
   logic sum_hitor;
@@ -46,12 +52,9 @@ nd_column #(
       .disc_i          (disc),
       .trim_o          (trim),
       .inject_o        (inject),
-      .eoc_valid_o     (eoc_valid),
-      .eoc_item_o      (eoc_item),
-      .eoc_pop_i       (eoc_pop),
-      .readback_valid_o(readback_valid),
-      .readback_item_o (readback_item),
-      .readback_ready_i(readback_ready),
+      .link_valid_o    (link_valid),
+      .link_item_o     (link_item),
+      .link_credit_i   (link_credit),
       .sum_valid_o     (sum_valid),
       .sum_stamp_o     (sum_stamp),
       .sum_hitor_o     (sum_hitor),
@@ -59,6 +62,54 @@ nd_column #(
       .sum_lost_o      (sum_lost),
       .sum_dropped_o   (sum_dropped)
   );
+
+  nd_column_link #(
+      .HOPS(LinkHops)
+  ) u_link (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .link_valid_i    (link_valid),
+      .link_item_i     (link_item),
+      .link_credit_o   (link_credit),
+      .flushed_o       (flushed),
+      .eoc_valid_o     (eoc_valid),
+      .eoc_item_o      (eoc_item),
+      .eoc_pop_i       (eoc_pop),
+      .readback_valid_o(readback_valid),
+      .readback_item_o (readback_item),
+      .readback_ready_i(readback_ready)
+  );
+
+  // Credits of the link
+  int credit_total;
+
+  assign credit_total = int'(u_dut.credits_q) + int'(link_valid && (link_item.kind != ItemFlush))
+      + int'(u_link.in_flight);
+
+  always @(posedge clk) begin
+    if (rst_n && credit_total != int'(EocDepth)) begin
+      fail($sformatf("link holds %0d credits, expected %0d", credit_total, EocDepth));
+    end
+  end
+
+  // Flush markers
+  // Like the event builder, the testbench takes nothing from the buffer
+  // between a resync and the arrival of its marker.
+  int unsigned markers_seen;
+  int unsigned marker_delay;
+  longint flush_edge_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.flush) flush_edge_cycle <= cycle;
+    if (rst_n && flushed) begin
+      markers_seen <= markers_seen + 1;
+      marker_delay <= int'(cycle - flush_edge_cycle);
+      if (cycle - flush_edge_cycle != longint'(LinkHops + 2)) begin
+        fail($sformatf("flush marker reported %0d cycles after the flush edge, expected %0d",
+                       cycle - flush_edge_cycle, LinkHops + 2));
+      end
+    end
+  end
 
   task automatic drive_disc();
     for (int core_row = 0; core_row < int'(CoreRows); core_row++) begin
@@ -102,7 +153,7 @@ nd_column #(
       end else if (!quiet_phase && $urandom_range(999, 0) == 0) begin
         stall_left = $urandom_range(400, 50);
       end
-      if (eoc_valid && !builder_stalled && (quiet_phase || (stall_left == 0 && $urandom_range(
+      if (eoc_valid && !builder_stalled && (markers_seen == resyncs_done) && (quiet_phase || (stall_left == 0 && $urandom_range(
               99, 0
           ) < 60))) begin
         check_item(0, eoc_item);
@@ -121,6 +172,7 @@ nd_column #(
 
   initial begin
     cycle = 0;
+    markers_seen = 0;
     rst_n = 1'b0;
     crossing_stb = 1'b0;
     bcast = '0;
@@ -146,7 +198,7 @@ nd_column #(
     resync_start = traffic_crossings + lifetime() + 3;
     drive_crossings(resync_start, resync_start + 60, 1'b1, 1'b1);
     drive_crossings(resync_start + 61, resync_start + 61 + 2 * lifetime(), 1'b0, 1'b0);
-    if (u_dut.u_eoc_buffer.held_o == 0) fail("the buffer was empty before the resync");
+    if (u_link.u_buffer.held_o == 0) fail("the buffer was empty before the resync");
     resync_pending = 1'b1;
     drive_crossings(resync_start + 62 + 2 * lifetime(), resync_start + 64 + 2 * lifetime(), 1'b0,
                     1'b0);
@@ -248,6 +300,9 @@ nd_column #(
 
     reads_off = 1'b1;
     drive_crossings(crossing_after_drain, crossing_after_drain + 3, 1'b0, 1'b0);
+    $display("link of %0d hops: %0d flush markers for %0d resyncs", LinkHops, markers_seen,
+             resyncs_done);
+    if (markers_seen != resyncs_done) fail("a resync sent no flush marker");
     report_results();
   end
 
