@@ -1,4 +1,5 @@
-// Reduced matrix of 16 x 32 pixels with hits, triggers, counter reads and pops
+// Reduced matrix of 16 x 32 pixels with hits, triggers, counter reads and pops,
+// its columns on links of two to five hops to the readback merge
 
 module tb_matrix;
 
@@ -27,6 +28,9 @@ module tb_matrix;
   nd_chain_item_t readback_item;
   logic [CoreColWidth-1:0] readback_column;
   logic readback_ready;
+  logic [NumColumns-1:0] link_valid;
+  nd_chain_item_t [NumColumns-1:0] link_item;
+  logic [NumColumns-1:0] link_credit;
   logic hitor_valid;
   logic hitor;
   logic [StampWidth-1:0] hitor_stamp;
@@ -48,19 +52,67 @@ nd_matrix #(
       .disc_i           (disc),
       .trim_o           (trim),
       .inject_o         (inject),
-      .eoc_valid_o      (eoc_valid),
-      .eoc_item_o       (eoc_item),
-      .eoc_pop_i        (eoc_pop),
-      .readback_valid_o (readback_valid),
-      .readback_item_o  (readback_item),
-      .readback_column_o(readback_column),
-      .readback_ready_i (readback_ready),
+      .link_valid_o     (link_valid),
+      .link_item_o      (link_item),
+      .link_credit_i    (link_credit),
       .hitor_valid_o    (hitor_valid),
       .hitor_o          (hitor),
       .hitor_stamp_o    (hitor_stamp),
       .hits_valid_o     (hits_valid),
       .hits_stored_o    (hits_stored),
       .hits_lost_o      (hits_lost)
+  );
+
+  // Far ends of the links and the readback merge
+  logic [NumColumns-1:0] column_readback_valid;
+  logic [NumColumns-1:0] column_readback_ready;
+  nd_chain_item_t [NumColumns-1:0] column_readback_item;
+  logic [NumColumns-1:0] flushed;
+
+  for (genvar column = 0; column < NumColumns; column++) begin : gen_link
+    int credit_total;
+
+    nd_column_link #(
+        .HOPS(column + 2)
+    ) u_link (
+        .clk_i           (clk),
+        .rst_ni          (rst_n),
+        .link_valid_i    (link_valid[column]),
+        .link_item_i     (link_item[column]),
+        .link_credit_o   (link_credit[column]),
+        .flushed_o       (flushed[column]),
+        .eoc_valid_o     (eoc_valid[column]),
+        .eoc_item_o      (eoc_item[column]),
+        .eoc_pop_i       (eoc_pop[column]),
+        .readback_valid_o(column_readback_valid[column]),
+        .readback_item_o (column_readback_item[column]),
+        .readback_ready_i(column_readback_ready[column])
+    );
+
+    assign credit_total = int'(u_dut.gen_column[column].u_column.credits_q)
+        + int'(link_valid[column] && (link_item[column].kind != ItemFlush))
+        + int'(u_link.in_flight);
+
+    always @(posedge clk) begin
+      if (rst_n && credit_total != int'(EocDepth)) begin
+        fail($sformatf("link of column %0d holds %0d credits", column, credit_total));
+      end
+      if (rst_n && flushed[column]) fail($sformatf("flush marker from column %0d", column));
+    end
+  end
+
+  nd_readback_merge #(
+      .NUM_COLUMNS(NumColumns)
+  ) u_readback_merge (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .in_valid_i  (column_readback_valid),
+      .in_ready_o  (column_readback_ready),
+      .in_item_i   (column_readback_item),
+      .out_valid_o (readback_valid),
+      .out_ready_i (readback_ready),
+      .out_item_o  (readback_item),
+      .out_column_o(readback_column)
   );
 
   // Matrix pixel (row, col) is pixel (row mod 8)*8 + (col mod 8) of core row/8 in column col/8
