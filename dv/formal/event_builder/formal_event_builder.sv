@@ -83,6 +83,7 @@ module formal_event_builder
       .resync_column_o (resync_column),
       .resync_tag_o    (resync_tag),
       .resync_ack_i    (1'b0),
+      .flushed_i       ('0),
       .column_enable_i ('1),
       .build_timeout_i (BuildTimeoutWidth'(timeout_i)),
       .resync_bound_i  ('1),
@@ -508,7 +509,8 @@ module formal_event_builder
   // No resync
   resync_idle_a :
   assert property (@(posedge clk_i) !rst_ni || ((dut.u_resync.enable_q == '1)
-      && (dut.u_resync.marked_q == '0) && !dut.u_resync.request_q));
+      && (dut.u_resync.marked_q == '0) && !dut.u_resync.request_q
+      && (dut.u_resync.waiting_q == '0) && (dut.u_resync.arrived_q == '0)));
 `endif
 
 
