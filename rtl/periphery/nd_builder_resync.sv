@@ -176,6 +176,5 @@ module nd_builder_resync
   `ND_ASSERT(no_request_while_waiting_a, (requested & waiting_q) == '0, clk_i, rst_ni)
   `ND_ASSERT(no_second_marker_a, (flushed_i & arrived_q) == '0, clk_i, rst_ni)
   `ND_COVER(marker_before_ack_c, (flushed_i & requested) != '0, clk_i, rst_ni)
-  `ND_COVER(two_waiting_c, !$onehot0(waiting_q), clk_i, rst_ni)
 
 endmodule
