@@ -15,7 +15,8 @@ module nd_column
     parameter  int unsigned CORE_ROWS  = 48,
     localparam int unsigned CorePixels = CoreSize * CoreSize,
     localparam int unsigned CountWidth = $clog2(CorePixels + 1),
-    localparam int unsigned SumWidth   = $clog2(CORE_ROWS * CorePixels + 1)
+    localparam int unsigned SumWidth   = $clog2(CORE_ROWS * CorePixels + 1),
+    localparam int unsigned DropSumWidth = $clog2(CORE_ROWS * CoreDropMax + 1)
 ) (
     input  logic                                                             clk_i,
     input  logic                                                             rst_ni,
@@ -34,6 +35,7 @@ module nd_column
     output logic                                                             sum_hitor_o,
     output logic           [    SumWidth-1:0]                                sum_stored_o,
     output logic           [    SumWidth-1:0]                                sum_lost_o,
+    output logic           [DropSumWidth-1:0]                                sum_hits_dropped_o,
     output logic                                                             sum_dropped_o
 );
 
@@ -75,6 +77,7 @@ module nd_column
   logic [CORE_ROWS-1:0][CountWidth-1:0] core_stored;
   logic [CORE_ROWS-1:0][CountWidth-1:0] core_lost;
   logic [CORE_ROWS-1:0] core_drop;
+  logic [CORE_ROWS-1:0][CoreDropCountWidth-1:0] core_hits_dropped;
 
   assign chain_valid[0] = 1'b0;
   assign chain_item[0]  = '0;
@@ -103,7 +106,8 @@ module nd_column
         .hitor_o        (core_hitor[row]),
         .stored_o       (core_stored[row]),
         .lost_o         (core_lost[row]),
-        .read_dropped_o (core_drop[row])
+        .read_dropped_o (core_drop[row]),
+        .dropped_o      (core_hits_dropped[row])
     );
   end
 
@@ -169,6 +173,7 @@ module nd_column
   logic [Groups-1:0] stage_hitor_q;
   logic [Groups-1:0][SumWidth-1:0] stage_stored_q;
   logic [Groups-1:0][SumWidth-1:0] stage_lost_q;
+  logic [Groups-1:0][DropSumWidth-1:0] stage_hits_dropped_q;
   logic [Groups-1:0] stage_drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -193,10 +198,12 @@ module nd_column
     logic hitor_in;
     logic [SumWidth-1:0] stored_in;
     logic [SumWidth-1:0] lost_in;
+    logic [DropSumWidth-1:0] hits_dropped_in;
     logic drop_in;
     logic hitor_group;
     logic [SumWidth-1:0] stored_group;
     logic [SumWidth-1:0] lost_group;
+    logic [DropSumWidth-1:0] hits_dropped_group;
     logic drop_group;
 
     if (group == 0) begin : gen_first
@@ -205,6 +212,7 @@ module nd_column
       assign hitor_in = 1'b0;
       assign stored_in = '0;
       assign lost_in = '0;
+      assign hits_dropped_in = '0;
       assign drop_in = 1'b0;
     end else begin : gen_next
       assign enable = stage_valid_q[group-1];
@@ -212,6 +220,7 @@ module nd_column
       assign hitor_in = stage_hitor_q[group-1];
       assign stored_in = stage_stored_q[group-1];
       assign lost_in = stage_lost_q[group-1];
+      assign hits_dropped_in = stage_hits_dropped_q[group-1];
       assign drop_in = stage_drop_q[group-1];
     end
 
@@ -219,11 +228,13 @@ module nd_column
       hitor_group  = hitor_in;
       stored_group = stored_in;
       lost_group   = lost_in;
+      hits_dropped_group = hits_dropped_in;
       drop_group   = drop_in;
       for (int unsigned row = FirstRow; row <= LastRow; row++) begin
         hitor_group |= core_hitor[row];
         stored_group += SumWidth'(core_stored[row]);
         lost_group += SumWidth'(core_lost[row]);
+        hits_dropped_group += DropSumWidth'(core_hits_dropped[row]);
         drop_group |= core_drop[row];
       end
     end
@@ -235,6 +246,7 @@ module nd_column
         stage_hitor_q[group]  <= 1'b0;
         stage_stored_q[group] <= '0;
         stage_lost_q[group]   <= '0;
+        stage_hits_dropped_q[group] <= '0;
         stage_drop_q[group]   <= 1'b0;
       end else begin
         stage_valid_q[group] <= enable;
@@ -243,6 +255,7 @@ module nd_column
           stage_hitor_q[group]  <= hitor_group;
           stage_stored_q[group] <= stored_group;
           stage_lost_q[group]   <= lost_group;
+          stage_hits_dropped_q[group] <= hits_dropped_group;
           stage_drop_q[group]   <= drop_group;
         end
       end
@@ -254,6 +267,7 @@ module nd_column
   assign sum_hitor_o   = stage_hitor_q[Groups-1];
   assign sum_stored_o  = stage_stored_q[Groups-1];
   assign sum_lost_o    = stage_lost_q[Groups-1];
+  assign sum_hits_dropped_o = stage_hits_dropped_q[Groups-1];
   assign sum_dropped_o = stage_drop_q[Groups-1];
 
   // Assertions

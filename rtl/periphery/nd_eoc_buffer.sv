@@ -4,7 +4,9 @@
 // one a cycle. Records and done markers wait at the head for the event builder,
 // while a readback item at the head is moved into its own holding register for
 // the readback merge, so it never blocks the builder. A flush marker from the
-// column discards everything ahead of it and is reported on flushed_o.
+// column discards everything ahead of it and is reported on flushed_o, with
+// the pixel hits of the discarded records, which we keep as a running count so
+// the marker needs no look at the entries.
 
 `include "nd_assert.svh"
 
@@ -21,6 +23,7 @@ module nd_eoc_buffer
     output logic                            credit_o,
     output logic           [CountWidth-1:0] held_o,
     output logic                            flushed_o,
+    output logic [EocDropCountWidth-1:0]    hits_dropped_o,
     output logic                            eoc_valid_o,
     output nd_chain_item_t                  eoc_item_o,
     input  logic                            eoc_pop_i,
@@ -131,7 +134,37 @@ module nd_eoc_buffer
   assign flushed_o = flushed_q;
   assign held_o    = count + owed_q + CountWidth'(credit_q);
 
+  // Hits held
+  logic [EocDropCountWidth-1:0] hits_in;
+  logic [EocDropCountWidth-1:0] hits_out;
+  logic [EocDropCountWidth-1:0] hits_held_d, hits_held_q;
+  logic [EocDropCountWidth-1:0] hits_dropped_q;
+
+  assign hits_in = (push && (in_item_i.kind == ItemRecord)) ?
+      EocDropCountWidth'(nd_record_hits(in_item_i.tot)) : '0;
+  assign hits_out = (pop && (head_item.kind == ItemRecord)) ?
+      EocDropCountWidth'(nd_record_hits(head_item.tot)) : '0;
+  assign hits_held_d = marker ? '0 : hits_held_q + hits_in - hits_out;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hits_held_q <= '0;
+      hits_dropped_q <= '0;
+    end else begin
+      hits_held_q <= hits_held_d;
+      hits_dropped_q <= marker ? hits_held_q : '0;
+    end
+  end
+
+  assign hits_dropped_o = hits_dropped_q;
+
   // Assertions
+  `ND_ASSERT(hits_empty_a, (count == '0) |-> (hits_held_q == '0), clk_i, rst_ni)
+  `ND_ASSERT(hits_in_range_a, hits_held_q <= EocDropCountWidth'(DEPTH * RegionPixels), clk_i,
+             rst_ni)
+  `ND_ASSERT(hits_never_below_zero_a, hits_out <= hits_held_q, clk_i, rst_ni)
+  `ND_ASSERT(hits_dropped_with_marker_a, (hits_dropped_o != '0) |-> flushed_o, clk_i, rst_ni)
+  `ND_COVER(marker_drops_hits_c, marker && (hits_held_q != '0), clk_i, rst_ni)
   `ND_ASSERT(push_has_room_a, push |-> in_ready, clk_i, rst_ni)
   `ND_ASSERT(pop_has_item_a, eoc_pop_i |-> eoc_valid_o, clk_i, rst_ni)
   `ND_ASSERT(no_pop_at_marker_a, marker |-> !eoc_pop_i, clk_i, rst_ni)

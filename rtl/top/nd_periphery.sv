@@ -41,10 +41,12 @@ module nd_periphery
   input  logic                                          hits_valid_i,
   input  logic           [     HitSumWidth-1:0]             hits_stored_i,
   input  logic           [     HitSumWidth-1:0]             hits_lost_i,
+  input  logic           [ HitDropSumWidth-1:0]             hits_dropped_i,
   input  logic                                          read_dropped_i
 );
 
-  localparam int unsigned IncrementWidth = HitSumWidth;
+  localparam int unsigned IncrementWidth =
+      (HitDropSumWidth > HitSumWidth) ? HitDropSumWidth : HitSumWidth;
 
   // Command decoder
   logic symbol_stb;
@@ -96,6 +98,7 @@ module nd_periphery
   nd_chain_item_t [NumColumns-1:0] eoc_item;
   logic [NumColumns-1:0] eoc_pop;
   logic [NumColumns-1:0] column_flushed;
+  logic [NumColumns-1:0][EocDropCountWidth-1:0] column_hits_dropped;
   logic [NumColumns-1:0] column_readback_valid;
   logic [NumColumns-1:0] column_readback_ready;
   nd_chain_item_t [NumColumns-1:0] column_readback_item;
@@ -110,6 +113,7 @@ module nd_periphery
       .link_item_i     (link_item_i[column]),
       .link_credit_o   (link_credit_o[column]),
       .flushed_o       (column_flushed[column]),
+      .hits_dropped_o  (column_hits_dropped[column]),
       .eoc_valid_o     (eoc_valid[column]),
       .eoc_item_o      (eoc_item[column]),
       .eoc_pop_i       (eoc_pop[column]),
@@ -118,6 +122,30 @@ module nd_periphery
       .readback_ready_i(column_readback_ready[column])
     );
   end
+
+  // Hits dropped at the far buffers
+  // Resyncs are applied two crossings apart and the links differ by a few
+  // cycles, so at most one buffer discards in a cycle and an OR merges them.
+  logic [EocDropCountWidth-1:0] eoc_hits_dropped_d, eoc_hits_dropped_q;
+  logic [NumColumns-1:0] column_dropping;
+
+  always_comb begin
+    eoc_hits_dropped_d = '0;
+    for (int unsigned column = 0; column < NumColumns; column++) begin
+      eoc_hits_dropped_d |= column_hits_dropped[column];
+      column_dropping[column] = (column_hits_dropped[column] != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eoc_hits_dropped_q <= '0;
+    end else begin
+      eoc_hits_dropped_q <= eoc_hits_dropped_d;
+    end
+  end
+
+  `ND_ASSERT(one_buffer_dropping_a, $onehot0(column_dropping), clk_i, rst_ni)
 
   // Readback merge
   logic readback_valid;
@@ -157,6 +185,7 @@ module nd_periphery
   logic service_pop;
   logic tmr_corrected;
   logic queue_dropped;
+  logic read_disabled;
 
   nd_config u_config (
     .clk_i             (clk_i),
@@ -186,7 +215,8 @@ module nd_periphery
     .readback_o        (service_entry),
     .readback_pop_i    (service_pop),
     .tmr_corrected_o   (tmr_corrected),
-    .readback_dropped_o(queue_dropped)
+    .readback_dropped_o(queue_dropped),
+    .read_disabled_o   (read_disabled)
   );
 
   assign column_enable_o = config_q.column_enable[NumColumns-1:0];
@@ -405,7 +435,7 @@ module nd_periphery
     increments[MonTriggersAccepted] = IncrementWidth'(trig_accepted);
     increments[MonRejectedFull] = IncrementWidth'(rejected_full);
     increments[MonRejectedSettling] = IncrementWidth'(rejected_settling);
-    increments[MonHitsLost] = hits_valid_i ? hits_lost_i : '0;
+    increments[MonHitsLost] = hits_valid_i ? IncrementWidth'(hits_lost_i) : '0;
     increments[MonColumnTimeouts] = IncrementWidth'(column_timeout);
     increments[MonColumnResyncs] = IncrementWidth'(column_resync);
     increments[MonBuilderStalls] = IncrementWidth'(builder_stall);
@@ -418,9 +448,11 @@ module nd_periphery
     increments[MonSelfTriggers] = IncrementWidth'(self_triggers);
     increments[MonIgnoredTriggers] = IncrementWidth'(ignored_triggers);
     increments[MonLateDiscards] = IncrementWidth'(late_discard);
-    increments[MonHitsStored] = hits_valid_i ? hits_stored_i : '0;
+    increments[MonHitsStored] = hits_valid_i ? IncrementWidth'(hits_stored_i) : '0;
     increments[MonReadbackDropped] = IncrementWidth'(queue_dropped)
-        + IncrementWidth'(read_dropped_i);
+        + IncrementWidth'(read_dropped_i) + IncrementWidth'(read_disabled);
+    increments[MonHitsDropped] = (hits_valid_i ? hits_dropped_i : '0)
+        + IncrementWidth'(eoc_hits_dropped_q);
   end
 
   nd_monitor #(
