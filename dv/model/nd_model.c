@@ -103,6 +103,7 @@ static void free_epoch(void) {
   ND_FREE(epoch.edges);
   ND_FREE(epoch.groups);
   ND_FREE(epoch.selects);
+  ND_FREE(epoch.select_seen);
   ND_FREE(epoch.expects);
   ND_FREE(epoch.mode_writes);
 }
@@ -225,7 +226,14 @@ static void pixel_write(long crossing, unsigned data) {
 
 static void push_read(long crossing, unsigned source, unsigned address, unsigned data,
                       unsigned mask) {
-  nd_readback_t read = {crossing, source, address, data & mask, mask, 0, 0, 0, 0};
+  nd_readback_t read = {crossing, source, address, data & mask, mask, 0, 0, 0, 0, 0};
+  ND_PUSH(epoch.reads, read);
+}
+
+/* A matrix read of a disabled column never reaches the matrix. It counts READBACK_DROPPED
+   within 16 cycles of its strobe, so by two crossings later. */
+static void push_disabled_read(long crossing, unsigned source, unsigned address) {
+  nd_readback_t read = {crossing, source, address, 0, 0, 1, crossing + 2, 0, 0, 1};
   ND_PUSH(epoch.reads, read);
 }
 
@@ -310,14 +318,24 @@ static void register_write(long crossing, unsigned address, unsigned data) {
         int pixel = row * epoch.cols + 2 * pair;
         value = (unsigned)epoch.config[pixel] | (unsigned)epoch.config[pixel + 1] << 8;
       }
-      push_read(crossing, 1, (unsigned)row << 8 | (unsigned)pair, value, 0xFFFF);
+      if (pair / 4 < CORE_COLUMNS && !column_enabled_now(pair / 4)) {
+        push_disabled_read(crossing, 1, (unsigned)row << 8 | (unsigned)pair);
+      } else {
+        push_read(crossing, 1, (unsigned)row << 8 | (unsigned)pair, value, 0xFFFF);
+      }
       break;
     }
     case REG_CORE_READ: {
       unsigned select = epoch.registers[REG_CORE_SELECT];
       unsigned address20 = (select & 0x3F) << 6 | ((select >> 6) & 0x3F);
+      unsigned counter = (data & 3) == 3 ? 2 : data & 3;
+
       /* Core counters are compared in the scoreboard once the slots are known */
-      push_read(crossing, 2 + (data & 1), address20, 0, 0);
+      if ((select & 0x3F) < CORE_COLUMNS && !column_enabled_now((int)(select & 0x3F))) {
+        push_disabled_read(crossing, 2 + counter, address20);
+      } else {
+        push_read(crossing, 2 + counter, address20, 0, 0);
+      }
       break;
     }
     case REG_MON_CONTROL:
@@ -984,6 +1002,7 @@ void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
       } else if (!ambiguous && !event_has_timeout(item, column)) {
         absent = 1;
       }
+      ND_PUSH(state->select_seen, seen ? 1 : ambiguous ? 2 : 0);
     }
 
     /* Slot lifetime bounds */

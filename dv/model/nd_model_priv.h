@@ -42,7 +42,7 @@ enum {
   ND_BLOCK_IDLE = 0x1E,
   ND_BLOCK_READBACK = 0x4B,
   ND_BLOCK_MONITOR = 0x2D,
-  ND_MONITORS = 20,
+  ND_MONITORS = 21,
   ND_MAX_REPORTS = 20
 };
 
@@ -212,6 +212,7 @@ typedef struct {
   int dropped;     /* 1 dropped, -1 unknown (cut by a reset, or a resync of its column) */
   long proof;      /* crossing by which a drop had certainly happened */
   int answered;    /* a readback was matched to it */
+  int disabled;    /* matrix read of a disabled column, dropped at the command */
   unsigned value;  /* data of that readback */
 } nd_readback_t;
 
@@ -298,6 +299,7 @@ typedef struct {
   ND_VEC(nd_edge_t) edges;
   ND_VEC(nd_group_t) groups;
   ND_VEC(long) selects;
+  ND_VEC(int) select_seen;  /* per select: 1 seen in the event, 0 absent, 2 either */
   ND_VEC(nd_expect_t) expects;
   long symbols_taken;
 

@@ -20,8 +20,10 @@ enum {
   MON_HITS_LOST = 5,
   MON_COLUMN_TIMEOUTS = 6,
   MON_COLUMN_RESYNCS = 7,
+  MON_LATE_DISCARDS = 17,
   MON_HITS_STORED = 18,
-  MON_READBACK_DROPPED = 19
+  MON_READBACK_DROPPED = 19,
+  MON_HITS_DROPPED = 20
 };
 
 /* Crossings from a read command to the moment its counter value is taken, at most */
@@ -71,6 +73,10 @@ static struct {
   long core_reads_exact;
   long core_read_low;
   long core_read_span;
+  long drop_checks;
+  long drop_checks_exact;
+  long drop_core_reads;
+  long drop_core_reads_exact;
   long mode_checks;
   unsigned long modes_seen;  /* lanes 1, 2, 4; tree, raw; ToT on, off; prefix tables 0 to 7 */
   ND_VEC(long) arrival_latency;
@@ -806,7 +812,7 @@ static int read_class(const nd_epoch_t *state, unsigned source, unsigned address
   if (source == 1) {
     core_column = (int)(address & 0xFF) * 2 / 8;
     core_row = (int)(address >> 8) / 8;
-  } else if (source == 2 || source == 3) {
+  } else if (source >= 2 && source <= 4) {
     core_column = (int)(address >> 6) & 0x3F;
     core_row = (int)address & 0x3F;
   } else {
@@ -868,6 +874,7 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   char *answered = calloc((size_t)state->reads.size + 1, 1);
   long *rank = calloc((size_t)state->reads.size + 1, sizeof(long));
   long unanswered = 0, first_unanswered = -1;
+  int last_monitor = -1;
   for (long i = 0; i < count; i++) order[i] = i;
   sort_services = decoder->services.data;
   if (count > 1) qsort(order, (size_t)count, sizeof(long), compare_choice);
@@ -886,6 +893,13 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       }
       stats.monitor[counter] = (long)(payload & 0xFFFFFFFFULL);
       stats.monitor_seen[counter] = 1;
+
+      /* One rotation over every counter, shared by the lanes */
+      if (last_monitor >= 0 && counter != (last_monitor + 1) % ND_MONITORS) {
+        nd_error("lane %d crossing %ld: monitor frame of counter %d follows counter %d",
+                 service->lane, service->crossing, counter, last_monitor);
+      }
+      last_monitor = counter;
       continue;
     }
     {
@@ -906,6 +920,7 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
 
       /* Register reads leave in command order, and so do the reads of one core. A skipped
          read was dropped with the queue full, or lost in a resync of its column. */
+      long disabled_read = -1;
       for (k = class_next[class]; k < state->reads.size; k++) {
         const nd_readback_t *read = &state->reads.data[k];
         if (read_class(state, read->source, read->address) != class) continue;
@@ -913,7 +928,16 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
           k = state->reads.size;
           break;
         }
-        if (read->source == source && read->address == address) break;
+        if (read->source != source || read->address != address) continue;
+        if (!read->disabled) break;
+        if (disabled_read < 0) disabled_read = k;
+      }
+      if (k == state->reads.size && disabled_read >= 0) {
+        nd_error("lane %d crossing %ld: readback source %u address 0x%05x answers the read in "
+                 "crossing %ld, whose column was disabled",
+                 service->lane, service->crossing, source, address,
+                 state->reads.data[disabled_read].crossing);
+        continue;
       }
       if (k == state->reads.size) {
         nd_error("lane %d crossing %ld: readback source %u address 0x%05x with no read waiting",
@@ -938,7 +962,7 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       }
       for (long d = class_next[class]; d < k; d++) {
         nd_readback_t *read = &state->reads.data[d];
-        if (read_class(state, read->source, read->address) != class) continue;
+        if (read_class(state, read->source, read->address) != class || read->disabled) continue;
         if (class == 0) {
           read->dropped = 1;
           read->proof = read->crossing + REGISTER_READ_REACH;
@@ -979,7 +1003,7 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   for (long d = 0; d < state->reads.size; d++) {
     nd_readback_t *read = &state->reads.data[d];
     int class = read_class(state, read->source, read->address);
-    if (answered[d] || d < class_next[class]) continue;
+    if (answered[d] || d < class_next[class] || read->disabled) continue;
     read->dropped = 0;
     if (cut) {
       read->dropped = -1;
@@ -1031,6 +1055,9 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
 /* Crossings around a core counter read in which a leading edge may or may not be counted */
 enum { CORE_READ_MARGIN = 16 };
 
+/* Source code of core_range for the sum of the stored and lost counters */
+enum { CORE_SUM = 5 };
+
 typedef struct {
   long crossing;
   unsigned value;
@@ -1065,7 +1092,7 @@ static void core_range(const nd_epoch_t *state, int core, int source, long first
     }
     sure_stored = group->status == ND_GROUP_STORED;
     sure_lost = group->status == ND_GROUP_LOST && (group->forced || trust_absent);
-    if (source == 4 || (source == 2 && sure_stored) || (source == 3 && sure_lost)) {
+    if (source == CORE_SUM || (source == 2 && sure_stored) || (source == 3 && sure_lost)) {
       *low += group->edge_count;
     } else if (!(source == 2 && sure_lost) && !(source == 3 && sure_stored)) {
       *span += group->edge_count;
@@ -1117,7 +1144,7 @@ static void check_core_counters(nd_epoch_t *state, int any_timeout) {
     if (!stored->seen || !lost->seen) continue;
     first = stored->crossing < lost->crossing ? stored->crossing : lost->crossing;
     last = stored->crossing < lost->crossing ? lost->crossing : stored->crossing;
-    core_range(state, core, 4, first, last, trust_absent, &low, &span);
+    core_range(state, core, CORE_SUM, first, last, trust_absent, &low, &span);
     nd_check();
     if ((long)((stored->value + lost->value - (unsigned long)low) & 0xFFFF) > span) {
       nd_error("core column %d row %d: stored %u plus lost %u, but %ld to %ld hits were offered",
@@ -1126,6 +1153,267 @@ static void check_core_counters(nd_epoch_t *state, int any_timeout) {
     }
   }
   free(latest);
+}
+
+/* Hits dropped by column resyncs */
+
+/* Crossings from a resync to its count in HITS_DROPPED and the core counters, at most */
+enum { DROP_COUNT_REACH = 4 };
+
+/* Every stored hit that misses an event it was owed is counted once, when a resync drops it
+   or, after a timeout on its column, when its record comes late. The count is the same as the
+   misses unless a dropped slot still had several tags of its run, which count once. A column
+   with no timeout token has no late records, so there the misses are all drops. */
+typedef struct {
+  long *low;      /* per core column: misses surely counted by the end */
+  long *high;     /* per core column: every possible miss */
+  long *core_high;
+  unsigned long long token_columns;
+  unsigned long long enabled_at_end;
+  long settled;   /* crossing from which no further count can come */
+} drop_bounds_t;
+
+static int group_column(const nd_epoch_t *state, const nd_group_t *group) {
+  return (state->edges.data[group->first_edge].pixel % state->cols) / 8;
+}
+
+/* Misses of triggers that arrived before a crossing, per core column and per core */
+static void count_misses(const nd_epoch_t *state, long before, drop_bounds_t *bounds) {
+  int columns = state->cols / 8;
+  int cores = columns * (state->rows / 8);
+  for (int c = 0; c < columns; c++) bounds->low[c] = bounds->high[c] = 0;
+  for (int k = 0; k < cores; k++) bounds->core_high[k] = 0;
+
+  for (long g = 0; g < state->groups.size; g++) {
+    const nd_group_t *group = &state->groups.data[g];
+    int sure_stored = group->status == ND_GROUP_STORED && !group_uncertain(state, group);
+    int column = group_column(state, group);
+    long possible = 0, sure = 0;
+    if (group->status == ND_GROUP_LOST && group->forced) continue;
+    for (int s = 0; s < group->select_count; s++) {
+      const nd_trigger_t *trigger = &state->triggers.data[state->selects.data[group->first_select + s]];
+      int seen = state->select_seen.data[group->first_select + s];
+      if (trigger->arrival >= before || seen == 1) continue;
+      possible++;
+      if (seen == 0 && sure_stored) sure++;
+    }
+    bounds->high[column] += possible * group->edge_count;
+    bounds->core_high[group_core(state, group)] += possible * group->edge_count;
+    if (sure > 0) bounds->low[column] += group->edge_count;
+  }
+}
+
+static long drop_settled(const nd_epoch_t *state, const nd_decoder_t *decoder) {
+  long resync_reach = (long)state->registers[REG_RESYNC_BOUND] * 64 / 12 + RESYNC_APPLY_MARGIN;
+  long settled = state->start;
+  for (long j = 0; j < state->triggers.size; j++) {
+    const nd_trigger_t *trigger = &state->triggers.data[j];
+    const nd_item_t *item;
+    long end;
+    if (!trigger->accepted || trigger->item < 0) continue;
+    item = &decoder->items.data[trigger->item];
+    end = item->last_crossing + (item->timeouts.size > 0 ? resync_reach : 0);
+    if (end > settled) settled = end;
+  }
+
+  /* Resyncs of one write are applied a column at a time, two crossings each */
+  for (long i = 0; i < state->column_changes.size;) {
+    long crossing = state->column_changes.data[i].crossing;
+    long changed = 0;
+    for (; i < state->column_changes.size && state->column_changes.data[i].crossing == crossing; i++)
+      changed++;
+    if (crossing + COLUMN_REACH + 2 * changed > settled) settled = crossing + COLUMN_REACH + 2 * changed;
+  }
+  return settled + DROP_COUNT_REACH;
+}
+
+static void check_drop_value(const char *what, long crossing, long value, long low, long high) {
+  nd_check();
+  if (value < low || value > high) {
+    nd_error("%s in crossing %ld is %ld, expected %ld to %ld", what, crossing, value, low, high);
+  }
+}
+
+static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
+  int columns = state->cols / 8;
+  int cores = columns * (state->rows / 8);
+  drop_bounds_t bounds;
+  long final_low = 0, final_high = 0, sum_low = 0;
+  long final_dropped = -1, final_late = -1, final_dropped_at = 0;
+  long core_sum = 0, cores_read = 0;
+  long *core_value = calloc((size_t)cores + 1, sizeof(long));
+  unsigned holding = 0;
+  int holding_known = 0;
+
+  memset(&bounds, 0, sizeof(bounds));
+  bounds.low = calloc((size_t)columns + 1, sizeof(long));
+  bounds.high = calloc((size_t)columns + 1, sizeof(long));
+  bounds.core_high = calloc((size_t)cores + 1, sizeof(long));
+  bounds.settled = drop_settled(state, decoder);
+  for (long j = 0; j < state->triggers.size; j++) {
+    const nd_trigger_t *trigger = &state->triggers.data[j];
+    const nd_item_t *item;
+    if (!trigger->accepted || trigger->item < 0) continue;
+    item = &decoder->items.data[trigger->item];
+    for (long t = 0; t < item->timeouts.size; t++)
+      bounds.token_columns |= 1ULL << item->timeouts.data[t];
+  }
+  bounds.enabled_at_end = ~0ULL;
+  for (long i = 0; i < state->column_changes.size; i++) {
+    const nd_column_change_t *change = &state->column_changes.data[i];
+    if (change->enable) {
+      bounds.enabled_at_end |= 1ULL << change->column;
+    } else {
+      bounds.enabled_at_end &= ~(1ULL << change->column);
+    }
+  }
+
+  /* Once settled, every sure miss of an enabled column has been counted */
+  count_misses(state, LONG_MAX, &bounds);
+  for (int c = 0; c < columns; c++) {
+    final_high += bounds.high[c];
+    if (cut || !((bounds.enabled_at_end >> c) & 1)) continue;
+    sum_low += bounds.low[c];
+    if (!((bounds.token_columns >> c) & 1)) final_low += bounds.low[c];
+  }
+
+  /* HITS_DROPPED in monitor frames */
+  for (long n = 0; n < decoder->services.size; n++) {
+    const nd_service_t *service = &decoder->services.data[n];
+    long value, low = 0, high = 0;
+    int counter;
+    if (service->type != ND_BLOCK_MONITOR || service->crossing < state->start ||
+        service->crossing >= state->end || service->chosen_crossing >= state->monitor_clear)
+      continue;
+    counter = (int)((service->payload >> 51) & 0x1F);
+    if (counter != MON_HITS_DROPPED && counter != MON_LATE_DISCARDS) continue;
+    value = (long)(service->payload & 0xFFFFFFFFULL);
+    if (service->chosen_crossing >= bounds.settled && !cut) {
+      if (counter == MON_LATE_DISCARDS) {
+        final_late = value;
+      } else {
+        final_dropped = value;
+        final_dropped_at = service->chosen_crossing;
+      }
+    }
+    if (counter != MON_HITS_DROPPED) continue;
+    if (service->chosen_crossing >= bounds.settled && !cut) {
+      low = final_low;
+      high = final_high;
+    } else {
+      count_misses(state, service->chosen_crossing, &bounds);
+      for (int c = 0; c < columns; c++) high += bounds.high[c];
+    }
+    check_drop_value("HITS_DROPPED in a monitor frame chosen", service->chosen_crossing, value, low,
+                     high);
+    stats.drop_checks++;
+    if (low == high) stats.drop_checks_exact++;
+  }
+
+  /* HITS_DROPPED and LATE_DISCARDS register reads */
+  for (long k = 0; k < state->reads.size; k++) {
+    nd_readback_t *read = &state->reads.data[k];
+    unsigned low_half = MONITOR_BASE + 2 * MON_HITS_DROPPED;
+    long value, low = 0, high = 0;
+    if (read->source != 0 || read->crossing >= state->monitor_clear) continue;
+    if (read->address == MONITOR_BASE + 2 * MON_LATE_DISCARDS && read->answered &&
+        read->crossing >= bounds.settled && !cut) {
+      final_late = (long)read->value;
+      continue;
+    }
+    if (read->address == low_half + 1) {
+      if (holding_known) {
+        read->data = holding;
+        read->mask = 0xFFFF;
+      }
+      continue;
+    }
+    if (read->address != low_half) continue;
+    if (read->crossing >= bounds.settled && !cut) {
+      low = final_low;
+      high = final_high;
+    } else {
+      count_misses(state, read->crossing + COUNTER_READ_REACH, &bounds);
+      for (int c = 0; c < columns; c++) high += bounds.high[c];
+    }
+    holding_known = (low >> 16) == (high >> 16);
+    holding = (unsigned)(low >> 16) & 0xFFFF;
+    if (!read->answered) continue;
+    value = (long)read->value;
+    nd_check();
+    if (((value - low) & 0xFFFF) > high - low) {
+      nd_error("HITS_DROPPED read in crossing %ld is %ld, expected %ld to %ld (mod 65536)",
+               read->crossing, value, low, high);
+    }
+    if (read->crossing >= bounds.settled && !cut && high < 65536) {
+      final_dropped = value;
+      final_dropped_at = read->crossing;
+    }
+    stats.drop_checks++;
+    if (low == high) stats.drop_checks_exact++;
+  }
+
+  /* Drops and late discards together */
+  if (final_dropped >= 0 && final_late >= 0) {
+    check_drop_value("HITS_DROPPED plus LATE_DISCARDS, both settled, last", final_dropped_at,
+                     final_dropped + final_late, sum_low, final_high);
+  }
+
+  /* Per-core dropped counters. Where in the column a record was held when the resync came is
+     not seen at the ports, so a core may count any possible miss of its column. */
+  count_misses(state, LONG_MAX, &bounds);
+  for (long k = 0; k < state->reads.size; k++) {
+    const nd_readback_t *read = &state->reads.data[k];
+    int column, row, core;
+    long high;
+    if (read->source != 4 || !read->answered || read->disabled) continue;
+    column = (int)(read->address >> 6);
+    row = (int)(read->address & 0x3F);
+    if (column >= columns || row >= state->rows / 8) continue;
+    core = row * columns + column;
+    if (read->crossing >= bounds.settled && !cut) {
+      high = bounds.high[column];
+    } else {
+      drop_bounds_t early = bounds;
+      early.low = calloc((size_t)columns + 1, sizeof(long));
+      early.high = calloc((size_t)columns + 1, sizeof(long));
+      early.core_high = calloc((size_t)cores + 1, sizeof(long));
+      count_misses(state, read->crossing + COUNTER_READ_REACH, &early);
+      high = early.high[column];
+      free(early.low);
+      free(early.high);
+      free(early.core_high);
+    }
+    nd_check();
+    stats.drop_core_reads++;
+    if (high == 0) stats.drop_core_reads_exact++;
+    if ((long)read->value > high && high < 65536) {
+      nd_error("core column %d row %d: dropped counter read in crossing %ld is %u, expected 0 "
+               "to %ld (own possible misses %ld)",
+               column, row, read->crossing, read->value, high, bounds.core_high[core]);
+    }
+    if (read->crossing >= bounds.settled && !cut) {
+      if (!core_value[core]) cores_read++;
+      core_value[core] = (long)read->value + 1;
+    }
+  }
+  for (int core = 0; core < cores; core++) {
+    if (core_value[core]) core_sum += core_value[core] - 1;
+  }
+  if (cores_read == cores && final_dropped >= 0 && final_high < 65536) {
+    nd_check();
+    if (core_sum > final_dropped) {
+      nd_error("the settled dropped counters of the cores sum to %ld, more than HITS_DROPPED %ld",
+               core_sum, final_dropped);
+    }
+  }
+  nd_note("dropped hits: settled from crossing %ld, HITS_DROPPED %ld to %ld, with LATE_DISCARDS "
+          "%ld to %ld",
+          bounds.settled, final_low, final_high, sum_low, final_high);
+  free(core_value);
+  free(bounds.low);
+  free(bounds.high);
+  free(bounds.core_high);
 }
 
 /* Output modes of events against the OUTPUT_MODE and STREAM_EVENTS writes */
@@ -1255,6 +1543,7 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   require_exact_counters(state);
   check_services(state, decoder, cut);
   check_core_counters(state, any_timeout);
+  check_drops(state, decoder, cut);
   check_modes(state, decoder);
 }
 
@@ -1318,6 +1607,10 @@ void nd_scoreboard_stats(FILE *out) {
           stats.register_overtakes, stats.core_overtakes);
   fprintf(out, "core counter ranges    %ld reads, %ld of them exact\n", stats.core_reads,
           stats.core_reads_exact);
+  fprintf(out, "HITS_DROPPED values    %ld checked, %ld of them exact\n", stats.drop_checks,
+          stats.drop_checks_exact);
+  fprintf(out, "core dropped reads     %ld checked, %ld of them exact\n", stats.drop_core_reads,
+          stats.drop_core_reads_exact);
   if (stats.core_reads > 0)
     fprintf(out, "core counter bounds    %ld hits known, %ld either way\n", stats.core_read_low,
             stats.core_read_span);

@@ -60,7 +60,7 @@
  *   bad_symbol = X CODE DATA          the same with a bad check field
  *   read_counters = X                 read every monitor counter
  *   read_registers = X                read registers 0x00 to 0x17
- *   read_cores = X [SPACING]          read the stored and lost counters of every core,
+ *   read_cores = X [SPACING]          read the stored, lost and dropped counters of every core,
  *                                     the next core SPACING crossings after the last.
  *                                     SERVICE_RATIO is set to 4 first, so that the
  *                                     readback queue keeps up under lane stalls
@@ -123,6 +123,7 @@
 #define MAX_LINE 512
 #define SETTLE_CROSSINGS 1024
 #define SETTLE_MARGIN 64
+#define MONITOR_COUNTERS 21
 #define BLACKOUT_MARGIN 64
 #define LONG_TOT_MAX 30
 
@@ -703,7 +704,7 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   if (strcmp(key, "read_cores") == 0) {
     long at, spacing = 0;
     if (sscanf(value, "%ld %ld", &at, &spacing) < 1 || spacing < 0) goto bad;
-    core_read_span += spacing > 36 ? spacing : 36;
+    core_read_span += spacing > 48 ? spacing : 48;
     core_read_span += 12;
   }
   if (strcmp(key, "write") == 0 || strcmp(key, "read") == 0 || strcmp(key, "cal") == 0 ||
@@ -757,7 +758,8 @@ static int queue_timed_line(const char *key, char *text) {
     if (key[0] == 'b') symbol ^= 0x5u;
     queue_symbol(at, order++, symbol);
   } else if (strcmp(key, "read_counters") == 0) {
-    for (unsigned k = 0; k < 40; k++) queue_read(at, &order, cfg.chip_id, 0, REG_MONITOR_BASE + k);
+    for (unsigned k = 0; k < 2 * MONITOR_COUNTERS; k++)
+      queue_read(at, &order, cfg.chip_id, 0, REG_MONITOR_BASE + k);
   } else if (strcmp(key, "read_registers") == 0) {
     for (unsigned addr = 0; addr <= REG_STATUS; addr++) queue_read(at, &order, cfg.chip_id, 0, addr);
   } else if (strcmp(key, "read_cores") == 0) {
@@ -770,6 +772,7 @@ static int queue_timed_line(const char *key, char *text) {
                     (unsigned)col | (unsigned)row << 6);
         queue_write(core_at, &order, cfg.chip_id, 0, REG_CORE_READ, 0);
         queue_write(core_at, &order, cfg.chip_id, 0, REG_CORE_READ, 1);
+        queue_write(core_at, &order, cfg.chip_id, 0, REG_CORE_READ, 2);
       }
   }
   command_order = order;
