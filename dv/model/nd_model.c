@@ -226,14 +226,16 @@ static void pixel_write(long crossing, unsigned data) {
 
 static void push_read(long crossing, unsigned source, unsigned address, unsigned data,
                       unsigned mask) {
-  nd_readback_t read = {crossing, source, address, data & mask, mask, 0, 0, 0, 0, 0};
+  nd_readback_t read = {.crossing = crossing, .source = source, .address = address,
+                        .data = data & mask, .mask = mask};
   ND_PUSH(epoch.reads, read);
 }
 
 /* A matrix read of a disabled column never reaches the matrix. It counts READBACK_DROPPED
    within 16 cycles of its strobe, so by two crossings later. */
 static void push_disabled_read(long crossing, unsigned source, unsigned address) {
-  nd_readback_t read = {crossing, source, address, 0, 0, 1, crossing + 2, 0, 0, 1};
+  nd_readback_t read = {.crossing = crossing, .source = source, .address = address,
+                        .dropped = 1, .proof = crossing + 2, .disabled = 1};
   ND_PUSH(epoch.reads, read);
 }
 
@@ -918,6 +920,25 @@ static long timed_out_release(const nd_epoch_t *state, const nd_decoder_t *sourc
   return LONG_MAX / 4;
 }
 
+/* A slot that is still waiting when its column is disabled is decided as usual, and once
+   matched it is held until the resync of the next enable drops it, because the builder skips
+   the column. Without a later enable it stays held to the end. */
+static long disabled_release(const nd_epoch_t *state, const nd_trigger_t *trigger,
+                             const nd_item_t *item, int column) {
+  int enable = 1;
+  long change = nd_model_column_change_after(state, column, LONG_MIN, &enable);
+  while (change != LONG_MAX && change <= item->last_crossing) {
+    if (!enable) {
+      long on = nd_model_column_change_after(state, column, change + 1, NULL);
+      if (on == LONG_MAX) return LONG_MAX / 4;
+      if (on + COLUMN_REACH > trigger->arrival)
+        return on + 2 * COLUMN_REACH + 2 * CORE_COLUMNS;
+    }
+    change = nd_model_column_change_after(state, column, change + 1, &enable);
+  }
+  return LONG_MIN;
+}
+
 void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
   window_t *windows;
   long window_count = 0;
@@ -982,6 +1003,10 @@ void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
       if (item->last_crossing > readout) readout = item->last_crossing;
       if (event_has_timeout(item, column)) {
         long release = timed_out_release(state, source, windows[w].trigger, column);
+        if (release > readout) readout = release;
+      }
+      {
+        long release = disabled_release(state, trigger, item, column);
         if (release > readout) readout = release;
       }
 

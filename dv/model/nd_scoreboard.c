@@ -367,16 +367,24 @@ static void compare_event(const nd_epoch_t *state, long event_index, const nd_tr
 }
 
 /* A hit stored before its column is disabled is sent only with events that left before the
-   disable, may be sent with those in flight, and is never sent for a trigger after it */
+   disable, may be sent with those in flight, and is never sent for a trigger after it. A
+   trigger that comes after the column is enabled again selects a slot that was still waiting
+   at both resyncs, which is decided as usual, so its hits are sent. */
 static void column_rules(const nd_epoch_t *state, const nd_trigger_t *trigger,
                          const nd_item_t *item, expected_hit_t *expected, long count) {
   for (long e = 0; e < count; e++) {
     expected_hit_t *hit = &expected[e];
-    long change;
+    int column = hit->col / 8;
+    long change, back_on;
     if (hit->optional > HIT_OPTIONAL) continue;
-    change = nd_model_column_change_after(state, hit->col / 8, hit->crossing + COLUMN_REACH + 1,
-                                          NULL);
+    change = nd_model_column_change_after(state, column, hit->crossing + COLUMN_REACH + 1, NULL);
     if (change == LONG_MAX || item->last_crossing < change) continue;
+    back_on = nd_model_column_change_after(state, column, change + 1, NULL);
+    if (back_on != LONG_MAX && trigger->arrival >= back_on - COLUMN_REACH &&
+        nd_model_column_change_after(state, column, back_on + 1, NULL) > item->last_crossing) {
+      if (trigger->arrival < back_on + COLUMN_REACH) hit->optional = HIT_OPTIONAL;
+      continue;
+    }
     hit->optional = trigger->arrival >= change + COLUMN_REACH ? HIT_COLUMN_OFF : HIT_OPTIONAL;
   }
 }
@@ -1217,12 +1225,20 @@ static long drop_settled(const nd_epoch_t *state, const nd_decoder_t *decoder) {
   }
 
   /* Resyncs of one write are applied a column at a time, two crossings each */
-  for (long i = 0; i < state->column_changes.size;) {
-    long crossing = state->column_changes.data[i].crossing;
-    long changed = 0;
-    for (; i < state->column_changes.size && state->column_changes.data[i].crossing == crossing; i++)
-      changed++;
-    if (crossing + COLUMN_REACH + 2 * changed > settled) settled = crossing + COLUMN_REACH + 2 * changed;
+  {
+    unsigned long long level = ~0ULL;
+    for (long i = 0; i < state->column_changes.size;) {
+      long crossing = state->column_changes.data[i].crossing;
+      long changed = 0;
+      for (; i < state->column_changes.size && state->column_changes.data[i].crossing == crossing;
+           i++) {
+        const nd_column_change_t *change = &state->column_changes.data[i];
+        if (((level >> change->column) & 1) != (unsigned long long)change->enable) changed++;
+        level ^= (((level >> change->column) & 1) ^ (unsigned long long)change->enable) << change->column;
+      }
+      if (changed && crossing + COLUMN_REACH + 2 * changed > settled)
+        settled = crossing + COLUMN_REACH + 2 * changed;
+    }
   }
   return settled + DROP_COUNT_REACH;
 }

@@ -551,6 +551,113 @@ static int run_held_slots(int fault) {
   return errors;
 }
 
+/*
+ * Column 1 is disabled by a write whose last symbol is in crossing 548 and enabled
+ * again at 640, at the reset latency of 500 and W = 1. The slot of hit A (crossing
+ * 100) is still waiting at the disable, so it is decided as usual at 606 and matched
+ * for the trigger at 600, whose event skips column 1. The resync of the enable drops
+ * it, so HITS_DROPPED and the dropped counter of core (1, 0) read 1 and core (0, 0)
+ * reads 0. The slot of hit B (crossing 156) is still waiting at both resyncs and must
+ * be sent for the trigger at 656. A pixel read and a core counter read of column 1
+ * while it is off are never answered and count READBACK_DROPPED.
+ */
+enum {
+  DROPS_CLEAN,
+  DROPS_NOT_COUNTED,
+  DROPS_CORE_TOO_MANY,
+  DROPS_QUIET_CORE,
+  DROPS_WAITING_DROPPED,
+  DROPS_DISABLED_ANSWERED,
+  DROPS_DISABLED_NOT_COUNTED,
+  DROPS_MONITOR_FRAME,
+  DROPS_ROTATION,
+  DROPS_COUNT
+};
+
+static const char *const drops_name[DROPS_COUNT] = {
+    "none", "HITS_DROPPED not counted", "core counts more than its column dropped",
+    "core with nothing dropped counts", "waiting slot dropped by the resync",
+    "read of a disabled column answered", "read of a disabled column not counted",
+    "wrong HITS_DROPPED in a monitor frame", "counter 20 left out of the rotation"};
+
+static unsigned long long monitor(unsigned counter, unsigned value) {
+  return (unsigned long long)ND_BLOCK_MONITOR << 56 | (unsigned long long)counter << 51 | value;
+}
+
+static void send_at(long crossing, unsigned *symbols, int count) {
+  for (int i = 0; i < count; i++) nd_model_symbol(crossing + 4 * i, symbols[i]);
+}
+
+static int run_drops(int fault) {
+  unsigned symbols[16];
+  int count;
+  test_item_t items[2];
+  int errors;
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+
+  for (long s = 4; s < 1200; s += 4) {
+    count = 0;
+    if (s == 8) {
+      symbol(s, 2, 0);
+    } else if (s == 540) {
+      queue_write(symbols, &count, 0x09, 0xFFFD);
+    } else if (s == 552) {
+      queue_write(symbols, &count, 0x10, 0);
+      queue_write(symbols, &count, 0x11, 4);
+      queue_write(symbols, &count, 0x13, 0);
+      queue_write(symbols, &count, 0x14, 0x001);
+    } else if (s == 604) {
+      symbol(s, 1, 0x8 << 5 | 5);
+    } else if (s == 608) {
+      queue_write(symbols, &count, 0x15, 2);
+    } else if (s == 632) {
+      queue_write(symbols, &count, 0x09, 0xFFFF);
+    } else if (s == 660) {
+      symbol(s, 1, 0x8 << 5 | 6);
+    } else if (s == 900) {
+      queue_write(symbols, &count, 0x15, 2);
+      queue_write(symbols, &count, 0x14, 0x000);
+      queue_write(symbols, &count, 0x15, 2);
+      queue_read(symbols, &count, 0x68);
+      queue_read(symbols, &count, 0x62);
+    } else if ((s > 540 && s < 552) || (s > 552 && s < 600) || (s > 608 && s < 620) ||
+               (s > 632 && s < 644) || (s > 900 && s < 952)) {
+      continue;
+    } else {
+      symbol(s, 4, 0);
+    }
+    if (count) send_at(s, symbols, count);
+  }
+  hit(0, 8, 100, 101);
+  hit(1, 9, 156, 157);
+
+  event_header(&items[0], 5 << 2 | 3, 600 - 8, 0);
+  send_stream(0, &items[0], 1, 700);
+  event_header(&items[1], 6 << 2 | 3, 656 - 8, 1);
+  if (fault != DROPS_WAITING_DROPPED) add_hit(&items[1], 1, 9, 1);
+  send_stream(1, &items[1], 1, 720);
+
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 800);
+  if (fault == DROPS_DISABLED_ANSWERED) send_payload(ND_SYNC_CONTROL, readback(1, 0x004, 0), 801);
+  send_payload(ND_SYNC_CONTROL, monitor(19, fault == DROPS_DISABLED_NOT_COUNTED ? 1 : 2), 802);
+  send_payload(ND_SYNC_CONTROL,
+               fault == DROPS_ROTATION ? monitor(0, 0)
+                                       : monitor(20, fault == DROPS_MONITOR_FRAME ? 0 : 1),
+               803);
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 960);
+  send_payload(ND_SYNC_CONTROL, readback(4, 0x040, fault == DROPS_CORE_TOO_MANY ? 2 : 1), 961);
+  send_payload(ND_SYNC_CONTROL, readback(4, 0x000, fault == DROPS_QUIET_CORE ? 1 : 0), 962);
+  send_payload(ND_SYNC_CONTROL, readback(0, 0x68, fault == DROPS_NOT_COUNTED ? 0 : 1), 963);
+  send_payload(ND_SYNC_CONTROL, readback(0, 0x62, 0), 964);
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 1190);
+
+  errors = nd_model_finish();
+  printf("dropped hits with fault '%s': %d errors, %ld checks\n", drops_name[fault], errors,
+         nd_model_checks());
+  return errors;
+}
+
 int main(void) {
   expect(run_readback_order(ORDER_CLEAN) == 0, "readbacks in choice order must pass");
   for (int fault = 1; fault < ORDER_COUNT; fault++) {
@@ -589,6 +696,14 @@ int main(void) {
     char what[96];
     snprintf(what, sizeof(what), "held slots fault '%s' must be reported", held_name[fault]);
     expect(run_held_slots(fault) > 0, what);
+  }
+
+  expect(run_drops(DROPS_CLEAN) == 0,
+         "a slot dropped after a disable and one decided after both resyncs must pass");
+  for (int fault = DROPS_NOT_COUNTED; fault < DROPS_COUNT; fault++) {
+    char what[96];
+    snprintf(what, sizeof(what), "dropped hits fault '%s' must be reported", drops_name[fault]);
+    expect(run_drops(fault) > 0, what);
   }
 
   int clean = run_scenario(FAULT_NONE);
