@@ -948,8 +948,9 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
         continue;
       }
       if (k == state->reads.size) {
-        nd_error("lane %d crossing %ld: readback source %u address 0x%05x with no read waiting",
-                 service->lane, service->crossing, source, address);
+        nd_error("lane %d crossing %ld: readback source %u address 0x%05x data 0x%04x with no "
+                 "read waiting",
+                 service->lane, service->crossing, source, address, data);
         continue;
       }
       if (source == 0 && address == 0x17) {
