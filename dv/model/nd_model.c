@@ -97,7 +97,6 @@ static void free_epoch(void) {
   ND_FREE(epoch.injections_expected);
   ND_FREE(epoch.injections_seen);
   ND_FREE(epoch.unaligned);
-  ND_FREE(epoch.mask_writes);
   ND_FREE(epoch.upsets);
   for (int k = 0; k < ND_MONITORS; k++) ND_FREE(epoch.counted[k]);
   ND_FREE(epoch.edges);
@@ -198,10 +197,14 @@ static void fire_injection(void) {
 
 /* Register commands */
 
+/* The write goes into the broadcast word two crossings later, or three when that word
+   carries an injection. Hits up to the word's crossing see the old byte. */
 static void pixel_write(long crossing, unsigned data) {
   int row = (int)(epoch.registers[REG_PIX_ROW] & 0x1FF);
   int pair = (int)(epoch.registers[REG_PIX_PAIR] & 0xFF);
   int all_rows = (int)((epoch.registers[REG_PIX_PAIR] >> 15) & 1);
+  long word = crossing + 2;
+  if (epoch.cal_pending && epoch.cal_fire == word) word++;
   for (int r = all_rows ? 0 : row; r < (all_rows ? epoch.rows : row + 1); r++) {
     for (int j = 0; j < 2; j++) {
       int col = 2 * pair + j;
@@ -209,12 +212,8 @@ static void pixel_write(long crossing, unsigned data) {
       int pixel;
       if (r >= epoch.rows || col >= epoch.cols) continue;
       pixel = r * epoch.cols + col;
-      if (((epoch.config[pixel] ^ value) >> 4) & 1) {
-        ND_PUSH(epoch.mask_writes, crossing);
-        ND_PUSH(epoch.mask_writes, pixel);
-      }
       if (((epoch.config[pixel] ^ value) & 0x50) != 0) {
-        nd_pixel_event_t event = {crossing, pixel, 3, value};
+        nd_pixel_event_t event = {word + 1, pixel, 3, value};
         ND_PUSH(epoch.pixel_events, event);
       }
       epoch.config_before[pixel] = epoch.config[pixel];
@@ -652,27 +651,10 @@ static int column_enabled_at(const nd_epoch_t *state, int column, long crossing)
   return enabled;
 }
 
-static int edge_uncertain(const nd_epoch_t *state, int pixel, long crossing) {
+static int edge_uncertain(const nd_epoch_t *state, long crossing) {
   if (crossing <= state->aligned_from) return 1;
   for (long i = 0; i + 1 < state->unaligned.size; i += 2) {
     if (crossing >= state->unaligned.data[i] && crossing <= state->unaligned.data[i + 1]) return 1;
-  }
-  {
-    /* Mask writes are sorted by pixel, then crossing */
-    long low = 0, high = state->mask_writes.size / 2;
-    const long *pairs = state->mask_writes.data;
-    while (low < high) {
-      long middle = (low + high) / 2;
-      if (pairs[2 * middle + 1] < pixel ||
-          (pairs[2 * middle + 1] == pixel && pairs[2 * middle] < crossing - CONFIG_DELAY)) {
-        low = middle + 1;
-      } else {
-        high = middle;
-      }
-    }
-    if (low < state->mask_writes.size / 2 && pairs[2 * low + 1] == pixel &&
-        pairs[2 * low] <= crossing + 16)
-      return 1;
   }
   return 0;
 }
@@ -685,7 +667,7 @@ static void add_edge(nd_epoch_t *state, int pixel, long start, long stop, int cu
   edge.pixel = pixel;
   edge.crossing = start;
   edge.tot = length > 15 ? 15 : (int)length;
-  edge.uncertain = edge_uncertain(state, pixel, start) || (cut && length < 15);
+  edge.uncertain = edge_uncertain(state, start) || (cut && length < 15);
   edge.region = (row / 2) * (state->cols / 2) + col / 2;
   /* After a reset the stamp holds until the first strobe, so an edge before it
      can only be stored under the stamp of that strobe's crossing */
@@ -703,21 +685,11 @@ static void add_edge(nd_epoch_t *state, int pixel, long start, long stop, int cu
 /* Hit-OR intervals, used for self triggers */
 static ND_VEC(long) hitor_intervals;
 
-static int compare_mask_write(const void *a, const void *b) {
-  const long *x = a, *y = b;
-  if (x[1] != y[1]) return x[1] < y[1] ? -1 : 1;
-  return x[0] < y[0] ? -1 : x[0] > y[0];
-}
-
 void nd_model_edges(nd_epoch_t *state) {
   long count = state->pixel_events.size;
   long *order = malloc((size_t)(count + 1) * sizeof(long));
   long i = 0;
   hitor_intervals.size = 0;
-  if (state->mask_writes.size > 2) {
-    qsort(state->mask_writes.data, (size_t)state->mask_writes.size / 2, 2 * sizeof(long),
-          compare_mask_write);
-  }
   for (long j = 0; j < count; j++) order[j] = j;
   sort_events = state->pixel_events.data;
   if (count > 1) qsort(order, (size_t)count, sizeof(long), compare_event_index);
@@ -726,30 +698,21 @@ void nd_model_edges(nd_epoch_t *state) {
     int pixel = state->pixel_events.data[order[i]].pixel;
     int disc = 0, forced = 0, config = 0, level = 0, raw = 0;
     long high_from = 0;
-    long mask_set_at = LONG_MIN;
     int hitor_config = 0;
     while (i < count && state->pixel_events.data[order[i]].pixel == pixel) {
       long crossing = state->pixel_events.data[order[i]].crossing;
-      int next, raw_before = raw;
+      int next;
       while (i < count && state->pixel_events.data[order[i]].pixel == pixel &&
              state->pixel_events.data[order[i]].crossing == crossing) {
         const nd_pixel_event_t *event = &state->pixel_events.data[order[i]];
         if (event->kind == 0) disc = event->value;
         if (event->kind == 1) forced++;
         if (event->kind == 2) forced--;
-        if (event->kind == 3) {
-          if ((event->value >> 4) & 1 & ~(config >> 4)) mask_set_at = crossing;
-          config = event->value;
-        }
+        if (event->kind == 3) config = event->value;
         i++;
       }
       raw = disc || forced > 0;
       next = raw && !((config >> 4) & 1);
-
-      /* The matrix may not have the new mask yet, so the edge may or may not be taken */
-      if (raw && !raw_before && !next && crossing - mask_set_at <= CONFIG_DELAY) {
-        add_edge(state, pixel, crossing, crossing + 1, 1);
-      }
       if (next && !level) {
         high_from = crossing;
         hitor_config = config;

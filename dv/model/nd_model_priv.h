@@ -293,7 +293,6 @@ typedef struct {
   ND_VEC(nd_injection_t) injections_expected;
   ND_VEC(nd_injection_t) injections_seen;
   ND_VEC(long) unaligned;  /* pairs: from, to */
-  ND_VEC(long) mask_writes;  /* pairs: crossing, pixel */
   ND_VEC(long) upsets;  /* pairs: crossing, core column of a forced token loss */
   ND_VEC(long) counted[ND_MONITORS];
   ND_VEC(nd_edge_t) edges;

@@ -658,6 +658,60 @@ static int run_drops(int fault) {
   return errors;
 }
 
+/*
+ * A write that masks pixels (2,2) and (2,3) has its last symbol in crossing 100,
+ * so it goes into the broadcast word of 102. The leading edge of (2,2) in 102 is
+ * stored and that of (2,3) in 103 is not. With a calibration firing in 102, the
+ * write moves to the word of 103 and the edge of 103 is stored too.
+ */
+enum { MASK_CLEAN, MASK_EARLY, MASK_LATE, MASK_INJECTION, MASK_INJECTION_IGNORED, MASK_COUNT };
+
+static const char *const mask_name[MASK_COUNT] = {
+    "none", "mask applied a crossing early", "mask applied a crossing late",
+    "none, with an injection in the word", "injection word not skipped"};
+
+static int run_mask(int fault) {
+  unsigned symbols[16];
+  int count = 0;
+  int injection = fault == MASK_INJECTION || fault == MASK_INJECTION_IGNORED;
+  test_item_t items[2];
+  int errors;
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+
+  queue_write(symbols, &count, 0x10, 2);
+  queue_write(symbols, &count, 0x11, 1);
+  queue_write(symbols, &count, 0x12, 0x1010);
+  for (long s = 4, next = 0; s < 900; s += 4) {
+    if (s == 8) {
+      symbol(s, 2, 0);
+    } else if (s == 56 && injection) {
+      symbol(s, 7, CHIP << 6);
+    } else if (s == 60 && injection) {
+      symbol(s, 0, 42);
+    } else if (s >= 68 && next < count) {
+      nd_model_symbol(s, symbols[next++]);
+    } else if (s == 604) {
+      symbol(s, 1, 0x3 << 5 | 5);
+    } else {
+      symbol(s, 4, 0);
+    }
+  }
+  hit(2, 2, 102, 103);
+  hit(2, 3, 103, 104);
+
+  event_header(&items[0], 5 << 2 | 1, 602 - 8, 0);
+  if (fault != MASK_EARLY) add_hit(&items[0], 2, 2, 1);
+  event_header(&items[1], 5 << 2 | 0, 603 - 8, 1);
+  if (fault == MASK_LATE || fault == MASK_INJECTION) add_hit(&items[1], 2, 3, 1);
+  send_stream(0, items, 2, 700);
+
+  errors = nd_model_finish();
+  printf("pixel mask timing with fault '%s': %d errors, %ld checks\n", mask_name[fault], errors,
+         nd_model_checks());
+  return errors;
+}
+
 int main(void) {
   expect(run_readback_order(ORDER_CLEAN) == 0, "readbacks in choice order must pass");
   for (int fault = 1; fault < ORDER_COUNT; fault++) {
@@ -704,6 +758,16 @@ int main(void) {
     char what[96];
     snprintf(what, sizeof(what), "dropped hits fault '%s' must be reported", drops_name[fault]);
     expect(run_drops(fault) > 0, what);
+  }
+
+  expect(run_mask(MASK_CLEAN) == 0, "a mask applied with the word two crossings on must pass");
+  expect(run_mask(MASK_INJECTION) == 0,
+         "a mask moved past an injection word must pass");
+  for (int fault = MASK_EARLY; fault < MASK_COUNT; fault++) {
+    char what[96];
+    if (fault == MASK_INJECTION) continue;
+    snprintf(what, sizeof(what), "mask timing fault '%s' must be reported", mask_name[fault]);
+    expect(run_mask(fault) > 0, what);
   }
 
   int clean = run_scenario(FAULT_NONE);
