@@ -58,12 +58,19 @@ in the test plan but has not run on the design yet. Test names are those of
        no late done marker comes and the table fills for good.
      - hang
      - Second bound, then a column resync through the broadcast word. The
-       plan counted the dropped slots as lost, but the resync drops them
-       uncounted, which is a known issue.
+       resync drops the column's matched slots, queued records and
+       end-of-column items. The plan counted their hits as lost, and the
+       specification now counts each of them once where it was held, in the
+       core's dropped counter and in ``HITS_DROPPED``. A slot still waiting
+       for its decision is left alone and decided as usual.
      - ``event_builder``, ``column`` (resync with 32 closed tags),
        ``top_column_toggle`` (disable in mid-traffic), ``top_stuck_column``,
        ``top_resync_full_table``, ``top_token_upset`` (forced token loss,
-       with exact timeout, resync and lost-hit counts)
+       with exact timeout, resync and lost-hit counts). The dropped hits:
+       ``top_token_upset``, ``top_stuck_column``, ``top_column_toggle``,
+       ``top_resync_full_table``, ``top_timeout_during_resync`` and
+       ``top_column_disable`` (every core's dropped counter and
+       ``HITS_DROPPED``), ``model_reference``
    * - 7
      - Settling rejections attach to an entry whose event already left, and
        a rejection in the same cycle as a hand-over is lost.

@@ -90,6 +90,15 @@ Verification beyond the unit tests:
   timeouts, late discards and resyncs, a resync with a full table of
   closed tags, and a forced token loss in one core (`top_token_upset`),
   whose timeouts, resync and `HITS_LOST` reads the model predicts exactly.
+- After each resync test (`top_token_upset`, `top_stuck_column`,
+  `top_column_toggle`, `top_resync_full_table`, `top_timeout_during_resync`
+  and `top_column_disable`) every core's stored, lost and dropped counters
+  are read. The model counts, for every stored hit, the events it was owed
+  and missed, and checks `HITS_DROPPED` in every monitor frame and read, the
+  sum of `HITS_DROPPED` and `LATE_DISCARDS` once the run has settled, and
+  each core's dropped counter against the misses of its column.
+  `top_column_disable` also reads a pixel and core counters of cores in
+  disabled columns, which must go unanswered and count `READBACK_DROPPED`.
 - The register block has its own unit test (`config`) against the register
   table, and the RAM macro models are tested directly (`ram_models`), with
   write masks, separate read and write clocks and, in four states only,
@@ -332,13 +341,11 @@ reported on a line of their own, and they do not fail the run.
   read as unpredictable rather than mispredicting it (seeds 8 and 10 of
   seeds 2 to 11, run by hand; only seed 1 is in the test). The upset hits
   one fixed core and its holding flag only.
-- The model does not model a resync that drops a matched slot before that
-  slot's decision. Such a slot still counts as surely occupied, which can
-  only cause a false failure (a stored hit reported as lost). It takes an
-  on-time done marker after a run of column timeouts as proof that the
-  resync has run, and whether a lost token with triggers closer together
-  than `BUILD_TIMEOUT` can give on-time markers before the resync was not
-  checked.
+- The model takes an on-time done marker after a run of column timeouts as
+  proof that the slots of the timed-out tags have left their cores, because
+  a column passes its tags in order and a resync drops what is left.
+  Whether a core whose token state was cleared can keep a slot matched for
+  a tag it has already passed was not checked.
 - Under Verilator, `top_token_upset` has a flat 32 x 32 build of its own
   (about 15 minutes of build on a loaded machine), because the testbench
   cannot reach into a core built as a block. Verilator ignores the scope of
@@ -413,14 +420,29 @@ reported on a line of their own, and they do not fail the run.
   seven minutes alone and up to 15 beside the other CI jobs, and up to
   13.5 GB, and starts from unknown values (X) rather
   than a random state. Each 384 x 16 chip test takes one to five minutes.
-- The model's checks are loose in these places: core counter readbacks are
-  compared by value only where every slot outcome of the core is known and
-  no leading edge is near the read, and elsewhere as bounds; `COLUMN_RESYNCS`
-  reads are compared only where every column timeout comes from a forced
-  upset; a pixel or core counter read of a column may go unanswered from the
-  read to a possible resync of that column; `READBACK_DROPPED` is checked
-  only before the first monitor clear; and a hit within two symbol periods
-  after a write that masks its pixel is optional.
+- The model's checks are loose in the places below, each for the reason
+  given.
+
+  | Check | Where it is loose | Why |
+  | --- | --- | --- |
+  | core stored and lost counters | compared by value only where every slot outcome of the core is known and no leading edge is near the read, elsewhere as bounds | a slot that no trigger selects is never seen, so a full region is known only from the slot rule |
+  | core dropped counters | 0 exactly where the core's column missed no owed hit, elsewhere 0 to every possible miss of the column | a record on the column's link or in its end-of-column buffer counts in `HITS_DROPPED` only, and where each record was when the resync was applied is not seen at the ports |
+  | `HITS_DROPPED` | exact where every missed hit is surely stored and no timeout token names its column, otherwise bounded, and before the last resync and event only bounded above | a dropped slot counts once however many tags of its run it still held, and in a column that timed out a missed hit may have been discarded late instead |
+  | `HITS_DROPPED` plus `LATE_DISCARDS` | bounded by the misses, exact with one tag a slot | same as above |
+  | `COLUMN_RESYNCS` | compared only where every column timeout comes from a forced upset | the owed time behind a timeout resync is not seen at the ports |
+  | pixel and core counter reads of an enabled column | may go unanswered from the read to a possible resync of that column | a resync drops the column's readback items uncounted, and the time of a timeout resync is not seen |
+  | `READBACK_DROPPED` | checked only before the first monitor clear | the model does not place the clear against the counts within a crossing |
+  | slots matched while their column is off | held until the enable of the column | whether the cores of a disabled column gather and send is not specified |
+  | `trim_o` after a pixel write | the old trim is accepted for two symbol periods | the specification gives the crossing from which hits follow the new byte, not the cycle in which `trim_o` changes |
+  | analog injection right after a pixel write | the injection enable in force is taken at the command | a write that moves past an injection word is not modelled against that injection |
+  | monitor counters 0 to 4, 8, 9, 14 and 15 | not predicted, only held to a scenario's floor | the model does not follow the trigger table, stalls or voters cycle by cycle |
+
+  A pixel write now applies exactly from the broadcast word two crossings
+  after its last symbol, or three when that word carries an injection, as
+  the specification's section "Pixel configuration timing" gives it. The
+  model test checks that rule, but no chip test puts a hit next to a mask
+  write yet.
+
 - The reset sweep keeps the strobe grid fixed, so a strobe falls in the
   first cycle after the internal reset only for one offset. Lock changes one
   or two cycles before a strobe are not driven, and no trigger names a
