@@ -673,8 +673,8 @@ static void add_edge(nd_epoch_t *state, int pixel, long start, long stop, int cu
      can only be stored under the stamp of that strobe's crossing */
   if (state->index > 0 && start < state->aligned_from && state->aligned_from != LONG_MAX)
     edge.crossing = state->aligned_from;
-  if (nd_model_column_change_after(state, column, start - COLUMN_REACH, NULL) <=
-      start + COLUMN_REACH) {
+  /* The crossing of an enable write's last symbol may follow either enable */
+  if (nd_model_column_change_after(state, column, start, NULL) == start) {
     edge.uncertain = 1;
   } else if (!column_enabled_at(state, column, start)) {
     return;

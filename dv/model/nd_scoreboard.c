@@ -377,7 +377,7 @@ static void column_rules(const nd_epoch_t *state, const nd_trigger_t *trigger,
     int column = hit->col / 8;
     long change, back_on;
     if (hit->optional > HIT_OPTIONAL) continue;
-    change = nd_model_column_change_after(state, column, hit->crossing + COLUMN_REACH + 1, NULL);
+    change = nd_model_column_change_after(state, column, hit->crossing + 1, NULL);
     if (change == LONG_MAX || item->last_crossing < change) continue;
     back_on = nd_model_column_change_after(state, column, change + 1, NULL);
     if (back_on != LONG_MAX && trigger->arrival >= back_on - COLUMN_REACH &&
