@@ -1178,6 +1178,7 @@ typedef struct {
   long *high;     /* per core column: every possible miss */
   long *core_high;
   unsigned long long token_columns;
+  unsigned long long resync_columns;  /* columns with a timeout token or an enable change */
   unsigned long long enabled_at_end;
   long settled;   /* crossing from which no further count can come */
 } drop_bounds_t;
@@ -1199,6 +1200,10 @@ static void count_misses(const nd_epoch_t *state, long before, drop_bounds_t *bo
     int column = group_column(state, group);
     long possible = 0, sure = 0;
     if (group->status == ND_GROUP_LOST && group->forced) continue;
+
+    /* A hit missed in a column that is never resynced and never times out is an error of
+       its own, not a drop */
+    if (!((bounds->resync_columns >> column) & 1)) continue;
     for (int s = 0; s < group->select_count; s++) {
       const nd_trigger_t *trigger = &state->triggers.data[state->selects.data[group->first_select + s]];
       int seen = state->select_seen.data[group->first_select + s];
@@ -1276,8 +1281,11 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       bounds.token_columns |= 1ULL << item->timeouts.data[t];
   }
   bounds.enabled_at_end = ~0ULL;
+  bounds.resync_columns = bounds.token_columns;
   for (long i = 0; i < state->column_changes.size; i++) {
     const nd_column_change_t *change = &state->column_changes.data[i];
+    if (change->enable != (int)((bounds.enabled_at_end >> change->column) & 1))
+      bounds.resync_columns |= 1ULL << change->column;
     if (change->enable) {
       bounds.enabled_at_end |= 1ULL << change->column;
     } else {

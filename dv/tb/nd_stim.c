@@ -246,7 +246,7 @@ static struct {
   long max_cycles;
   int check_trim;
   int no_timeouts;
-  long counter_floor[20];
+  long counter_floor[MONITOR_COUNTERS];
   int status_held_floor;
   int overtake_floor;
   int exact_counters;
@@ -641,7 +641,7 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   if (strcmp(key, "counter_floor") == 0) {
     int counter;
     long floor;
-    if (sscanf(value, "%d %ld", &counter, &floor) != 2 || counter < 0 || counter >= 20) goto bad;
+    if (sscanf(value, "%d %ld", &counter, &floor) != 2 || counter < 0 || counter >= MONITOR_COUNTERS) goto bad;
     cfg.counter_floor[counter] = floor;
     return 0;
   }
@@ -1317,7 +1317,7 @@ int nd_stim_value(const char *name) {
     return cfg.has_token_upset ? (int)(traffic_start + cfg.token_upset) : -1;
   {
     int counter;
-    if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 && counter < 20)
+    if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 && counter < MONITOR_COUNTERS)
       return (int)cfg.counter_floor[counter];
   }
   fprintf(stderr, "nd_stim: unknown value '%s'\n", name);

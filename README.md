@@ -440,8 +440,15 @@ reported on a line of their own, and they do not fail the run.
   A pixel write now applies exactly from the broadcast word two crossings
   after its last symbol, or three when that word carries an injection, as
   the specification's section "Pixel configuration timing" gives it. The
-  model test checks that rule, but no chip test puts a hit next to a mask
-  write yet.
+  model test checks that rule, and `top_pixel_mask_timing` fires a pixel of
+  a masked pair in every crossing around a mask write and around the write
+  that takes the mask off. No chip test fires an injection in the word of a
+  pixel write.
+- `top_pixel_mask_timing` fails: the design takes a pixel write one
+  crossing earlier than "Pixel configuration timing" gives. A mask written
+  with its last symbol in crossing 1252 already masks the leading edge of
+  crossing 1254, and one taken off with its last symbol in 1420 already lets
+  through the edge of 1422. Both edges belong to the old byte.
 
 - The reset sweep keeps the strobe grid fixed, so a strobe falls in the
   first cycle after the internal reset only for one offset. Lock changes one
