@@ -1259,7 +1259,7 @@ static void check_drop_value(const char *what, long crossing, long value, long l
 static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   int columns = state->cols / 8;
   int cores = columns * (state->rows / 8);
-  drop_bounds_t bounds;
+  drop_bounds_t bounds, early;
   long final_low = 0, final_high = 0, sum_low = 0;
   long final_dropped = -1, final_late = -1, final_dropped_at = 0;
   long core_sum = 0, cores_read = 0;
@@ -1387,6 +1387,10 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   /* Per-core dropped counters. Where in the column a record was held when the resync came is
      not seen at the ports, so a core may count any possible miss of its column. */
   count_misses(state, LONG_MAX, &bounds);
+  early = bounds;
+  early.low = calloc((size_t)columns + 1, sizeof(long));
+  early.high = calloc((size_t)columns + 1, sizeof(long));
+  early.core_high = calloc((size_t)cores + 1, sizeof(long));
   for (long k = 0; k < state->reads.size; k++) {
     const nd_readback_t *read = &state->reads.data[k];
     int column, row, core;
@@ -1399,15 +1403,8 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
     if (read->crossing >= bounds.settled && !cut) {
       high = bounds.high[column];
     } else {
-      drop_bounds_t early = bounds;
-      early.low = calloc((size_t)columns + 1, sizeof(long));
-      early.high = calloc((size_t)columns + 1, sizeof(long));
-      early.core_high = calloc((size_t)cores + 1, sizeof(long));
       count_misses(state, read->crossing + COUNTER_READ_REACH, &early);
       high = early.high[column];
-      free(early.low);
-      free(early.high);
-      free(early.core_high);
     }
     nd_check();
     stats.drop_core_reads++;
@@ -1436,6 +1433,9 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
           "%ld to %ld",
           bounds.settled, final_low, final_high, sum_low, final_high);
   free(core_value);
+  free(early.low);
+  free(early.high);
+  free(early.core_high);
   free(bounds.low);
   free(bounds.high);
   free(bounds.core_high);
