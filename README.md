@@ -62,8 +62,10 @@ its line names another target.
   service frames, with trim on `trim_o`. Each core keeps up to four pixel or
   core counter readbacks waiting in read order, and a read that finds them
   full is dropped and counted in `READBACK_DROPPED`.
-- Triplicated global registers with voting and refresh, per-core hit
-  counters, 20 monitor counters.
+- Triplicated global registers with voting and refresh, per-core stored,
+  lost and dropped hit counters, 21 monitor counters. A resync counts the
+  hits it drops in `HITS_DROPPED`, and those it takes from a core also in
+  that core's dropped counter.
 - The payload buffer (1,024 x 67 bits) is built from sixteen 128 x 64
   register file macros of the PDK behind `nd_ram_1r1w`. Arrays over 4,096
   bits map to macros through the RAM wrappers, smaller ones stay in flops.
@@ -325,13 +327,6 @@ reported on a line of their own, and they do not fail the run.
   multicycle, so above the core the broadcast is timed as one cycle.
 - Layout (`make pnr`) is not built, so no routed netlist, router DRC or
   post-layout timing exists.
-- A column resync drops the matched slots, queued records and end-of-column
-  items of its column without counting the hits they hold (the resync itself
-  is counted in `COLUMN_RESYNCS`), as the specification's section "Column
-  timeout and resync" states. So after a resync a core's hits in no longer
-  equal its hits out plus counted losses, which the requirements ask for.
-  Counting them needs a per-region drop count summed into `HITS_LOST` or a
-  counter of its own, which is not built.
 - `top_token_upset` reads `HITS_LOST` exactly because the model proves that
   no region of the upset core can have filled. The resync is not visible at
   the ports, so the model treats each slot of a timed-out tag as held until
@@ -409,8 +404,6 @@ reported on a line of their own, and they do not fail the run.
   cannot be added to the gather proof alone, because without the resync that
   follows an enable change a slot for a tag the core skipped stays matched.
   The resync being applied within three crossings is not proved.
-- A pixel or core counter read of a core in a disabled column is neither
-  answered nor counted.
 - The model accepts an unanswered matrix read as dropped in its core's
   readback store when four earlier reads of that core were answered after
   it, because it cannot see the store. The delay from a core's crossing edge
