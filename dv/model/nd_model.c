@@ -97,12 +97,12 @@ static void free_epoch(void) {
   ND_FREE(epoch.injections_expected);
   ND_FREE(epoch.injections_seen);
   ND_FREE(epoch.unaligned);
-  ND_FREE(epoch.mask_writes);
   ND_FREE(epoch.upsets);
   for (int k = 0; k < ND_MONITORS; k++) ND_FREE(epoch.counted[k]);
   ND_FREE(epoch.edges);
   ND_FREE(epoch.groups);
   ND_FREE(epoch.selects);
+  ND_FREE(epoch.select_seen);
   ND_FREE(epoch.expects);
   ND_FREE(epoch.mode_writes);
 }
@@ -197,10 +197,14 @@ static void fire_injection(void) {
 
 /* Register commands */
 
+/* The write goes into the broadcast word two crossings later, or three when that word
+   carries an injection. Hits up to the word's crossing see the old byte. */
 static void pixel_write(long crossing, unsigned data) {
   int row = (int)(epoch.registers[REG_PIX_ROW] & 0x1FF);
   int pair = (int)(epoch.registers[REG_PIX_PAIR] & 0xFF);
   int all_rows = (int)((epoch.registers[REG_PIX_PAIR] >> 15) & 1);
+  long word = crossing + 2;
+  if (epoch.cal_pending && epoch.cal_fire == word) word++;
   for (int r = all_rows ? 0 : row; r < (all_rows ? epoch.rows : row + 1); r++) {
     for (int j = 0; j < 2; j++) {
       int col = 2 * pair + j;
@@ -208,12 +212,8 @@ static void pixel_write(long crossing, unsigned data) {
       int pixel;
       if (r >= epoch.rows || col >= epoch.cols) continue;
       pixel = r * epoch.cols + col;
-      if (((epoch.config[pixel] ^ value) >> 4) & 1) {
-        ND_PUSH(epoch.mask_writes, crossing);
-        ND_PUSH(epoch.mask_writes, pixel);
-      }
       if (((epoch.config[pixel] ^ value) & 0x50) != 0) {
-        nd_pixel_event_t event = {crossing, pixel, 3, value};
+        nd_pixel_event_t event = {word + 1, pixel, 3, value};
         ND_PUSH(epoch.pixel_events, event);
       }
       epoch.config_before[pixel] = epoch.config[pixel];
@@ -225,7 +225,16 @@ static void pixel_write(long crossing, unsigned data) {
 
 static void push_read(long crossing, unsigned source, unsigned address, unsigned data,
                       unsigned mask) {
-  nd_readback_t read = {crossing, source, address, data & mask, mask, 0, 0, 0, 0};
+  nd_readback_t read = {.crossing = crossing, .source = source, .address = address,
+                        .data = data & mask, .mask = mask};
+  ND_PUSH(epoch.reads, read);
+}
+
+/* A matrix read of a disabled column never reaches the matrix. It counts READBACK_DROPPED
+   within 16 cycles of its strobe, so by two crossings later. */
+static void push_disabled_read(long crossing, unsigned source, unsigned address) {
+  nd_readback_t read = {.crossing = crossing, .source = source, .address = address,
+                        .dropped = 1, .proof = crossing + 2, .disabled = 1};
   ND_PUSH(epoch.reads, read);
 }
 
@@ -310,14 +319,24 @@ static void register_write(long crossing, unsigned address, unsigned data) {
         int pixel = row * epoch.cols + 2 * pair;
         value = (unsigned)epoch.config[pixel] | (unsigned)epoch.config[pixel + 1] << 8;
       }
-      push_read(crossing, 1, (unsigned)row << 8 | (unsigned)pair, value, 0xFFFF);
+      if (pair / 4 < CORE_COLUMNS && !column_enabled_now(pair / 4)) {
+        push_disabled_read(crossing, 1, (unsigned)row << 8 | (unsigned)pair);
+      } else {
+        push_read(crossing, 1, (unsigned)row << 8 | (unsigned)pair, value, 0xFFFF);
+      }
       break;
     }
     case REG_CORE_READ: {
       unsigned select = epoch.registers[REG_CORE_SELECT];
       unsigned address20 = (select & 0x3F) << 6 | ((select >> 6) & 0x3F);
+      unsigned counter = (data & 3) == 3 ? 2 : data & 3;
+
       /* Core counters are compared in the scoreboard once the slots are known */
-      push_read(crossing, 2 + (data & 1), address20, 0, 0);
+      if ((select & 0x3F) < CORE_COLUMNS && !column_enabled_now((int)(select & 0x3F))) {
+        push_disabled_read(crossing, 2 + counter, address20);
+      } else {
+        push_read(crossing, 2 + counter, address20, 0, 0);
+      }
       break;
     }
     case REG_MON_CONTROL:
@@ -632,27 +651,10 @@ static int column_enabled_at(const nd_epoch_t *state, int column, long crossing)
   return enabled;
 }
 
-static int edge_uncertain(const nd_epoch_t *state, int pixel, long crossing) {
+static int edge_uncertain(const nd_epoch_t *state, long crossing) {
   if (crossing <= state->aligned_from) return 1;
   for (long i = 0; i + 1 < state->unaligned.size; i += 2) {
     if (crossing >= state->unaligned.data[i] && crossing <= state->unaligned.data[i + 1]) return 1;
-  }
-  {
-    /* Mask writes are sorted by pixel, then crossing */
-    long low = 0, high = state->mask_writes.size / 2;
-    const long *pairs = state->mask_writes.data;
-    while (low < high) {
-      long middle = (low + high) / 2;
-      if (pairs[2 * middle + 1] < pixel ||
-          (pairs[2 * middle + 1] == pixel && pairs[2 * middle] < crossing - CONFIG_DELAY)) {
-        low = middle + 1;
-      } else {
-        high = middle;
-      }
-    }
-    if (low < state->mask_writes.size / 2 && pairs[2 * low + 1] == pixel &&
-        pairs[2 * low] <= crossing + 16)
-      return 1;
   }
   return 0;
 }
@@ -665,14 +667,14 @@ static void add_edge(nd_epoch_t *state, int pixel, long start, long stop, int cu
   edge.pixel = pixel;
   edge.crossing = start;
   edge.tot = length > 15 ? 15 : (int)length;
-  edge.uncertain = edge_uncertain(state, pixel, start) || (cut && length < 15);
+  edge.uncertain = edge_uncertain(state, start) || (cut && length < 15);
   edge.region = (row / 2) * (state->cols / 2) + col / 2;
   /* After a reset the stamp holds until the first strobe, so an edge before it
      can only be stored under the stamp of that strobe's crossing */
   if (state->index > 0 && start < state->aligned_from && state->aligned_from != LONG_MAX)
     edge.crossing = state->aligned_from;
-  if (nd_model_column_change_after(state, column, start - COLUMN_REACH, NULL) <=
-      start + COLUMN_REACH) {
+  /* The crossing of an enable write's last symbol may follow either enable */
+  if (nd_model_column_change_after(state, column, start, NULL) == start) {
     edge.uncertain = 1;
   } else if (!column_enabled_at(state, column, start)) {
     return;
@@ -683,21 +685,11 @@ static void add_edge(nd_epoch_t *state, int pixel, long start, long stop, int cu
 /* Hit-OR intervals, used for self triggers */
 static ND_VEC(long) hitor_intervals;
 
-static int compare_mask_write(const void *a, const void *b) {
-  const long *x = a, *y = b;
-  if (x[1] != y[1]) return x[1] < y[1] ? -1 : 1;
-  return x[0] < y[0] ? -1 : x[0] > y[0];
-}
-
 void nd_model_edges(nd_epoch_t *state) {
   long count = state->pixel_events.size;
   long *order = malloc((size_t)(count + 1) * sizeof(long));
   long i = 0;
   hitor_intervals.size = 0;
-  if (state->mask_writes.size > 2) {
-    qsort(state->mask_writes.data, (size_t)state->mask_writes.size / 2, 2 * sizeof(long),
-          compare_mask_write);
-  }
   for (long j = 0; j < count; j++) order[j] = j;
   sort_events = state->pixel_events.data;
   if (count > 1) qsort(order, (size_t)count, sizeof(long), compare_event_index);
@@ -706,30 +698,21 @@ void nd_model_edges(nd_epoch_t *state) {
     int pixel = state->pixel_events.data[order[i]].pixel;
     int disc = 0, forced = 0, config = 0, level = 0, raw = 0;
     long high_from = 0;
-    long mask_set_at = LONG_MIN;
     int hitor_config = 0;
     while (i < count && state->pixel_events.data[order[i]].pixel == pixel) {
       long crossing = state->pixel_events.data[order[i]].crossing;
-      int next, raw_before = raw;
+      int next;
       while (i < count && state->pixel_events.data[order[i]].pixel == pixel &&
              state->pixel_events.data[order[i]].crossing == crossing) {
         const nd_pixel_event_t *event = &state->pixel_events.data[order[i]];
         if (event->kind == 0) disc = event->value;
         if (event->kind == 1) forced++;
         if (event->kind == 2) forced--;
-        if (event->kind == 3) {
-          if ((event->value >> 4) & 1 & ~(config >> 4)) mask_set_at = crossing;
-          config = event->value;
-        }
+        if (event->kind == 3) config = event->value;
         i++;
       }
       raw = disc || forced > 0;
       next = raw && !((config >> 4) & 1);
-
-      /* The matrix may not have the new mask yet, so the edge may or may not be taken */
-      if (raw && !raw_before && !next && crossing - mask_set_at <= CONFIG_DELAY) {
-        add_edge(state, pixel, crossing, crossing + 1, 1);
-      }
       if (next && !level) {
         high_from = crossing;
         hitor_config = config;
@@ -900,6 +883,25 @@ static long timed_out_release(const nd_epoch_t *state, const nd_decoder_t *sourc
   return LONG_MAX / 4;
 }
 
+/* A slot that is still waiting when its column is disabled is decided as usual, and once
+   matched it is held until the resync of the next enable drops it, because the builder skips
+   the column. Without a later enable it stays held to the end. */
+static long disabled_release(const nd_epoch_t *state, const nd_trigger_t *trigger,
+                             const nd_item_t *item, int column) {
+  int enable = 1;
+  long change = nd_model_column_change_after(state, column, LONG_MIN, &enable);
+  while (change != LONG_MAX && change <= item->last_crossing) {
+    if (!enable) {
+      long on = nd_model_column_change_after(state, column, change + 1, NULL);
+      if (on == LONG_MAX) return LONG_MAX / 4;
+      if (on + COLUMN_REACH > trigger->arrival)
+        return on + 2 * COLUMN_REACH + 2 * CORE_COLUMNS;
+    }
+    change = nd_model_column_change_after(state, column, change + 1, &enable);
+  }
+  return LONG_MIN;
+}
+
 void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
   window_t *windows;
   long window_count = 0;
@@ -966,6 +968,10 @@ void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
         long release = timed_out_release(state, source, windows[w].trigger, column);
         if (release > readout) readout = release;
       }
+      {
+        long release = disabled_release(state, trigger, item, column);
+        if (release > readout) readout = release;
+      }
 
       /* A pixel with leading edges in several crossings of the window shows this group
          only if the event holds a hit for every one of them */
@@ -984,6 +990,7 @@ void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
       } else if (!ambiguous && !event_has_timeout(item, column)) {
         absent = 1;
       }
+      ND_PUSH(state->select_seen, seen ? 1 : ambiguous ? 2 : 0);
     }
 
     /* Slot lifetime bounds */

@@ -42,7 +42,7 @@ enum {
   ND_BLOCK_IDLE = 0x1E,
   ND_BLOCK_READBACK = 0x4B,
   ND_BLOCK_MONITOR = 0x2D,
-  ND_MONITORS = 20,
+  ND_MONITORS = 21,
   ND_MAX_REPORTS = 20
 };
 
@@ -212,6 +212,7 @@ typedef struct {
   int dropped;     /* 1 dropped, -1 unknown (cut by a reset, or a resync of its column) */
   long proof;      /* crossing by which a drop had certainly happened */
   int answered;    /* a readback was matched to it */
+  int disabled;    /* matrix read of a disabled column, dropped at the command */
   unsigned value;  /* data of that readback */
 } nd_readback_t;
 
@@ -292,12 +293,12 @@ typedef struct {
   ND_VEC(nd_injection_t) injections_expected;
   ND_VEC(nd_injection_t) injections_seen;
   ND_VEC(long) unaligned;  /* pairs: from, to */
-  ND_VEC(long) mask_writes;  /* pairs: crossing, pixel */
   ND_VEC(long) upsets;  /* pairs: crossing, core column of a forced token loss */
   ND_VEC(long) counted[ND_MONITORS];
   ND_VEC(nd_edge_t) edges;
   ND_VEC(nd_group_t) groups;
   ND_VEC(long) selects;
+  ND_VEC(int) select_seen;  /* per select: 1 seen in the event, 0 absent, 2 either */
   ND_VEC(nd_expect_t) expects;
   long symbols_taken;
 

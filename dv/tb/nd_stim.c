@@ -60,7 +60,7 @@
  *   bad_symbol = X CODE DATA          the same with a bad check field
  *   read_counters = X                 read every monitor counter
  *   read_registers = X                read registers 0x00 to 0x17
- *   read_cores = X [SPACING]          read the stored and lost counters of every core,
+ *   read_cores = X [SPACING]          read the stored, lost and dropped counters of every core,
  *                                     the next core SPACING crossings after the last.
  *                                     SERVICE_RATIO is set to 4 first, so that the
  *                                     readback queue keeps up under lane stalls
@@ -123,6 +123,7 @@
 #define MAX_LINE 512
 #define SETTLE_CROSSINGS 1024
 #define SETTLE_MARGIN 64
+#define MONITOR_COUNTERS 21
 #define BLACKOUT_MARGIN 64
 #define LONG_TOT_MAX 30
 
@@ -245,7 +246,7 @@ static struct {
   long max_cycles;
   int check_trim;
   int no_timeouts;
-  long counter_floor[20];
+  long counter_floor[MONITOR_COUNTERS];
   int status_held_floor;
   int overtake_floor;
   int exact_counters;
@@ -640,7 +641,7 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   if (strcmp(key, "counter_floor") == 0) {
     int counter;
     long floor;
-    if (sscanf(value, "%d %ld", &counter, &floor) != 2 || counter < 0 || counter >= 20) goto bad;
+    if (sscanf(value, "%d %ld", &counter, &floor) != 2 || counter < 0 || counter >= MONITOR_COUNTERS) goto bad;
     cfg.counter_floor[counter] = floor;
     return 0;
   }
@@ -703,7 +704,7 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   if (strcmp(key, "read_cores") == 0) {
     long at, spacing = 0;
     if (sscanf(value, "%ld %ld", &at, &spacing) < 1 || spacing < 0) goto bad;
-    core_read_span += spacing > 36 ? spacing : 36;
+    core_read_span += spacing > 48 ? spacing : 48;
     core_read_span += 12;
   }
   if (strcmp(key, "write") == 0 || strcmp(key, "read") == 0 || strcmp(key, "cal") == 0 ||
@@ -757,7 +758,8 @@ static int queue_timed_line(const char *key, char *text) {
     if (key[0] == 'b') symbol ^= 0x5u;
     queue_symbol(at, order++, symbol);
   } else if (strcmp(key, "read_counters") == 0) {
-    for (unsigned k = 0; k < 40; k++) queue_read(at, &order, cfg.chip_id, 0, REG_MONITOR_BASE + k);
+    for (unsigned k = 0; k < 2 * MONITOR_COUNTERS; k++)
+      queue_read(at, &order, cfg.chip_id, 0, REG_MONITOR_BASE + k);
   } else if (strcmp(key, "read_registers") == 0) {
     for (unsigned addr = 0; addr <= REG_STATUS; addr++) queue_read(at, &order, cfg.chip_id, 0, addr);
   } else if (strcmp(key, "read_cores") == 0) {
@@ -770,6 +772,7 @@ static int queue_timed_line(const char *key, char *text) {
                     (unsigned)col | (unsigned)row << 6);
         queue_write(core_at, &order, cfg.chip_id, 0, REG_CORE_READ, 0);
         queue_write(core_at, &order, cfg.chip_id, 0, REG_CORE_READ, 1);
+        queue_write(core_at, &order, cfg.chip_id, 0, REG_CORE_READ, 2);
       }
   }
   command_order = order;
@@ -1314,7 +1317,7 @@ int nd_stim_value(const char *name) {
     return cfg.has_token_upset ? (int)(traffic_start + cfg.token_upset) : -1;
   {
     int counter;
-    if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 && counter < 20)
+    if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 && counter < MONITOR_COUNTERS)
       return (int)cfg.counter_floor[counter];
   }
   fprintf(stderr, "nd_stim: unknown value '%s'\n", name);
