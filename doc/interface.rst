@@ -872,6 +872,23 @@ Reads in flight together                            Register reads enter the
 =================================================== ===========================
 
 
+Timing figures
+--------------
+
+================================================================ ==================
+Quantity                                                         Value
+================================================================ ==================
+``D_DEC``, crossings from the last window crossing to decision   6
+close of a tag to its done marker at the builder, empty column   under 100 cycles,
+                                                                 column link
+                                                                 included
+column link, foot register to the buffer's head, cycles          H + 1
+resync edge to the builder's apply, cycles                       H + 2
+hit-OR delay, crossings                                          8
+payload buffer                                                   1,024 x 64
+readback queue                                                   16 entries
+================================================================ ==================
+
 Floorplan links
 ---------------
 
@@ -899,35 +916,21 @@ cycle. Readback items ride the same link, leave the buffer's head through its
 readback register, and are merged over the columns by two round-robin
 stages of eight columns and of the groups, each with a two-entry queue.
 
-The latencies below are in cycles, with nothing waiting.
+The latencies hold while nothing waits.
 
-=================== ================ ==================== ==========================
-Link                Span             Register depth       Latency
-=================== ================ ==================== ==========================
-column data         0.2 to 9.8 mm    foot register, H     H + 1, foot register to
-                                                          the buffer's head
-column credits      0.2 to 9.8 mm    credit register, H   H + 2, pop to the
-                                                          column's credit count
-column readback     0.2 to 9.8 mm    the data link's      H + 4, foot register to
-                                                          the readback merge output
-=================== ================ ==================== ==========================
-
-Timing figures
---------------
-
-================================================================ ==================
-Quantity                                                         Value
-================================================================ ==================
-``D_DEC``, crossings from the last window crossing to decision   6
-close of a tag to its done marker at the builder, empty column   under 100 cycles,
-                                                                 column link
-                                                                 included
-column link, foot register to the buffer's head, cycles          H + 1
-resync edge to the builder's apply, cycles                       H + 2
-hit-OR delay, crossings                                          8
-payload buffer                                                   1,024 x 64
-readback queue                                                   16 entries
-================================================================ ==================
+======================= ======================= ================ =========================
+Link                    Span                    Register depth   Latency
+======================= ======================= ================ =========================
+column data             column foot to the      1 + H: the foot  H + 1 cycles from the foot
+                        buffer beside the       register and H   register to the buffer's
+                        builder, 0.2 to 9.8 mm  stages           head
+column credits          buffer to the column    1 + H: the       H + 2 cycles from a pop to
+                        foot, 0.2 to 9.8 mm     credit register  the column's credit count
+                                                and H stages
+column readback         as column data          as column data   H + 4 cycles from the foot
+                                                                 register to the output of
+                                                                 the readback merge
+======================= ======================= ================ =========================
 
 Protocol models
 ---------------
