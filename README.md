@@ -18,11 +18,11 @@ ASAP7.
   |  region = 8 hit slots, ToT       |           |         |
   |  core queue, token chain stage   |<--------+-v-------+ |
   +----+-----------------------------+ bcast   | trigger | +-> registers (TMR)
-       | end-of-column buffers (credited)      | unit,   |     calibration
+       | column links (credited, pipelined)    | unit,   |     calibration
   +----v-----------+   +-----------+   +------+ 32-entry|     monitor
-  | event builder  |-->| hit-map   |-->| table +--------+
-  | (per tag, col  |   | encoder   |   |
-  |  order, timeout|   +-----+-----+   |
+  | EoC buffers,   |-->| hit-map   |-->| table +--------+
+  | event builder  |   | encoder   |   |
+  | (per tag, col  |   +-----+-----+   |
   +----------------+         |         |
                        +-----v-----+   +------------------+   +-------------+
                        | stream    |-->| payload buffer   |-->| lane framer |--> 4 x 66-bit
@@ -41,7 +41,15 @@ its line names another target.
   crossings, a 32-entry trigger table with extended tags and BCID per trigger,
   rejection markers for a full table and for settling after a latency change.
 - Core gather by tag with pending slot updates, token-ordered column chains
-  with a done marker for every tag, credited end-of-column buffers.
+  with a done marker for every tag.
+- One pipelined, credited link per column from its foot to its end-of-column
+  buffer beside the event builder, one register every 2 mm (1 to 5 hops, by
+  the column's distance from the middle of the periphery), with credits
+  back over as many registers. Readback items ride the same link and are
+  merged over the columns beside the builder. A resync sends a flush marker
+  down the link, the far buffer discards what is ahead of it and returns
+  those credits one a cycle, and the builder applies the resync when the
+  marker arrives.
 - Event builder merging the columns per tag, with column timeouts, late
   discards and column resync. A column's timeout count starts in the cycle
   the builder reaches it, and the owed time behind a resync counts every
@@ -220,8 +228,8 @@ of event data.
 | full matrix, a hit over threshold at its latency's end, 47 events | passes, 22,627 checks, 44 minutes, 8.5 GB | `make target-run/hit_over_latency` |
 | tree map bits against raw, random clusters, encoder alone | 56.9 to 58.1 % | `make test T=encoder_packer` |
 | address bits per quarter-core record, random clusters | about 9.2 | `make test T=encoder_packer` |
-| close of a tag to its done marker, empty 48-core column | 53 to 54 cycles (specified under 100) | `make test T=column` |
-| event builder cycles per event, 250 region records | 244 to 261 of 480 available at 1 MHz | `make test T=event_builder` |
+| close of a tag to its done marker at the builder, empty 48-core column on a five-hop link | 58 to 59 cycles (specified under 100) | `make test T=column` |
+| event builder cycles per event, 250 region records | 252 to 260 of 480 available at 1 MHz | `make test T=event_builder` |
 | hits lost, 384 x 16, 3 GHz/cm2, three seeds | none of about 24,000 | `make test T=top_full_height` |
 | hits lost, 384 x 16, 6 GHz/cm2, L = 500, one seed | 3.1 % | `make test T=top_full_height_counters` |
 
@@ -319,14 +327,39 @@ reported on a line of their own, and they do not fail the run.
 - Timing is met by the timer at every block and on the assembled chip, but
   the timer has no wires. Synthesis's own estimate with wires misses at the
   matrix (-10 ps), the periphery (-23 ps, and -16 ps after the builder
-  fixes, on the event builder's path from the end-of-column items to its output register, which crosses the chip twice in
-  one cycle) and the top level (-556 ps, not traced to a path). Two rounds of
+  fixes) and the top level (-556 ps, not traced to a path). These runs were
+  made before the column links, when the event builder read and popped the
+  buffers at the column feet in one cycle. The builder now reads only the
+  buffers beside it, and the synthesis figures have not been rerun with the
+  links. Two rounds of
   RTL fixes were made. Hold is negative before layout in every block (ideal
   clocks, 50 ps uncertainty). The RAM macro has one corner's library, used
   for both corners, and the core's timing model drops the broadcast
   multicycle, so above the core the broadcast is timed as one cycle.
 - Layout (`make pnr`) is not built, so no routed netlist, router DRC or
   post-layout timing exists.
+- Every column of a matrix up to ten core columns wide has a one-hop link,
+  so the reduced chip tests (16 x 16 to 64 x 64, and 384 x 16) run every
+  link at its shortest. Deeper links run only in the column test (five
+  hops), the matrix test (two to five) and the matrix sums test, with
+  testbench builders, and in the full-size chip test, which was not run with
+  the links.
+- The credit count of each link (column credits, foot register, item pipe,
+  far buffer, owed credits and credit pipe) is checked in `nd_top` and in
+  the column and matrix tests through hierarchical names, so a block built
+  on its own (synthesis, a Verilator block) does not check it.
+- The event builder lets several columns wait for their flush markers at
+  once, but in the chip a marker always arrives before the next resync is
+  acknowledged, so only one waits. The builder's unit test delays markers by
+  up to 60 cycles and drives some before their ack, but it has not yet had
+  two columns waiting at once. The formal harnesses tie the marker input
+  off, as they leave out resync.
+- A readback item ahead of a flush marker is answered if it leaves the far
+  buffer's head before the marker arrives, and discarded otherwise, so
+  whether a read in flight at a resync is answered depends on the cycle.
+- The protocol model of `make model` still has the end-of-column buffers at
+  the column feet and flushes them with the resync. It does not model the
+  link or the flush marker.
 - `top_token_upset` reads `HITS_LOST` exactly because the model proves that
   no region of the upset core can have filled. The resync is not visible at
   the ports, so the model treats each slot of a timed-out tag as held until
