@@ -43,10 +43,10 @@ module nd_builder_resync
 
   logic [NUM_COLUMNS-1:0] enable_q;
   logic [NUM_COLUMNS-1:0] marked_d, marked_q;
-  logic [NUM_COLUMNS-1:0] chosen;
+  logic [ NUM_COLUMNS-1:0] chosen;
   logic [CoreColWidth-1:0] chosen_column;
-  logic [NUM_COLUMNS-1:0] requested;
-  logic [NUM_COLUMNS-1:0] pickable;
+  logic [ NUM_COLUMNS-1:0] requested;
+  logic [ NUM_COLUMNS-1:0] pickable;
   logic [NUM_COLUMNS-1:0] waiting_d, waiting_q;
   logic [NUM_COLUMNS-1:0] arrived_d, arrived_q;
   logic [NUM_COLUMNS-1:0] applicable;
@@ -69,7 +69,7 @@ module nd_builder_resync
   // Lowest marked column
   // A column marked again while its marker is on the way waits for the apply,
   // so that each marker meets the resync that sent it.
-  assign pickable = marked_q & ~waiting_q;
+  assign pickable   = marked_q & ~waiting_q;
 
   always_comb begin
     logic seen;

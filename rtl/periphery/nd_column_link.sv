@@ -9,19 +9,19 @@ module nd_column_link
 #(
     parameter int unsigned HOPS = 1
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               link_valid_i,
-    input  nd_chain_item_t                     link_item_i,
-    output logic                               link_credit_o,
-    output logic                               flushed_o,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   link_valid_i,
+    input  nd_chain_item_t                         link_item_i,
+    output logic                                   link_credit_o,
+    output logic                                   flushed_o,
     output logic           [EocDropCountWidth-1:0] hits_dropped_o,
-    output logic                               eoc_valid_o,
-    output nd_chain_item_t                     eoc_item_o,
-    input  logic                               eoc_pop_i,
-    output logic                               readback_valid_o,
-    output nd_chain_item_t                     readback_item_o,
-    input  logic                               readback_ready_i
+    output logic                                   eoc_valid_o,
+    output nd_chain_item_t                         eoc_item_o,
+    input  logic                                   eoc_pop_i,
+    output logic                                   readback_valid_o,
+    output nd_chain_item_t                         readback_item_o,
+    input  logic                                   readback_ready_i
 );
 
   localparam int unsigned ItemWidth = $bits(nd_chain_item_t);

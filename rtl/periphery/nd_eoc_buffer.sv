@@ -4,9 +4,9 @@
 // one a cycle. Records and done markers wait at the head for the event builder,
 // while a readback item at the head is moved into its own holding register for
 // the readback merge, so it never blocks the builder. A flush marker from the
-// column discards everything ahead of it and is reported on flushed_o, with
-// the pixel hits of the discarded records, which we keep as a running count so
-// the marker needs no look at the entries.
+// column discards everything ahead of it and is reported on flushed_o. We keep
+// a running count of the pixel hits held, so the marker gives the hits of the
+// discarded records without reading the entries.
 
 `include "nd_assert.svh"
 
@@ -16,20 +16,20 @@ module nd_eoc_buffer
     parameter int unsigned DEPTH = EocDepth,
     localparam int unsigned CountWidth = $clog2(DEPTH + 1)
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            in_valid_i,
-    input  nd_chain_item_t                  in_item_i,
-    output logic                            credit_o,
-    output logic           [CountWidth-1:0] held_o,
-    output logic                            flushed_o,
-    output logic [EocDropCountWidth-1:0]    hits_dropped_o,
-    output logic                            eoc_valid_o,
-    output nd_chain_item_t                  eoc_item_o,
-    input  logic                            eoc_pop_i,
-    output logic                            readback_valid_o,
-    output nd_chain_item_t                  readback_item_o,
-    input  logic                            readback_ready_i
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   in_valid_i,
+    input  nd_chain_item_t                         in_item_i,
+    output logic                                   credit_o,
+    output logic           [       CountWidth-1:0] held_o,
+    output logic                                   flushed_o,
+    output logic           [EocDropCountWidth-1:0] hits_dropped_o,
+    output logic                                   eoc_valid_o,
+    output nd_chain_item_t                         eoc_item_o,
+    input  logic                                   eoc_pop_i,
+    output logic                                   readback_valid_o,
+    output nd_chain_item_t                         readback_item_o,
+    input  logic                                   readback_ready_i
 );
 
   localparam int unsigned ItemWidth = $bits(nd_chain_item_t);
@@ -107,7 +107,7 @@ module nd_eoc_buffer
   end
 
   assign readback_valid_o = readback_valid_q;
-  assign readback_item_o  = readback_item_q;
+  assign readback_item_o = readback_item_q;
 
   // Credit return
   // Discarded entries are owed and go back one a cycle like pops, so the
@@ -140,10 +140,12 @@ module nd_eoc_buffer
   logic [EocDropCountWidth-1:0] hits_held_d, hits_held_q;
   logic [EocDropCountWidth-1:0] hits_dropped_q;
 
-  assign hits_in = (push && (in_item_i.kind == ItemRecord)) ?
-      EocDropCountWidth'(nd_record_hits(in_item_i.tot)) : '0;
-  assign hits_out = (pop && (head_item.kind == ItemRecord)) ?
-      EocDropCountWidth'(nd_record_hits(head_item.tot)) : '0;
+  assign hits_in = (push && (in_item_i.kind == ItemRecord)) ? EocDropCountWidth'(nd_record_hits(
+      in_item_i.tot
+  )) : '0;
+  assign hits_out = (pop && (head_item.kind == ItemRecord)) ? EocDropCountWidth'(nd_record_hits(
+      head_item.tot
+  )) : '0;
   assign hits_held_d = marker ? '0 : hits_held_q + hits_in - hits_out;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -168,14 +170,15 @@ module nd_eoc_buffer
   `ND_ASSERT(push_has_room_a, push |-> in_ready, clk_i, rst_ni)
   `ND_ASSERT(pop_has_item_a, eoc_pop_i |-> eoc_valid_o, clk_i, rst_ni)
   `ND_ASSERT(no_pop_at_marker_a, marker |-> !eoc_pop_i, clk_i, rst_ni)
-  `ND_ASSERT(held_in_range_a,
-             (CountWidth + 1)'(count) + (CountWidth + 1)'(owed_q) + (CountWidth + 1)'(credit_q)
-             <= (CountWidth + 1)'(DEPTH), clk_i, rst_ni)
+  `ND_ASSERT(
+      held_in_range_a,
+      (CountWidth + 1)'(count) + (CountWidth + 1)'(owed_q) + (CountWidth + 1)'(credit_q) <= (CountWidth + 1)'(DEPTH),
+      clk_i, rst_ni)
   `ND_ASSERT(marker_empties_a, marker |=> (count == '0), clk_i, rst_ni)
-  `ND_ASSERT(credit_per_leaving_entry_a,
-             ((CountWidth + 1)'(owed_d) + (CountWidth + 1)'(credit_d)) ==
-             ((CountWidth + 1)'(owed_q) + (CountWidth + 1)'(pop) + (CountWidth + 1)'(discard)),
-             clk_i, rst_ni)
+  `ND_ASSERT(
+      credit_per_leaving_entry_a,
+      ((CountWidth + 1)'(owed_d) + (CountWidth + 1)'(credit_d)) == ((CountWidth + 1)'(owed_q) + (CountWidth + 1)'(pop) + (CountWidth + 1)'(discard)),
+      clk_i, rst_ni)
   `ND_ASSERT_KNOWN(control_known_a, {in_valid_i, eoc_pop_i, readback_ready_i}, clk_i, rst_ni)
   `ND_ASSERT_HANDSHAKE(readback_handshake_a, readback_valid_o, readback_ready_i, readback_item_o,
                        clk_i, rst_ni)

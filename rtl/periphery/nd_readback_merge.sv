@@ -9,15 +9,15 @@ module nd_readback_merge
 #(
     parameter int unsigned NUM_COLUMNS = 50
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  logic           [ NUM_COLUMNS-1:0]         in_valid_i,
-    output logic           [ NUM_COLUMNS-1:0]         in_ready_o,
-    input  nd_chain_item_t [ NUM_COLUMNS-1:0]         in_item_i,
-    output logic                                      out_valid_o,
-    input  logic                                      out_ready_i,
-    output nd_chain_item_t                            out_item_o,
-    output logic           [CoreColWidth-1:0]         out_column_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic           [ NUM_COLUMNS-1:0] in_valid_i,
+    output logic           [ NUM_COLUMNS-1:0] in_ready_o,
+    input  nd_chain_item_t [ NUM_COLUMNS-1:0] in_item_i,
+    output logic                              out_valid_o,
+    input  logic                              out_ready_i,
+    output nd_chain_item_t                    out_item_o,
+    output logic           [CoreColWidth-1:0] out_column_o
 );
 
   localparam int unsigned GroupColumns = 8;
@@ -79,8 +79,8 @@ module nd_readback_merge
   // Assertions
   `ND_ASSERT(ready_only_valid_a, (in_ready_o & ~in_valid_i) == '0, clk_i, rst_ni)
   `ND_ASSERT(readback_kind_a, out_valid_o |-> (out_item_o.kind == ItemReadback), clk_i, rst_ni)
-  `ND_ASSERT(column_in_range_a, out_valid_o |-> (out_column_o < CoreColWidth'(NUM_COLUMNS)),
-             clk_i, rst_ni)
+  `ND_ASSERT(column_in_range_a, out_valid_o |-> (out_column_o < CoreColWidth'(NUM_COLUMNS)), clk_i,
+             rst_ni)
   `ND_ASSERT_HANDSHAKE(out_handshake_a, out_valid_o, out_ready_i, out_data, clk_i, rst_ni)
 
 endmodule

@@ -43,24 +43,24 @@ module tb_column;
 nd_column #(
       .CORE_ROWS(CoreRows)
   ) u_dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .crossing_stb_i  (crossing_stb),
-      .bcast_i         (bcast),
-      .column_enable_i (1'b1),
-      .core_col_i      (CoreColWidth'(ColumnBase)),
-      .disc_i          (disc),
-      .trim_o          (trim),
-      .inject_o        (inject),
-      .link_valid_o    (link_valid),
-      .link_item_o     (link_item),
-      .link_credit_i   (link_credit),
-      .sum_valid_o     (sum_valid),
-      .sum_stamp_o     (sum_stamp),
-      .sum_hitor_o     (sum_hitor),
-      .sum_stored_o    (sum_stored),
-      .sum_lost_o      (sum_lost),
-      .sum_dropped_o   (sum_dropped)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .crossing_stb_i (crossing_stb),
+      .bcast_i        (bcast),
+      .column_enable_i(1'b1),
+      .core_col_i     (CoreColWidth'(ColumnBase)),
+      .disc_i         (disc),
+      .trim_o         (trim),
+      .inject_o       (inject),
+      .link_valid_o   (link_valid),
+      .link_item_o    (link_item),
+      .link_credit_i  (link_credit),
+      .sum_valid_o    (sum_valid),
+      .sum_stamp_o    (sum_stamp),
+      .sum_hitor_o    (sum_hitor),
+      .sum_stored_o   (sum_stored),
+      .sum_lost_o     (sum_lost),
+      .sum_dropped_o  (sum_dropped)
   );
 
   nd_column_link #(
@@ -105,8 +105,11 @@ nd_column #(
       markers_seen <= markers_seen + 1;
       marker_delay <= int'(cycle - flush_edge_cycle);
       if (cycle - flush_edge_cycle != longint'(LinkHops + 2)) begin
-        fail($sformatf("flush marker reported %0d cycles after the flush edge, expected %0d",
-                       cycle - flush_edge_cycle, LinkHops + 2));
+        fail($sformatf(
+             "flush marker reported %0d cycles after the flush edge, expected %0d",
+             cycle - flush_edge_cycle,
+             LinkHops + 2
+             ));
       end
     end
   end

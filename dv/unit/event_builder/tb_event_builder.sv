@@ -731,8 +731,8 @@ module tb_event_builder;
         end else begin
           marker_column.push_back(resync_sampled_column);
           marker_tag.push_back(resync_sampled_tag);
-          marker_due.push_back(cycle + (($urandom_range(3) == 0) ? $urandom_range(20, 60) :
-                                         $urandom_range(0, 8)));
+          marker_due.push_back(cycle + (($urandom_range(3) == 0) ? $urandom_range(20, 60
+                               ) : $urandom_range(0, 8)));
         end
         resync_state = 0;
       end
@@ -804,7 +804,7 @@ module tb_event_builder;
       flushed <= '0;
       flushed_column = -1;
       if (resync_state == 2 && early_plan && !ack_drive) begin
-        early_plan = 1'b0;
+        early_plan   = 1'b0;
         early_marker = 1'b1;
         early_markers++;
         flushed_column = resync_sampled_column;
@@ -1156,8 +1156,8 @@ module tb_event_builder;
     $display("hits out %0d, late discards %0d, checks %0d", hits_out_sum, late_discard_sum, checks);
     $display("flush markers before their ack %0d, cycles with two or more markers on the way %0d",
              early_markers, waiting_overlaps);
-    check(early_markers == planned_resyncs / 3, $sformatf("%0d flush markers before their ack, %0d planned",
-          early_markers, planned_resyncs / 3));
+    check(early_markers == planned_resyncs / 3, $sformatf(
+          "%0d flush markers before their ack, %0d planned", early_markers, planned_resyncs / 3));
     check(planned_resyncs >= 3, "fewer than three resyncs");
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");

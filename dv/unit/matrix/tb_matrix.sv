@@ -44,23 +44,23 @@ nd_matrix #(
       .ROWS(Rows),
       .COLS(Cols)
   ) u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .crossing_stb_i   (crossing_stb),
-      .bcast_i          (bcast),
-      .column_enable_i  ('1),
-      .disc_i           (disc),
-      .trim_o           (trim),
-      .inject_o         (inject),
-      .link_valid_o     (link_valid),
-      .link_item_o      (link_item),
-      .link_credit_i    (link_credit),
-      .hitor_valid_o    (hitor_valid),
-      .hitor_o          (hitor),
-      .hitor_stamp_o    (hitor_stamp),
-      .hits_valid_o     (hits_valid),
-      .hits_stored_o    (hits_stored),
-      .hits_lost_o      (hits_lost)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .crossing_stb_i (crossing_stb),
+      .bcast_i        (bcast),
+      .column_enable_i('1),
+      .disc_i         (disc),
+      .trim_o         (trim),
+      .inject_o       (inject),
+      .link_valid_o   (link_valid),
+      .link_item_o    (link_item),
+      .link_credit_i  (link_credit),
+      .hitor_valid_o  (hitor_valid),
+      .hitor_o        (hitor),
+      .hitor_stamp_o  (hitor_stamp),
+      .hits_valid_o   (hits_valid),
+      .hits_stored_o  (hits_stored),
+      .hits_lost_o    (hits_lost)
   );
 
   // Far ends of the links and the readback merge

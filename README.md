@@ -475,6 +475,11 @@ reported on a line of their own, and they do not fail the run.
   with its last symbol in crossing 1252 already masks the leading edge of
   crossing 1254, and one taken off with its last symbol in 1420 already lets
   through the edge of 1422. Both edges belong to the old byte.
+- `top_backpressure` fails on seed 2 (seed 1 passes): the model finds a
+  monitor frame of counter 6 after one of counter 4 on lane 1 at crossing
+  3,744, so the rotation over the 21 monitor counters skipped one there. It
+  fails the same way on the tree before the column links, so it came with
+  the dropped-hit counter and its model, and it has not been traced.
 
 - The reset sweep keeps the strobe grid fixed, so a strobe falls in the
   first cycle after the internal reset only for one offset. Lock changes one
