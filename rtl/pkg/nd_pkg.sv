@@ -260,7 +260,8 @@ package nd_pkg;
   typedef enum logic [1:0] {
     ItemRecord   = 2'd0,
     ItemDone     = 2'd1,
-    ItemReadback = 2'd2
+    ItemReadback = 2'd2,
+    ItemFlush    = 2'd3
   } nd_item_kind_e;
 
   typedef enum logic [1:0] {
@@ -275,6 +276,7 @@ package nd_pkg;
   //   Done      tag
   //   Readback  core_row, tag[1:0] readback kind, tag[2] pixel row in region,
   //             region (pixel reads), tot as 16 data bits
+  //   Flush     no field, on the column link only
   typedef struct packed {
     nd_item_kind_e kind;
     logic [TagWidth-1:0] tag;
@@ -291,15 +293,20 @@ package nd_pkg;
   localparam int unsigned ChainStageDepth = 2;
   localparam int unsigned EocDepth = 32;
 
+  // Column links
+  // Each column's buffer beside the event builder holds EocDepth items, and
+  // the column foot holds as many credits.
+  localparam int unsigned EocCountWidth = $clog2(EocDepth + 1);
+
   // Hits dropped by a resync
   // A core drops its matched slots and the records in its queue and chain
   // stage, and takes one more record from the core above in the same cycle.
-  // The end-of-column buffer drops its entries, the item on the link and the
-  // item leaving the bottom core.
+  // The end-of-column buffer drops the entries it holds when the flush marker
+  // arrives.
   localparam int unsigned RegionDropMax = RegionSlots * RegionPixels;
   localparam int unsigned CoreHeldHitsMax = (CoreQueueDepth + ChainStageDepth + 1) * RegionPixels;
   localparam int unsigned CoreDropMax = CoreRegions * RegionDropMax + CoreHeldHitsMax;
-  localparam int unsigned EocDropMax = (EocDepth + 2) * RegionPixels;
+  localparam int unsigned EocDropMax = EocDepth * RegionPixels;
   localparam int unsigned RegionDropCountWidth = $clog2(RegionDropMax + 1);
   localparam int unsigned CoreHeldHitsWidth = $clog2(CoreHeldHitsMax + 1);
   localparam int unsigned CoreDropCountWidth = $clog2(CoreDropMax + 1);

@@ -7,9 +7,10 @@
 // its broadcast word, which runs with the crossing strobe and column enables to
 // every column foot through equal-depth hops along the periphery. The reset
 // release takes the same hops, and the crossing sums of the columns come back
-// through an equal-depth tree. Selected hits come back from the end-of-column
-// buffers and pass through the event builder, the hit-map encoder, the stream
-// packer and the payload buffer to the lane framer.
+// through an equal-depth tree. Selected hits come up the column links into the
+// end-of-column buffers beside the event builder, and pass through the
+// builder, the hit-map encoder, the stream packer and the payload buffer to
+// the lane framer.
 
 module nd_periphery
   import nd_pkg::*;
@@ -40,21 +41,16 @@ module nd_periphery
   output logic           [  NumColumns-1:0]             column_stb_o,
   output nd_bcast_t      [  NumColumns-1:0]             column_bcast_o,
   output logic           [  NumColumns-1:0]             column_enable_o,
-  input  logic           [  NumColumns-1:0]             eoc_valid_i,
-  input  nd_chain_item_t [  NumColumns-1:0]             eoc_item_i,
-  output logic           [  NumColumns-1:0]             eoc_pop_o,
-  input  logic                                          readback_valid_i,
-  input  nd_chain_item_t                                readback_item_i,
-  input  logic           [CoreColWidth-1:0]             readback_column_i,
-  output logic                                          readback_ready_o,
+  input  logic           [  NumColumns-1:0]             link_valid_i,
+  input  nd_chain_item_t [  NumColumns-1:0]             link_item_i,
+  output logic           [  NumColumns-1:0]             link_credit_o,
   input  logic           [  NumColumns-1:0]             sum_valid_i,
   input  logic           [  NumColumns-1:0][StampWidth-1:0] sum_stamp_i,
   input  logic           [  NumColumns-1:0]             sum_hitor_i,
   input  logic           [  NumColumns-1:0][ColumnSumWidth-1:0] sum_stored_i,
   input  logic           [  NumColumns-1:0][ColumnSumWidth-1:0] sum_lost_i,
   input  logic           [  NumColumns-1:0][ColumnDropSumWidth-1:0] sum_hits_dropped_i,
-  input  logic           [  NumColumns-1:0]             sum_dropped_i,
-  input  logic           [  NumColumns-1:0][EocDropCountWidth-1:0] eoc_hits_dropped_i
+  input  logic           [  NumColumns-1:0]             sum_dropped_i
 );
 
   localparam int unsigned IncrementWidth =
@@ -145,6 +141,80 @@ module nd_periphery
     .err_lock_loss_o (err_lock_loss)
   );
 
+  // Column links
+  logic [NumColumns-1:0] eoc_valid;
+  nd_chain_item_t [NumColumns-1:0] eoc_item;
+  logic [NumColumns-1:0] eoc_pop;
+  logic [NumColumns-1:0] column_flushed;
+  logic [NumColumns-1:0][EocDropCountWidth-1:0] column_hits_dropped;
+  logic [NumColumns-1:0] column_readback_valid;
+  logic [NumColumns-1:0] column_readback_ready;
+  nd_chain_item_t [NumColumns-1:0] column_readback_item;
+
+  for (genvar column = 0; column < NumColumns; column++) begin : gen_link
+    nd_column_link #(
+      .HOPS(nd_column_hops(column, NumColumns))
+    ) u_link (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .link_valid_i    (link_valid_i[column]),
+      .link_item_i     (link_item_i[column]),
+      .link_credit_o   (link_credit_o[column]),
+      .flushed_o       (column_flushed[column]),
+      .hits_dropped_o  (column_hits_dropped[column]),
+      .eoc_valid_o     (eoc_valid[column]),
+      .eoc_item_o      (eoc_item[column]),
+      .eoc_pop_i       (eoc_pop[column]),
+      .readback_valid_o(column_readback_valid[column]),
+      .readback_item_o (column_readback_item[column]),
+      .readback_ready_i(column_readback_ready[column])
+    );
+  end
+
+  // Hits dropped at the far buffers
+  // Resyncs are applied crossings apart and the links differ by a few
+  // cycles, so at most one buffer discards in a cycle and an OR merges them.
+  logic [EocDropCountWidth-1:0] eoc_hits_dropped_d, eoc_hits_dropped_q;
+  logic [NumColumns-1:0] column_dropping;
+
+  always_comb begin
+    eoc_hits_dropped_d = '0;
+    for (int unsigned column = 0; column < NumColumns; column++) begin
+      eoc_hits_dropped_d |= column_hits_dropped[column];
+      column_dropping[column] = (column_hits_dropped[column] != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      eoc_hits_dropped_q <= '0;
+    end else begin
+      eoc_hits_dropped_q <= eoc_hits_dropped_d;
+    end
+  end
+
+  `ND_ASSERT(one_buffer_dropping_a, $onehot0(column_dropping), clk_i, rst_n)
+
+  // Readback merge
+  logic readback_valid;
+  nd_chain_item_t readback_item;
+  logic [CoreColWidth-1:0] readback_column;
+  logic readback_ready;
+
+  nd_readback_merge #(
+    .NUM_COLUMNS(NumColumns)
+  ) u_readback_merge (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .in_valid_i  (column_readback_valid),
+    .in_ready_o  (column_readback_ready),
+    .in_item_i   (column_readback_item),
+    .out_valid_o (readback_valid),
+    .out_ready_i (readback_ready),
+    .out_item_o  (readback_item),
+    .out_column_o(readback_column)
+  );
+
   // Registers
   nd_config_t config_q;
   logic timing_write;
@@ -180,10 +250,10 @@ module nd_periphery
     .op_valid_o        (cfg_op_valid),
     .op_o              (cfg_op),
     .op_ready_i        (cfg_op_ready),
-    .matrix_valid_i    (readback_valid_i),
-    .matrix_item_i     (readback_item_i),
-    .matrix_column_i   (readback_column_i),
-    .matrix_ready_o    (readback_ready_o),
+    .matrix_valid_i    (readback_valid),
+    .matrix_item_i     (readback_item),
+    .matrix_column_i   (readback_column),
+    .matrix_ready_o    (readback_ready),
     .occupancy_i       (occupancy),
     .settling_i        (settling),
     .aligned_i         (aligned),
@@ -347,10 +417,8 @@ module nd_periphery
 
   // Crossing sums along the periphery
   // Every column gives its sums in the same cycle, so column 0 gives the valid
-  // strobe and the stamp for all of them. The hits an end-of-column flush
-  // drops come at any cycle, one column at a time, and ride the same tree as a
-  // sum of their own that counts in every cycle.
-  localparam int unsigned NumSums = 4;
+  // strobe and the stamp for all of them.
+  localparam int unsigned NumSums = 3;
   localparam int unsigned NumFlags = 2;
   localparam int unsigned SumInWidth =
       (ColumnDropSumWidth > ColumnSumWidth) ? ColumnDropSumWidth : ColumnSumWidth;
@@ -363,14 +431,12 @@ module nd_periphery
   logic [IncrementWidth-1:0] hits_stored;
   logic [IncrementWidth-1:0] hits_lost;
   logic [IncrementWidth-1:0] hits_dropped;
-  logic [IncrementWidth-1:0] eoc_dropped;
   logic read_dropped;
 
   for (genvar column = 0; column < NumColumns; column++) begin : gen_column_sums
     assign column_sums[column][0] = SumInWidth'(sum_stored_i[column]);
     assign column_sums[column][1] = SumInWidth'(sum_lost_i[column]);
     assign column_sums[column][2] = sum_hits_dropped_i[column];
-    assign column_sums[column][3] = SumInWidth'(eoc_hits_dropped_i[column]);
     assign column_flags[column] = {sum_dropped_i[column], sum_hitor_i[column]};
   end
 
@@ -409,7 +475,6 @@ module nd_periphery
   assign hits_stored = total_sums[0];
   assign hits_lost = total_sums[1];
   assign hits_dropped = total_sums[2];
-  assign eoc_dropped = total_sums[3];
   assign read_dropped = hits_valid && total_flags[1];
 
   // Event builder
@@ -427,9 +492,9 @@ module nd_periphery
   ) u_event_builder (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
-    .eoc_valid_i    (eoc_valid_i),
-    .eoc_item_i     (eoc_item_i),
-    .eoc_pop_o      (eoc_pop_o),
+    .eoc_valid_i    (eoc_valid),
+    .eoc_item_i     (eoc_item),
+    .eoc_pop_o      (eoc_pop),
     .entry_valid_i  (entry_valid),
     .tag_closed_i   (tag_closed),
     .entries_i      (entries),
@@ -444,6 +509,7 @@ module nd_periphery
     .resync_column_o(resync_column),
     .resync_tag_o   (resync_tag),
     .resync_ack_i   (resync_ack),
+    .flushed_i      (column_flushed),
     .column_enable_i(column_enable),
     .build_timeout_i(config_q.build_timeout),
     .resync_bound_i (config_q.resync_bound),
@@ -554,7 +620,8 @@ module nd_periphery
     increments[MonHitsStored] = hits_valid ? hits_stored : '0;
     increments[MonReadbackDropped] = IncrementWidth'(queue_dropped)
         + IncrementWidth'(read_dropped) + IncrementWidth'(read_disabled);
-    increments[MonHitsDropped] = (hits_valid ? hits_dropped : '0) + eoc_dropped;
+    increments[MonHitsDropped] = (hits_valid ? hits_dropped : '0)
+        + IncrementWidth'(eoc_hits_dropped_q);
   end
 
   nd_monitor #(

@@ -49,13 +49,9 @@ module nd_top
   logic [NumColumns-1:0] column_stb;
   nd_bcast_t [NumColumns-1:0] column_bcast;
   logic [NumColumns-1:0] column_enable;
-  logic [NumColumns-1:0] eoc_valid;
-  nd_chain_item_t [NumColumns-1:0] eoc_item;
-  logic [NumColumns-1:0] eoc_pop;
-  logic readback_valid;
-  nd_chain_item_t readback_item;
-  logic [CoreColWidth-1:0] readback_column;
-  logic readback_ready;
+  logic [NumColumns-1:0] link_valid;
+  nd_chain_item_t [NumColumns-1:0] link_item;
+  logic [NumColumns-1:0] link_credit;
   logic [NumColumns-1:0] sum_valid;
   logic [NumColumns-1:0][StampWidth-1:0] sum_stamp;
   logic [NumColumns-1:0] sum_hitor;
@@ -63,7 +59,6 @@ module nd_top
   logic [NumColumns-1:0][ColumnSumWidth-1:0] sum_lost;
   logic [NumColumns-1:0][ColumnDropSumWidth-1:0] sum_hits_dropped;
   logic [NumColumns-1:0] sum_dropped;
-  logic [NumColumns-1:0][EocDropCountWidth-1:0] eoc_hits_dropped;
 
   nd_matrix #(
     .ROWS(ROWS),
@@ -78,21 +73,16 @@ module nd_top
     .disc_i           (disc_i),
     .trim_o           (trim_o),
     .inject_o         (inject_o),
-    .eoc_valid_o      (eoc_valid),
-    .eoc_item_o       (eoc_item),
-    .eoc_pop_i        (eoc_pop),
-    .readback_valid_o (readback_valid),
-    .readback_item_o  (readback_item),
-    .readback_column_o(readback_column),
-    .readback_ready_i (readback_ready),
+    .link_valid_o     (link_valid),
+    .link_item_o      (link_item),
+    .link_credit_i    (link_credit),
     .sum_valid_o       (sum_valid),
     .sum_stamp_o       (sum_stamp),
     .sum_hitor_o       (sum_hitor),
     .sum_stored_o      (sum_stored),
     .sum_lost_o        (sum_lost),
     .sum_hits_dropped_o(sum_hits_dropped),
-    .sum_dropped_o     (sum_dropped),
-    .eoc_hits_dropped_o(eoc_hits_dropped)
+    .sum_dropped_o     (sum_dropped)
   );
 
   nd_periphery #(
@@ -113,21 +103,16 @@ module nd_top
     .column_stb_o     (column_stb),
     .column_bcast_o   (column_bcast),
     .column_enable_o  (column_enable),
-    .eoc_valid_i      (eoc_valid),
-    .eoc_item_i       (eoc_item),
-    .eoc_pop_o        (eoc_pop),
-    .readback_valid_i (readback_valid),
-    .readback_item_i  (readback_item),
-    .readback_column_i(readback_column),
-    .readback_ready_o (readback_ready),
+    .link_valid_i     (link_valid),
+    .link_item_i      (link_item),
+    .link_credit_o    (link_credit),
     .sum_valid_i       (sum_valid),
     .sum_stamp_i       (sum_stamp),
     .sum_hitor_i       (sum_hitor),
     .sum_stored_i      (sum_stored),
     .sum_lost_i        (sum_lost),
     .sum_hits_dropped_i(sum_hits_dropped),
-    .sum_dropped_i     (sum_dropped),
-    .eoc_hits_dropped_i(eoc_hits_dropped)
+    .sum_dropped_i     (sum_dropped)
   );
 
   // Lane valids
@@ -155,5 +140,20 @@ module nd_top
   `ND_ASSERT(lane_valid_copy_a, lane_valid_o == framer_valid, clk_i, rst_ni)
   `ND_ASSERT(units_leave_reset_together_a,
              (core_rst_n == {NumColumns{unit_rst_n}}) && (lanes_on == unit_rst_n), clk_i, rst_ni)
+
+  // Credits of each column link
+  // The column's credits, its foot register and what is on the far side of
+  // the link always add up to the depth of the far buffer.
+`ifndef SYNTHESIS
+  for (genvar column = 0; column < NumColumns; column++) begin : gen_link_check
+    logic [EocCountWidth+1:0] total;
+
+    assign total = (EocCountWidth + 2)'(u_matrix.gen_column[column].u_column.credits_q)
+        + (EocCountWidth + 2)'(link_valid[column] && (link_item[column].kind != ItemFlush))
+        + (EocCountWidth + 2)'(u_periphery.gen_link[column].u_link.in_flight);
+
+    `ND_ASSERT(link_credits_conserved_a, total == (EocCountWidth + 2)'(EocDepth), clk_i, rst_n)
+  end
+`endif
 
 endmodule

@@ -2,6 +2,7 @@
 -f rtl/pkg.f
 -f rtl/common.f
 -f rtl/matrix.f
+-f rtl/periphery_links.f
 dv/unit/matrix/tb_matrix_dut.sv
 +incdir+dv/unit/column
 dv/unit/matrix/tb_matrix.sv

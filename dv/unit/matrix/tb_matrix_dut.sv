@@ -20,13 +20,9 @@ module tb_matrix_dut
     input  logic           [          ROWS*COLS-1:0] disc_i,
     output logic           [ROWS*COLS*TrimWidth-1:0] trim_o,
     output logic           [          ROWS*COLS-1:0] inject_o,
-    output logic           [                 NC-1:0] eoc_valid_o,
-    output nd_chain_item_t [                 NC-1:0] eoc_item_o,
-    input  logic           [                 NC-1:0] eoc_pop_i,
-    output logic                                     readback_valid_o,
-    output nd_chain_item_t                           readback_item_o,
-    output logic           [       CoreColWidth-1:0] readback_column_o,
-    input  logic                                     readback_ready_i,
+    output logic           [                 NC-1:0] link_valid_o,
+    output nd_chain_item_t [                 NC-1:0] link_item_o,
+    input  logic           [                 NC-1:0] link_credit_i,
     output logic                                     hitor_valid_o,
     output logic                                     hitor_o,
     output logic           [         StampWidth-1:0] hitor_stamp_o,
@@ -34,8 +30,7 @@ module tb_matrix_dut
     output logic           [          HitsWidth-1:0] hits_stored_o,
     output logic           [          HitsWidth-1:0] hits_lost_o,
     output logic           [         DropsWidth-1:0] hits_dropped_o,
-    output logic                                     read_dropped_o,
-    output logic           [  EocDropCountWidth-1:0] eoc_hits_dropped_o
+    output logic                                     read_dropped_o
 );
 
   localparam int unsigned SumWidth = (HitsWidth > DropsWidth) ? HitsWidth : DropsWidth;
@@ -49,7 +44,6 @@ module tb_matrix_dut
   logic [NC-1:0][ColumnSumWidth-1:0] sum_lost;
   logic [NC-1:0][ColumnDropSumWidth-1:0] sum_hits_dropped;
   logic [NC-1:0] sum_dropped;
-  logic [NC-1:0][EocDropCountWidth-1:0] eoc_hits_dropped;
 
   nd_matrix #(
       .ROWS(ROWS),
@@ -64,40 +58,34 @@ module tb_matrix_dut
       .disc_i            (disc_i),
       .trim_o            (trim_o),
       .inject_o          (inject_o),
-      .eoc_valid_o       (eoc_valid_o),
-      .eoc_item_o        (eoc_item_o),
-      .eoc_pop_i         (eoc_pop_i),
-      .readback_valid_o  (readback_valid_o),
-      .readback_item_o   (readback_item_o),
-      .readback_column_o (readback_column_o),
-      .readback_ready_i  (readback_ready_i),
+      .link_valid_o      (link_valid_o),
+      .link_item_o       (link_item_o),
+      .link_credit_i     (link_credit_i),
       .sum_valid_o       (sum_valid),
       .sum_stamp_o       (sum_stamp),
       .sum_hitor_o       (sum_hitor),
       .sum_stored_o      (sum_stored),
       .sum_lost_o        (sum_lost),
       .sum_hits_dropped_o(sum_hits_dropped),
-      .sum_dropped_o     (sum_dropped),
-      .eoc_hits_dropped_o(eoc_hits_dropped)
+      .sum_dropped_o     (sum_dropped)
   );
 
-  // Sum tree, with the end-of-column drops as a sum of their own
-  logic [NC-1:0][3:0][SumInWidth-1:0] column_sums;
+  // Sum tree
+  logic [NC-1:0][2:0][SumInWidth-1:0] column_sums;
   logic [NC-1:0][1:0] column_flags;
-  logic [3:0][SumWidth-1:0] total_sums;
+  logic [2:0][SumWidth-1:0] total_sums;
   logic [1:0] total_flags;
 
   for (genvar column = 0; column < NC; column++) begin : gen_column
     assign column_sums[column][0] = SumInWidth'(sum_stored[column]);
     assign column_sums[column][1] = SumInWidth'(sum_lost[column]);
     assign column_sums[column][2] = sum_hits_dropped[column];
-    assign column_sums[column][3] = SumInWidth'(eoc_hits_dropped[column]);
     assign column_flags[column]   = {sum_dropped[column], sum_hitor[column]};
   end
 
   nd_floor_sum #(
       .NUM_COLUMNS(NC),
-      .NUM_SUMS   (4),
+      .NUM_SUMS   (3),
       .NUM_FLAGS  (2),
       .IN_WIDTH   (SumInWidth),
       .OUT_WIDTH  (SumWidth),
@@ -126,7 +114,6 @@ module tb_matrix_dut
   assign hits_stored_o      = HitsWidth'(total_sums[0]);
   assign hits_lost_o        = HitsWidth'(total_sums[1]);
   assign hits_dropped_o     = DropsWidth'(total_sums[2]);
-  assign eoc_hits_dropped_o = EocDropCountWidth'(total_sums[3]);
   assign read_dropped_o     = hits_valid_o && total_flags[1];
 
 endmodule

@@ -2,5 +2,6 @@
 -f rtl/pkg.f
 -f rtl/common.f
 -f rtl/matrix.f
+-f rtl/periphery_links.f
 dv/unit/matrix/tb_matrix_dut.sv
 dv/unit/matrix_sums/tb_matrix_sums.sv

@@ -49,6 +49,9 @@ module tb_matrix_sums;
   logic [DropHitsWidth-1:0] hits_dropped;
   logic read_dropped;
   logic [EocDropCountWidth-1:0] eoc_hits_dropped;
+  logic [NumColumns-1:0] link_valid;
+  nd_chain_item_t [NumColumns-1:0] link_item;
+  logic [NumColumns-1:0] link_credit;
 
   tb_matrix_dut #(
       .ROWS(Rows),
@@ -62,13 +65,9 @@ module tb_matrix_sums;
       .disc_i            (disc),
       .trim_o            (trim),
       .inject_o          (inject),
-      .eoc_valid_o       (eoc_valid),
-      .eoc_item_o        (eoc_item),
-      .eoc_pop_i         ('0),
-      .readback_valid_o  (readback_valid),
-      .readback_item_o   (readback_item),
-      .readback_column_o (readback_column),
-      .readback_ready_i  (readback_ready),
+      .link_valid_o      (link_valid),
+      .link_item_o       (link_item),
+      .link_credit_i     (link_credit),
       .hitor_valid_o     (hitor_valid),
       .hitor_o           (hitor),
       .hitor_stamp_o     (hitor_stamp),
@@ -76,8 +75,55 @@ module tb_matrix_sums;
       .hits_stored_o     (hits_stored),
       .hits_lost_o       (hits_lost),
       .hits_dropped_o    (hits_dropped),
-      .read_dropped_o    (read_dropped),
-      .eoc_hits_dropped_o(eoc_hits_dropped)
+      .read_dropped_o    (read_dropped)
+  );
+
+  // Far ends of the column links and the readback merge
+  logic [NumColumns-1:0] column_readback_valid;
+  logic [NumColumns-1:0] column_readback_ready;
+  nd_chain_item_t [NumColumns-1:0] column_readback_item;
+  logic [NumColumns-1:0] flushed;
+  logic [NumColumns-1:0][EocDropCountWidth-1:0] column_hits_dropped;
+
+  for (genvar column = 0; column < NumColumns; column++) begin : gen_link
+    nd_column_link #(
+        .HOPS(nd_column_hops(column, NumColumns))
+    ) u_link (
+        .clk_i           (clk),
+        .rst_ni          (rst_n),
+        .link_valid_i    (link_valid[column]),
+        .link_item_i     (link_item[column]),
+        .link_credit_o   (link_credit[column]),
+        .flushed_o       (flushed[column]),
+        .hits_dropped_o  (column_hits_dropped[column]),
+        .eoc_valid_o     (eoc_valid[column]),
+        .eoc_item_o      (eoc_item[column]),
+        .eoc_pop_i       (1'b0),
+        .readback_valid_o(column_readback_valid[column]),
+        .readback_item_o (column_readback_item[column]),
+        .readback_ready_i(column_readback_ready[column])
+    );
+  end
+
+  always_comb begin
+    eoc_hits_dropped = '0;
+    for (int column = 0; column < int'(NumColumns); column++) begin
+      eoc_hits_dropped |= column_hits_dropped[column];
+    end
+  end
+
+  nd_readback_merge #(
+      .NUM_COLUMNS(NumColumns)
+  ) u_readback_merge (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .in_valid_i  (column_readback_valid),
+      .in_ready_o  (column_readback_ready),
+      .in_item_i   (column_readback_item),
+      .out_valid_o (readback_valid),
+      .out_ready_i (readback_ready),
+      .out_item_o  (readback_item),
+      .out_column_o(readback_column)
   );
 
   // Reference

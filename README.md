@@ -18,11 +18,11 @@ ASAP7.
   |  region = 8 hit slots, ToT       |           |         |
   |  core queue, token chain stage   |<--------+-v-------+ |
   +----+-----------------------------+ bcast   | trigger | +-> registers (TMR)
-       | end-of-column buffers (credited)      | unit,   |     calibration
+       | column links (credited, pipelined)    | unit,   |     calibration
   +----v-----------+   +-----------+   +------+ 32-entry|     monitor
-  | event builder  |-->| hit-map   |-->| table +--------+
-  | (per tag, col  |   | encoder   |   |
-  |  order, timeout|   +-----+-----+   |
+  | EoC buffers,   |-->| hit-map   |-->| table +--------+
+  | event builder  |   | encoder   |   |
+  | (per tag, col  |   +-----+-----+   |
   +----------------+         |         |
                        +-----v-----+   +------------------+   +-------------+
                        | stream    |-->| payload buffer   |-->| lane framer |--> 4 x 66-bit
@@ -41,7 +41,15 @@ its line names another target.
   crossings, a 32-entry trigger table with extended tags and BCID per trigger,
   rejection markers for a full table and for settling after a latency change.
 - Core gather by tag with pending slot updates, token-ordered column chains
-  with a done marker for every tag, credited end-of-column buffers.
+  with a done marker for every tag.
+- One pipelined, credited link per column from its foot to its end-of-column
+  buffer beside the event builder, one register every 2 mm (1 to 5 hops, by
+  the column's distance from the middle of the periphery), with credits
+  back over as many registers. Readback items ride the same link and are
+  merged over the columns beside the builder. A resync sends a flush marker
+  down the link, the far buffer discards what is ahead of it and returns
+  those credits one a cycle, and the builder applies the resync when the
+  marker arrives.
 - Event builder merging the columns per tag, with column timeouts, late
   discards and column resync. A column's timeout count starts in the cycle
   the builder reaches it, and the owed time behind a resync counts every
@@ -67,10 +75,11 @@ its line names another target.
 - Triplicated global registers with voting and refresh, per-core stored,
   lost and dropped hit counters, 21 monitor counters.
 - Hits dropped by a column resync or disable are counted: a matched slot
-  once, and every record in a core queue, a chain stage, the bottom link or
+  once, and every record in a core queue, a chain stage, the column link or
   the end-of-column buffer. The cores' counts go into their dropped counters
   and down the crossing sums into `HITS_DROPPED`, and the end-of-column
-  count goes into `HITS_DROPPED` through the same tree as a sum of its own.
+  buffers beside the event builder add the records that a flush marker
+  discards.
 - Every control path that spans the chip is a register pipeline with hops of
   at most about 2 mm and the same depth to every core. The crossing strobe,
   broadcast word and column enables reach each core 15 cycles after the
@@ -78,6 +87,10 @@ its line names another target.
   crossing, and the reset release reaches every core and periphery unit 14
   cycles after the synchronizer. The crossing sums, dropped-read flag and
   hit-OR come back through equal-depth trees (section "Floorplan").
+- Each column's records, done markers and readback items travel to its
+  end-of-column buffer beside the event builder over a pipelined, credited
+  link of one to five 2 mm hops, and a resync sends a flush marker down the
+  link in order (section "Floorplan links" of the specification).
 - The payload buffer (1,024 x 67 bits) is built from sixteen 128 x 64
   register file macros of the PDK behind `nd_ram_1r1w`. Arrays over 4,096
   bits map to macros through the RAM wrappers, smaller ones stay in flops.
@@ -104,6 +117,15 @@ Verification beyond the unit tests:
   timeouts, late discards and resyncs, a resync with a full table of
   closed tags, and a forced token loss in one core (`top_token_upset`),
   whose timeouts, resync and `HITS_LOST` reads the model predicts exactly.
+- After each resync test (`top_token_upset`, `top_stuck_column`,
+  `top_column_toggle`, `top_resync_full_table`, `top_timeout_during_resync`
+  and `top_column_disable`) every core's stored, lost and dropped counters
+  are read. The model counts, for every stored hit, the events it was owed
+  and missed, and checks `HITS_DROPPED` in every monitor frame and read, the
+  sum of `HITS_DROPPED` and `LATE_DISCARDS` once the run has settled, and
+  each core's dropped counter against the misses of its column.
+  `top_column_disable` also reads a pixel and core counters of cores in
+  disabled columns, which must go unanswered and count `READBACK_DROPPED`.
 - The register block has its own unit test (`config`) against the register
   table, and the RAM macro models are tested directly (`ram_models`), with
   write masks, separate read and write clocks and, in four states only,
@@ -244,8 +266,8 @@ of event data.
 | full matrix, a hit over threshold at its latency's end, 47 events | passes, 22,627 checks, 44 minutes, 8.5 GB | `make target-run/hit_over_latency` |
 | tree map bits against raw, random clusters, encoder alone | 56.9 to 58.1 % | `make test T=encoder_packer` |
 | address bits per quarter-core record, random clusters | about 9.2 | `make test T=encoder_packer` |
-| close of a tag to its done marker, empty 48-core column | 53 to 54 cycles (specified under 100) | `make test T=column` |
-| event builder cycles per event, 250 region records | 244 to 261 of 480 available at 1 MHz | `make test T=event_builder` |
+| close of a tag to its done marker at the builder, empty 48-core column on a five-hop link | 58 to 59 cycles (specified under 100) | `make test T=column` |
+| event builder cycles per event, 250 region records | 252 to 260 of 480 available at 1 MHz | `make test T=event_builder` |
 | hits lost, 384 x 16, 3 GHz/cm2, three seeds | none of about 24,000 | `make test T=top_full_height` |
 | hits lost, 384 x 16, 6 GHz/cm2, L = 500, one seed | 3.1 % | `make test T=top_full_height_counters` |
 
@@ -349,25 +371,17 @@ reported on a line of their own, and they do not fail the run.
 - Timing is met by the timer at every block and on the assembled chip, but
   the timer has no wires. Synthesis's own estimate with wires misses at the
   matrix (-10 ps), the periphery (-23 ps, and -16 ps after the builder
-  fixes, on the event builder's path from the end-of-column items to its output register, which crosses the chip twice in
-  one cycle) and the top level (-556 ps, not traced to a path). Two rounds of
+  fixes) and the top level (-556 ps, not traced to a path). These runs were
+  made before the column links, when the event builder read and popped the
+  buffers at the column feet in one cycle. The builder now reads only the
+  buffers beside it, and the synthesis figures have not been rerun with the
+  links. Two rounds of
   RTL fixes were made. Hold is negative before layout in every block (ideal
   clocks, 50 ps uncertainty). The RAM macro has one corner's library, used
   for both corners, and the core's timing model drops the broadcast
   multicycle, so above the core the broadcast is timed as one cycle.
 - Layout (`make pnr`) is not built, so no routed netlist, router DRC or
   post-layout timing exists.
-- The chip tests need the reference model's figures for the pipelined
-  broadcast and reset release (the reset release at the 16th edge, the
-  first crossing sampled after reset, `D_DEC` of 7, the pixel write
-  crossing), which come from the verification branch and are not merged
-  here. With this branch's own model they fail at their reset checks. With
-  that model (not merged, checked out for the run) every chip test listed in
-  the report passes except `top_reset_phase_0` and `top_reset_phase_24`,
-  where the model's new check that monitor frames rotate through the
-  counters across the lanes finds a frame of counter 0 on lane 1 about 100
-  crossings after each reset (for example after counter 7). Whether the
-  framer or the model's rule is at fault was not settled.
 - Only the core was synthesized again after the broadcast, reset and sum
   paths were pipelined. The column hops, the periphery's fanout and sum tree
   and the constraints that keep their registers apart have not been through
@@ -387,15 +401,6 @@ reported on a line of their own, and they do not fail the run.
 - The chip assertion that every unit leaves reset in one cycle reads one
   core reset per column through a hierarchical reference, and each column
   asserts that its groups and its foot leave reset together.
-- The model in `dv/model` does not know monitor counter 20 (`HITS_DROPPED`)
-  or the dropped core counter yet, so every chip test that sees a monitor
-  frame of counter 20 fails on it ("monitor frame 0x2da0... with a bad
-  counter index"). Of the chip tests run, `top_single_hit`,
-  `top_column_toggle`, `top_token_upset`, `top_stuck_column`,
-  `top_register_readback` and `top_hit_counters` fail only on such frames.
-  With the model and chip tests that check the dropped counts, these six and
-  `top_column_disable`, `top_resync_full_table` and
-  `top_timeout_during_resync` pass on this RTL.
 - A disabled column drops its matched slots and core records, and counts
   them, at the first crossing edge at which its cores see the disable. That
   edge comes no later than the one that applies the resync, so
@@ -410,6 +415,28 @@ reported on a line of their own, and they do not fail the run.
   of up to 76) is an adder over registers that feeds the column's group
   adder of six cores in the same cycle, like the stored and lost sums but
   ten bits wide. Its timing has not been checked by synthesis.
+- Every column of a matrix up to ten core columns wide has a one-hop link,
+  so the reduced chip tests (16 x 16 to 64 x 64, and 384 x 16) run every
+  link at its shortest. Deeper links run only in the column test (five
+  hops), the matrix test (two to five) and the matrix sums test, with
+  testbench builders, and in the full-size chip test, which was not run with
+  the links.
+- The credit count of each link (column credits, foot register, item pipe,
+  far buffer, owed credits and credit pipe) is checked in `nd_top` and in
+  the column and matrix tests through hierarchical names, so a block built
+  on its own (synthesis, a Verilator block) does not check it.
+- The event builder lets several columns wait for their flush markers at
+  once, but in the chip a marker always arrives before the next resync is
+  acknowledged, so only one waits. The builder's unit test delays markers by
+  up to 60 cycles and drives some before their ack, but it has not yet had
+  two columns waiting at once. The formal harnesses tie the marker input
+  off, as they leave out resync.
+- A readback item ahead of a flush marker is answered if it leaves the far
+  buffer's head before the marker arrives, and discarded otherwise, so
+  whether a read in flight at a resync is answered depends on the cycle.
+- The protocol model of `make model` still has the end-of-column buffers at
+  the column feet and flushes them with the resync. It does not model the
+  link or the flush marker.
 - `top_token_upset` reads `HITS_LOST` exactly because the model proves that
   no region of the upset core can have filled. The resync is not visible at
   the ports, so the model treats each slot of a timed-out tag as held until
@@ -419,13 +446,11 @@ reported on a line of their own, and they do not fail the run.
   read as unpredictable rather than mispredicting it (seeds 8 and 10 of
   seeds 2 to 11, run by hand; only seed 1 is in the test). The upset hits
   one fixed core and its holding flag only.
-- The model does not model a resync that drops a matched slot before that
-  slot's decision. Such a slot still counts as surely occupied, which can
-  only cause a false failure (a stored hit reported as lost). It takes an
-  on-time done marker after a run of column timeouts as proof that the
-  resync has run, and whether a lost token with triggers closer together
-  than `BUILD_TIMEOUT` can give on-time markers before the resync was not
-  checked.
+- The model takes an on-time done marker after a run of column timeouts as
+  proof that the slots of the timed-out tags have left their cores, because
+  a column passes its tags in order and a resync drops what is left.
+  Whether a core whose token state was cleared can keep a slot matched for
+  a tag it has already passed was not checked.
 - Under Verilator, `top_token_upset` has a flat 32 x 32 build of its own
   (about 15 minutes of build on a loaded machine), because the testbench
   cannot reach into a core built as a block. Verilator ignores the scope of
@@ -498,14 +523,41 @@ reported on a line of their own, and they do not fail the run.
   seven minutes alone and up to 15 beside the other CI jobs, and up to
   13.5 GB, and starts from unknown values (X) rather
   than a random state. Each 384 x 16 chip test takes one to five minutes.
-- The model's checks are loose in these places: core counter readbacks are
-  compared by value only where every slot outcome of the core is known and
-  no leading edge is near the read, and elsewhere as bounds; `COLUMN_RESYNCS`
-  reads are compared only where every column timeout comes from a forced
-  upset; a pixel or core counter read of a column may go unanswered from the
-  read to a possible resync of that column; `READBACK_DROPPED` is checked
-  only before the first monitor clear; and a hit within two symbol periods
-  after a write that masks its pixel is optional.
+- The model's checks are loose in the places below, each for the reason
+  given.
+
+  | Check | Where it is loose | Why |
+  | --- | --- | --- |
+  | core stored and lost counters | compared by value only where every slot outcome of the core is known and no leading edge is near the read, elsewhere as bounds | a slot that no trigger selects is never seen, so a full region is known only from the slot rule |
+  | core dropped counters | 0 exactly where the core's column missed no owed hit, elsewhere 0 to every possible miss of the column | a record on the column's link or in its end-of-column buffer counts in `HITS_DROPPED` only, and where each record was when the resync was applied is not seen at the ports |
+  | `HITS_DROPPED` | exact where every missed hit is surely stored and no timeout token names its column, otherwise bounded, and before the last resync and event only bounded above | a dropped slot counts once however many tags of its run it still held, and in a column that timed out a missed hit may have been discarded late instead |
+  | `HITS_DROPPED` plus `LATE_DISCARDS` | bounded by the misses, exact with one tag a slot | same as above |
+  | `COLUMN_RESYNCS` | compared only where every column timeout comes from a forced upset | the owed time behind a timeout resync is not seen at the ports |
+  | pixel and core counter reads of an enabled column | may go unanswered from the read to a possible resync of that column | a resync drops the column's readback items uncounted, and the time of a timeout resync is not seen |
+  | `READBACK_DROPPED` | checked only before the first monitor clear | the model does not place the clear against the counts within a crossing |
+  | slots matched while their column is off | held until the enable of the column | whether the cores of a disabled column gather and send is not specified |
+  | `trim_o` after a pixel write | the old trim is accepted for two symbol periods | the specification gives the crossing from which hits follow the new byte, not the cycle in which `trim_o` changes |
+  | analog injection right after a pixel write | the injection enable in force is taken at the command | a write that moves past an injection word is not modelled against that injection |
+  | monitor counters 0 to 4, 8, 9, 14 and 15 | not predicted, only held to a scenario's floor | the model does not follow the trigger table, stalls or voters cycle by cycle |
+
+  A pixel write now applies exactly from the broadcast word two crossings
+  after its last symbol, or three when that word carries an injection, as
+  the specification's section "Pixel configuration timing" gives it. The
+  model test checks that rule, and `top_pixel_mask_timing` fires a pixel of
+  a masked pair in every crossing around a mask write and around the write
+  that takes the mask off. No chip test fires an injection in the word of a
+  pixel write.
+- `top_pixel_mask_timing` fails: the design takes a pixel write one
+  crossing earlier than "Pixel configuration timing" gives. A mask written
+  with its last symbol in crossing 1252 already masks the leading edge of
+  crossing 1254, and one taken off with its last symbol in 1420 already lets
+  through the edge of 1422. Both edges belong to the old byte.
+- `top_backpressure` fails on seed 2 (seed 1 passes): the model finds a
+  monitor frame of counter 6 after one of counter 4 on lane 1 at crossing
+  3,744, so the rotation over the 21 monitor counters skipped one there. It
+  fails the same way on the tree before the column links, so it came with
+  the dropped-hit counter and its model, and it has not been traced.
+
 - The reset sweep keeps the strobe grid fixed, so a strobe falls in the
   first cycle after the internal reset only for one offset. Lock changes one
   or two cycles before a strobe are not driven, and no trigger names a
