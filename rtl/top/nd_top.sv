@@ -152,7 +152,7 @@ module nd_top
         + (EocCountWidth + 2)'(link_valid[column] && (link_item[column].kind != ItemFlush))
         + (EocCountWidth + 2)'(u_periphery.gen_link[column].u_link.in_flight);
 
-    `ND_ASSERT(link_credits_conserved_a, total == (EocCountWidth + 2)'(EocDepth), clk_i, rst_n)
+    `ND_ASSERT(link_credits_conserved_a, total == (EocCountWidth + 2)'(EocDepth), clk_i, unit_rst_n)
   end
 `endif
 
