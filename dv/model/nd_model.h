@@ -68,7 +68,9 @@ void nd_model_upset(long crossing, int column);
    "status_held_floor" (every STATUS readback shows at least this many entries held) and
    "overtake_floor" (at least this many register and as many matrix readbacks leave ahead of
    an earlier matrix read of another core) and "exact_counters" (1: every read of
-   HITS_LOST, COLUMN_TIMEOUTS and COLUMN_RESYNCS must be predicted exactly) */
+   HITS_LOST, COLUMN_TIMEOUTS and COLUMN_RESYNCS must be predicted exactly) and "drop_balance"
+   (1: the last reads of LATE_DISCARDS and HITS_DROPPED must add up to the hits missing from
+   their events) */
 void nd_model_option(const char *name, long value);
 
 /* Symbol with its check field, code in bits 2:0 and data in bits 8:0 */

@@ -42,7 +42,7 @@ enum {
   ND_BLOCK_IDLE = 0x1E,
   ND_BLOCK_READBACK = 0x4B,
   ND_BLOCK_MONITOR = 0x2D,
-  ND_MONITORS = 20,
+  ND_MONITORS = 21,
   ND_MAX_REPORTS = 20
 };
 
@@ -327,9 +327,13 @@ typedef struct {
   long status_held_floor;
   long overtake_floor;
   int exact_counters;
+  int drop_balance;
 } nd_options_t;
 
 extern nd_options_t nd_options;
 void nd_scoreboard_final(void);
+
+/* Hits missing from their events against LATE_DISCARDS and HITS_DROPPED */
+void nd_check_drop_balance(const nd_epoch_t *epoch, const nd_decoder_t *decoder, int cut_by_reset);
 
 #endif

@@ -1254,6 +1254,7 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   predict_column_counters(state, decoder, cut);
   require_exact_counters(state);
   check_services(state, decoder, cut);
+  nd_check_drop_balance(state, decoder, cut);
   check_core_counters(state, any_timeout);
   check_modes(state, decoder);
 }

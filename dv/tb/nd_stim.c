@@ -107,6 +107,8 @@
  *                         readbacks leave ahead of an earlier read of another core
  *   exact_counters        1: every read of HITS_LOST, COLUMN_TIMEOUTS and COLUMN_RESYNCS
  *                         must be predicted exactly
+ *   drop_balance          1: the last reads of LATE_DISCARDS and HITS_DROPPED must add up
+ *                         to the hits missing from their events (window of one crossing)
  *
  * Faults:
  *   token_upset = X       from crossing X on, the first time the upset core of the
@@ -245,10 +247,11 @@ static struct {
   long max_cycles;
   int check_trim;
   int no_timeouts;
-  long counter_floor[20];
+  long counter_floor[21];
   int status_held_floor;
   int overtake_floor;
   int exact_counters;
+  int drop_balance;
   int has_token_upset;
   long token_upset;
 } cfg;
@@ -540,6 +543,7 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   NUMBER("status_held_floor", cfg.status_held_floor)
   NUMBER("overtake_floor", cfg.overtake_floor)
   NUMBER("exact_counters", cfg.exact_counters)
+  NUMBER("drop_balance", cfg.drop_balance)
   SETTING("token_upset", cfg.has_token_upset, cfg.token_upset)
   NUMBER("trigger_limit", cfg.trigger_limit)
 #undef NUMBER
@@ -640,7 +644,7 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   if (strcmp(key, "counter_floor") == 0) {
     int counter;
     long floor;
-    if (sscanf(value, "%d %ld", &counter, &floor) != 2 || counter < 0 || counter >= 20) goto bad;
+    if (sscanf(value, "%d %ld", &counter, &floor) != 2 || counter < 0 || counter >= 21) goto bad;
     cfg.counter_floor[counter] = floor;
     return 0;
   }
@@ -1308,13 +1312,14 @@ int nd_stim_value(const char *name) {
   if (strcmp(name, "status_held_floor") == 0) return cfg.status_held_floor;
   if (strcmp(name, "overtake_floor") == 0) return cfg.overtake_floor;
   if (strcmp(name, "exact_counters") == 0) return cfg.exact_counters;
+  if (strcmp(name, "drop_balance") == 0) return cfg.drop_balance;
   if (strcmp(name, "build_timeout") == 0) return cfg.has_build_timeout ? cfg.build_timeout : 4095;
   if (strcmp(name, "resync_bound") == 0) return cfg.has_resync_bound ? cfg.resync_bound : 1024;
   if (strcmp(name, "token_upset") == 0)
     return cfg.has_token_upset ? (int)(traffic_start + cfg.token_upset) : -1;
   {
     int counter;
-    if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 && counter < 20)
+    if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 && counter < 21)
       return (int)cfg.counter_floor[counter];
   }
   fprintf(stderr, "nd_stim: unknown value '%s'\n", name);

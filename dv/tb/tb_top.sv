@@ -582,7 +582,8 @@ module tb_top;
     if (nd_stim_value("overtake_floor") > 0)
       tb_model_option("overtake_floor", nd_stim_value("overtake_floor"));
     if (nd_stim_value("exact_counters") != 0) tb_model_option("exact_counters", 1);
-    for (int counter = 0; counter < 20; counter++) begin
+    if (nd_stim_value("drop_balance") != 0) tb_model_option("drop_balance", 1);
+    for (int counter = 0; counter < 21; counter++) begin
       string name;
       name = $sformatf("counter_floor_%0d", counter);
       if (nd_stim_value(name) > 0) tb_model_option(name, nd_stim_value(name));

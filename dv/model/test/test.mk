@@ -1,5 +1,6 @@
 # Standalone C tests of the reference model and the stream decoder
-ND_MODEL_LIBRARY := dv/model/nd_common.c dv/model/nd_decoder.c dv/model/nd_model.c dv/model/nd_scoreboard.c
+ND_MODEL_LIBRARY := dv/model/nd_common.c dv/model/nd_decoder.c dv/model/nd_model.c dv/model/nd_scoreboard.c \
+  dv/model/nd_balance.c
 
 TESTS += model_decoder
 model_decoder_KIND := c

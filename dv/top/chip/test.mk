@@ -97,3 +97,6 @@ $(eval $(call top_test,timeout_during_resync,32x32,1,300))
 
 # BCR and ECR with the trigger table empty and partly held
 $(eval $(call top_test,counter_resets_empty,16x16,1,300))
+
+# A far core column resynced while its late records and credits are on its link
+$(eval $(call top_test,far_column_resync,16x400,1,900))
