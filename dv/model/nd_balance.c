@@ -1,4 +1,5 @@
-/* Hits missing from their events against the discard and drop counters */
+/* Resync reach of the owed bound, and hits missing from their events against the discard and
+   drop counters */
 
 #include <limits.h>
 
@@ -9,8 +10,25 @@ enum {
   BALANCE_LATE_DISCARDS = 17,
   BALANCE_HITS_DROPPED = 20,
   /* Crossings after the last event left before the counters are taken as settled */
-  BALANCE_SETTLE = 32
+  BALANCE_SETTLE = 32,
+  BALANCE_RESYNC_BOUND = 0x08,
+  BALANCE_APPLY_MARGIN = 32,
+  BALANCE_WRITE_REACH = 16
 };
+
+long nd_resync_reach(const nd_epoch_t *state, const nd_decoder_t *decoder) {
+  long reach = (long)state->registers[BALANCE_RESYNC_BOUND] * 64 / 12 + BALANCE_APPLY_MARGIN;
+  if (state->bound_off_from == LONG_MAX) return reach;
+
+  /* A bound of 65535 never marks a column, so timeouts after it cannot lead to a resync */
+  for (long j = 0; j < state->triggers.size; j++) {
+    const nd_trigger_t *trigger = &state->triggers.data[j];
+    if (!trigger->accepted || trigger->item < 0) continue;
+    if (decoder->items.data[trigger->item].timeouts.size == 0) continue;
+    if (trigger->arrival < state->bound_off_from + BALANCE_WRITE_REACH) return reach;
+  }
+  return 0;
+}
 
 static int event_has_pixel(const nd_item_t *item, int row, int col) {
   for (long k = 0; k < item->hits.size; k++) {

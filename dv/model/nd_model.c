@@ -143,6 +143,7 @@ static void start_epoch(int rows, int cols, unsigned chip_id, int index, long cr
   epoch.unaligned_from = -1;
   epoch.service_ratio_known = 1;
   epoch.monitor_clear = LONG_MAX;
+  epoch.bound_off_from = LONG_MAX;
   memset(monitor_holding, 0, sizeof(monitor_holding));
 }
 
@@ -279,6 +280,13 @@ static void register_write(long crossing, unsigned address, unsigned data) {
     epoch.registers[address] = data;
   } else if (address == REG_PIX_ROW || address == REG_PIX_PAIR || address == REG_CORE_SELECT) {
     epoch.registers[address] = data;
+  }
+  if (address == REG_RESYNC_BOUND) {
+    if (data != 0xFFFF) {
+      epoch.bound_off_from = LONG_MAX;
+    } else if (epoch.bound_off_from == LONG_MAX) {
+      epoch.bound_off_from = crossing;
+    }
   }
   if (address == REG_OUTPUT_MODE || address == REG_STREAM_EVENTS) {
     ND_PUSH(epoch.mode_writes, crossing);

@@ -281,6 +281,7 @@ typedef struct {
   int monitor_cleared;
   long monitor_clear;  /* crossing of the first clear, LONG_MAX without one */
   long settle_check_until;
+  long bound_off_from;  /* RESYNC_BOUND at 65535 from this crossing on, LONG_MAX while on */
 
   /* Inputs and derived lists */
   ND_VEC(nd_pixel_event_t) pixel_events;
@@ -334,6 +335,10 @@ typedef struct {
 
 extern nd_options_t nd_options;
 void nd_scoreboard_final(void);
+
+/* Crossings after a timed-out event in which its column may still be resynced by the owed
+   bound, 0 when the bound was off before the first timeout */
+long nd_resync_reach(const nd_epoch_t *epoch, const nd_decoder_t *decoder);
 
 /* Hits missing from their events against LATE_DISCARDS and HITS_DROPPED */
 void nd_check_drop_balance(const nd_epoch_t *epoch, const nd_decoder_t *decoder, int cut_by_reset);

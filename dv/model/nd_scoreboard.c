@@ -396,7 +396,7 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
   expected_hit_t *expected;
   long total = 0;
   long event_number = 0;
-  long resync_reach = (long)state->registers[REG_RESYNC_BOUND] * 64 / 12 + RESYNC_APPLY_MARGIN;
+  long resync_reach = nd_resync_reach(state, decoder);
   ND_VEC(long) timed_out; /* pairs: last crossing of the event, columns */
 
   memset(&timed_out, 0, sizeof(timed_out));
@@ -691,7 +691,7 @@ static void predict_column_counters(nd_epoch_t *state, nd_decoder_t *decoder, in
         int columns = state->cols / 8;
         int *level = malloc((size_t)columns * sizeof(int));
         for (int column = 0; column < columns; column++) level[column] = 1;
-        if (unexplained > 0) known[c] = 0;
+        if (unexplained > 0 && nd_resync_reach(state, decoder) > 0) known[c] = 0;
         for (long i = 0; i < state->column_changes.size && known[c]; i++) {
           const nd_column_change_t *change = &state->column_changes.data[i];
           if (change->column >= columns || change->enable == level[change->column]) continue;
@@ -834,7 +834,7 @@ static int read_class(const nd_epoch_t *state, unsigned source, unsigned address
    disabled, its enable changed, or one of its timeouts may have run into the second bound */
 static int resync_possible(const nd_epoch_t *state, const nd_decoder_t *decoder, int column,
                            long from, long to) {
-  long resync_reach = (long)state->registers[REG_RESYNC_BOUND] * 64 / 12 + RESYNC_APPLY_MARGIN;
+  long resync_reach = nd_resync_reach(state, decoder);
   int level = 1;
   for (long i = 0; i < state->column_changes.size; i++) {
     const nd_column_change_t *change = &state->column_changes.data[i];
@@ -1212,7 +1212,7 @@ static void count_misses(const nd_epoch_t *state, long before, drop_bounds_t *bo
 }
 
 static long drop_settled(const nd_epoch_t *state, const nd_decoder_t *decoder) {
-  long resync_reach = (long)state->registers[REG_RESYNC_BOUND] * 64 / 12 + RESYNC_APPLY_MARGIN;
+  long resync_reach = nd_resync_reach(state, decoder);
   long settled = state->start;
   for (long j = 0; j < state->triggers.size; j++) {
     const nd_trigger_t *trigger = &state->triggers.data[j];
