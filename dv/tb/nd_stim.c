@@ -126,6 +126,7 @@
 #define SETTLE_CROSSINGS 1024
 #define SETTLE_MARGIN 64
 #define MONITOR_COUNTERS 21
+#define RELEASE_EDGES 16
 #define BLACKOUT_MARGIN 64
 #define LONG_TOT_MAX 30
 
@@ -1008,8 +1009,8 @@ static int plan_phases(void) {
   for (int i = 0; i < reset_phase_count; i++) {
     phase_t *phase = &reset_phases[i];
     phase->at = (traffic_start + phase->at + 3) / 4 * 4;
-    /* The internal reset ends at the second edge after the rise */
-    phase->first = phase->at + 4 * ceil_periods(phase->rise + 2);
+    /* The internal reset ends at the 16th edge after the rise */
+    phase->first = phase->at + 4 * ceil_periods(phase->rise + RELEASE_EDGES);
     if (phase->first + 600 > end_crossing) end_crossing = phase->first + 600;
   }
   for (int i = 0; i < lock_phase_count; i++) {

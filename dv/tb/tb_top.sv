@@ -32,6 +32,8 @@ module tb_top;
   localparam int unsigned Cols = `TB_COLS;
   localparam int unsigned Pixels = Rows * Cols;
   localparam int unsigned ResetCycles = 4;
+  // Rising edges from rst_ni rising to the internal release
+  localparam int unsigned ReleaseEdges = 16;
   localparam int unsigned TakeLimit = 2000;
   localparam longint SymbolCrossings = longint'(CrossingsPerSymbol);
 
@@ -266,13 +268,13 @@ module tb_top;
       inject_seen <= inject;
 
       // Reset behaviour at the lanes
-      if (!rst_n || cycles_since_release < 2) begin
+      if (!rst_n || cycles_since_release < ReleaseEdges) begin
         if (lane_valid != '0) begin
           $error("lane_valid_o is %b in reset, %0d cycles after rst_ni rose", lane_valid,
                  cycles_since_release);
           errors++;
         end
-      end else if (cycles_since_release == 2 && lane_valid != '1) begin
+      end else if (cycles_since_release == ReleaseEdges && lane_valid != '1) begin
         $error("lane_valid_o is %b in the first cycle after reset", lane_valid);
         errors++;
       end
@@ -375,7 +377,7 @@ module tb_top;
       repeat (ResetCycles) @(posedge clk);
       rst_n <= 1'b1;
       tb_model_reset_release(number - 1);
-      repeat (2) @(posedge clk);
+      repeat (ReleaseEdges) @(posedge clk);
     end
 
     if (number % SymbolCrossings == 0) start_phases(number);
@@ -605,7 +607,7 @@ module tb_top;
     repeat (ResetCycles) @(posedge clk);
     started = 1'b1;
     rst_n <= 1'b1;
-    repeat (2) @(posedge clk);
+    repeat (ReleaseEdges) @(posedge clk);
 
     number = 0;
     while (number < longint'(end_crossing) || cycle - last_data_cycle < longint'(quiet)) begin
