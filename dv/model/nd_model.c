@@ -42,7 +42,15 @@ enum {
   MON_IGNORED_TRIGGERS = 16
 };
 
-enum { DECIDE_DELAY = 6, HIT_OR_DELAY = 8, CONFIG_DELAY = 8, CORE_COLUMNS = 50 };
+enum { DECIDE_DELAY = 7, CORE_COLUMNS = 50 };
+
+/* Crossings from the hit-OR of crossing h to the trigger in the table, from the strobe of a
+   write's last symbol to the broadcast word that carries it, and from the first strobe after
+   reset to the first crossing the pixels sample */
+enum { HIT_OR_DELAY = 2, WORD_DELAY = 2, FIRST_SAMPLED = 2 };
+
+/* Crossings after a pixel write in which trim_o may still show the old trim */
+enum { TRIM_REACH = 8 };
 
 /* Crossings around a column enable write in which a leading edge may or may not be taken */
 enum { COLUMN_REACH = 16 };
@@ -200,9 +208,15 @@ static void fire_injection(void) {
 /* Register commands */
 
 static void pixel_write(long crossing, unsigned data) {
+  /* The word of the write is applied at the edge of crossing word, so hits follow the new byte
+     from the crossing after it. A word that carries an injection pushes the write one later. */
+  long word = crossing + WORD_DELAY;
+  long apply;
   int row = (int)(epoch.registers[REG_PIX_ROW] & 0x1FF);
   int pair = (int)(epoch.registers[REG_PIX_PAIR] & 0xFF);
   int all_rows = (int)((epoch.registers[REG_PIX_PAIR] >> 15) & 1);
+  if (epoch.cal_pending && epoch.cal_fire == word) word++;
+  apply = word + 1;
   for (int r = all_rows ? 0 : row; r < (all_rows ? epoch.rows : row + 1); r++) {
     for (int j = 0; j < 2; j++) {
       int col = 2 * pair + j;
@@ -211,11 +225,11 @@ static void pixel_write(long crossing, unsigned data) {
       if (r >= epoch.rows || col >= epoch.cols) continue;
       pixel = r * epoch.cols + col;
       if (((epoch.config[pixel] ^ value) >> 4) & 1) {
-        ND_PUSH(epoch.mask_writes, crossing);
+        ND_PUSH(epoch.mask_writes, apply);
         ND_PUSH(epoch.mask_writes, pixel);
       }
       if (((epoch.config[pixel] ^ value) & 0x50) != 0) {
-        nd_pixel_event_t event = {crossing, pixel, 3, value};
+        nd_pixel_event_t event = {apply, pixel, 3, value};
         ND_PUSH(epoch.pixel_events, event);
       }
       epoch.config_before[pixel] = epoch.config[pixel];
@@ -357,7 +371,7 @@ static void register_write(long crossing, unsigned address, unsigned data) {
   }
   if (address >= REG_COL_ENABLE_0 && address <= REG_COL_ENABLE_3) {
     for (int column = 0; column < CORE_COLUMNS; column++) {
-      nd_column_change_t change = {crossing, column, column_enabled_now(column)};
+      nd_column_change_t change = {crossing + WORD_DELAY, column, column_enabled_now(column)};
       ND_PUSH(epoch.column_changes, change);
     }
   }
@@ -589,7 +603,7 @@ void nd_model_trim(long crossing, int pixel, unsigned value) {
 
   /* A pixel write reaches the matrix within two symbol periods */
   if (value == expected) return;
-  if (written != LONG_MIN && crossing - written <= CONFIG_DELAY && value == before) return;
+  if (written != LONG_MIN && crossing - written <= TRIM_REACH && value == before) return;
   nd_error("crossing %ld: trim_o of pixel %d (row %d col %d) is %u, expected %u", crossing, pixel,
            pixel / epoch.cols, pixel % epoch.cols, value, expected);
 }
@@ -662,27 +676,10 @@ static int column_enabled_at(const nd_epoch_t *state, int column, long crossing)
   return enabled;
 }
 
-static int edge_uncertain(const nd_epoch_t *state, int pixel, long crossing) {
+static int edge_uncertain(const nd_epoch_t *state, long crossing) {
   if (crossing <= state->aligned_from) return 1;
   for (long i = 0; i + 1 < state->unaligned.size; i += 2) {
     if (crossing >= state->unaligned.data[i] && crossing <= state->unaligned.data[i + 1]) return 1;
-  }
-  {
-    /* Mask writes are sorted by pixel, then crossing */
-    long low = 0, high = state->mask_writes.size / 2;
-    const long *pairs = state->mask_writes.data;
-    while (low < high) {
-      long middle = (low + high) / 2;
-      if (pairs[2 * middle + 1] < pixel ||
-          (pairs[2 * middle + 1] == pixel && pairs[2 * middle] < crossing - CONFIG_DELAY)) {
-        low = middle + 1;
-      } else {
-        high = middle;
-      }
-    }
-    if (low < state->mask_writes.size / 2 && pairs[2 * low + 1] == pixel &&
-        pairs[2 * low] <= crossing + 16)
-      return 1;
   }
   return 0;
 }
@@ -695,18 +692,18 @@ static void add_edge(nd_epoch_t *state, int pixel, long start, long stop, int cu
   edge.pixel = pixel;
   edge.crossing = start;
   edge.tot = length > 15 ? 15 : (int)length;
-  edge.uncertain = edge_uncertain(state, pixel, start) || (cut && length < 15);
+  edge.uncertain = edge_uncertain(state, start) || (cut && length < 15);
   edge.region = (row / 2) * (state->cols / 2) + col / 2;
-  /* After a reset the stamp holds until the first strobe, so an edge before it
-     can only be stored under the stamp of that strobe's crossing */
-  if (state->index > 0 && start < state->aligned_from && state->aligned_from != LONG_MAX)
-    edge.crossing = state->aligned_from;
-  if (nd_model_column_change_after(state, column, start - COLUMN_REACH, NULL) <=
-      start + COLUMN_REACH) {
+  /* The pixels first sample two crossings after the first strobe. A pixel already high
+     then may or may not show an edge there, because its earlier level was never sampled. */
+  if (state->aligned_from != LONG_MAX && start < state->aligned_from + FIRST_SAMPLED) {
+    long first = state->aligned_from + FIRST_SAMPLED;
+    if (stop <= first) return;
+    edge.crossing = first;
+    edge.tot = stop - first > 15 ? 15 : (int)(stop - first);
     edge.uncertain = 1;
-  } else if (!column_enabled_at(state, column, start)) {
-    return;
   }
+  if (!column_enabled_at(state, column, edge.crossing)) return;
   ND_PUSH(state->edges, edge);
 }
 
@@ -736,11 +733,10 @@ void nd_model_edges(nd_epoch_t *state) {
     int pixel = state->pixel_events.data[order[i]].pixel;
     int disc = 0, forced = 0, config = 0, level = 0, raw = 0;
     long high_from = 0;
-    long mask_set_at = LONG_MIN;
     int hitor_config = 0;
     while (i < count && state->pixel_events.data[order[i]].pixel == pixel) {
       long crossing = state->pixel_events.data[order[i]].crossing;
-      int next, raw_before = raw;
+      int next;
       while (i < count && state->pixel_events.data[order[i]].pixel == pixel &&
              state->pixel_events.data[order[i]].crossing == crossing) {
         const nd_pixel_event_t *event = &state->pixel_events.data[order[i]];
@@ -748,7 +744,6 @@ void nd_model_edges(nd_epoch_t *state) {
         if (event->kind == 1) forced++;
         if (event->kind == 2) forced--;
         if (event->kind == 3) {
-          if ((event->value >> 4) & 1 & ~(config >> 4)) mask_set_at = crossing;
           config = event->value;
         }
         i++;
@@ -756,10 +751,6 @@ void nd_model_edges(nd_epoch_t *state) {
       raw = disc || forced > 0;
       next = raw && !((config >> 4) & 1);
 
-      /* The matrix may not have the new mask yet, so the edge may or may not be taken */
-      if (raw && !raw_before && !next && crossing - mask_set_at <= CONFIG_DELAY) {
-        add_edge(state, pixel, crossing, crossing + 1, 1);
-      }
       if (next && !level) {
         high_from = crossing;
         hitor_config = config;

@@ -10,7 +10,7 @@
 enum { TABLE_ENTRIES = 32, SETTLE_CROSSINGS = 1024 };
 
 /* A resync is applied at most this many crossings after its bound ran out */
-enum { RESYNC_APPLY_MARGIN = 32, DECIDE_DELAY = 6, COLUMN_REACH = 16, REG_RESYNC_BOUND = 0x08 };
+enum { RESYNC_APPLY_MARGIN = 32, DECIDE_DELAY = 7, COLUMN_REACH = 16, REG_RESYNC_BOUND = 0x08 };
 
 /* Expected hit kinds: required, optional, lost in a full region, or taken after its column was
    disabled */
@@ -1224,7 +1224,7 @@ static long drop_settled(const nd_epoch_t *state, const nd_decoder_t *decoder) {
     if (end > settled) settled = end;
   }
 
-  /* Resyncs of one write are applied a column at a time, two crossings each */
+  /* Resyncs of one write are applied a column at a time, three crossings each */
   {
     unsigned long long level = ~0ULL;
     for (long i = 0; i < state->column_changes.size;) {
@@ -1236,8 +1236,8 @@ static long drop_settled(const nd_epoch_t *state, const nd_decoder_t *decoder) {
         if (((level >> change->column) & 1) != (unsigned long long)change->enable) changed++;
         level ^= (((level >> change->column) & 1) ^ (unsigned long long)change->enable) << change->column;
       }
-      if (changed && crossing + COLUMN_REACH + 2 * changed > settled)
-        settled = crossing + COLUMN_REACH + 2 * changed;
+      if (changed && crossing + COLUMN_REACH + 3 * changed > settled)
+        settled = crossing + COLUMN_REACH + 3 * changed;
     }
   }
   return settled + DROP_COUNT_REACH;
