@@ -4,7 +4,8 @@ Design review
 The architecture plan was reviewed against the requirements before any RTL
 was written, by working concrete cases through it: operations that meet on
 the same state, full queues, errors and resets in mid-operation, and the
-budgets recomputed. A second pass over the plan added cases 15 to 19. Each
+budgets recomputed. A second pass over the plan added cases 15 to 19, and a
+pass over the floorplan and its long wires added cases 20 to 24. Each
 row gives the failing case as found, its severity, the fix now in the design
 and the test or run that covers it. A covering test marked "not yet run" is
 in the test plan but has not run on the design yet. Test names are those of
@@ -164,3 +165,66 @@ in the test plan but has not run on the design yet. Test names are those of
      - The restart tag is taken when the resync is applied, from the tag the
        builder expects next, and held entries are released then.
      - ``event_builder``, ``make model`` (readout model)
+   * - 20
+     - A column timed out on a tag is resynced while its late records and
+       credits are on its pipelined link. A flush that clears the buffer and
+       refills every credit at once lets the late records land after it,
+       where a later event pops them, and the credits in flight overfill the
+       buffer.
+     - data corruption, overflow, hang
+     - The flush travels down the link in order as a marker. The buffer
+       beside the builder discards everything ahead of it, the resync
+       completes when it arrives, and credits come back as stale entries
+       are discarded.
+     - ``top_far_column_resync`` (16 x 400, edge column 49 timed out and
+       disabled while it sends, then the same pixels again). It fails on
+       the RTL before the column links (see the README known issues)
+   * - 21
+     - The broadcast copies load every cycle, yet the word is timed with a
+       12-cycle multicycle through them, so a far core can apply a mix of two
+       crossings' words. Neither simulation nor static timing sees it.
+     - wrong decisions, invisible to checks
+     - Word and strobe go down one balanced pipeline of single-cycle hops.
+       The multicycle stays only from each core's own copy, loaded once a
+       crossing, into its regions.
+     - No cover yet. The synthesis report of the multicycle's start and end
+       points has not been made. The reduced-size chip tests check the
+       behaviour at the new delay once the pipelined broadcast is in
+   * - 22
+     - Launching the strobe early by the pipeline depth cannot serve
+       crossing 0 after reset, and a per-core phase counter aligned at
+       reset brings back case 15.
+     - spec violation
+     - Nothing is launched early. The matrix acts 15 cycles after the
+       trigger unit, and the specification gives the sampling edge and the
+       first sampled crossing (``s+2`` after reset, ``s+1`` after lock
+       regain).
+     - ``top_reset_phase_0``, ``top_reset_phase_24``, ``top_lock_phase``,
+       with the model at the new first sampled crossing
+   * - 23
+     - With a pipelined reset release, the lane valids still come from the
+       synchronizer copy, and the decoder takes a symbol while the matrix
+       is still in reset.
+     - spec violation at the ports
+     - Lane valids and the decoder's first take come from the end of the
+       release pipeline, and the release edge moves to the 16th edge after
+       ``rst_ni`` rises.
+     - ``top_reset_phase_0``, ``top_reset_phase_24``, ``top_lock_phase``,
+       ``top_reset_traffic``: the testbench requires every lane valid low
+       before the 16th edge and high in the first cycle after it, and sends
+       a symbol in that cycle. No assertion yet checks that every unit leaves
+       reset in one cycle, because the testbench sees only the ports
+   * - 24
+     - The second-level readback arbiter and the sum adders join all
+       columns in one cycle, and only reduced matrices are laid out, so
+       these paths are never timed, and at 2 mm a stage the 16-cycle
+       ``READBACK_DROPPED`` figure cannot hold.
+     - unbuildable path, spec figure
+     - Readbacks ride the column links and are split off beside the
+       builder. Sums and hit-OR are registered trees of equal depth, and the
+       specification's figures are revised.
+     - No layout cover yet: the periphery has not been laid out at full
+       width. ``top_readback_overflow``, ``top_matrix_read_order``,
+       ``top_pixel_readback`` and ``top_hit_counters`` check readbacks and
+       counters, but the model's bounds on their delays are wider than the
+       revised figures
