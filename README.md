@@ -90,6 +90,13 @@ Verification beyond the unit tests:
   timeouts, late discards and resyncs, a resync with a full table of
   closed tags, and a forced token loss in one core (`top_token_upset`),
   whose timeouts, resync and `HITS_LOST` reads the model predicts exactly.
+- The edge core column of a 16 x 400 chip, five link stages from the middle
+  of the periphery, times out on its tags under a zero build timeout and is
+  disabled while their late records are on its link, then enabled again,
+  and later events on the same pixels must be exact
+  (`top_far_column_resync`). With a window of one crossing every stored
+  hit is owed to one event at most, so `LATE_DISCARDS` plus `HITS_DROPPED`
+  must equal the owed hits missing from their events.
 - The register block has its own unit test (`config`) against the register
   table, and the RAM macro models are tested directly (`ram_models`), with
   write masks, separate read and write clocks and, in four states only,
@@ -417,10 +424,17 @@ reported on a line of their own, and they do not fail the run.
   compared by value only where every slot outcome of the core is known and
   no leading edge is near the read, and elsewhere as bounds; `COLUMN_RESYNCS`
   reads are compared only where every column timeout comes from a forced
-  upset; a pixel or core counter read of a column may go unanswered from the
-  read to a possible resync of that column; `READBACK_DROPPED` is checked
-  only before the first monitor clear; and a hit within two symbol periods
-  after a write that masks its pixel is optional.
+  upset or `RESYNC_BOUND` was 65535 before the first timeout; a pixel or
+  core counter read of a column may go unanswered from the read to a
+  possible resync of that column; `READBACK_DROPPED` is checked only before
+  the first monitor clear; `trim_o` may show the old trim for 8 crossings
+  after a pixel write; a pixel already high at the first sampled crossing
+  after reset (two crossings after the first strobe) may or may not give a
+  hit there, which the specification leaves open; and the delays of matrix
+  read drops (18 cycles) and of the crossing sums in the monitor counters
+  (18 cycles) are checked only within margins of several crossings. A hit
+  next to a mask or column enable write is exact, at the crossing the
+  specification's "Pixel configuration timing" gives.
 - The reset sweep keeps the strobe grid fixed, so a strobe falls in the
   first cycle after the internal reset only for one offset. Lock changes one
   or two cycles before a strobe are not driven, and no trigger names a
