@@ -658,7 +658,97 @@ static int run_drops(int fault) {
   return errors;
 }
 
+/*
+ * Apply crossings of the broadcast word. A mask write whose last symbol is at
+ * crossing 144 goes into the word of 146, so the hit of 146 is stored and the
+ * one of 147 is not. A column disable whose last symbol is at 200 applies from
+ * 202, so the hit of 201 is stored and the one of 202 is not. The first strobe
+ * is at crossing 4, so the hit of 5 is never stored.
+ */
+enum {
+  APPLY_CLEAN,
+  APPLY_MASK_EARLY,
+  APPLY_MASK_LATE,
+  APPLY_ENABLE_EARLY,
+  APPLY_ENABLE_LATE,
+  APPLY_BEFORE_FIRST,
+  APPLY_COUNT
+};
+
+static const char *const apply_name[APPLY_COUNT] = {
+    "none", "mask applied a crossing early", "mask applied a crossing late",
+    "disable applied a crossing early", "disable applied a crossing late",
+    "hit before the first sampled crossing stored"};
+
+static int run_apply(int fault) {
+  unsigned symbols[16];
+  int count;
+  test_item_t items[4];
+  int errors;
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+
+  for (long s = 4; s < 900; s += 4) {
+    count = 0;
+    if (s == 8) {
+      symbol(s, 2, 0);
+    } else if (s == 120) {
+      queue_write(symbols, &count, 0x10, 5);
+      queue_write(symbols, &count, 0x11, 1);
+      queue_write(symbols, &count, 0x12, 0x10);
+    } else if (s == 192) {
+      queue_write(symbols, &count, 0x09, 0xFFFD);
+    } else if (s == 508) {
+      symbol(s, 1, 0x4 << 5 | 1);
+    } else if (s == 648) {
+      symbol(s, 1, 0x3 << 5 | 2);
+    } else if (s == 704) {
+      symbol(s, 1, 0x6 << 5 | 3);
+    } else if ((s > 120 && s < 156) || (s > 192 && s < 204)) {
+      continue;
+    } else {
+      symbol(s, 4, 0);
+    }
+    if (count) send_at(s, symbols, count);
+  }
+
+  hit(1, 1, 5, 6);
+  hit(5, 2, 146, 147);
+  hit(5, 2, 148, 149);
+  hit(5, 3, 147, 148);
+  hit(2, 9, 201, 202);
+  hit(3, 9, 203, 204);
+
+  /* Crossing 505 names the hit of 5, 646 and 647 the mask pair, 701 and 702 the disable */
+  event_header(&items[0], 1 << 2 | 2, 505 - 8, 0);
+  if (fault == APPLY_BEFORE_FIRST) add_hit(&items[0], 1, 1, 1);
+  event_header(&items[1], 2 << 2 | 1, 646 - 8, 1);
+  if (fault != APPLY_MASK_EARLY) add_hit(&items[1], 5, 2, 1);
+  event_header(&items[2], 2 << 2 | 0, 647 - 8, 2);
+  add_hit(&items[2], 5, 3, 1);
+  if (fault == APPLY_MASK_LATE) add_hit(&items[2], 5, 2, 1);
+  send_stream(0, items, 3, 600);
+
+  event_header(&items[0], 3 << 2 | 2, 701 - 8, 3);
+  if (fault != APPLY_ENABLE_EARLY) add_hit(&items[0], 2, 9, 1);
+  event_header(&items[1], 3 << 2 | 1, 702 - 8, 4);
+  if (fault == APPLY_ENABLE_LATE) add_hit(&items[1], 3, 9, 1);
+  send_stream(1, items, 2, 760);
+
+  errors = nd_model_finish();
+  printf("apply crossings with fault '%s': %d errors, %ld checks\n", apply_name[fault], errors,
+         nd_model_checks());
+  return errors;
+}
+
 int main(void) {
+  expect(run_apply(APPLY_CLEAN) == 0, "hits at the exact apply crossings must pass");
+  for (int fault = APPLY_MASK_EARLY; fault < APPLY_COUNT; fault++) {
+    char what[96];
+    snprintf(what, sizeof(what), "apply fault '%s' must be reported", apply_name[fault]);
+    expect(run_apply(fault) > 0, what);
+  }
+
   expect(run_readback_order(ORDER_CLEAN) == 0, "readbacks in choice order must pass");
   for (int fault = 1; fault < ORDER_COUNT; fault++) {
     char what[96];
