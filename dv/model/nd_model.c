@@ -105,7 +105,6 @@ static void free_epoch(void) {
   ND_FREE(epoch.injections_expected);
   ND_FREE(epoch.injections_seen);
   ND_FREE(epoch.unaligned);
-  ND_FREE(epoch.mask_writes);
   ND_FREE(epoch.upsets);
   for (int k = 0; k < ND_MONITORS; k++) ND_FREE(epoch.counted[k]);
   ND_FREE(epoch.edges);
@@ -207,9 +206,9 @@ static void fire_injection(void) {
 
 /* Register commands */
 
+/* The write goes into the broadcast word two crossings later, or three when that word
+   carries an injection. Hits up to the word's crossing see the old byte. */
 static void pixel_write(long crossing, unsigned data) {
-  /* The word of the write is applied at the edge of crossing word, so hits follow the new byte
-     from the crossing after it. A word that carries an injection pushes the write one later. */
   long word = crossing + WORD_DELAY;
   long apply;
   int row = (int)(epoch.registers[REG_PIX_ROW] & 0x1FF);
@@ -224,10 +223,6 @@ static void pixel_write(long crossing, unsigned data) {
       int pixel;
       if (r >= epoch.rows || col >= epoch.cols) continue;
       pixel = r * epoch.cols + col;
-      if (((epoch.config[pixel] ^ value) >> 4) & 1) {
-        ND_PUSH(epoch.mask_writes, apply);
-        ND_PUSH(epoch.mask_writes, pixel);
-      }
       if (((epoch.config[pixel] ^ value) & 0x50) != 0) {
         nd_pixel_event_t event = {apply, pixel, 3, value};
         ND_PUSH(epoch.pixel_events, event);
@@ -710,21 +705,11 @@ static void add_edge(nd_epoch_t *state, int pixel, long start, long stop, int cu
 /* Hit-OR intervals, used for self triggers */
 static ND_VEC(long) hitor_intervals;
 
-static int compare_mask_write(const void *a, const void *b) {
-  const long *x = a, *y = b;
-  if (x[1] != y[1]) return x[1] < y[1] ? -1 : 1;
-  return x[0] < y[0] ? -1 : x[0] > y[0];
-}
-
 void nd_model_edges(nd_epoch_t *state) {
   long count = state->pixel_events.size;
   long *order = malloc((size_t)(count + 1) * sizeof(long));
   long i = 0;
   hitor_intervals.size = 0;
-  if (state->mask_writes.size > 2) {
-    qsort(state->mask_writes.data, (size_t)state->mask_writes.size / 2, 2 * sizeof(long),
-          compare_mask_write);
-  }
   for (long j = 0; j < count; j++) order[j] = j;
   sort_events = state->pixel_events.data;
   if (count > 1) qsort(order, (size_t)count, sizeof(long), compare_event_index);
@@ -743,14 +728,11 @@ void nd_model_edges(nd_epoch_t *state) {
         if (event->kind == 0) disc = event->value;
         if (event->kind == 1) forced++;
         if (event->kind == 2) forced--;
-        if (event->kind == 3) {
-          config = event->value;
-        }
+        if (event->kind == 3) config = event->value;
         i++;
       }
       raw = disc || forced > 0;
       next = raw && !((config >> 4) & 1);
-
       if (next && !level) {
         high_from = crossing;
         hitor_config = config;

@@ -377,7 +377,7 @@ static void column_rules(const nd_epoch_t *state, const nd_trigger_t *trigger,
     int column = hit->col / 8;
     long change, back_on;
     if (hit->optional > HIT_OPTIONAL) continue;
-    change = nd_model_column_change_after(state, column, hit->crossing + COLUMN_REACH + 1, NULL);
+    change = nd_model_column_change_after(state, column, hit->crossing + 1, NULL);
     if (change == LONG_MAX || item->last_crossing < change) continue;
     back_on = nd_model_column_change_after(state, column, change + 1, NULL);
     if (back_on != LONG_MAX && trigger->arrival >= back_on - COLUMN_REACH &&
@@ -948,8 +948,9 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
         continue;
       }
       if (k == state->reads.size) {
-        nd_error("lane %d crossing %ld: readback source %u address 0x%05x with no read waiting",
-                 service->lane, service->crossing, source, address);
+        nd_error("lane %d crossing %ld: readback source %u address 0x%05x data 0x%04x with no "
+                 "read waiting",
+                 service->lane, service->crossing, source, address, data);
         continue;
       }
       if (source == 0 && address == 0x17) {

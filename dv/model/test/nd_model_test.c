@@ -661,8 +661,9 @@ static int run_drops(int fault) {
 /*
  * Apply crossings of the broadcast word. A mask write whose last symbol is at
  * crossing 144 goes into the word of 146, so the hit of 146 is stored and the
- * one of 147 is not. A column disable whose last symbol is at 200 applies from
- * 202, so the hit of 201 is stored and the one of 202 is not. The first strobe
+ * one of 147 is not. Column 1 is disabled early, and its enable whose last
+ * symbol is at 200 applies from 202, so the hit of 201 is not stored and the
+ * one of 202 is. The first strobe
  * is at crossing 4, so the hit of 5 is never stored.
  */
 enum {
@@ -677,7 +678,7 @@ enum {
 
 static const char *const apply_name[APPLY_COUNT] = {
     "none", "mask applied a crossing early", "mask applied a crossing late",
-    "disable applied a crossing early", "disable applied a crossing late",
+    "enable applied a crossing early", "enable applied a crossing late",
     "hit before the first sampled crossing stored"};
 
 static int run_apply(int fault) {
@@ -696,15 +697,17 @@ static int run_apply(int fault) {
       queue_write(symbols, &count, 0x10, 5);
       queue_write(symbols, &count, 0x11, 1);
       queue_write(symbols, &count, 0x12, 0x10);
-    } else if (s == 192) {
+    } else if (s == 40) {
       queue_write(symbols, &count, 0x09, 0xFFFD);
+    } else if (s == 192) {
+      queue_write(symbols, &count, 0x09, 0xFFFF);
     } else if (s == 508) {
       symbol(s, 1, 0x4 << 5 | 1);
     } else if (s == 648) {
       symbol(s, 1, 0x3 << 5 | 2);
     } else if (s == 704) {
       symbol(s, 1, 0x6 << 5 | 3);
-    } else if ((s > 120 && s < 156) || (s > 192 && s < 204)) {
+    } else if ((s > 40 && s < 52) || (s > 120 && s < 156) || (s > 192 && s < 204)) {
       continue;
     } else {
       symbol(s, 4, 0);
@@ -717,7 +720,7 @@ static int run_apply(int fault) {
   hit(5, 2, 148, 149);
   hit(5, 3, 147, 148);
   hit(2, 9, 201, 202);
-  hit(3, 9, 203, 204);
+  hit(3, 9, 202, 203);
 
   /* Crossing 505 names the hit of 5, 646 and 647 the mask pair, 701 and 702 the disable */
   event_header(&items[0], 1 << 2 | 2, 505 - 8, 0);
@@ -730,9 +733,9 @@ static int run_apply(int fault) {
   send_stream(0, items, 3, 600);
 
   event_header(&items[0], 3 << 2 | 2, 701 - 8, 3);
-  if (fault != APPLY_ENABLE_EARLY) add_hit(&items[0], 2, 9, 1);
+  if (fault == APPLY_ENABLE_EARLY) add_hit(&items[0], 2, 9, 1);
   event_header(&items[1], 3 << 2 | 1, 702 - 8, 4);
-  if (fault == APPLY_ENABLE_LATE) add_hit(&items[1], 3, 9, 1);
+  if (fault != APPLY_ENABLE_LATE) add_hit(&items[1], 3, 9, 1);
   send_stream(1, items, 2, 760);
 
   errors = nd_model_finish();
@@ -741,7 +744,71 @@ static int run_apply(int fault) {
   return errors;
 }
 
+/*
+ * A write that masks pixels (2,2) and (2,3) has its last symbol in crossing 100,
+ * so it goes into the broadcast word of 102. The leading edge of (2,2) in 102 is
+ * stored and that of (2,3) in 103 is not. With a calibration firing in 102, the
+ * write moves to the word of 103 and the edge of 103 is stored too.
+ */
+enum { MASK_CLEAN, MASK_EARLY, MASK_LATE, MASK_INJECTION, MASK_INJECTION_IGNORED, MASK_COUNT };
+
+static const char *const mask_name[MASK_COUNT] = {
+    "none", "mask applied a crossing early", "mask applied a crossing late",
+    "none, with an injection in the word", "injection word not skipped"};
+
+static int run_mask(int fault) {
+  unsigned symbols[16];
+  int count = 0;
+  int injection = fault == MASK_INJECTION || fault == MASK_INJECTION_IGNORED;
+  test_item_t items[2];
+  int errors;
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+
+  queue_write(symbols, &count, 0x10, 2);
+  queue_write(symbols, &count, 0x11, 1);
+  queue_write(symbols, &count, 0x12, 0x1010);
+  for (long s = 4, next = 0; s < 900; s += 4) {
+    if (s == 8) {
+      symbol(s, 2, 0);
+    } else if (s == 56 && injection) {
+      symbol(s, 7, CHIP << 6);
+    } else if (s == 60 && injection) {
+      symbol(s, 0, 42);
+    } else if (s >= 68 && next < count) {
+      nd_model_symbol(s, symbols[next++]);
+    } else if (s == 604) {
+      symbol(s, 1, 0x3 << 5 | 5);
+    } else {
+      symbol(s, 4, 0);
+    }
+  }
+  hit(2, 2, 102, 103);
+  hit(2, 3, 103, 104);
+
+  event_header(&items[0], 5 << 2 | 1, 602 - 8, 0);
+  if (fault != MASK_EARLY) add_hit(&items[0], 2, 2, 1);
+  event_header(&items[1], 5 << 2 | 0, 603 - 8, 1);
+  if (fault == MASK_LATE || fault == MASK_INJECTION) add_hit(&items[1], 2, 3, 1);
+  send_stream(0, items, 2, 700);
+
+  errors = nd_model_finish();
+  printf("pixel mask timing with fault '%s': %d errors, %ld checks\n", mask_name[fault], errors,
+         nd_model_checks());
+  return errors;
+}
+
 int main(void) {
+  expect(run_mask(MASK_CLEAN) == 0, "a mask applied with the word two crossings on must pass");
+  expect(run_mask(MASK_INJECTION) == 0,
+         "a mask moved past an injection word must pass");
+  for (int fault = MASK_EARLY; fault < MASK_COUNT; fault++) {
+    char what[96];
+    if (fault == MASK_INJECTION) continue;
+    snprintf(what, sizeof(what), "mask timing fault '%s' must be reported", mask_name[fault]);
+    expect(run_mask(fault) > 0, what);
+  }
+
   expect(run_apply(APPLY_CLEAN) == 0, "hits at the exact apply crossings must pass");
   for (int fault = APPLY_MASK_EARLY; fault < APPLY_COUNT; fault++) {
     char what[96];
