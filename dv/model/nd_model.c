@@ -49,8 +49,6 @@ enum { DECIDE_DELAY = 7, CORE_COLUMNS = 50 };
    reset to the first crossing the pixels sample */
 enum { HIT_OR_DELAY = 2, WORD_DELAY = 2, FIRST_SAMPLED = 2 };
 
-/* Crossings after a pixel write in which trim_o may still show the old trim */
-enum { TRIM_REACH = 8 };
 
 /* Crossings around a column enable write in which a leading edge may or may not be taken */
 enum { COLUMN_REACH = 16 };
@@ -178,6 +176,14 @@ int nd_model_params_at(const nd_epoch_t *state, long crossing, int *latency, int
 
 /* Calibration */
 
+/* An injection in crossing f reads inject_enable at the edge of f-1, so it sees a write in the
+   word of x only from f = x+2 on */
+static unsigned char injection_config(int pixel) {
+  long word = epoch.config_written[pixel];
+  if (word != LONG_MIN && word + 2 > epoch.cal_fire) return epoch.config_before[pixel];
+  return epoch.config[pixel];
+}
+
 static void fire_injection(void) {
   int width = (int)(epoch.registers[REG_CAL_CONTROL] & 0xF);
   if (width == 0) width = 1;
@@ -186,7 +192,7 @@ static void fire_injection(void) {
     for (int col = 0; col < epoch.cols; col++) {
       int pixel = row * epoch.cols + col;
       if (!((epoch.col_mask >> (col % 8)) & 1)) continue;
-      if (!((epoch.config[pixel] >> 5) & 1)) continue;
+      if (!((injection_config(pixel) >> 5) & 1)) continue;
       if (epoch.cal_digital) {
         nd_pixel_event_t start = {epoch.cal_fire, pixel, 1, 0};
         nd_pixel_event_t end = {epoch.cal_fire + width, pixel, 2, 0};
@@ -228,7 +234,7 @@ static void pixel_write(long crossing, unsigned data) {
         ND_PUSH(epoch.pixel_events, event);
       }
       epoch.config_before[pixel] = epoch.config[pixel];
-      epoch.config_written[pixel] = crossing;
+      epoch.config_written[pixel] = word;
       epoch.config[pixel] = value;
     }
   }
@@ -596,9 +602,9 @@ void nd_model_trim(long crossing, int pixel, unsigned value) {
   written = epoch.config_written[pixel];
   nd_check();
 
-  /* A pixel write reaches the matrix within two symbol periods */
+  /* trim_o follows a write from the end of the crossing of its word */
+  if (written != LONG_MIN && crossing < written) expected = before;
   if (value == expected) return;
-  if (written != LONG_MIN && crossing - written <= TRIM_REACH && value == before) return;
   nd_error("crossing %ld: trim_o of pixel %d (row %d col %d) is %u, expected %u", crossing, pixel,
            pixel / epoch.cols, pixel % epoch.cols, value, expected);
 }
@@ -689,16 +695,10 @@ static void add_edge(nd_epoch_t *state, int pixel, long start, long stop, int cu
   edge.tot = length > 15 ? 15 : (int)length;
   edge.uncertain = edge_uncertain(state, start) || (cut && length < 15);
   edge.region = (row / 2) * (state->cols / 2) + col / 2;
-  /* The pixels first sample two crossings after the first strobe. A pixel already high
-     then may or may not show an edge there, because its earlier level was never sampled. */
-  if (state->aligned_from != LONG_MAX && start < state->aligned_from + FIRST_SAMPLED) {
-    long first = state->aligned_from + FIRST_SAMPLED;
-    if (stop <= first) return;
-    edge.crossing = first;
-    edge.tot = stop - first > 15 ? 15 : (int)(stop - first);
-    edge.uncertain = 1;
-  }
-  if (!column_enabled_at(state, column, edge.crossing)) return;
+  /* The pixels first sample two crossings after the first strobe, and the crossing before
+     only as the earlier level, so a pixel already high then gives no edge */
+  if (state->aligned_from != LONG_MAX && start < state->aligned_from + FIRST_SAMPLED) return;
+  if (!column_enabled_at(state, column, start)) return;
   ND_PUSH(state->edges, edge);
 }
 

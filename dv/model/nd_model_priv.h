@@ -303,7 +303,8 @@ typedef struct {
   ND_VEC(nd_expect_t) expects;
   long symbols_taken;
 
-  /* Last pixel write of each pixel and the byte before it, for trim_o */
+  /* Word crossing of the last pixel write of each pixel and the byte before it, for trim_o
+     and injections */
   long *config_written;
   unsigned char *config_before;
   ND_VEC(long) mode_writes;  /* triples: crossing, OUTPUT_MODE, STREAM_EVENTS after it */

@@ -664,7 +664,8 @@ static int run_drops(int fault) {
  * one of 147 is not. Column 1 is disabled early, and its enable whose last
  * symbol is at 200 applies from 202, so the hit of 201 is not stored and the
  * one of 202 is. The first strobe
- * is at crossing 4, so the hit of 5 is never stored.
+ * is at crossing 4, so the hit of 5 is never stored, and a pixel high from 5
+ * to 7 gives no edge in 6.
  */
 enum {
   APPLY_CLEAN,
@@ -673,13 +674,15 @@ enum {
   APPLY_ENABLE_EARLY,
   APPLY_ENABLE_LATE,
   APPLY_BEFORE_FIRST,
+  APPLY_HIGH_AT_FIRST,
   APPLY_COUNT
 };
 
 static const char *const apply_name[APPLY_COUNT] = {
     "none", "mask applied a crossing early", "mask applied a crossing late",
     "enable applied a crossing early", "enable applied a crossing late",
-    "hit before the first sampled crossing stored"};
+    "hit before the first sampled crossing stored",
+    "pixel high before the first sampled crossing taken as an edge there"};
 
 static int run_apply(int fault) {
   unsigned symbols[16];
@@ -702,7 +705,7 @@ static int run_apply(int fault) {
     } else if (s == 192) {
       queue_write(symbols, &count, 0x09, 0xFFFF);
     } else if (s == 508) {
-      symbol(s, 1, 0x4 << 5 | 1);
+      symbol(s, 1, 0x6 << 5 | 1);
     } else if (s == 648) {
       symbol(s, 1, 0x3 << 5 | 2);
     } else if (s == 704) {
@@ -716,6 +719,7 @@ static int run_apply(int fault) {
   }
 
   hit(1, 1, 5, 6);
+  hit(1, 2, 5, 8);
   hit(5, 2, 146, 147);
   hit(5, 2, 148, 149);
   hit(5, 3, 147, 148);
@@ -725,18 +729,22 @@ static int run_apply(int fault) {
   /* Crossing 505 names the hit of 5, 646 and 647 the mask pair, 701 and 702 the disable */
   event_header(&items[0], 1 << 2 | 2, 505 - 8, 0);
   if (fault == APPLY_BEFORE_FIRST) add_hit(&items[0], 1, 1, 1);
-  event_header(&items[1], 2 << 2 | 1, 646 - 8, 1);
-  if (fault != APPLY_MASK_EARLY) add_hit(&items[1], 5, 2, 1);
-  event_header(&items[2], 2 << 2 | 0, 647 - 8, 2);
-  add_hit(&items[2], 5, 3, 1);
-  if (fault == APPLY_MASK_LATE) add_hit(&items[2], 5, 2, 1);
-  send_stream(0, items, 3, 600);
+  event_header(&items[1], 1 << 2 | 1, 506 - 8, 1);
+  if (fault == APPLY_HIGH_AT_FIRST) add_hit(&items[1], 1, 2, 2);
+  send_stream(0, items, 2, 560);
 
-  event_header(&items[0], 3 << 2 | 2, 701 - 8, 3);
+  event_header(&items[0], 2 << 2 | 1, 646 - 8, 2);
+  if (fault != APPLY_MASK_EARLY) add_hit(&items[0], 5, 2, 1);
+  event_header(&items[1], 2 << 2 | 0, 647 - 8, 3);
+  add_hit(&items[1], 5, 3, 1);
+  if (fault == APPLY_MASK_LATE) add_hit(&items[1], 5, 2, 1);
+  send_stream(1, items, 2, 660);
+
+  event_header(&items[0], 3 << 2 | 2, 701 - 8, 4);
   if (fault == APPLY_ENABLE_EARLY) add_hit(&items[0], 2, 9, 1);
-  event_header(&items[1], 3 << 2 | 1, 702 - 8, 4);
+  event_header(&items[1], 3 << 2 | 1, 702 - 8, 5);
   if (fault != APPLY_ENABLE_LATE) add_hit(&items[1], 3, 9, 1);
-  send_stream(1, items, 2, 760);
+  send_stream(2, items, 2, 760);
 
   errors = nd_model_finish();
   printf("apply crossings with fault '%s': %d errors, %ld checks\n", apply_name[fault], errors,

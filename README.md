@@ -440,18 +440,19 @@ reported on a line of their own, and they do not fail the run.
   | pixel and core counter reads of an enabled column | may go unanswered from the read to a possible resync of that column | a resync drops the column's readback items uncounted, and the time of a timeout resync is not seen |
   | `READBACK_DROPPED` | checked only before the first monitor clear | the model does not place the clear against the counts within a crossing |
   | slots matched while their column is off | held until the enable of the column | whether the cores of a disabled column gather and send is not specified |
-  | `trim_o` after a pixel write | the old trim is accepted for two symbol periods | the specification gives the crossing from which hits follow the new byte, not the cycle in which `trim_o` changes |
-  | analog injection right after a pixel write | the injection enable in force is taken at the command | a write that moves past an injection word is not modelled against that injection |
-  | a pixel already high at the first sampled crossing after reset | its hit there is optional | the specification says that crossings `s` and `s+1` are never stored, but not whether a pixel high from before gives a leading edge at `s+2` |
   | matrix read drops and crossing sums in the monitor counters | counted within margins of several crossings | the 18-cycle figures are finer than the crossings the model counts in |
   | monitor counters 0 to 4, 8, 9, 14 and 15 | not predicted, only held to a scenario's floor | the model does not follow the trigger table, stalls or voters cycle by cycle |
 
   A pixel write now applies exactly from the broadcast word two crossings
   after its last symbol, or three when that word carries an injection, and a
   column enable write from two crossings after its last symbol, as the
-  specification's section "Pixel configuration timing" gives them. The model
-  test checks both rules, but no chip test puts a hit next to a mask or
-  enable write yet.
+  specification's section "Pixel configuration timing" gives them. `trim_o`
+  follows from the end of the word's crossing, and an injection follows the
+  new `inject_enable` from two crossings after the word. After reset the
+  pixels first sample two crossings after the first strobe, and a pixel
+  already high in the crossing before gives no edge. The model test checks
+  the mask, enable and reset rules, but no chip test puts a hit next to a
+  mask or enable write yet.
 
 - The reset sweep keeps the strobe grid fixed, so a strobe falls in the
   first cycle after the internal reset only for one offset. Lock changes one
