@@ -1178,6 +1178,7 @@ typedef struct {
   long *high;     /* per core column: every possible miss */
   long *core_high;
   unsigned long long token_columns;
+  unsigned long long resync_columns;  /* columns with a timeout token or an enable change */
   unsigned long long enabled_at_end;
   long settled;   /* crossing from which no further count can come */
 } drop_bounds_t;
@@ -1199,6 +1200,10 @@ static void count_misses(const nd_epoch_t *state, long before, drop_bounds_t *bo
     int column = group_column(state, group);
     long possible = 0, sure = 0;
     if (group->status == ND_GROUP_LOST && group->forced) continue;
+
+    /* A hit missed in a column that is never resynced and never times out is an error of
+       its own, not a drop */
+    if (!((bounds->resync_columns >> column) & 1)) continue;
     for (int s = 0; s < group->select_count; s++) {
       const nd_trigger_t *trigger = &state->triggers.data[state->selects.data[group->first_select + s]];
       int seen = state->select_seen.data[group->first_select + s];
@@ -1254,7 +1259,7 @@ static void check_drop_value(const char *what, long crossing, long value, long l
 static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   int columns = state->cols / 8;
   int cores = columns * (state->rows / 8);
-  drop_bounds_t bounds;
+  drop_bounds_t bounds, early;
   long final_low = 0, final_high = 0, sum_low = 0;
   long final_dropped = -1, final_late = -1, final_dropped_at = 0;
   long core_sum = 0, cores_read = 0;
@@ -1276,8 +1281,11 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       bounds.token_columns |= 1ULL << item->timeouts.data[t];
   }
   bounds.enabled_at_end = ~0ULL;
+  bounds.resync_columns = bounds.token_columns;
   for (long i = 0; i < state->column_changes.size; i++) {
     const nd_column_change_t *change = &state->column_changes.data[i];
+    if (change->enable != (int)((bounds.enabled_at_end >> change->column) & 1))
+      bounds.resync_columns |= 1ULL << change->column;
     if (change->enable) {
       bounds.enabled_at_end |= 1ULL << change->column;
     } else {
@@ -1379,6 +1387,10 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   /* Per-core dropped counters. Where in the column a record was held when the resync came is
      not seen at the ports, so a core may count any possible miss of its column. */
   count_misses(state, LONG_MAX, &bounds);
+  early = bounds;
+  early.low = calloc((size_t)columns + 1, sizeof(long));
+  early.high = calloc((size_t)columns + 1, sizeof(long));
+  early.core_high = calloc((size_t)cores + 1, sizeof(long));
   for (long k = 0; k < state->reads.size; k++) {
     const nd_readback_t *read = &state->reads.data[k];
     int column, row, core;
@@ -1391,15 +1403,8 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
     if (read->crossing >= bounds.settled && !cut) {
       high = bounds.high[column];
     } else {
-      drop_bounds_t early = bounds;
-      early.low = calloc((size_t)columns + 1, sizeof(long));
-      early.high = calloc((size_t)columns + 1, sizeof(long));
-      early.core_high = calloc((size_t)cores + 1, sizeof(long));
       count_misses(state, read->crossing + COUNTER_READ_REACH, &early);
       high = early.high[column];
-      free(early.low);
-      free(early.high);
-      free(early.core_high);
     }
     nd_check();
     stats.drop_core_reads++;
@@ -1428,6 +1433,9 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
           "%ld to %ld",
           bounds.settled, final_low, final_high, sum_low, final_high);
   free(core_value);
+  free(early.low);
+  free(early.high);
+  free(early.core_high);
   free(bounds.low);
   free(bounds.high);
   free(bounds.core_high);

@@ -249,7 +249,7 @@ static struct {
   long max_cycles;
   int check_trim;
   int no_timeouts;
-  long counter_floor[21];
+  long counter_floor[MONITOR_COUNTERS];
   int status_held_floor;
   int overtake_floor;
   int exact_counters;
@@ -646,7 +646,7 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   if (strcmp(key, "counter_floor") == 0) {
     int counter;
     long floor;
-    if (sscanf(value, "%d %ld", &counter, &floor) != 2 || counter < 0 || counter >= 21) goto bad;
+    if (sscanf(value, "%d %ld", &counter, &floor) != 2 || counter < 0 || counter >= MONITOR_COUNTERS) goto bad;
     cfg.counter_floor[counter] = floor;
     return 0;
   }
@@ -1323,7 +1323,7 @@ int nd_stim_value(const char *name) {
     return cfg.has_token_upset ? (int)(traffic_start + cfg.token_upset) : -1;
   {
     int counter;
-    if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 && counter < 21)
+    if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 && counter < MONITOR_COUNTERS)
       return (int)cfg.counter_floor[counter];
   }
   fprintf(stderr, "nd_stim: unknown value '%s'\n", name);

@@ -2,4 +2,5 @@
 -f rtl/pkg.f
 -f rtl/common.f
 -f rtl/matrix.f
+-f rtl/periphery_links.f
 dv/unit/matrix_sums/tb_matrix_sums.sv
