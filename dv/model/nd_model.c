@@ -597,6 +597,8 @@ void nd_model_option(const char *name, long value) {
     nd_options.overtake_floor = value;
   } else if (strcmp(name, "exact_counters") == 0) {
     nd_options.exact_counters = value != 0;
+  } else if (strcmp(name, "settled_drops") == 0) {
+    nd_options.settled_drops = value != 0;
   } else if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 &&
              counter < ND_MONITORS) {
     nd_options.counter_floor[counter] = value;

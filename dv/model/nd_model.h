@@ -68,7 +68,9 @@ void nd_model_upset(long crossing, int column);
    "status_held_floor" (every STATUS readback shows at least this many entries held) and
    "overtake_floor" (at least this many register and as many matrix readbacks leave ahead of
    an earlier matrix read of another core) and "exact_counters" (1: every read of
-   HITS_LOST, COLUMN_TIMEOUTS and COLUMN_RESYNCS must be predicted exactly) */
+   HITS_LOST, COLUMN_TIMEOUTS and COLUMN_RESYNCS must be predicted exactly) and
+   "settled_drops" (1: HITS_DROPPED, LATE_DISCARDS and every core's dropped counter must be
+   seen once no further drop can come) */
 void nd_model_option(const char *name, long value);
 
 /* Symbol with its check field, code in bits 2:0 and data in bits 8:0 */

@@ -328,6 +328,7 @@ typedef struct {
   long status_held_floor;
   long overtake_floor;
   int exact_counters;
+  int settled_drops;
 } nd_options_t;
 
 extern nd_options_t nd_options;

@@ -1220,14 +1220,15 @@ static void count_misses(const nd_epoch_t *state, long before, drop_bounds_t *bo
 static long drop_settled(const nd_epoch_t *state, const nd_decoder_t *decoder) {
   long resync_reach = (long)state->registers[REG_RESYNC_BOUND] * 64 / 12 + RESYNC_APPLY_MARGIN;
   long settled = state->start;
+  /* Drops are counted only at resyncs. A column that owes late done markers after the last
+     timeout is resynced within the second bound. */
   for (long j = 0; j < state->triggers.size; j++) {
     const nd_trigger_t *trigger = &state->triggers.data[j];
     const nd_item_t *item;
-    long end;
     if (!trigger->accepted || trigger->item < 0) continue;
     item = &decoder->items.data[trigger->item];
-    end = item->last_crossing + (item->timeouts.size > 0 ? resync_reach : 0);
-    if (end > settled) settled = end;
+    if (item->timeouts.size > 0 && item->last_crossing + resync_reach > settled)
+      settled = item->last_crossing + resync_reach;
   }
 
   /* Resyncs of one write are applied a column at a time, two crossings each */
@@ -1379,13 +1380,22 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   }
 
   /* Drops and late discards together */
+  if (nd_options.settled_drops && !cut) {
+    nd_check();
+    if (final_dropped < 0 || final_late < 0) {
+      nd_error("HITS_DROPPED or LATE_DISCARDS was not seen after crossing %ld, when no further "
+               "drop could come, which the scenario needs",
+               bounds.settled);
+    }
+  }
   if (final_dropped >= 0 && final_late >= 0) {
     check_drop_value("HITS_DROPPED plus LATE_DISCARDS, both settled, last", final_dropped_at,
                      final_dropped + final_late, sum_low, final_high);
   }
 
   /* Per-core dropped counters. Where in the column a record was held when the resync came is
-     not seen at the ports, so a core may count any possible miss of its column. */
+     not seen at the ports. Records pass down the chain towards the foot of the column, so a
+     core may count a possible miss of its own or of a core above it. */
   count_misses(state, LONG_MAX, &bounds);
   early = bounds;
   early.low = calloc((size_t)columns + 1, sizeof(long));
@@ -1400,19 +1410,20 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
     row = (int)(read->address & 0x3F);
     if (column >= columns || row >= state->rows / 8) continue;
     core = row * columns + column;
-    if (read->crossing >= bounds.settled && !cut) {
-      high = bounds.high[column];
-    } else {
+    high = 0;
+    if (read->crossing < bounds.settled || cut)
       count_misses(state, read->crossing + COUNTER_READ_REACH, &early);
-      high = early.high[column];
+    for (int above = 0; above <= row; above++) {
+      const drop_bounds_t *source = read->crossing >= bounds.settled && !cut ? &bounds : &early;
+      high += source->core_high[above * columns + column];
     }
     nd_check();
     stats.drop_core_reads++;
     if (high == 0) stats.drop_core_reads_exact++;
     if ((long)read->value > high && high < 65536) {
       nd_error("core column %d row %d: dropped counter read in crossing %ld is %u, expected 0 "
-               "to %ld (own possible misses %ld)",
-               column, row, read->crossing, read->value, high, bounds.core_high[core]);
+               "to %ld, the possible misses of the core and the cores above it",
+               column, row, read->crossing, read->value, high);
     }
     if (read->crossing >= bounds.settled && !cut) {
       if (!core_value[core]) cores_read++;
@@ -1421,6 +1432,14 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   }
   for (int core = 0; core < cores; core++) {
     if (core_value[core]) core_sum += core_value[core] - 1;
+  }
+  if (nd_options.settled_drops && !cut) {
+    nd_check();
+    if (cores_read < cores) {
+      nd_error("the dropped counters of %ld of %d cores were read after crossing %ld, when no "
+               "further drop could come, and the scenario needs all",
+               cores_read, cores, bounds.settled);
+    }
   }
   if (cores_read == cores && final_dropped >= 0 && final_high < 65536) {
     nd_check();

@@ -107,6 +107,8 @@
  *                         readbacks leave ahead of an earlier read of another core
  *   exact_counters        1: every read of HITS_LOST, COLUMN_TIMEOUTS and COLUMN_RESYNCS
  *                         must be predicted exactly
+ *   settled_drops         1: HITS_DROPPED, LATE_DISCARDS and the dropped counter of every
+ *                         core must each be read or sent once no further drop can come
  *
  * Faults:
  *   token_upset = X       from crossing X on, the first time the upset core of the
@@ -250,6 +252,7 @@ static struct {
   int status_held_floor;
   int overtake_floor;
   int exact_counters;
+  int settled_drops;
   int has_token_upset;
   long token_upset;
 } cfg;
@@ -541,6 +544,7 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   NUMBER("status_held_floor", cfg.status_held_floor)
   NUMBER("overtake_floor", cfg.overtake_floor)
   NUMBER("exact_counters", cfg.exact_counters)
+  NUMBER("settled_drops", cfg.settled_drops)
   SETTING("token_upset", cfg.has_token_upset, cfg.token_upset)
   NUMBER("trigger_limit", cfg.trigger_limit)
 #undef NUMBER
@@ -1311,6 +1315,7 @@ int nd_stim_value(const char *name) {
   if (strcmp(name, "status_held_floor") == 0) return cfg.status_held_floor;
   if (strcmp(name, "overtake_floor") == 0) return cfg.overtake_floor;
   if (strcmp(name, "exact_counters") == 0) return cfg.exact_counters;
+  if (strcmp(name, "settled_drops") == 0) return cfg.settled_drops;
   if (strcmp(name, "build_timeout") == 0) return cfg.has_build_timeout ? cfg.build_timeout : 4095;
   if (strcmp(name, "resync_bound") == 0) return cfg.has_resync_bound ? cfg.resync_bound : 1024;
   if (strcmp(name, "token_upset") == 0)

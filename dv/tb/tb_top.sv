@@ -582,6 +582,7 @@ module tb_top;
     if (nd_stim_value("overtake_floor") > 0)
       tb_model_option("overtake_floor", nd_stim_value("overtake_floor"));
     if (nd_stim_value("exact_counters") != 0) tb_model_option("exact_counters", 1);
+    if (nd_stim_value("settled_drops") != 0) tb_model_option("settled_drops", 1);
     for (int counter = 0; counter < 21; counter++) begin
       string name;
       name = $sformatf("counter_floor_%0d", counter);

@@ -419,7 +419,7 @@ reported on a line of their own, and they do not fail the run.
   | Check | Where it is loose | Why |
   | --- | --- | --- |
   | core stored and lost counters | compared by value only where every slot outcome of the core is known and no leading edge is near the read, elsewhere as bounds | a slot that no trigger selects is never seen, so a full region is known only from the slot rule |
-  | core dropped counters | 0 exactly where the core's column missed no owed hit, elsewhere 0 to every possible miss of the column | a record on the column's link or in its end-of-column buffer counts in `HITS_DROPPED` only, and where each record was when the resync was applied is not seen at the ports |
+  | core dropped counters | 0 exactly where neither the core nor a core above it in its column missed an owed hit, elsewhere 0 to every possible miss of those cores | a record on the column's link or in its end-of-column buffer counts in `HITS_DROPPED` only, where each record was when the resync was applied is not seen at the ports, and the specification does not say whether a record passing through a core's chain stage counts in that core or in its own |
   | `HITS_DROPPED` | exact where every missed hit is surely stored and no timeout token names its column, otherwise bounded, and before the last resync and event only bounded above | a dropped slot counts once however many tags of its run it still held, and in a column that timed out a missed hit may have been discarded late instead |
   | `HITS_DROPPED` plus `LATE_DISCARDS` | bounded by the misses, exact with one tag a slot | same as above |
   | `COLUMN_RESYNCS` | compared only where every column timeout comes from a forced upset | the owed time behind a timeout resync is not seen at the ports |
