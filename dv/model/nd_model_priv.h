@@ -331,6 +331,7 @@ typedef struct {
   long overtake_floor;
   int exact_counters;
   int drop_balance;
+  int settled_drops;
 } nd_options_t;
 
 extern nd_options_t nd_options;

@@ -109,6 +109,8 @@
  *                         must be predicted exactly
  *   drop_balance          1: the last reads of LATE_DISCARDS and HITS_DROPPED must add up
  *                         to the hits missing from their events (window of one crossing)
+ *   settled_drops         1: HITS_DROPPED, LATE_DISCARDS and the dropped counter of every
+ *                         core must each be read or sent once no further drop can come
  *
  * Faults:
  *   token_upset = X       from crossing X on, the first time the upset core of the
@@ -254,6 +256,7 @@ static struct {
   int overtake_floor;
   int exact_counters;
   int drop_balance;
+  int settled_drops;
   int has_token_upset;
   long token_upset;
 } cfg;
@@ -546,6 +549,7 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   NUMBER("overtake_floor", cfg.overtake_floor)
   NUMBER("exact_counters", cfg.exact_counters)
   NUMBER("drop_balance", cfg.drop_balance)
+  NUMBER("settled_drops", cfg.settled_drops)
   SETTING("token_upset", cfg.has_token_upset, cfg.token_upset)
   NUMBER("trigger_limit", cfg.trigger_limit)
 #undef NUMBER
@@ -1317,6 +1321,7 @@ int nd_stim_value(const char *name) {
   if (strcmp(name, "overtake_floor") == 0) return cfg.overtake_floor;
   if (strcmp(name, "exact_counters") == 0) return cfg.exact_counters;
   if (strcmp(name, "drop_balance") == 0) return cfg.drop_balance;
+  if (strcmp(name, "settled_drops") == 0) return cfg.settled_drops;
   if (strcmp(name, "build_timeout") == 0) return cfg.has_build_timeout ? cfg.build_timeout : 4095;
   if (strcmp(name, "resync_bound") == 0) return cfg.has_resync_bound ? cfg.resync_bound : 1024;
   if (strcmp(name, "token_upset") == 0)
