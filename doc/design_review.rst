@@ -184,8 +184,13 @@ in the test plan but has not run on the design yet. Test names are those of
        completes when it arrives, and credits come back as stale entries
        are discarded.
      - ``top_far_column_resync`` (16 x 400, edge column 49 timed out and
-       disabled while it sends, then the same pixels again). It fails on
-       the RTL before the column links (see the README known issues)
+       disabled while it sends, then the same pixels again). On the design
+       with the column links, run with the testbench and model of the
+       earlier reset release, every event was exact and ``LATE_DISCARDS``
+       plus ``HITS_DROPPED`` matched the 384 missing hits, but that model
+       could not yet predict its two ``COLUMN_RESYNCS`` reads. Before the
+       links 32 of 364 missing hits went uncounted. It has not run on a
+       design with both the column links and the pipelined broadcast
    * - 21
      - The broadcast copies load every cycle, yet the word is timed with a
        12-cycle multicycle through them, so a far core can apply a mix of two
