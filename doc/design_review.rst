@@ -172,6 +172,25 @@ in the test plan but has not run on the design yet. Test names are those of
      - The restart tag is taken when the resync is applied, from the tag the
        builder expects next, and held entries are released then.
      - ``event_builder``, ``make model`` (readout model)
+   * - 20
+     - A column timed out on a tag is resynced while its late records and
+       credits are on its pipelined link. A flush that clears the buffer and
+       refills every credit at once lets the late records land after it,
+       where a later event pops them, and the credits in flight overfill the
+       buffer.
+     - data corruption, overflow, hang
+     - The flush travels down the link in order as a marker. The buffer
+       beside the builder discards everything ahead of it, the resync
+       completes when it arrives, and credits come back as stale entries
+       are discarded.
+     - ``top_far_column_resync`` (16 x 400, edge column 49 timed out and
+       disabled while it sends, then the same pixels again). On the design
+       with the column links, run with the testbench and model of the
+       earlier reset release, every event was exact and ``LATE_DISCARDS``
+       plus ``HITS_DROPPED`` matched the 384 missing hits, but that model
+       could not yet predict its two ``COLUMN_RESYNCS`` reads. Before the
+       links 32 of 364 missing hits went uncounted. It has not run on a
+       design with both the column links and the pipelined broadcast
    * - 21
      - The broadcast copies of a core group load every cycle, but the word is
        timed into the regions with a twelve-cycle multicycle through them, so
@@ -210,7 +229,8 @@ in the test plan but has not run on the design yet. Test names are those of
      - The sum adders and the hit-OR join all columns in one cycle across
        the chip, and the path is never timed.
      - unbuildable path, spec figure
-     - Groups of five cores up each column and an equal-depth tree of
+     - Readbacks ride the column links and are merged beside the builder.
+       Groups of five cores up each column and an equal-depth tree of
        two-millimetre stages along the periphery. The hit-OR, sum and
        ``READBACK_DROPPED`` figures are revised in the specification.
      - ``matrix_sums``, ``column``, ``top_self_trigger``; the periphery has

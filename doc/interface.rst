@@ -936,6 +936,69 @@ Reads in flight together                            Register reads enter the
 =================================================== ===========================
 
 
+Floorplan links
+---------------
+
+The matrix is 20.0 mm wide and a core column is 400 um wide. The periphery is
+a strip under the matrix as wide as the chip, and the foot of column ``c`` is
+placed at 400c + 200 um from its left edge. The event builder, the trigger
+unit and the registers sit at the middle of the periphery, 10.0 mm from
+either edge. No single-cycle path may run more than about 2 mm, so every link
+that crosses the floorplan is registered at least every 2 mm.
+
+The strobe and broadcast word, the column enables and resync, the reset
+release and the crossing sums with the hit-OR each reach every core and every
+column through one pipeline. Shorter paths in it are padded, so that every
+core and every column sees the same depth and its figures hold at every
+matrix size. A column's own link, below, is not padded and has H stages. Along
+the periphery a hop covers five columns, and up a column it covers five cores.
+
+The hop count H of a column is its foot's distance from the middle divided by
+2 mm and rounded up (``nd_column_hops``). It is 5 for columns 0 to 4 and 45 to
+49, and 1 for columns 20 to 29. A reduced matrix counts hops from its own
+middle, so every column of a matrix up to ten core columns wide has H = 1.
+
+Each column has its own link to the middle. Its foot register, in the column,
+takes items from the bottom core against credits, and its H register stages
+carry them to the column's end-of-column buffer beside the event builder,
+which holds 32 items. The buffer returns one credit for every entry that
+leaves, through H register stages back to the foot. The column starts with 32
+credits. A credit is away for 2H + 4 cycles, at most 14, so one column can
+still deliver one item a cycle. The builder scans and pops only these
+buffers, so columns that are empty for the tag still pass as a group in one
+cycle. Readback items ride the same link, leave the buffer's head through its
+readback register, and are merged over the columns by two round-robin
+stages of eight columns and of the groups, each with a two-entry queue.
+
+The latencies below are in cycles, with nothing waiting.
+
+=================== ================ ==================== ==========================
+Link                Span             Register depth       Latency
+=================== ================ ==================== ==========================
+column data         0.2 to 9.8 mm    foot register, H     H + 1, foot register to
+                                                          the buffer's head
+column credits      0.2 to 9.8 mm    credit register, H   H + 2, pop to the
+                                                          column's credit count
+column readback     0.2 to 9.8 mm    the data link's      H + 4, foot register to
+                                                          the readback merge output
+strobe and word     trigger unit to  15: 1 at the trigger 15, to each core's copy of
+                    every core, up   unit, 5 along the    the word, which is applied
+                    to 10 mm along   periphery, 9 up the  at the next crossing edge
+                    the periphery    column
+                    and 19.2 mm up a
+                    column
+column enable,      as above         as above             enables sampled in phase 5
+resync                                                    apply two crossings later
+reset release       synchronizer to  2 + 14               16 edges after ``rst_ni``
+                    every core and                        rises
+                    every periphery
+                    unit
+sums and hit-OR     every core to    1 + 10 up the        17 from the crossing edge
+                    the trigger unit column, 6 along the  to the trigger unit, 18 to
+                    and the monitor  periphery            the counters
+                    counters
+=================== ================ ==================== ==========================
+
 Timing figures
 --------------
 
@@ -970,43 +1033,6 @@ phase 4 of that crossing, a crossing ahead of the word. The stamp wrap still
 holds, since 1,000 + 4 - 1 + 7 = 1,010 is below 1,024.
 
 
-Floorplan links
----------------
-
-The matrix is 20.0 mm wide and 19.2 mm tall, and a core column is 400 um
-wide. The periphery is a strip under the matrix as wide as the chip, and the
-foot of column ``c`` is placed at 400c + 200 um from its left edge. The event
-builder, the trigger unit and the registers sit at the middle of the
-periphery, 10.0 mm from either edge. No single-cycle path may run more than
-about 2 mm, so every link that crosses the floorplan is a register pipeline.
-Along the periphery a hop covers five columns, and up a column it covers five
-cores.
-
-The broadcast, the enables, the reset release and the crossing sums have the
-same depth to every core and every column. Shorter paths are padded, so the
-figures below hold at every matrix size.
-
-The column links are not padded. The hop count H of a column is its foot's
-distance from the middle divided by 2 mm and rounded up (``nd_column_hops``).
-It is 5 for columns 0 to 4 and 45 to 49, and 1 for columns 20 to 29. A reduced
-matrix counts hops from its own middle, so every column of a matrix up to ten
-core columns wide has H = 1.
-
-Each column has its own link to the middle. Its foot register, in the column,
-takes items from the bottom core against credits, and its H register stages
-carry them to the column's end-of-column buffer beside the event builder,
-which holds 32 items. The buffer returns one credit for every entry that
-leaves, through H register stages back to the foot. The column starts with 32
-credits. A credit is away for 2H + 4 cycles, at most 14, so one column can
-still deliver one item a cycle. The builder scans and pops only these
-buffers, so columns that are empty for the tag still pass as a group in one
-cycle. Readback items ride the same link, leave the buffer's head through its
-readback register, and are merged over the columns by two round-robin
-stages of eight columns and of the groups, each with a two-entry queue.
-
-The latencies hold while nothing waits.
-
-======================= ======================= ================ =========================
 Link                    Span                    Register depth   Latency
 ======================= ======================= ================ =========================
 strobe and word         trigger unit to every   15: 1 at the     15 cycles to each core's
@@ -1035,6 +1061,7 @@ column readback         as column data          as column data   H + 4 cycles fr
                                                                  the readback merge
 ======================= ======================= ================ =========================
 
+=======
 Protocol models
 ---------------
 

@@ -42,7 +42,13 @@ enum {
   MON_IGNORED_TRIGGERS = 16
 };
 
-enum { DECIDE_DELAY = 6, HIT_OR_DELAY = 8, CONFIG_DELAY = 8, CORE_COLUMNS = 50 };
+enum { DECIDE_DELAY = 7, CORE_COLUMNS = 50 };
+
+/* Crossings from the hit-OR of crossing h to the trigger in the table, from the strobe of a
+   write's last symbol to the broadcast word that carries it, and from the first strobe after
+   reset to the first crossing the pixels sample */
+enum { HIT_OR_DELAY = 2, WORD_DELAY = 2, FIRST_SAMPLED = 2 };
+
 
 /* Crossings around a column enable write in which a leading edge may or may not be taken */
 enum { COLUMN_REACH = 16 };
@@ -142,6 +148,7 @@ static void start_epoch(int rows, int cols, unsigned chip_id, int index, long cr
   epoch.unaligned_from = -1;
   epoch.service_ratio_known = 1;
   epoch.monitor_clear = LONG_MAX;
+  epoch.bound_off_from = LONG_MAX;
   memset(monitor_holding, 0, sizeof(monitor_holding));
 }
 
@@ -169,6 +176,14 @@ int nd_model_params_at(const nd_epoch_t *state, long crossing, int *latency, int
 
 /* Calibration */
 
+/* An injection in crossing f reads inject_enable at the edge of f-1, so it sees a write in the
+   word of x only from f = x+2 on */
+static unsigned char injection_config(int pixel) {
+  long word = epoch.config_written[pixel];
+  if (word != LONG_MIN && word + 2 > epoch.cal_fire) return epoch.config_before[pixel];
+  return epoch.config[pixel];
+}
+
 static void fire_injection(void) {
   int width = (int)(epoch.registers[REG_CAL_CONTROL] & 0xF);
   if (width == 0) width = 1;
@@ -177,7 +192,7 @@ static void fire_injection(void) {
     for (int col = 0; col < epoch.cols; col++) {
       int pixel = row * epoch.cols + col;
       if (!((epoch.col_mask >> (col % 8)) & 1)) continue;
-      if (!((epoch.config[pixel] >> 5) & 1)) continue;
+      if (!((injection_config(pixel) >> 5) & 1)) continue;
       if (epoch.cal_digital) {
         nd_pixel_event_t start = {epoch.cal_fire, pixel, 1, 0};
         nd_pixel_event_t end = {epoch.cal_fire + width, pixel, 2, 0};
@@ -200,11 +215,13 @@ static void fire_injection(void) {
 /* The write goes into the broadcast word two crossings later, or three when that word
    carries an injection. Hits up to the word's crossing see the old byte. */
 static void pixel_write(long crossing, unsigned data) {
+  long word = crossing + WORD_DELAY;
+  long apply;
   int row = (int)(epoch.registers[REG_PIX_ROW] & 0x1FF);
   int pair = (int)(epoch.registers[REG_PIX_PAIR] & 0xFF);
   int all_rows = (int)((epoch.registers[REG_PIX_PAIR] >> 15) & 1);
-  long word = crossing + 2;
   if (epoch.cal_pending && epoch.cal_fire == word) word++;
+  apply = word + 1;
   for (int r = all_rows ? 0 : row; r < (all_rows ? epoch.rows : row + 1); r++) {
     for (int j = 0; j < 2; j++) {
       int col = 2 * pair + j;
@@ -213,11 +230,11 @@ static void pixel_write(long crossing, unsigned data) {
       if (r >= epoch.rows || col >= epoch.cols) continue;
       pixel = r * epoch.cols + col;
       if (((epoch.config[pixel] ^ value) & 0x50) != 0) {
-        nd_pixel_event_t event = {word + 1, pixel, 3, value};
+        nd_pixel_event_t event = {apply, pixel, 3, value};
         ND_PUSH(epoch.pixel_events, event);
       }
       epoch.config_before[pixel] = epoch.config[pixel];
-      epoch.config_written[pixel] = crossing;
+      epoch.config_written[pixel] = word;
       epoch.config[pixel] = value;
     }
   }
@@ -278,6 +295,13 @@ static void register_write(long crossing, unsigned address, unsigned data) {
     epoch.registers[address] = data;
   } else if (address == REG_PIX_ROW || address == REG_PIX_PAIR || address == REG_CORE_SELECT) {
     epoch.registers[address] = data;
+  }
+  if (address == REG_RESYNC_BOUND) {
+    if (data != 0xFFFF) {
+      epoch.bound_off_from = LONG_MAX;
+    } else if (epoch.bound_off_from == LONG_MAX) {
+      epoch.bound_off_from = crossing;
+    }
   }
   if (address == REG_OUTPUT_MODE || address == REG_STREAM_EVENTS) {
     ND_PUSH(epoch.mode_writes, crossing);
@@ -348,7 +372,7 @@ static void register_write(long crossing, unsigned address, unsigned data) {
   }
   if (address >= REG_COL_ENABLE_0 && address <= REG_COL_ENABLE_3) {
     for (int column = 0; column < CORE_COLUMNS; column++) {
-      nd_column_change_t change = {crossing, column, column_enabled_now(column)};
+      nd_column_change_t change = {crossing + WORD_DELAY, column, column_enabled_now(column)};
       ND_PUSH(epoch.column_changes, change);
     }
   }
@@ -578,9 +602,9 @@ void nd_model_trim(long crossing, int pixel, unsigned value) {
   written = epoch.config_written[pixel];
   nd_check();
 
-  /* A pixel write reaches the matrix within two symbol periods */
+  /* trim_o follows a write from the end of the crossing of its word */
+  if (written != LONG_MIN && crossing < written) expected = before;
   if (value == expected) return;
-  if (written != LONG_MIN && crossing - written <= CONFIG_DELAY && value == before) return;
   nd_error("crossing %ld: trim_o of pixel %d (row %d col %d) is %u, expected %u", crossing, pixel,
            pixel / epoch.cols, pixel % epoch.cols, value, expected);
 }
@@ -597,6 +621,10 @@ void nd_model_option(const char *name, long value) {
     nd_options.overtake_floor = value;
   } else if (strcmp(name, "exact_counters") == 0) {
     nd_options.exact_counters = value != 0;
+  } else if (strcmp(name, "drop_balance") == 0) {
+    nd_options.drop_balance = value != 0;
+  } else if (strcmp(name, "settled_drops") == 0) {
+    nd_options.settled_drops = value != 0;
   } else if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 &&
              counter < ND_MONITORS) {
     nd_options.counter_floor[counter] = value;
@@ -669,16 +697,10 @@ static void add_edge(nd_epoch_t *state, int pixel, long start, long stop, int cu
   edge.tot = length > 15 ? 15 : (int)length;
   edge.uncertain = edge_uncertain(state, start) || (cut && length < 15);
   edge.region = (row / 2) * (state->cols / 2) + col / 2;
-  /* After a reset the stamp holds until the first strobe, so an edge before it
-     can only be stored under the stamp of that strobe's crossing */
-  if (state->index > 0 && start < state->aligned_from && state->aligned_from != LONG_MAX)
-    edge.crossing = state->aligned_from;
-  /* The crossing of an enable write's last symbol may follow either enable */
-  if (nd_model_column_change_after(state, column, start, NULL) == start) {
-    edge.uncertain = 1;
-  } else if (!column_enabled_at(state, column, start)) {
-    return;
-  }
+  /* The pixels first sample two crossings after the first strobe, and the crossing before
+     only as the earlier level, so a pixel already high then gives no edge */
+  if (state->aligned_from != LONG_MAX && start < state->aligned_from + FIRST_SAMPLED) return;
+  if (!column_enabled_at(state, column, start)) return;
   ND_PUSH(state->edges, edge);
 }
 

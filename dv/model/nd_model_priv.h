@@ -281,6 +281,7 @@ typedef struct {
   int monitor_cleared;
   long monitor_clear;  /* crossing of the first clear, LONG_MAX without one */
   long settle_check_until;
+  long bound_off_from;  /* RESYNC_BOUND at 65535 from this crossing on, LONG_MAX while on */
 
   /* Inputs and derived lists */
   ND_VEC(nd_pixel_event_t) pixel_events;
@@ -302,7 +303,8 @@ typedef struct {
   ND_VEC(nd_expect_t) expects;
   long symbols_taken;
 
-  /* Last pixel write of each pixel and the byte before it, for trim_o */
+  /* Word crossing of the last pixel write of each pixel and the byte before it, for trim_o
+     and injections */
   long *config_written;
   unsigned char *config_before;
   ND_VEC(long) mode_writes;  /* triples: crossing, OUTPUT_MODE, STREAM_EVENTS after it */
@@ -328,9 +330,18 @@ typedef struct {
   long status_held_floor;
   long overtake_floor;
   int exact_counters;
+  int drop_balance;
+  int settled_drops;
 } nd_options_t;
 
 extern nd_options_t nd_options;
 void nd_scoreboard_final(void);
+
+/* Crossings after a timed-out event in which its column may still be resynced by the owed
+   bound, 0 when the bound was off before the first timeout */
+long nd_resync_reach(const nd_epoch_t *epoch, const nd_decoder_t *decoder);
+
+/* Hits missing from their events against LATE_DISCARDS and HITS_DROPPED */
+void nd_check_drop_balance(const nd_epoch_t *epoch, const nd_decoder_t *decoder, int cut_by_reset);
 
 #endif

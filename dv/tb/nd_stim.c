@@ -107,6 +107,10 @@
  *                         readbacks leave ahead of an earlier read of another core
  *   exact_counters        1: every read of HITS_LOST, COLUMN_TIMEOUTS and COLUMN_RESYNCS
  *                         must be predicted exactly
+ *   drop_balance          1: the last reads of LATE_DISCARDS and HITS_DROPPED must add up
+ *                         to the hits missing from their events (window of one crossing)
+ *   settled_drops         1: HITS_DROPPED, LATE_DISCARDS and the dropped counter of every
+ *                         core must each be read or sent once no further drop can come
  *
  * Faults:
  *   token_upset = X       from crossing X on, the first time the upset core of the
@@ -124,6 +128,7 @@
 #define SETTLE_CROSSINGS 1024
 #define SETTLE_MARGIN 64
 #define MONITOR_COUNTERS 21
+#define RELEASE_EDGES 16
 #define BLACKOUT_MARGIN 64
 #define LONG_TOT_MAX 30
 
@@ -250,6 +255,8 @@ static struct {
   int status_held_floor;
   int overtake_floor;
   int exact_counters;
+  int drop_balance;
+  int settled_drops;
   int has_token_upset;
   long token_upset;
 } cfg;
@@ -541,6 +548,8 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   NUMBER("status_held_floor", cfg.status_held_floor)
   NUMBER("overtake_floor", cfg.overtake_floor)
   NUMBER("exact_counters", cfg.exact_counters)
+  NUMBER("drop_balance", cfg.drop_balance)
+  NUMBER("settled_drops", cfg.settled_drops)
   SETTING("token_upset", cfg.has_token_upset, cfg.token_upset)
   NUMBER("trigger_limit", cfg.trigger_limit)
 #undef NUMBER
@@ -1004,8 +1013,8 @@ static int plan_phases(void) {
   for (int i = 0; i < reset_phase_count; i++) {
     phase_t *phase = &reset_phases[i];
     phase->at = (traffic_start + phase->at + 3) / 4 * 4;
-    /* The internal reset ends at the second edge after the rise */
-    phase->first = phase->at + 4 * ceil_periods(phase->rise + 2);
+    /* The internal reset ends at the 16th edge after the rise */
+    phase->first = phase->at + 4 * ceil_periods(phase->rise + RELEASE_EDGES);
     if (phase->first + 600 > end_crossing) end_crossing = phase->first + 600;
   }
   for (int i = 0; i < lock_phase_count; i++) {
@@ -1311,6 +1320,8 @@ int nd_stim_value(const char *name) {
   if (strcmp(name, "status_held_floor") == 0) return cfg.status_held_floor;
   if (strcmp(name, "overtake_floor") == 0) return cfg.overtake_floor;
   if (strcmp(name, "exact_counters") == 0) return cfg.exact_counters;
+  if (strcmp(name, "drop_balance") == 0) return cfg.drop_balance;
+  if (strcmp(name, "settled_drops") == 0) return cfg.settled_drops;
   if (strcmp(name, "build_timeout") == 0) return cfg.has_build_timeout ? cfg.build_timeout : 4095;
   if (strcmp(name, "resync_bound") == 0) return cfg.has_resync_bound ? cfg.resync_bound : 1024;
   if (strcmp(name, "token_upset") == 0)

@@ -126,6 +126,13 @@ Verification beyond the unit tests:
   each core's dropped counter against the misses of its column.
   `top_column_disable` also reads a pixel and core counters of cores in
   disabled columns, which must go unanswered and count `READBACK_DROPPED`.
+- The edge core column of a 16 x 400 chip, five link stages from the middle
+  of the periphery, times out on its tags under a zero build timeout and is
+  disabled while their late records are on its link, then enabled again,
+  and later events on the same pixels must be exact
+  (`top_far_column_resync`). With a window of one crossing every stored
+  hit is owed to one event at most, so `LATE_DISCARDS` plus `HITS_DROPPED`
+  must equal the owed hits missing from their events.
 - The register block has its own unit test (`config`) against the register
   table, and the RAM macro models are tested directly (`ram_models`), with
   write masks, separate read and write clocks and, in four states only,
@@ -529,24 +536,28 @@ reported on a line of their own, and they do not fail the run.
   | Check | Where it is loose | Why |
   | --- | --- | --- |
   | core stored and lost counters | compared by value only where every slot outcome of the core is known and no leading edge is near the read, elsewhere as bounds | a slot that no trigger selects is never seen, so a full region is known only from the slot rule |
-  | core dropped counters | 0 exactly where the core's column missed no owed hit, elsewhere 0 to every possible miss of the column | a record on the column's link or in its end-of-column buffer counts in `HITS_DROPPED` only, and where each record was when the resync was applied is not seen at the ports |
+  | core dropped counters | 0 exactly where neither the core nor a core above it in its column missed an owed hit, elsewhere 0 to every possible miss of those cores | a record on the column's link or in its end-of-column buffer counts in `HITS_DROPPED` only, where each record was when the resync was applied is not seen at the ports, and the specification does not say whether a record passing through a core's chain stage counts in that core or in its own |
   | `HITS_DROPPED` | exact where every missed hit is surely stored and no timeout token names its column, otherwise bounded, and before the last resync and event only bounded above | a dropped slot counts once however many tags of its run it still held, and in a column that timed out a missed hit may have been discarded late instead |
   | `HITS_DROPPED` plus `LATE_DISCARDS` | bounded by the misses, exact with one tag a slot | same as above |
-  | `COLUMN_RESYNCS` | compared only where every column timeout comes from a forced upset | the owed time behind a timeout resync is not seen at the ports |
+  | `COLUMN_RESYNCS` | compared only where every column timeout comes from a forced upset, or `RESYNC_BOUND` was 65535 before the first timeout | the owed time behind a timeout resync is not seen at the ports |
   | pixel and core counter reads of an enabled column | may go unanswered from the read to a possible resync of that column | a resync drops the column's readback items uncounted, and the time of a timeout resync is not seen |
   | `READBACK_DROPPED` | checked only before the first monitor clear | the model does not place the clear against the counts within a crossing |
   | slots matched while their column is off | held until the enable of the column | whether the cores of a disabled column gather and send is not specified |
-  | `trim_o` after a pixel write | the old trim is accepted for two symbol periods | the specification gives the crossing from which hits follow the new byte, not the cycle in which `trim_o` changes |
-  | analog injection right after a pixel write | the injection enable in force is taken at the command | a write that moves past an injection word is not modelled against that injection |
+  | matrix read drops and crossing sums in the monitor counters | counted within margins of several crossings | the 18-cycle figures are finer than the crossings the model counts in |
   | monitor counters 0 to 4, 8, 9, 14 and 15 | not predicted, only held to a scenario's floor | the model does not follow the trigger table, stalls or voters cycle by cycle |
 
   A pixel write now applies exactly from the broadcast word two crossings
-  after its last symbol, or three when that word carries an injection, as
-  the specification's section "Pixel configuration timing" gives it. The
-  model test checks that rule, and `top_pixel_mask_timing` fires a pixel of
-  a masked pair in every crossing around a mask write and around the write
-  that takes the mask off. No chip test fires an injection in the word of a
-  pixel write.
+  after its last symbol, or three when that word carries an injection, and a
+  column enable write from two crossings after its last symbol, as the
+  specification's section "Pixel configuration timing" gives them. `trim_o`
+  follows from the end of the word's crossing, and an injection follows the
+  new `inject_enable` from two crossings after the word. After reset the
+  pixels first sample two crossings after the first strobe, and a pixel
+  already high in the crossing before gives no edge. The model test checks
+  the mask, enable and reset rules, and `top_pixel_mask_timing` fires a
+  pixel of a masked pair in every crossing around a mask write and around
+  the write that takes the mask off. No chip test fires an injection in the
+  word of a pixel write, or puts a hit next to a column enable write.
 - `top_pixel_mask_timing` fails: the design takes a pixel write one
   crossing earlier than "Pixel configuration timing" gives. A mask written
   with its last symbol in crossing 1252 already masks the leading edge of
