@@ -231,10 +231,10 @@ static void push_read(long crossing, unsigned source, unsigned address, unsigned
 }
 
 /* A matrix read of a disabled column never reaches the matrix. It counts READBACK_DROPPED
-   within 16 cycles of its strobe, so by two crossings later. */
+   within 16 cycles of its strobe, so before the next crossing ends. */
 static void push_disabled_read(long crossing, unsigned source, unsigned address) {
   nd_readback_t read = {.crossing = crossing, .source = source, .address = address,
-                        .dropped = 1, .proof = crossing + 2, .disabled = 1};
+                        .dropped = 1, .proof = crossing + 1, .disabled = 1};
   ND_PUSH(epoch.reads, read);
 }
 

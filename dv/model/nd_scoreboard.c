@@ -883,6 +883,7 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   long *rank = calloc((size_t)state->reads.size + 1, sizeof(long));
   long unanswered = 0, first_unanswered = -1;
   int last_monitor = -1;
+  long last_monitor_chosen = 0;
   for (long i = 0; i < count; i++) order[i] = i;
   sort_services = decoder->services.data;
   if (count > 1) qsort(order, (size_t)count, sizeof(long), compare_choice);
@@ -902,12 +903,23 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       stats.monitor[counter] = (long)(payload & 0xFFFFFFFFULL);
       stats.monitor_seen[counter] = 1;
 
-      /* One rotation over every counter, shared by the lanes */
+      /* One rotation over every counter, shared by the lanes. A frame chosen at a lane's last
+         take is never seen, so a gap that such a frame may fill is allowed. */
       if (last_monitor >= 0 && counter != (last_monitor + 1) % ND_MONITORS) {
-        nd_error("lane %d crossing %ld: monitor frame of counter %d follows counter %d",
-                 service->lane, service->crossing, counter, last_monitor);
+        int pending = 0;
+        for (int lane = 0; lane < ND_LANES; lane++) {
+          if (decoder->last_take[lane] >= last_monitor_chosen &&
+              decoder->last_take[lane] <= service->chosen)
+            pending = 1;
+        }
+        if (!pending) {
+          nd_error("lane %d crossing %ld: monitor frame of counter %d follows counter %d",
+                   service->lane, service->crossing, counter, last_monitor);
+        }
       }
-      last_monitor = counter;
+      /* The rotation starts again at a reset, so a frame chosen before it is no base */
+      last_monitor = service->chosen_crossing > state->start ? counter : -1;
+      last_monitor_chosen = service->chosen;
       continue;
     }
     {

@@ -571,6 +571,7 @@ enum {
   DROPS_DISABLED_NOT_COUNTED,
   DROPS_MONITOR_FRAME,
   DROPS_ROTATION,
+  DROPS_CORE_UNREAD,
   DROPS_COUNT
 };
 
@@ -578,7 +579,8 @@ static const char *const drops_name[DROPS_COUNT] = {
     "none", "HITS_DROPPED not counted", "core counts more than its column dropped",
     "core with nothing dropped counts", "waiting slot dropped by the resync",
     "read of a disabled column answered", "read of a disabled column not counted",
-    "wrong HITS_DROPPED in a monitor frame", "counter 20 left out of the rotation"};
+    "wrong HITS_DROPPED in a monitor frame", "counter 20 left out of the rotation",
+    "a core's dropped counter not read"};
 
 static unsigned long long monitor(unsigned counter, unsigned value) {
   return (unsigned long long)ND_BLOCK_MONITOR << 56 | (unsigned long long)counter << 51 | value;
@@ -595,6 +597,7 @@ static int run_drops(int fault) {
   int errors;
   lane_state = (1ULL << 58) - 1;
   nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("settled_drops", 1);
 
   for (long s = 4; s < 1200; s += 4) {
     count = 0;
@@ -621,8 +624,14 @@ static int run_drops(int fault) {
       queue_write(symbols, &count, 0x15, 2);
       queue_read(symbols, &count, 0x68);
       queue_read(symbols, &count, 0x62);
+      queue_write(symbols, &count, 0x14, 0x040);
+      queue_write(symbols, &count, 0x15, 2);
+      if (fault != DROPS_CORE_UNREAD) {
+        queue_write(symbols, &count, 0x14, 0x041);
+        queue_write(symbols, &count, 0x15, 2);
+      }
     } else if ((s > 540 && s < 552) || (s > 552 && s < 600) || (s > 608 && s < 620) ||
-               (s > 632 && s < 644) || (s > 900 && s < 952)) {
+               (s > 632 && s < 644) || (s > 900 && s < 1000)) {
       continue;
     } else {
       symbol(s, 4, 0);
@@ -645,11 +654,13 @@ static int run_drops(int fault) {
                fault == DROPS_ROTATION ? monitor(0, 0)
                                        : monitor(20, fault == DROPS_MONITOR_FRAME ? 0 : 1),
                803);
-  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 960);
-  send_payload(ND_SYNC_CONTROL, readback(4, 0x040, fault == DROPS_CORE_TOO_MANY ? 2 : 1), 961);
-  send_payload(ND_SYNC_CONTROL, readback(4, 0x000, fault == DROPS_QUIET_CORE ? 1 : 0), 962);
-  send_payload(ND_SYNC_CONTROL, readback(0, 0x68, fault == DROPS_NOT_COUNTED ? 0 : 1), 963);
-  send_payload(ND_SYNC_CONTROL, readback(0, 0x62, 0), 964);
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 1010);
+  send_payload(ND_SYNC_CONTROL, readback(4, 0x040, fault == DROPS_CORE_TOO_MANY ? 2 : 1), 1011);
+  send_payload(ND_SYNC_CONTROL, readback(4, 0x000, fault == DROPS_QUIET_CORE ? 1 : 0), 1012);
+  send_payload(ND_SYNC_CONTROL, readback(0, 0x68, fault == DROPS_NOT_COUNTED ? 0 : 1), 1013);
+  send_payload(ND_SYNC_CONTROL, readback(0, 0x62, 0), 1014);
+  send_payload(ND_SYNC_CONTROL, readback(4, 0x001, 0), 1015);
+  if (fault != DROPS_CORE_UNREAD) send_payload(ND_SYNC_CONTROL, readback(4, 0x041, 0), 1016);
   send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 1190);
 
   errors = nd_model_finish();

@@ -97,8 +97,10 @@ Verification beyond the unit tests:
   and `top_column_disable`) every core's stored, lost and dropped counters
   are read. The model counts, for every stored hit, the events it was owed
   and missed, and checks `HITS_DROPPED` in every monitor frame and read, the
-  sum of `HITS_DROPPED` and `LATE_DISCARDS` once the run has settled, and
-  each core's dropped counter against the misses of its column.
+  sum of `HITS_DROPPED` and `LATE_DISCARDS` once no further resync can
+  come, and each core's dropped counter against the misses of the core and
+  of the cores above it in its column. These tests fail when a counter is
+  not seen after the last resync.
   `top_column_disable` also reads a pixel and core counters of cores in
   disabled columns, which must go unanswered and count `READBACK_DROPPED`.
 - The register block has its own unit test (`config`) against the register
@@ -420,7 +422,7 @@ reported on a line of their own, and they do not fail the run.
   | --- | --- | --- |
   | core stored and lost counters | compared by value only where every slot outcome of the core is known and no leading edge is near the read, elsewhere as bounds | a slot that no trigger selects is never seen, so a full region is known only from the slot rule |
   | core dropped counters | 0 exactly where neither the core nor a core above it in its column missed an owed hit, elsewhere 0 to every possible miss of those cores | a record on the column's link or in its end-of-column buffer counts in `HITS_DROPPED` only, where each record was when the resync was applied is not seen at the ports, and the specification does not say whether a record passing through a core's chain stage counts in that core or in its own |
-  | `HITS_DROPPED` | exact where every missed hit is surely stored and no timeout token names its column, otherwise bounded, and before the last resync and event only bounded above | a dropped slot counts once however many tags of its run it still held, and in a column that timed out a missed hit may have been discarded late instead |
+  | `HITS_DROPPED` | exact where every missed hit is surely stored and no timeout token names its column, otherwise bounded, and before the last resync only bounded above | a dropped slot counts once however many tags of its run it still held, and in a column that timed out a missed hit may have been discarded late instead |
   | `HITS_DROPPED` plus `LATE_DISCARDS` | bounded by the misses, exact with one tag a slot | same as above |
   | `COLUMN_RESYNCS` | compared only where every column timeout comes from a forced upset | the owed time behind a timeout resync is not seen at the ports |
   | pixel and core counter reads of an enabled column | may go unanswered from the read to a possible resync of that column | a resync drops the column's readback items uncounted, and the time of a timeout resync is not seen |
@@ -430,7 +432,7 @@ reported on a line of their own, and they do not fail the run.
   | analog injection right after a pixel write | the injection enable in force is taken at the command | a write that moves past an injection word is not modelled against that injection |
   | monitor counters 0 to 4, 8, 9, 14 and 15 | not predicted, only held to a scenario's floor | the model does not follow the trigger table, stalls or voters cycle by cycle |
 
-  A pixel write now applies exactly from the broadcast word two crossings
+  A pixel write applies exactly from the broadcast word two crossings
   after its last symbol, or three when that word carries an injection, as
   the specification's section "Pixel configuration timing" gives it. The
   model test checks that rule, and `top_pixel_mask_timing` fires a pixel of
@@ -442,7 +444,6 @@ reported on a line of their own, and they do not fail the run.
   with its last symbol in crossing 1252 already masks the leading edge of
   crossing 1254, and one taken off with its last symbol in 1420 already lets
   through the edge of 1422. Both edges belong to the old byte.
-
 - The reset sweep keeps the strobe grid fixed, so a strobe falls in the
   first cycle after the internal reset only for one offset. Lock changes one
   or two cycles before a strobe are not driven, and no trigger names a
