@@ -61,11 +61,16 @@ its line names another target.
   written to one pixel pair or to a pair in every row, read back through
   service frames, with trim on `trim_o`. Each core keeps up to four pixel or
   core counter readbacks waiting in read order, and a read that finds them
-  full is dropped and counted in `READBACK_DROPPED`.
+  full is dropped and counted in `READBACK_DROPPED`. A pixel or core counter
+  read of a disabled column is not sent to the matrix and is counted there
+  too.
 - Triplicated global registers with voting and refresh, per-core stored,
-  lost and dropped hit counters, 21 monitor counters. A resync counts the
-  hits it drops in `HITS_DROPPED`, and those it takes from a core also in
-  that core's dropped counter.
+  lost and dropped hit counters, 21 monitor counters.
+- Hits dropped by a column resync or disable are counted: a matched slot
+  once, and every record in a core queue, a chain stage, the bottom link or
+  the end-of-column buffer. The cores' counts go into their dropped counters
+  and down the crossing sums into `HITS_DROPPED`, and the end-of-column
+  count goes into `HITS_DROPPED` on its own path.
 - The payload buffer (1,024 x 67 bits) is built from sixteen 128 x 64
   register file macros of the PDK behind `nd_ram_1r1w`. Arrays over 4,096
   bits map to macros through the RAM wrappers, smaller ones stay in flops.
@@ -329,6 +334,20 @@ reported on a line of their own, and they do not fail the run.
   multicycle, so above the core the broadcast is timed as one cycle.
 - Layout (`make pnr`) is not built, so no routed netlist, router DRC or
   post-layout timing exists.
+- A disabled column drops its matched slots and core records, and counts
+  them, at the first crossing edge at which its cores see the disable. That
+  edge comes no later than the one that applies the resync, so
+  `HITS_DROPPED` can count a disable a few crossings before its resync. A
+  slot decided while its column is disabled is matched and then dropped and
+  counted at the next edge.
+- The drop counts are checked by assertions and by the `core`, `column`,
+  `matrix_sums` and chip tests, not by a formal proof. Where a dropped slot
+  still owed records of closed tags, the unit tests know only bounds on the
+  count, because how far the core had gathered is not seen from outside.
+- The core's dropped-hit sum (16 region counts of up to 32 and a queue count
+  of up to 76) is an adder over registers that feeds the column's group
+  adder of six cores in the same cycle, like the stored and lost sums but
+  ten bits wide. Its timing has not been checked by synthesis.
 - `top_token_upset` reads `HITS_LOST` exactly because the model proves that
   no region of the upset core can have filled. The resync is not visible at
   the ports, so the model treats each slot of a timed-out tag as held until
