@@ -885,19 +885,16 @@ static long timed_out_release(const nd_epoch_t *state, const nd_decoder_t *sourc
   return LONG_MAX / 4;
 }
 
-/* A slot that is still waiting when its column is disabled is decided as usual, and once
-   matched it is held until the resync of the next enable drops it, because the builder skips
-   the column. Without a later enable it stays held to the end. */
-static long disabled_release(const nd_epoch_t *state, const nd_trigger_t *trigger,
-                             const nd_item_t *item, int column) {
+/* The disable write of a column that is off at some time from a trigger's arrival to the end
+   of its event, LONG_MIN without one */
+static long disabled_during(const nd_epoch_t *state, const nd_trigger_t *trigger,
+                            const nd_item_t *item, int column) {
   int enable = 1;
   long change = nd_model_column_change_after(state, column, LONG_MIN, &enable);
   while (change != LONG_MAX && change <= item->last_crossing) {
     if (!enable) {
       long on = nd_model_column_change_after(state, column, change + 1, NULL);
-      if (on == LONG_MAX) return LONG_MAX / 4;
-      if (on + COLUMN_REACH > trigger->arrival)
-        return on + 2 * COLUMN_REACH + 2 * CORE_COLUMNS;
+      if (on == LONG_MAX || on + COLUMN_REACH > trigger->arrival) return change;
     }
     change = nd_model_column_change_after(state, column, change + 1, &enable);
   }
@@ -930,7 +927,7 @@ void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
   for (long i = 0; i < state->edges.size;) {
     nd_group_t group;
     long low = 0, high = window_count;
-    long readout = LONG_MIN;
+    long readout = LONG_MIN, disabled = LONG_MIN;
     int min_count = 0, max_count = 0, present = 0, absent = 0;
     int latency, window, uncertain, d_min, d_max, column;
     memset(&group, 0, sizeof(group));
@@ -971,8 +968,8 @@ void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
         if (release > readout) readout = release;
       }
       {
-        long release = disabled_release(state, trigger, item, column);
-        if (release > readout) readout = release;
+        long disable = disabled_during(state, trigger, item, column);
+        if (disable > disabled) disabled = disable;
       }
 
       /* A pixel with leading edges in several crossings of the window shows this group
@@ -1016,6 +1013,14 @@ void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
       }
     }
     if (group.select_count > 0 && readout + 1 > group.max_end) group.max_end = readout + 1;
+
+    /* A disabled column gathers nothing. Its cores drop a matched slot at the first edge at
+       which they see the disable, or at the edge after its decision, which comes as usual. */
+    if (disabled != LONG_MIN) {
+      long drop = group.crossing + d_max > disabled + COLUMN_REACH ? group.crossing + d_max
+                                                                   : disabled + COLUMN_REACH;
+      if (drop + 2 > group.max_end) group.max_end = drop + 2;
+    }
 
     /* Occupied slots in this crossing */
     {

@@ -1243,7 +1243,8 @@ static long drop_settled(const nd_epoch_t *state, const nd_decoder_t *decoder) {
       settled = item->last_crossing + resync_reach;
   }
 
-  /* Resyncs of one write are applied a column at a time, two crossings each */
+  /* Resyncs of one write are applied a column at a time, two crossings each. A disabled
+     column drops a slot that is still waiting at the edge after its decision. */
   {
     unsigned long long level = ~0ULL;
     for (long i = 0; i < state->column_changes.size;) {
@@ -1257,6 +1258,16 @@ static long drop_settled(const nd_epoch_t *state, const nd_decoder_t *decoder) {
       }
       if (changed && crossing + COLUMN_REACH + 2 * changed > settled)
         settled = crossing + COLUMN_REACH + 2 * changed;
+      if (changed && ~level) {
+        int latency, window;
+        long decided;
+        if (nd_model_params_at(state, crossing, &latency, &window)) {
+          latency = 1000;
+          window = 4;
+        }
+        decided = crossing + COLUMN_REACH + latency + window - 1 + DECIDE_DELAY + 2;
+        if (decided > settled) settled = decided;
+      }
     }
   }
   return settled + DROP_COUNT_REACH;
@@ -1306,11 +1317,11 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
     }
   }
 
-  /* Once settled, every sure miss of an enabled column has been counted */
+  /* Once settled, every sure miss has been counted, in a disabled column too */
   count_misses(state, LONG_MAX, &bounds);
   for (int c = 0; c < columns; c++) {
     final_high += bounds.high[c];
-    if (cut || !((bounds.enabled_at_end >> c) & 1)) continue;
+    if (cut) continue;
     sum_low += bounds.low[c];
     if (!((bounds.token_columns >> c) & 1)) final_low += bounds.low[c];
   }
