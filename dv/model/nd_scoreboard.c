@@ -1243,8 +1243,7 @@ static long drop_settled(const nd_epoch_t *state, const nd_decoder_t *decoder) {
       settled = item->last_crossing + resync_reach;
   }
 
-  /* Resyncs of one write are applied a column at a time, two crossings each. A disabled
-     column drops a slot that is still waiting at the edge after its decision. */
+  /* Resyncs of one write are applied a column at a time, two crossings each */
   {
     unsigned long long level = ~0ULL;
     for (long i = 0; i < state->column_changes.size;) {
@@ -1258,17 +1257,26 @@ static long drop_settled(const nd_epoch_t *state, const nd_decoder_t *decoder) {
       }
       if (changed && crossing + COLUMN_REACH + 2 * changed > settled)
         settled = crossing + COLUMN_REACH + 2 * changed;
-      if (changed && ~level) {
-        int latency, window;
-        long decided;
-        if (nd_model_params_at(state, crossing, &latency, &window)) {
-          latency = 1000;
-          window = 4;
-        }
-        decided = crossing + COLUMN_REACH + latency + window - 1 + DECIDE_DELAY + 2;
-        if (decided > settled) settled = decided;
-      }
+
     }
+  }
+
+  /* A disabled column drops a selected slot that was still waiting at the edge after its
+     decision */
+  for (long g = 0; g < state->groups.size; g++) {
+    const nd_group_t *group = &state->groups.data[g];
+    int latency, window;
+    long decided;
+    if (group->select_count == 0) continue;
+    if (nd_model_column_change_after(state, group_column(state, group), group->crossing + 1,
+                                     NULL) == LONG_MAX)
+      continue;
+    if (nd_model_params_at(state, group->crossing, &latency, &window)) {
+      latency = 1000;
+      window = 4;
+    }
+    decided = group->crossing + latency + window - 1 + DECIDE_DELAY + 1;
+    if (decided > settled) settled = decided;
   }
   return settled + DROP_COUNT_REACH;
 }
