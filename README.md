@@ -440,13 +440,13 @@ reported on a line of their own, and they do not fail the run.
   | Check | Where it is loose | Why |
   | --- | --- | --- |
   | core stored and lost counters | compared by value only where every slot outcome of the core is known and no leading edge is near the read, elsewhere as bounds | a slot that no trigger selects is never seen, so a full region is known only from the slot rule |
-  | core dropped counters | 0 exactly where neither the core nor a core above it in its column missed an owed hit, elsewhere 0 to every possible miss of those cores | a record on the column's link or in its end-of-column buffer counts in `HITS_DROPPED` only, where each record was when the resync was applied is not seen at the ports, and the specification does not say whether a record passing through a core's chain stage counts in that core or in its own |
+  | core dropped counters | 0 exactly where neither the core nor a core above it in its column missed an owed hit, elsewhere 0 to every possible miss of those cores | a record counts in the core that holds it, and one on the column's link or in its end-of-column buffer in `HITS_DROPPED` only, but where each record was when the resync was applied is not seen at the ports |
   | `HITS_DROPPED` | exact where every missed hit is surely stored and no timeout token names its column, otherwise bounded, and before the last resync only bounded above | a dropped slot counts once however many tags of its run it still held, and in a column that timed out a missed hit may have been discarded late instead |
   | `HITS_DROPPED` plus `LATE_DISCARDS` | bounded by the misses, exact with one tag a slot | same as above |
   | `COLUMN_RESYNCS` | compared only where every column timeout comes from a forced upset | the owed time behind a timeout resync is not seen at the ports |
   | pixel and core counter reads of an enabled column | may go unanswered from the read to a possible resync of that column | a resync drops the column's readback items uncounted, and the time of a timeout resync is not seen |
   | `READBACK_DROPPED` | checked only before the first monitor clear | the model does not place the clear against the counts within a crossing |
-  | slots matched while their column is off | held until the enable of the column | whether the cores of a disabled column gather and send is not specified |
+  | slots of a column being disabled | held until 16 crossings after the write, or until two after the slot's decision | the edge at which the cores see a disable is given only as no later than the one that applies its resync |
   | `trim_o` after a pixel write | the old trim is accepted for two symbol periods | the specification gives the crossing from which hits follow the new byte, not the cycle in which `trim_o` changes |
   | analog injection right after a pixel write | the injection enable in force is taken at the command | a write that moves past an injection word is not modelled against that injection |
   | monitor counters 0 to 4, 8, 9, 14 and 15 | not predicted, only held to a scenario's floor | the model does not follow the trigger table, stalls or voters cycle by cycle |
