@@ -883,6 +883,7 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   long *rank = calloc((size_t)state->reads.size + 1, sizeof(long));
   long unanswered = 0, first_unanswered = -1;
   int last_monitor = -1;
+  long last_monitor_chosen = 0;
   for (long i = 0; i < count; i++) order[i] = i;
   sort_services = decoder->services.data;
   if (count > 1) qsort(order, (size_t)count, sizeof(long), compare_choice);
@@ -902,12 +903,23 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       stats.monitor[counter] = (long)(payload & 0xFFFFFFFFULL);
       stats.monitor_seen[counter] = 1;
 
-      /* One rotation over every counter, shared by the lanes */
+      /* One rotation over every counter, shared by the lanes. A frame chosen at a lane's last
+         take is never seen, so a gap that such a frame may fill is allowed. */
       if (last_monitor >= 0 && counter != (last_monitor + 1) % ND_MONITORS) {
-        nd_error("lane %d crossing %ld: monitor frame of counter %d follows counter %d",
-                 service->lane, service->crossing, counter, last_monitor);
+        int pending = 0;
+        for (int lane = 0; lane < ND_LANES; lane++) {
+          if (decoder->last_take[lane] >= last_monitor_chosen &&
+              decoder->last_take[lane] <= service->chosen)
+            pending = 1;
+        }
+        if (!pending) {
+          nd_error("lane %d crossing %ld: monitor frame of counter %d follows counter %d",
+                   service->lane, service->crossing, counter, last_monitor);
+        }
       }
-      last_monitor = counter;
+      /* The rotation starts again at a reset, so a frame chosen before it is no base */
+      last_monitor = service->chosen_crossing > state->start ? counter : -1;
+      last_monitor_chosen = service->chosen;
       continue;
     }
     {
@@ -1247,6 +1259,24 @@ static long drop_settled(const nd_epoch_t *state, const nd_decoder_t *decoder) {
         settled = crossing + COLUMN_REACH + 3 * changed;
     }
   }
+
+  /* A disabled column drops a selected slot that was still waiting at the edge after its
+     decision */
+  for (long g = 0; g < state->groups.size; g++) {
+    const nd_group_t *group = &state->groups.data[g];
+    int latency, window;
+    long decided;
+    if (group->select_count == 0) continue;
+    if (nd_model_column_change_after(state, group_column(state, group), group->crossing + 1,
+                                     NULL) == LONG_MAX)
+      continue;
+    if (nd_model_params_at(state, group->crossing, &latency, &window)) {
+      latency = 1000;
+      window = 4;
+    }
+    decided = group->crossing + latency + window - 1 + DECIDE_DELAY + 1;
+    if (decided > settled) settled = decided;
+  }
   return settled + DROP_COUNT_REACH;
 }
 
@@ -1294,11 +1324,11 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
     }
   }
 
-  /* Once settled, every sure miss of an enabled column has been counted */
+  /* Once settled, every sure miss has been counted, in a disabled column too */
   count_misses(state, LONG_MAX, &bounds);
   for (int c = 0; c < columns; c++) {
     final_high += bounds.high[c];
-    if (cut || !((bounds.enabled_at_end >> c) & 1)) continue;
+    if (cut) continue;
     sum_low += bounds.low[c];
     if (!((bounds.token_columns >> c) & 1)) final_low += bounds.low[c];
   }
