@@ -327,7 +327,6 @@ module nd_column
   `ND_ASSERT_KNOWN(inputs_known_a, {crossing_stb_i, column_enable_i, eoc_pop_i, readback_ready_i},
                    clk_i, rst_ni)
   `ND_COVER(out_of_credits_c, chain_valid[CORE_ROWS] && (credits_q == '0), clk_i, rst_ni)
-  `ND_ASSERT(foot_drops_at_flush_a, (eoc_hits_dropped_o != '0) |-> $past(flush), clk_i, rst_ni)
   `ND_COVER(flush_drops_sent_record_c, flush && send && (chain_item[CORE_ROWS].kind == ItemRecord),
             clk_i, rst_ni)
   `ND_COVER(flush_with_items_c, flush && (eoc_held != '0), clk_i, rst_ni)

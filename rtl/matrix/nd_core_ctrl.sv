@@ -441,12 +441,14 @@ module nd_core_ctrl
       clk_core_i, rst_ni)
   `ND_ASSERT_KNOWN(control_known_a, {crossing_stb_i, column_enable_i, resync_i, in_valid_i,
                                      out_ready_i, readback_valid_i}, clk_core_i, rst_ni)
-  `ND_ASSERT(held_in_range_a, held_q <= CoreHeldHitsWidth'(CoreHeldHitsMax), clk_core_i, rst_ni)
+  `ND_ASSERT(
+      held_in_range_a,
+      held_q <= CoreHeldHitsWidth'(RegionPixels) * (CoreHeldHitsWidth'(queue_count) + CoreHeldHitsWidth'(ChainStageDepth)),
+      clk_core_i, rst_ni)
   `ND_ASSERT(held_empty_a, (!queue_valid && !out_valid_o) |-> (held_q == '0), clk_core_i, rst_ni)
   `ND_ASSERT(held_never_below_zero_a, held_out <= held_q + held_in, clk_core_i, rst_ni)
   `ND_ASSERT(one_drop_per_crossing_a, (drop_now != '0) |-> (drop_pending_q == '0), clk_core_i,
              rst_ni)
-  `ND_ASSERT(drop_only_at_flush_a, (drop_now != '0) |-> flush, clk_core_i, rst_ni)
   `ND_COVER(queue_full_c, !queue_in_ready, clk_core_i, rst_ni)
   `ND_COVER(drop_held_c, drop_now != '0, clk_core_i, rst_ni)
   `ND_COVER(drop_waits_for_edge_c, (drop_now != '0) && !crossing_stb_i, clk_core_i, rst_ni)

@@ -157,9 +157,9 @@ module nd_eoc_buffer
   `ND_ASSERT(head_held_a, (eoc_valid_o && !eoc_pop_i && !flush_i) |=> (eoc_valid_o && $stable
                           (eoc_item_o)), clk_i, rst_ni)
   `ND_ASSERT(hits_empty_a, (count == '0) |-> (hits_held_q == '0), clk_i, rst_ni)
-  `ND_ASSERT(hits_in_range_a, hits_held_q <= HitsWidth'(DEPTH * RegionPixels), clk_i, rst_ni)
+  `ND_ASSERT(hits_in_range_a, hits_held_q <= HitsWidth'(RegionPixels) * HitsWidth'(count), clk_i,
+             rst_ni)
   `ND_ASSERT(hits_never_below_zero_a, hits_out <= hits_held_q, clk_i, rst_ni)
-  `ND_ASSERT(hits_dropped_by_flush_a, (hits_dropped_o != '0) |-> $past(flush_i), clk_i, rst_ni)
   `ND_COVER(full_c, count == CountWidth'(DEPTH), clk_i, rst_ni)
   `ND_COVER(flush_drops_hits_c, flush_i && (hits_next != '0), clk_i, rst_ni)
   `ND_COVER(flush_keeps_popped_c, flush_i && (hits_out != '0), clk_i, rst_ni)

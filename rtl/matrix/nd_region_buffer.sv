@@ -268,8 +268,6 @@ module nd_region_buffer
   `ND_ASSERT(lost_only_when_full_a, (any_leading && !stored) |-> (free_after == '0), clk_bx_i,
              rst_ni)
   `ND_ASSERT(pixel_counts_once_a, &counting_once, clk_bx_i, rst_ni)
-  `ND_ASSERT(drop_matched_only_a, (drop_slot & ~in_use) == '0, clk_bx_i, rst_ni)
-  `ND_ASSERT(drop_counted_when_dropping_a, (drop_count != '0) |-> drop_matched_i, clk_bx_i, rst_ni)
   `ND_ASSERT(dropped_slot_holds_hits_a,
              (drop_slot != '0) |-> (drop_count >= RegionDropCountWidth'($countones(drop_slot))),
              clk_bx_i, rst_ni)

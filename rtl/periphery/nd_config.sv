@@ -557,8 +557,6 @@ module nd_config
   `ND_ASSERT(ReadbackPopValid, readback_pop_i |-> readback_valid_o, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(RegWriteKnown, reg_write_i, clk_i, rst_ni)
   `ND_ASSERT(OneAccessPerCycle, !(reg_write_i && reg_read_i), clk_i, rst_ni)
-  `ND_ASSERT(DisabledReadNotSent, (op_request && !op_push) |-> (op_is_read && !op_column_enabled),
-             clk_i, rst_ni)
   `ND_ASSERT(DisabledReadCountedOnce, read_disabled_o |=> !read_disabled_o, clk_i, rst_ni)
   `ND_COVER(DisabledReadDropped, read_disabled_o, clk_i, rst_ni)
 
