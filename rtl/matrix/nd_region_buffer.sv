@@ -86,7 +86,7 @@ module nd_region_buffer
   logic           [RegionSlots-1:0][  StampWidth-1:0] label_freed;
   logic           [RegionSlots-1:0]                   free_after;
   logic           [RegionSlots-1:0]                   allocate;
-  logic           [RegionSlots-1:0]                   drop_slot;
+  logic           [RegionSlots-1:0]                   owing;
 
   // Frees and decisions of this edge
   for (genvar slot = 0; slot < RegionSlots; slot++) begin : gen_update
@@ -130,9 +130,9 @@ module nd_region_buffer
 
     assign free_after[slot] = (state_freed[slot] == SlotFree);
 
-    // A slot whose last tag was gathered frees at this edge anyway, so the
-    // drop does not count it
-    assign drop_slot[slot]  = drop_matched_i && (state_q[slot] == SlotMatched) && (advance < count);
+    // A slot whose last tag was gathered frees at this edge anyway, so a drop
+    // does not count it
+    assign owing[slot] = (state_q[slot] == SlotMatched) && (advance < count);
   end
 
   // Lowest free slot
@@ -183,7 +183,7 @@ module nd_region_buffer
   logic [     PixelCountWidth-1:0] stored_q;
   logic [     PixelCountWidth-1:0] lost_q;
   logic                            hitor_q;
-  logic [RegionDropCountWidth-1:0] drop_count;
+  logic [RegionDropCountWidth-1:0] owed_hits;
   logic [RegionDropCountWidth-1:0] dropped_q;
 
   always_comb begin
@@ -194,10 +194,10 @@ module nd_region_buffer
   end
 
   always_comb begin
-    drop_count = '0;
+    owed_hits = '0;
     for (int slot = 0; slot < RegionSlots; slot++) begin
-      if (drop_slot[slot]) begin
-        drop_count = drop_count + RegionDropCountWidth'(nd_record_hits(tot_q[slot]));
+      if (owing[slot]) begin
+        owed_hits = owed_hits + RegionDropCountWidth'(nd_record_hits(tot_q[slot]));
       end
     end
   end
@@ -222,7 +222,8 @@ module nd_region_buffer
       counting_q <= counting_d;
       stored_q <= stored ? leading_count : '0;
       lost_q <= stored ? '0 : leading_count;
-      dropped_q <= drop_count;
+      // The drop comes last, because it arrives late from the column enable
+      dropped_q <= drop_matched_i ? owed_hits : '0;
       hitor_q <= enable_i && |(sample & hitor_enabled);
     end
   end
@@ -268,16 +269,16 @@ module nd_region_buffer
   `ND_ASSERT(lost_only_when_full_a, (any_leading && !stored) |-> (free_after == '0), clk_bx_i,
              rst_ni)
   `ND_ASSERT(pixel_counts_once_a, &counting_once, clk_bx_i, rst_ni)
-  `ND_ASSERT(dropped_slot_holds_hits_a,
-             (drop_slot != '0) |-> (drop_count >= RegionDropCountWidth'($countones(drop_slot))),
-             clk_bx_i, rst_ni)
+  `ND_ASSERT(owing_slot_holds_hits_a,
+             (owing != '0) |-> (owed_hits >= RegionDropCountWidth'($countones(owing))), clk_bx_i,
+             rst_ni)
   `ND_ASSERT_KNOWN(inputs_known_a, {enable_i, disc_i, force_i, drop_matched_i, slot_advance_i},
                    clk_bx_i, rst_ni)
   `ND_COVER(region_full_loss_c, any_leading && !stored, clk_bx_i, rst_ni)
   `ND_COVER(free_and_reuse_c, |(allocate & in_use), clk_bx_i, rst_ni)
-  `ND_COVER(drop_counted_c, drop_count != '0, clk_bx_i, rst_ni)
+  `ND_COVER(drop_counted_c, drop_matched_i && (owed_hits != '0), clk_bx_i, rst_ni)
   `ND_COVER(drop_keeps_waiting_c, drop_matched_i && |(in_use & ~free_after), clk_bx_i, rst_ni)
-  `ND_COVER(drop_skips_gathered_c, drop_matched_i && |(in_use & advanced & ~drop_slot), clk_bx_i,
+  `ND_COVER(drop_skips_gathered_c, drop_matched_i && |(in_use & advanced & ~owing), clk_bx_i,
             rst_ni)
 
 endmodule
