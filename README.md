@@ -342,10 +342,14 @@ reported on a line of their own, and they do not fail the run.
   `matrix_sums` and chip tests, not by a formal proof. Where a dropped slot
   still owed records of closed tags, the unit tests know only bounds on the
   count, because how far the core had gathered is not seen from outside.
-- The core's dropped-hit sum (16 region counts of up to 32 and a queue count
-  of up to 76) is an adder over registers that feeds the column's group
-  adder of six cores in the same cycle, like the stored and lost sums but
-  ten bits wide. Its timing has not been checked by synthesis.
+- The drop counts cost the core about 5 % of its cells and 6 % of its area.
+  Synthesized alone, the core block now has 39,552 cells and 5,422 um2
+  (37,603 and 5,098 before), +199.3 ps of setup slack by the timer and
+  +20 ps by synthesis's estimate (+392.2 and +8.1 before). The timer's worst
+  path runs from a record entering from the core above through the held-hit
+  count, and the estimate's worst path ends at the core's dropped-hit sum,
+  which is ten bits wide and feeds the column's group adder in the same
+  cycle. The column, the matrix and the chip were not synthesized again.
 - `top_token_upset` reads `HITS_LOST` exactly because the model proves that
   no region of the upset core can have filled. The resync is not visible at
   the ports, so the model treats each slot of a timed-out tag as held until
