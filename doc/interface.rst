@@ -694,8 +694,9 @@ unit as a pixel hit stored:
 
 Note that one hit can be counted more than once. A slot gathered for tag
 ``G`` and still matched for ``G+1`` is held both as a record and as a slot,
-and both are counted. The count therefore equals the number of times a stored
-hit misses an event it was owed.
+and both are counted. The count is therefore at most the number of times a
+stored hit misses an event it was owed, and equals it when no dropped slot had
+more than one tag left.
 
 A slot whose last tag the core has already gathered is no longer matched, so
 only its record counts. A record that moves from one core to the next, or from
