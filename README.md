@@ -370,7 +370,8 @@ reported on a line of their own, and they do not fail the run.
   framer or the model's rule is at fault was not settled. In the same setup
   `top_timeout_during_resync` fails because the model finds that a drop
   could still come at crossing 3598, after the scenario's reads of the
-  dropped counters, since each resync now takes three crossings.
+  dropped counters. The later resync figures are the likely cause, which
+  was not checked.
 - Only the core was synthesized again after the broadcast, reset and sum
   paths were pipelined. The column hops, the periphery's fanout and sum tree
   and the constraints that keep their registers apart have not been through
