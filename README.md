@@ -146,7 +146,8 @@ keep the chip's timing.
 | --- | --- | --- |
 | crossing strobe, broadcast word, column enables | trigger unit, then `nd_floor_fanout` in `nd_periphery` (a chain to each side, a register at every column foot), then one hop per group of five cores in `nd_column` | 1 + 5 + 9, then the core's own copy |
 | reset release | `nd_reset_sync`, then the same hops as the broadcast, and 14 local registers for the periphery units | 2 + 14 |
-| crossing sums, dropped-read flag, hit-OR | one stage per group of five cores in `nd_column` (padded to 10), then `nd_floor_sum` in `nd_periphery` | 1 + 10 + 6 |
+| crossing sums (stored, lost, dropped hits), dropped-read flag, hit-OR | one stage per group of five cores in `nd_column` (padded to 10), then `nd_floor_sum` in `nd_periphery` | 1 + 10 + 6 |
+| hits dropped by an end-of-column flush | the same `nd_floor_sum`, as a sum of its own | 6 |
 
 The core's word copy is the only start point of the twelve-cycle multicycle
 into its region registers (`syn/constraints/nd_core.sdc`). The hop and pad
