@@ -48,3 +48,10 @@ set_false_path -from [get_ports rst_ni]
 # cores they feed. Every hop and pad register is kept apart.
 set_dont_touch [get_cells {hop_feed* hop_release*}]
 set_dont_touch [get_cells -hierarchical {*u_feed_pad* *u_release_pad* *u_foot_release* *u_sum_pad*}]
+
+# Reset release
+# The hop and pad registers of the reset release drive only the asynchronous
+# resets of the cores and the foot, a net that is not buffered before
+# placement, like the reset port. Their paths are left to layout.
+set_false_path -from [get_cells {hop_release*}]
+set_false_path -from [get_cells -hierarchical {*u_release_pad* *u_foot_release*}]

@@ -46,3 +46,10 @@ set_false_path -from [get_ports cmd_lock_i]
 # that span the chip. They are kept apart.
 set_dont_touch [get_cells -hierarchical {*u_bcast_fanout* *gen_column_release* *gen_column_feed* *u_sum_tree* *u_sum_stamp* *u_unit_release* *u_lane_release*}]
 set_dont_touch [get_cells {launch_stb_q* launch_enable_q*}]
+
+# Reset release
+# The release registers drive only the asynchronous resets of the units, a
+# net that is not buffered before placement, like the reset port. Their paths
+# are left to layout, as the port's are. The lane copy drives the lane valids
+# as data and stays timed.
+set_false_path -from [get_cells -hierarchical {*u_unit_release* *gen_column_release*}]
