@@ -272,8 +272,11 @@ periphery (with the builder fixes, before the readback drop count) 59,681
 cells, 12,766 um2, +12.9 ps and -16 ps. The matrix, the top and the chip row
 were not rerun. With the pipelined broadcast and the core's own word copy,
 the core block alone gave 36,641 cells, 5,048 um2, +449.4 ps by the timer,
-+28.3 ps by the estimate and -58.6 ps of hold at BC. The column, matrix,
-periphery and top were not synthesized again after that change.
++28.3 ps by the estimate and -58.6 ps of hold at BC. The periphery with
+the fanout, the sum tree and the dropped-hit counts gave 99,231 cells,
+20,588 um2, -11.2 ps by the timer and -59.2 ps by the estimate, both on the
+event builder's path from the end-of-column items to the pops, and -58.6 ps
+of hold at BC. The column, matrix and top were not synthesized again.
 
 The twelve-cycle broadcast exception starts only at the core's 79 word-copy
 registers (78 bits of the word and the column enable), which load once per
@@ -373,11 +376,15 @@ reported on a line of their own, and they do not fail the run.
   could still come at crossing 3598, after the scenario's reads of the
   dropped counters. The later resync figures are the likely cause, which
   was not checked.
-- Only the core was synthesized again after the broadcast, reset and sum
-  paths were pipelined. The column hops, the periphery's fanout and sum tree
-  and the constraints that keep their registers apart have not been through
-  synthesis, and the top level's -556 ps estimate was not traced to its
-  paths or rerun, so it is not known whether the pipelining removed it.
+- Only the core and the periphery were synthesized again after the
+  broadcast, reset and sum paths were pipelined. The column hops and the
+  column's constraints have not been through synthesis, and the top level's
+  -556 ps estimate was not traced to its paths or rerun, so it is not known
+  whether the pipelining removed it. The periphery misses by 11.2 ps on the
+  event builder's path from the end-of-column items to the pops, which the
+  column links remove. The reset release registers drive only asynchronous
+  resets, and their paths are not timed before placement, as the reset
+  port's are not.
 - Realignment after a lock regain can bring two crossing strobes to the
   cores fewer than 12 cycles apart. The regions then take the word copy
   that was loaded at the first of them before the twelve-cycle multicycle
