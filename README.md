@@ -177,7 +177,8 @@ keep the chip's timing.
 | --- | --- | --- |
 | crossing strobe, broadcast word, column enables | trigger unit, then `nd_floor_fanout` in `nd_periphery` (a chain to each side, a register at every column foot), then one hop per group of five cores in `nd_column` | 1 + 5 + 9, then the core's own copy |
 | reset release | `nd_reset_sync`, then the same hops as the broadcast, and 14 local registers for the periphery units | 2 + 14 |
-| crossing sums, dropped-read flag, hit-OR | one stage per group of five cores in `nd_column` (padded to 10), then `nd_floor_sum` in `nd_periphery` | 1 + 10 + 6 |
+| crossing sums (stored, lost, dropped hits), dropped-read flag, hit-OR | one stage per group of five cores in `nd_column` (padded to 10), then `nd_floor_sum` in `nd_periphery` | 1 + 10 + 6 |
+| hits dropped by an end-of-column flush | the same `nd_floor_sum`, as a sum of its own | 6 |
 
 The core's word copy is the only start point of the twelve-cycle multicycle
 into its region registers (`syn/constraints/nd_core.sdc`). The hop and pad
@@ -302,8 +303,11 @@ periphery (with the builder fixes, before the readback drop count) 59,681
 cells, 12,766 um2, +12.9 ps and -16 ps. The matrix, the top and the chip row
 were not rerun. With the pipelined broadcast and the core's own word copy,
 the core block alone gave 36,641 cells, 5,048 um2, +449.4 ps by the timer,
-+28.3 ps by the estimate and -58.6 ps of hold at BC. The column, matrix,
-periphery and top were not synthesized again after that change.
++28.3 ps by the estimate and -58.6 ps of hold at BC. The periphery with
+the fanout, the sum tree and the dropped-hit counts gave 99,231 cells,
+20,588 um2, -11.2 ps by the timer and -59.2 ps by the estimate, both on the
+event builder's path from the end-of-column items to the pops, and -58.6 ps
+of hold at BC. The column, matrix and top were not synthesized again.
 
 The twelve-cycle broadcast exception starts only at the core's 79 word-copy
 registers (78 bits of the word and the column enable), which load once per
@@ -391,11 +395,16 @@ reported on a line of their own, and they do not fail the run.
   multicycle, so above the core the broadcast is timed as one cycle.
 - Layout (`make pnr`) is not built, so no routed netlist, router DRC or
   post-layout timing exists.
-- Only the core was synthesized again after the broadcast, reset and sum
-  paths were pipelined. The column hops, the periphery's fanout and sum tree
-  and the constraints that keep their registers apart have not been through
-  synthesis, and the top level's -556 ps estimate was not traced to its
-  paths or rerun, so it is not known whether the pipelining removed it.
+- Only the core and the periphery were synthesized again after the
+  broadcast, reset and sum paths were pipelined, and the periphery only
+  before the column links were merged in. The column hops and the column's
+  constraints have not been through synthesis, and the top level's -556 ps
+  estimate was not traced to its paths or rerun, so it is not known whether
+  the pipelining removed it. That periphery missed by 11.2 ps on the event
+  builder's path from the end-of-column items to the pops, which the column
+  links remove. The reset release registers drive only asynchronous resets,
+  and their paths are not timed before placement, as the reset port's are
+  not.
 - Realignment after a lock regain can bring two crossing strobes to the
   cores fewer than 12 cycles apart. The regions then take the word copy
   that was loaded at the first of them before the twelve-cycle multicycle
