@@ -255,6 +255,20 @@ periphery (with the builder fixes, before the readback drop count) 59,681
 cells, 12,766 um2, +12.9 ps and -16 ps. The matrix, the top and the chip row
 were not rerun.
 
+With the column links and the dropped-hit counts, the periphery alone
+(`make build/synth/nd_periphery/timing.done`, 2 min 39 s, 1.3 GB) gave
+320,178 cells (74,593 registers) and 49,734 um2, because it now holds the
+50 end-of-column buffers and their link stages. The timer gives -63.9 ps of
+setup at WC and -58.6 ps of hold at BC, and synthesis's estimate with wires
++51 ps. The worst setup paths by the timer run from the `hits_valid_i`
+input into the `HITS_DROPPED` monitor counter, through the sum of the
+crossing sums' and the far buffers' dropped hits. The event builder's worst
+endpoint has +416.7 ps by the timer, and its worst path in the estimate,
+from its tag register to its output queue, +72 ps. The estimate places
+every port at the block's edge by fan-out, not at the column feet, so it
+does not yet time the link stages at their 2 mm spacing. The column block,
+which lost its buffer, was not rerun.
+
 The twelve-cycle broadcast exception reaches all 4,720 region registers of
 the core and nothing else, and the paths from the slot advances into the
 region state keep one cycle. The core's two clock gates are enabled by the
