@@ -309,6 +309,21 @@ the fanout, the sum tree and the dropped-hit counts gave 99,231 cells,
 event builder's path from the end-of-column items to the pops, and -58.6 ps
 of hold at BC. The column, matrix and top were not synthesized again.
 
+With the column links and the dropped-hit counts, but before the broadcast
+pipelining was merged in, the periphery alone
+(`make build/synth/nd_periphery/timing.done`, 2 min 39 s, 1.3 GB) gave
+320,178 cells (74,593 registers) and 49,734 um2, because it now holds the
+50 end-of-column buffers and their link stages. The timer gives -63.9 ps of
+setup at WC and -58.6 ps of hold at BC, and synthesis's estimate with wires
++51 ps. The worst setup paths by the timer run from the `hits_valid_i`
+input into the `HITS_DROPPED` monitor counter, through the sum of the
+crossing sums' and the far buffers' dropped hits. The event builder's worst
+endpoint has +416.7 ps by the timer, and its worst path in the estimate,
+from its tag register to its output queue, +72 ps. The estimate places
+every port at the block's edge by fan-out, not at the column feet, so it
+does not yet time the link stages at their 2 mm spacing. The column block,
+which lost its buffer, was not rerun.
+
 The twelve-cycle broadcast exception starts only at the core's 79 word-copy
 registers (78 bits of the word and the column enable), which load once per
 crossing, and reaches all 4,720 region registers of the core and nothing
