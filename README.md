@@ -328,9 +328,9 @@ reported on a line of their own, and they do not fail the run.
   frame of counter 20 fails on it ("monitor frame 0x2da0... with a bad
   counter index"). Of the chip tests run, `top_single_hit`,
   `top_column_toggle`, `top_token_upset`, `top_stuck_column`,
-  `top_register_readback` and `top_hit_counters` fail only on such frames.
-  With the model and chip tests that check the dropped counts, these six and
-  `top_column_disable`, `top_resync_full_table` and
+  `top_register_readback`, `top_hit_counters` and `top_column_disable` fail
+  only on such frames. With the model and chip tests that check the dropped
+  counts, these seven and `top_resync_full_table` and
   `top_timeout_during_resync` pass on this RTL.
 - A disabled column drops its matched slots and core records, and counts
   them, at the first crossing edge at which its cores see the disable. That
