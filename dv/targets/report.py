@@ -56,7 +56,7 @@ FIGURES = {
 }
 COUNTER_LINE = (r"counter \d", r"counter (\d+)\s+read (\d+)$")
 HISTOGRAM_LINE = (r"arrival latency\s", r"arrival latency\s+(\d+) us(\+?)\s+(\d+)$")
-PROGRESS_LINE = (r"progress:", r"progress: (\d+) crossings after ([\d.]+) s$")
+PROGRESS_LINE = (r"progress:", r"progress: (\d+) crossings after ([\d.]+) s(?:, [\d.]+ s of CPU)?$")
 PEAK_LINE = r"peak "
 
 # Figures every run gives, and those of the scenarios that read the chip's counters
