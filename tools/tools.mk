@@ -34,3 +34,5 @@ NETLIST_SIM := tools/netlist_sim.sh
 EQUIV_CHECK := tools/equiv.sh
 # Simulation threads of one run, appended to the plusargs of sim_command
 sim_threads_option = --threads $(1)
+# Concurrent assertions and cover points dropped from the build
+sim_no_assert_option = --no-assert
