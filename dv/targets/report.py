@@ -134,6 +134,11 @@ def parse_run(directory):
             raise Missing(f"{path} is missing (run cut off)")
 
     figures = {"result": open(result_path).read().strip(), "simulator": parse_simulator(directory)}
+    # Runs made before the assertions file was written had them on
+    assertions_path = os.path.join(directory, "assertions")
+    figures["assertions"] = open(assertions_path).read().strip() if os.path.exists(assertions_path) else "on"
+    if figures["assertions"] not in ("on", "off"):
+        raise Missing(f"{assertions_path}: neither on nor off")
     # Runs made before the seed file was written give only their stimulus seed
     seed_path = os.path.join(directory, "seed")
     figures["seed"] = open(seed_path).read().strip() if os.path.exists(seed_path) else None
@@ -265,8 +270,10 @@ def judge(run, figures, scenario, failures):
     return rows
 
 
-def make_target(run, simulator):
-    return f"`make target-run/{run}" + (" TARGET_SIM=verilator`" if simulator == "verilator" else "`")
+def make_target(run, simulator, assertions="on"):
+    options = (" TARGET_SIM=verilator" if simulator == "verilator" else "") + \
+        (" TARGET_ASSERTIONS=off" if assertions == "off" else "")
+    return f"`make target-run/{run}{options}`"
 
 
 def main():
@@ -312,7 +319,7 @@ def main():
             continue
 
         seed = f"{figures['seed']} ({run_seed})" if figures["seed"] else f"({run_seed})"
-        sim_name = SIMULATORS[simulator]
+        sim_name = SIMULATORS[simulator] + (", assertions off" if figures["assertions"] == "off" else "")
         markers, rejected = (int(value) for value in figures["markers"])
         print(f"== {run} (scenario {scenario}, {sim_name}, seed {seed})")
         print(f"   passed with {figures['checks']} model checks, {figures['events']} events, "
@@ -350,12 +357,12 @@ def main():
                   f"cycles, lane stalls {counters[LANE_STALLS]} cycles, hits out {counters[HITS_OUT]}")
             for name, value, target, outcome in judge(run, figures, scenario, failures):
                 target_rows.append([run, name, value, target, outcome, seed, sim_name,
-                                    make_target(run, simulator)])
+                                    make_target(run, simulator, figures["assertions"])])
         row += [loss, model, chip_rejected, latency, tree,
                 f"{figures['peak_table']} / {figures['peak_eoc']} / {figures['peak_queue']} / "
                 f"{figures['peak_payload']}",
                 f"{figures['rate']:.2f}", f"{figures['seconds'] / 60.0:.1f}", f"{figures['memory_gb']:.1f}",
-                figures["checks"], figures["events"], make_target(run, simulator)]
+                figures["checks"], figures["events"], make_target(run, simulator, figures["assertions"])]
         run_rows.append(row)
 
     # Tables for the README

@@ -20,6 +20,12 @@
 # inside a hierarchical block.
 
 TARGET_SIM ?= main
+# TARGET_ASSERTIONS=off builds the main simulator's runs without the RTL's
+# assertions and cover points, which took a quarter of its time at 384 x 48.
+# The model still checks every event, and the report marks such runs.
+TARGET_ASSERTIONS ?= on
+# Crossings between two progress lines
+TARGET_PROGRESS ?= 500
 TARGET_RESULTS := $(BUILD_DIR)/targets$(if $(filter verilator,$(TARGET_SIM)),-verilator)
 TARGET_THREADS ?= 1
 # Verilator's threads spin while they wait on each other, and on a loaded
@@ -99,12 +105,13 @@ $(TARGET_RESULTS)/build/%/Vtb: $(TARGET_VERILATOR_SOURCES)
 
 target_command = stdbuf -oL $(call target_binary,$(target_$(1)_SIZE)) +verilator+rand+reset+2 +verilator+seed+$(target_$(1)_SEED) \
   $(if $(target_stim_seed_$(target_$(1)_SEED)),+stim_seed=$(target_stim_seed_$(target_$(1)_SEED))) \
-  +scenario=dv/tests/cases/$(target_$(1)_SCENARIO).cfg +run_dir=$(TARGET_RESULTS)/$(1)
+  +scenario=dv/tests/cases/$(target_$(1)_SCENARIO).cfg +run_dir=$(TARGET_RESULTS)/$(1) +progress_every=$(TARGET_PROGRESS)
 target_needs = $(call target_binary,$(target_$(1)_SIZE))
 else ifeq ($(TARGET_SIM),main)
 target_command = $(call sim_command,tb_top,dv/targets/tb_$(target_$(1)_SIZE).f,$(TARGET_C),$(target_$(1)_SEED),,\
   +scenario=dv/tests/cases/$(target_$(1)_SCENARIO).cfg +run_dir=$(TARGET_RESULTS)/$(1) \
-  $(call sim_threads_option,$(TARGET_THREADS)))
+  +progress_every=$(TARGET_PROGRESS) $(call sim_threads_option,$(TARGET_THREADS)) \
+  $(if $(filter off,$(TARGET_ASSERTIONS)),$(sim_no_assert_option)))
 target_needs =
 else
 $(error TARGET_SIM is main or verilator, not $(TARGET_SIM))
@@ -119,4 +126,5 @@ $(TARGET_RUN_TARGETS): target-run/%:
 	  $(call target_command,$*)
 	@mv $(TARGET_RESULTS)/$*.time $(TARGET_RESULTS)/$*/time.log 2> /dev/null || true
 	@echo "$(TARGET_SIM)" > $(TARGET_RESULTS)/$*/simulator
+	@echo "$(if $(filter main,$(TARGET_SIM)),$(TARGET_ASSERTIONS),on)" > $(TARGET_RESULTS)/$*/assertions
 	@echo "$(target_$*_SEED)" > $(TARGET_RESULTS)/$*/seed
