@@ -38,6 +38,9 @@ module nd_core
   localparam int unsigned RegionCountWidth = 3;
 
   // Operation decode
+  // The operation is taken out of the broadcast word first, so that the pixel
+  // decodes below are evaluated only when it changes, not at every stamp.
+  nd_bcast_op_t bcast_op;
   logic op_in_column;
   logic op_in_core_row;
   logic pixel_write;
@@ -49,18 +52,19 @@ module nd_core
   logic [InjectMaskWidth-1:0] op_row_mask;
   logic [InjectMaskWidth-1:0] op_col_mask;
 
-  assign op_in_column = column_enable_i && (bcast_i.op.column == core_col_i);
-  assign op_in_core_row = (bcast_i.op.row[PixelRowWidth-1:3] == core_row_i);
-  assign op_row_in_core = bcast_i.op.row[PixelInCoreWidth-1:0];
-  assign pixel_write = (bcast_i.op.op == BcastPixWrite) && (bcast_i.op.column == core_col_i)
-      && (bcast_i.op.all_rows || op_in_core_row);
-  assign pixel_read = (bcast_i.op.op == BcastPixRead) && op_in_column && op_in_core_row;
-  assign count_read = (bcast_i.op.op == BcastCountRead) && op_in_column
-      && (bcast_i.op.row[CoreRowWidth-1:0] == core_row_i);
-  assign resync = (bcast_i.op.op == BcastResync) && (bcast_i.op.column == core_col_i);
-  assign inject = (bcast_i.op.op == BcastInject);
-  assign op_row_mask = bcast_i.op.data[InjectMaskWidth-1:0];
-  assign op_col_mask = bcast_i.op.data[2*InjectMaskWidth-1:InjectMaskWidth];
+  assign bcast_op = bcast_i.op;
+  assign op_in_column = column_enable_i && (bcast_op.column == core_col_i);
+  assign op_in_core_row = (bcast_op.row[PixelRowWidth-1:3] == core_row_i);
+  assign op_row_in_core = bcast_op.row[PixelInCoreWidth-1:0];
+  assign pixel_write = (bcast_op.op == BcastPixWrite) && (bcast_op.column == core_col_i)
+      && (bcast_op.all_rows || op_in_core_row);
+  assign pixel_read = (bcast_op.op == BcastPixRead) && op_in_column && op_in_core_row;
+  assign count_read = (bcast_op.op == BcastCountRead) && op_in_column
+      && (bcast_op.row[CoreRowWidth-1:0] == core_row_i);
+  assign resync = (bcast_op.op == BcastResync) && (bcast_op.column == core_col_i);
+  assign inject = (bcast_op.op == BcastInject);
+  assign op_row_mask = bcast_op.data[InjectMaskWidth-1:0];
+  assign op_col_mask = bcast_op.data[2*InjectMaskWidth-1:InjectMaskWidth];
 
   // Clocks
   // Both gates stay open while reset is asserted. Verilator disables a check
@@ -104,7 +108,7 @@ module nd_core
   logic [InjectMaskWidth-1:0] force_row_mask;
   logic [InjectMaskWidth-1:0] force_col_mask;
 
-  assign digital_now = inject && bcast_i.op.digital;
+  assign digital_now = inject && bcast_op.digital;
   assign force_held = (inject_left_q != '0);
   assign force_row_mask = digital_now ? op_row_mask : inject_row_mask_q;
   assign force_col_mask = digital_now ? op_col_mask : inject_col_mask_q;
@@ -112,7 +116,7 @@ module nd_core
   always_comb begin
     inject_left_d = force_held ? inject_left_q - 1'b1 : '0;
     if (digital_now) begin
-      inject_left_d = (bcast_i.op.width == '0) ? '0 : bcast_i.op.width - 1'b1;
+      inject_left_d = (bcast_op.width == '0) ? '0 : bcast_op.width - 1'b1;
     end
   end
 
@@ -181,16 +185,16 @@ module nd_core
       assign disc[pixel] = disc_i[Index];
       assign force_hit[pixel] = (digital_now || force_held) && inject_enable
           && force_row_mask[Row] && force_col_mask[Col];
-      assign analog_pulse[pixel] = inject && !bcast_i.op.digital && inject_enable
+      assign analog_pulse[pixel] = inject && !bcast_op.digital && inject_enable
           && op_row_mask[Row] && op_col_mask[Col];
-      assign cfg_write[pixel] = pixel_write && (bcast_i.op.pair == PairInCoreWidth'(RegionCol))
-          && (bcast_i.op.all_rows || (op_row_in_core == PixelInCoreWidth'(Row)));
+      assign cfg_write[pixel] = pixel_write && (bcast_op.pair == PairInCoreWidth'(RegionCol))
+          && (bcast_op.all_rows || (op_row_in_core == PixelInCoreWidth'(Row)));
       assign trim_o[Index] = region_cfg[region][pixel].trim;
       assign inject_d[Index] = analog_pulse[pixel];
     end
 
     for (genvar col = 0; col < RegionSize; col++) begin : gen_cfg_data
-      assign cfg_data[col] = bcast_i.op.data[col*PixelConfigWidth+:PixelConfigWidth];
+      assign cfg_data[col] = bcast_op.data[col*PixelConfigWidth+:PixelConfigWidth];
     end
 
     nd_region_buffer u_region (
@@ -258,12 +262,12 @@ module nd_core
   logic [RegDataWidth-1:0] count_data;
   nd_readback_kind_e count_kind;
 
-  assign read_region = {op_row_in_core[2:1], bcast_i.op.pair};
+  assign read_region = {op_row_in_core[2:1], bcast_op.pair};
   assign read_row_in_region = op_row_in_core[0];
   assign read_cfg = region_cfg[read_region];
   assign pixel_data = read_row_in_region ? {read_cfg[3], read_cfg[2]} : {read_cfg[1], read_cfg[0]};
-  assign count_kind = bcast_i.op.data[0] ? ReadbackLost : ReadbackStored;
-  assign count_data = bcast_i.op.data[0] ? lost_count_d : stored_count_d;
+  assign count_kind = bcast_op.data[0] ? ReadbackLost : ReadbackStored;
+  assign count_data = bcast_op.data[0] ? lost_count_d : stored_count_d;
   assign readback_valid = crossing_stb_i && (pixel_read || count_read);
 
   always_comb begin

@@ -85,17 +85,19 @@ module nd_region_buffer
   logic           [RegionSlots-1:0]                   free_after;
   logic           [RegionSlots-1:0]                   allocate;
 
-  // Frees and decisions of this edge
-  for (genvar slot = 0; slot < RegionSlots; slot++) begin : gen_update
-    logic [TagWidth-1:0] first_tag;
-    logic [TagCountWidth-1:0] count;
-    logic [TagCountWidth-1:0] advance;
+  // Frees, decisions, allocation and ToT counting of this edge
+  // Every slot is worked out in one block. The broadcast word changes at every
+  // crossing, and a simulator wakes each block that reads it in every region of
+  // the chip, so one block per region costs far less than two per slot.
+  always_comb begin
+    for (int slot = 0; slot < RegionSlots; slot++) begin
+      logic [TagWidth-1:0] first_tag;
+      logic [TagCountWidth-1:0] count;
+      logic [TagCountWidth-1:0] advance;
 
-    assign first_tag = label_q[slot][TagWidth+TagCountWidth-1:TagCountWidth];
-    assign count = label_q[slot][TagCountWidth-1:0];
-    assign advance = slot_advance_i[slot];
-
-    always_comb begin
+      first_tag = label_q[slot][TagWidth+TagCountWidth-1:TagCountWidth];
+      count = label_q[slot][TagCountWidth-1:0];
+      advance = slot_advance_i[slot];
       state_freed[slot] = state_q[slot];
       label_freed[slot] = label_q[slot];
 
@@ -123,13 +125,11 @@ module nd_region_buffer
           state_freed[slot] = SlotFree;
         end
       endcase
+
+      free_after[slot] = (state_freed[slot] == SlotFree);
     end
 
-    assign free_after[slot] = (state_freed[slot] == SlotFree);
-  end
-
-  // Lowest free slot
-  always_comb begin
+    // Lowest free slot
     allocate = '0;
     for (int slot = RegionSlots - 1; slot >= 0; slot--) begin
       if (free_after[slot]) begin
@@ -137,11 +137,8 @@ module nd_region_buffer
         allocate[slot] = any_leading;
       end
     end
-  end
 
-  // Allocation and ToT counting
-  for (genvar slot = 0; slot < RegionSlots; slot++) begin : gen_slot
-    always_comb begin
+    for (int slot = 0; slot < RegionSlots; slot++) begin
       state_d[slot] = state_freed[slot];
       label_d[slot] = label_freed[slot];
       tot_d[slot] = tot_q[slot];
@@ -163,7 +160,9 @@ module nd_region_buffer
         end
       end
     end
+  end
 
+  for (genvar slot = 0; slot < RegionSlots; slot++) begin : gen_slot
     assign slot_o[slot].state = state_q[slot];
     assign slot_o[slot].first_tag = label_q[slot][TagWidth+TagCountWidth-1:TagCountWidth];
     assign slot_o[slot].count = label_q[slot][TagCountWidth-1:0];
