@@ -214,6 +214,55 @@ of event data.
 | hits lost, 384 x 16, 3 GHz/cm2, three seeds | none of about 24,000 | `make test T=top_full_height` |
 | hits lost, 384 x 16, 6 GHz/cm2, L = 500, one seed | 3.1 % | `make test T=top_full_height_counters` |
 
+### Simulation speed of the full matrix
+
+A full-size run is slow because of the matrix RTL, not the reference model,
+the stimulus or the target probes. Sampled by perf, a 384 x 48 run spent 85
+to 87 % of its time in the simulator's own code and 9 to 13 % in the code it
+generates, and the C library with the model, stimulus and decoder took 0.01 %
+of the samples. The 384 x 48 target scenario cut to 20 triggers took 100 ms
+of processor time a crossing with the RTL's assertions and 76 ms without
+them (one thread, crossings 1,000 to 3,000), and the 1,100 settling
+crossings before the first hit cost about as much as crossings under
+traffic. The occupancy probes wake only when their count changes, and the
+testbench's work on the 153,600-bit injection vector took 13 us a cycle in a
+bench of its own, so neither matters.
+
+The cores cost the simulator the same whether they hold hits or not. The
+bench `dv/targets/speed/tb_speed_cores.sv` clocks 288 idle cores (one
+384 x 48 matrix) for 600 crossings, and `tools/speed_cores.sh` times it with
+parts switched off. The broadcast word is the largest part: its stamp changes
+at every crossing and wakes whatever reads the word in every region and core,
+although a region only needs it for a decision or an allocation. A region now
+works out its eight slots in one block and a core decodes operations from a
+copy of the operation alone (proved equivalent for the region, a renaming for
+the core), which took the word's share from 76 to 58 us a core and crossing.
+The two closed clock gates of a core still cost about 27 us a crossing, and
+the assertions about a third of the total.
+
+| Part of an idle core's cost, one thread | Before the change (us a crossing) | After (us a crossing) | Measured by |
+| --- | ---: | ---: | --- |
+| clock, strobe and word, assertions on | 125 | 218 | `tools/speed_cores.sh` |
+| same, assertions dropped | 84 | 90 | same |
+| broadcast word alone | 76 | 58 | same |
+| clock alone, gates closed | 29 | 26 | same |
+
+Each figure is the least of three runs on a machine shared with about 30
+other processes, where one run's time varied by up to 70 %, so only the
+word's row is clearly apart (the first row after the change had no fast
+run). The full files are `dv/targets/speed/cores_before.md` and
+`cores.md`. At about 100 us a core and crossing, the 2,400 cores alone take
+a quarter of a second a crossing, so a 1,000-trigger seed needs about three
+hours of one CPU even without the periphery, and the matrix change above
+does not bring it near 90 minutes. Two other ways were tried. A Verilator
+build with the core kept as one module that is not inlined passed 7.3 GB
+within two minutes of verilating the 384 x 48 list, while the machine ran
+out of memory, and was stopped. Dropping the RTL's assertions
+(`TARGET_ASSERTIONS=off`) saves about a quarter, and the report marks such
+runs. An earlier figure of 13 crossings a second for a full-size run at
+latency 100 was not reproduced here, and the bench leaves no room for it on
+one thread.
+
 Synthesis, before layout, at 2,083 ps, setup at the slow corner (WC) and
 hold at the fast corner (BC). The core is synthesized once, the column once
 with the core as a timing model, then the matrix, the periphery and the top.
@@ -284,7 +333,9 @@ reported on a line of their own, and they do not fail the run.
   at 2.5 to 2.7 crossings a second, and four threads did not speed it up
   (`tree_100_1` used 95 % of one CPU, 3,062 s for 7,851 crossings), and a
   1,000-trigger seed is about 41,400 crossings, so each seed needs hours of
-  one CPU, more than a working session. The first attempt was stopped by the
+  one CPU, more than a working session. The idle cores alone cost the
+  simulator about 100 us each a crossing (Simulation speed, above), so on
+  one thread a seed stays near three hours however the testbench is changed. The first attempt was stopped by the
   out-of-memory killer; the second made 2,000 crossings of `tree_1` in 18
   minutes on a loaded machine and was stopped. The best figures are the
   full-size runs cut to 100 triggers (`tree_100_1` and `tree_100_3`, Measured
