@@ -36,3 +36,5 @@ EQUIV_CHECK := tools/equiv.sh
 sim_threads_option = --threads $(1)
 # Concurrent assertions and cover points dropped from the build
 sim_no_assert_option = --no-assert
+# Idle-core timing bench, part by part: $(SPEED_CORES) OUT_DIR [REPEATS]
+SPEED_CORES := tools/speed_cores.sh
