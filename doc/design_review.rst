@@ -119,7 +119,7 @@ in the test plan but has not run on the design yet. Test names are those of
        region clock still ticks in every core at every crossing, and
        ``tree_100_1`` ran the full matrix at 2.5 crossings a second, so a
        1,000-trigger run takes hours. Timed part by part
-       (``tools/speed_cores.sh``), an idle core costs the simulator about
+       (``make speed-cores``), an idle core costs the simulator about
        100 us a crossing, most of it for the broadcast word, whose stamp
        wakes every region and core at each crossing. Fewer blocks read the
        word now, which cut that part by about a quarter, but a

@@ -128,3 +128,10 @@ $(TARGET_RUN_TARGETS): target-run/%:
 	@echo "$(TARGET_SIM)" > $(TARGET_RESULTS)/$*/simulator
 	@echo "$(if $(filter main,$(TARGET_SIM)),$(TARGET_ASSERTIONS),on)" > $(TARGET_RESULTS)/$*/assertions
 	@echo "$(target_$*_SEED)" > $(TARGET_RESULTS)/$*/seed
+
+# Idle-core timing, written to dv/targets/speed/cores.md. It runs two
+# simulations at a time.
+.PHONY: speed-cores
+speed-cores:
+	@$(SPEED_CORES) $(BUILD_DIR)/speed
+	@cp $(BUILD_DIR)/speed/cores.md dv/targets/speed/cores.md

@@ -163,6 +163,7 @@ The individual targets:
 | `make equiv` | equivalence of each synthesized block with its RTL (outside CI) |
 | `make targets` | the requirement target runs on the full matrix, one at a time, then `make targets-report`, which fails on a missing or unreadable figure (outside CI, see known issues). `TARGET_SIM=verilator` runs them as a Verilator build with the core and column as hierarchical blocks |
 | `make model` | the Murphi protocol models in `dv/protocol/` (outside CI) |
+| `make speed-cores` | the simulator's time for 288 idle cores, part by part, into `dv/targets/speed/cores.md` (outside CI) |
 
 `make test T=NAME` runs one test, and `make test-list` lists them. The tools
 behind each step, and their versions, are in [tools/README.rst](tools/README.rst).
@@ -230,7 +231,7 @@ bench of its own, so neither matters.
 
 The cores cost the simulator the same whether they hold hits or not. The
 bench `dv/targets/speed/tb_speed_cores.sv` clocks 288 idle cores (one
-384 x 48 matrix) for 600 crossings, and `tools/speed_cores.sh` times it with
+384 x 48 matrix) for 600 crossings, and `make speed-cores` times it with
 parts switched off. The broadcast word is the largest part: its stamp changes
 at every crossing and wakes whatever reads the word in every region and core,
 although a region only needs it for a decision or an allocation. A region now
@@ -242,7 +243,7 @@ the assertions about a third of the total.
 
 | Part of an idle core's cost, one thread | Before the change (us a crossing) | After (us a crossing) | Measured by |
 | --- | ---: | ---: | --- |
-| clock, strobe and word, assertions on | 125 | 218 | `tools/speed_cores.sh` |
+| clock, strobe and word, assertions on | 125 | 218 | `make speed-cores` |
 | same, assertions dropped | 84 | 90 | same |
 | broadcast word alone | 76 | 58 | same |
 | clock alone, gates closed | 29 | 26 | same |
