@@ -253,7 +253,8 @@ other processes, where one run's time varied by up to 70 %, so only the
 word's row is clearly apart (the first row after the change had no fast
 run). The full files are `dv/targets/speed/cores_before.md` and
 `cores.md`. On the chip, the 384 x 48 target scenario cut to 5 triggers
-(4,123 crossings) ran on the RTL before and after the change side by side,
+(4,123 crossings, run by hand with the target testbench list, not a make
+target) ran on the RTL before and after the change side by side,
 took 387 and 308 s of processor time (20 % less) and printed the same log
 line for line, 4,243 model checks included. An earlier pair cut to 20
 triggers took 345 and 348 s, so the gain lies between none and a fifth on
