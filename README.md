@@ -221,9 +221,9 @@ A full-size run is slow because of the matrix RTL, not the reference model,
 the stimulus or the target probes. Sampled by perf, a 384 x 48 run spent 85
 to 87 % of its time in the simulator's own code and 9 to 13 % in the code it
 generates, and the C library with the model, stimulus and decoder took 0.01 %
-of the samples. The 384 x 48 target scenario cut to 20 triggers took 100 ms
-of processor time a crossing with the RTL's assertions and 76 ms without
-them (one thread, crossings 1,000 to 3,000), and the 1,100 settling
+of the samples or none. The 384 x 48 target scenario cut to 5 triggers, run
+by hand, took 100 ms of processor time a crossing with the RTL's assertions
+and 76 ms without them (one thread, crossings 1,000 to 3,000), and the 1,100 settling
 crossings before the first hit cost about as much as crossings under
 traffic. The occupancy probes wake only when their count changes, and the
 testbench's work on the 153,600-bit injection vector took 13 us a cycle in a
