@@ -350,6 +350,14 @@ reported on a line of their own, and they do not fail the run.
   `tree_3`, `square_1`, `window_4`, `raw_1`, `line_1`, the every-pixel stress
   runs and `latency_1000_wrap`; a second 100-trigger seed, `tree_100_2`, was
   stopped by the out-of-memory killer when run beside another.
+- The simulation speed figures were taken on a machine shared with about 30
+  other processes, where the same run's processor time varied by up to
+  70 %, so only differences of a fifth or more can be trusted. The
+  processor time on the progress lines counts every thread of the
+  simulator, and with one simulation thread it still ran ahead of the wall
+  clock (308 s in 224 s on `small`), so it is not a pure count of
+  simulation work. The idle-core bench leaves out hits, the column and the
+  periphery.
 - The Verilator target build (`TARGET_SIM=verilator`) is no faster than the
   main simulator at 384 x 48, and with several threads it ran slower, because
   its threads wait on each other. At full size its first pass went past
