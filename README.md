@@ -342,7 +342,11 @@ reported on a line of their own, and they do not fail the run.
   1,000-trigger seed is about 41,400 crossings, so each seed needs hours of
   one CPU, more than a working session. The idle cores alone cost the
   simulator about 100 us each a crossing (Simulation speed, above), so on
-  one thread a seed stays near three hours however the testbench is changed. The first attempt was stopped by the
+  one thread a seed stays near three hours however the testbench is changed.
+  A third attempt, `tree_100_2` with `TARGET_ASSERTIONS=off` on the RTL with
+  the broadcast change, waited an hour for the shared machine's lock for
+  large runs without starting and was withdrawn, so no full-size run has
+  been made with that change. The first attempt was stopped by the
   out-of-memory killer; the second made 2,000 crossings of `tree_1` in 18
   minutes on a loaded machine and was stopped. The best figures are the
   full-size runs cut to 100 triggers (`tree_100_1` and `tree_100_3`, Measured
