@@ -230,6 +230,7 @@ The individual targets:
 | `make equiv` | equivalence of each synthesized block with its RTL (outside CI) |
 | `make targets` | the requirement target runs on the full matrix, one at a time, then `make targets-report`, which fails on a missing or unreadable figure (outside CI, see known issues). `TARGET_SIM=verilator` runs them as a Verilator build with the core and column as hierarchical blocks |
 | `make model` | the Murphi protocol models in `dv/protocol/` (outside CI) |
+| `make speed-cores` | the simulator's time for 288 idle cores, part by part, into `dv/targets/speed/cores.md` (outside CI) |
 
 `make test T=NAME` runs one test, and `make test-list` lists them. The tools
 behind each step, and their versions, are in [tools/README.rst](tools/README.rst).
@@ -280,6 +281,61 @@ of event data.
 | event builder cycles per event, 250 region records | 252 to 260 of 480 available at 1 MHz | `make test T=event_builder` |
 | hits lost, 384 x 16, 3 GHz/cm2, three seeds | none of about 24,000 | `make test T=top_full_height` |
 | hits lost, 384 x 16, 6 GHz/cm2, L = 500, one seed | 3.1 % | `make test T=top_full_height_counters` |
+
+### Simulation speed of the full matrix
+
+A full-size run is slow because of the matrix RTL, not the reference model,
+the stimulus or the target probes. Sampled by perf, a 384 x 48 run spent 85
+to 87 % of its time in the simulator's own code and 9 to 13 % in the code it
+generates, and the C library with the model, stimulus and decoder took 0.01 %
+of the samples or none. The 384 x 48 target scenario cut to 5 triggers, run
+by hand, took 100 ms of processor time a crossing with the RTL's assertions
+and 76 ms without them (one thread, crossings 1,000 to 3,000), and the 1,100 settling
+crossings before the first hit cost about as much as crossings under
+traffic. The occupancy probes wake only when their count changes, and the
+testbench's work on the 153,600-bit injection vector took 13 us a cycle in a
+bench of its own, so neither matters.
+
+The cores cost the simulator the same whether they hold hits or not. The
+bench `dv/targets/speed/tb_speed_cores.sv` clocks 288 idle cores (one
+384 x 48 matrix) for 600 crossings, and `make speed-cores` times it with
+parts switched off. The broadcast word is the largest part: its stamp changes
+at every crossing and wakes whatever reads the word in every region and core,
+although a region only needs it for a decision or an allocation. A region now
+works out its eight slots in one block and a core decodes operations from a
+copy of the operation alone (proved equivalent for the region, a renaming for
+the core), which took the word's share from 76 to 58 us a core and crossing.
+The two closed clock gates of a core still cost about 27 us a crossing, and
+the assertions about a third of the total.
+
+| Part of an idle core's cost, one thread | Before the change (us a crossing) | After (us a crossing) | Measured by |
+| --- | ---: | ---: | --- |
+| clock, strobe and word, assertions on | 125 | 218 | `make speed-cores` |
+| same, assertions dropped | 84 | 90 | same |
+| broadcast word alone | 76 | 58 | same |
+| clock alone, gates closed | 29 | 26 | same |
+
+Each figure is the least of three runs on a machine shared with about 30
+other processes, where one run's time varied by up to 70 %, so only the
+word's row is clearly apart (the first row after the change had no fast
+run). The full files are `dv/targets/speed/cores_before.md` and
+`cores.md`. On the chip, the 384 x 48 target scenario cut to 5 triggers
+(4,123 crossings, run by hand with the target testbench list, not a make
+target) ran on the RTL before and after the change side by side,
+took 387 and 308 s of processor time (20 % less) and printed the same log
+line for line, 4,243 model checks included. An earlier pair cut to 20
+triggers took 345 and 348 s, so the gain lies between none and a fifth on
+this machine. At about 100 us a core and crossing, the 2,400 cores alone take
+a quarter of a second a crossing, so a 1,000-trigger seed needs about three
+hours of one CPU even without the periphery, and the matrix change above
+does not bring it near 90 minutes. Two other ways were tried. A Verilator
+build with the core kept as one module that is not inlined passed 7.3 GB
+within two minutes of verilating the 384 x 48 list, while the machine ran
+out of memory, and was stopped. Dropping the RTL's assertions
+(`TARGET_ASSERTIONS=off`) saves about a quarter, and the report marks such
+runs. An earlier figure of 13 crossings a second for a full-size run at
+latency 100 was not reproduced here, and the bench leaves no room for it on
+one thread.
 
 Synthesis, before layout, at 2,083 ps, setup at the slow corner (WC) and
 hold at the fast corner (BC). The core is synthesized once, the column once
@@ -375,7 +431,13 @@ reported on a line of their own, and they do not fail the run.
   at 2.5 to 2.7 crossings a second, and four threads did not speed it up
   (`tree_100_1` used 95 % of one CPU, 3,062 s for 7,851 crossings), and a
   1,000-trigger seed is about 41,400 crossings, so each seed needs hours of
-  one CPU, more than a working session. The first attempt was stopped by the
+  one CPU, more than a working session. The idle cores alone cost the
+  simulator about 100 us each a crossing (Simulation speed, above), so on
+  one thread a seed stays near three hours however the testbench is changed.
+  A third attempt, `tree_100_2` with `TARGET_ASSERTIONS=off` on the RTL with
+  the broadcast change, waited an hour for the shared machine's lock for
+  large runs without starting and was withdrawn, so no full-size run has
+  been made with that change. The first attempt was stopped by the
   out-of-memory killer; the second made 2,000 crossings of `tree_1` in 18
   minutes on a loaded machine and was stopped. The best figures are the
   full-size runs cut to 100 triggers (`tree_100_1` and `tree_100_3`, Measured
@@ -383,6 +445,14 @@ reported on a line of their own, and they do not fail the run.
   `tree_3`, `square_1`, `window_4`, `raw_1`, `line_1`, the every-pixel stress
   runs and `latency_1000_wrap`; a second 100-trigger seed, `tree_100_2`, was
   stopped by the out-of-memory killer when run beside another.
+- The simulation speed figures were taken on a machine shared with about 30
+  other processes, where the same run's processor time varied by up to
+  70 %, so only differences of a fifth or more can be trusted. The
+  processor time on the progress lines counts every thread of the
+  simulator, and with one simulation thread it still ran ahead of the wall
+  clock (308 s in 224 s on `small`), so it is not a pure count of
+  simulation work. The idle-core bench leaves out hits, the column and the
+  periphery.
 - The Verilator target build (`TARGET_SIM=verilator`) is no faster than the
   main simulator at 384 x 48, and with several threads it ran slower, because
   its threads wait on each other. At full size its first pass went past
