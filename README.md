@@ -494,6 +494,13 @@ reported on a line of their own, and they do not fail the run.
   3,744, so the rotation over the 21 monitor counters skipped one there. It
   fails the same way on the tree before the column links, so it came with
   the dropped-hit counter and its model, and it has not been traced.
+- `top_full_height` fails on seed 3 (seeds 1 and 2 pass) with the same kind
+  of model error, a monitor frame of counter 14 after one of counter 12 on
+  lane 2 and of counter 10 after 8 on lane 0. The same seed passes on the
+  tree before the column links, but the stimulus seed comes from the
+  simulator's own random numbers, which the design's random start state
+  moves, so the two runs had different traffic. The links do not touch the
+  framer or the monitor rotation, and the cause has not been traced.
 
 - The reset sweep keeps the strobe grid fixed, so a strobe falls in the
   first cycle after the internal reset only for one offset. Lock changes one
