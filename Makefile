@@ -50,7 +50,7 @@ include dv/targets/targets.mk
 
 help:
 	@echo "make ci              every stage that CI runs, side by side (give -j)"
-	@echo "make lint            Verilator -Wall and slang on every lint top"
+	@echo "make lint            Verilator -Wall and slang on every lint top, and the format check"
 	@echo "make elab            synthesis elaboration with the chip rules"
 	@echo "make test [T=NAME]   every registered test (or one) in the simulator"
 	@echo "make test-verilator  the same tests built with Verilator"
@@ -109,7 +109,7 @@ LINT_VERILATOR_TARGETS := $(addprefix lint-verilator/,$(VERILATOR_LINT_TOPS))
 LINT_SLANG_TARGETS := $(addprefix lint-slang/,$(LINT_TOPS))
 .PHONY: $(LINT_VERILATOR_TARGETS) $(LINT_SLANG_TARGETS)
 
-lint: $(LINT_VERILATOR_TARGETS) $(LINT_SLANG_TARGETS)
+lint: $(LINT_VERILATOR_TARGETS) $(LINT_SLANG_TARGETS) lint-format
 	@echo "lint: $(words $(LINT_TOPS)) tops clean"
 
 $(LINT_VERILATOR_TARGETS): lint-verilator/%:
@@ -141,10 +141,14 @@ model:
 	@dv/mk/run_models.sh $(BUILD_DIR)/model $(MODEL_TIMEOUT) $(MODELS)
 
 # Formatting
-FORMAT_FILES := $(sort $(wildcard rtl/*/*.sv rtl/*/*.svh dv/*/*/*.sv dv/*/*/*.svh))
+FORMAT_FILES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
+.PHONY: lint-format
 
 format:
 	@verible-verilog-format --inplace $(FORMAT_FILES)
+
+lint-format:
+	@dv/mk/format_check.sh $(FORMAT_FILES)
 
 tool-versions:
 	@$(SIM_VERSION)
