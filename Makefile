@@ -68,15 +68,20 @@ help:
 # CI stages
 # Every stage is a sub-make of its own, and all of them share the job slots of
 # this one, so a short stage never leaves the slots idle. A stage logs to a
-# file rather than the terminal, and a failed stage does not stop the others.
-# The logs are printed in CI_STAGES order once all stages have ended, so the
-# test summary is still the last line, while CI_START_ORDER starts the
-# stages with the longest jobs first.
+# file rather than the terminal, and a failed stage does not stop the others,
+# nor does a failed check stop the rest of its stage (-k). The logs are
+# printed in CI_STAGES order once all stages have ended, so the test summary
+# is still the last line, while CI_START_ORDER starts the stages with the
+# longest jobs first.
+#
+# The mutants run inside the test stage's make, because each mutant baseline
+# is a run of make test. make runs such a run once for both, and the
+# mutants' report still gets a log and status of its own (ci-mutants).
 CI_STAGES := lint elab formal mutants coverage test
-CI_START_ORDER := test mutants coverage formal elab lint
+CI_START_ORDER := test coverage formal elab lint
 CI_LOGS := $(BUILD_DIR)/ci
 CI_STAGE_TARGETS := $(addprefix ci-stage/,$(CI_START_ORDER))
-.PHONY: $(CI_STAGE_TARGETS)
+.PHONY: $(CI_STAGE_TARGETS) ci-mutants
 
 # Stage options and first jobs
 # Formal runs its tasks one at a time here, because its own pool would run
@@ -88,21 +93,36 @@ CI_COVERAGE_FIRST_TESTS := $(filter $(COVERAGE_TESTS),matrix_sums matrix core)
 CI_COVERAGE_FIRST_BUILDS := $(foreach test,$(CI_COVERAGE_FIRST_TESTS),$(call verilator_build,$(test))) \
   $(sort $(foreach test,$(filter top_%,$(COVERAGE_TESTS)),$(call verilator_build,$(test))))
 CI_ARGS_coverage := $(addprefix verilator-build/,$(CI_COVERAGE_FIRST_BUILDS))
+CI_ARGS_test := ci-mutants
+CI_HOSTED_test := mutants
 
 ci: $(CI_STAGE_TARGETS)
 	@dv/mk/ci_report.sh $(CI_LOGS) $(CI_STAGES)
 
+# A stage's processor time leaves out that of the stages it hosts
 $(CI_STAGE_TARGETS): ci-stage/%:
 	@mkdir -p $(CI_LOGS)
-	@rm -f $(CI_LOGS)/$*.status
+	@rm -f $(CI_LOGS)/$*.status $(addsuffix .status,$(addprefix $(CI_LOGS)/,$(CI_HOSTED_$*)))
 	@start=$$EPOCHSECONDS; \
-	$(MAKE) --no-print-directory $(CI_ARGS_$*) $* > $(CI_LOGS)/$*.log 2>&1; \
+	$(MAKE) -k --no-print-directory $(CI_ARGS_$*) $* > $(CI_LOGS)/$*.log 2>&1; \
 	status=$$?; \
 	times > $(CI_LOGS)/$*.times; \
 	cpu=$$(awk 'NR == 2 { split($$1, user, "m"); split($$2, kernel, "m"); \
 	  printf "%.0f", 60 * (user[1] + kernel[1]) + user[2] + kernel[2] }' $(CI_LOGS)/$*.times); \
+	for hosted in $(CI_HOSTED_$*); do \
+	  read -r _ _ hosted_cpu < $(CI_LOGS)/$$hosted.status 2> /dev/null && cpu=$$((cpu - hosted_cpu)); \
+	done; \
 	echo "$$status $$((EPOCHSECONDS - start)) $$cpu" > $(CI_LOGS)/$*.status; \
 	echo "ci: $* ended after $$((EPOCHSECONDS - start)) s, exit $$status"
+
+# Mutants in the test stage, timed from their setup to their report
+ci-mutants: $(addprefix mutant-run/,$(MUTANT_RUNS))
+	@mkdir -p $(CI_LOGS)
+	@$(mutant_report) > $(CI_LOGS)/mutants.log 2>&1; \
+	status=$$?; \
+	started=$$(cat $(MUTANT_BUILD)/started 2> /dev/null || echo $$EPOCHSECONDS); \
+	cpu=$$(cat $(MUTANT_BUILD)/*/cpu 2> /dev/null | awk '{ sum += $$1 } END { printf "%.0f", sum }'); \
+	echo "$$status $$((EPOCHSECONDS - started)) $$cpu" > $(CI_LOGS)/mutants.status
 
 # Lint
 LINT_VERILATOR_TARGETS := $(addprefix lint-verilator/,$(VERILATOR_LINT_TOPS))

@@ -33,6 +33,7 @@ else
   verdict="FAIL (no TEST PASSED line)"
 fi
 
+printf '%.0f\n' "$seconds" > "$run_dir/seconds"
 echo "$verdict" > "$run_dir/result"
 printf '%-6s %s  %s s  %s\n' "${verdict%% *}" "$label" "$seconds" "$log"
 if [[ $verdict != PASS ]]; then

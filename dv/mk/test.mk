@@ -27,6 +27,7 @@ TEST_TIMEOUT ?= 600
 SELECTED_TESTS := $(if $(strip $(T)),$(T),$(TESTS))
 UNKNOWN_TESTS := $(filter-out $(TESTS),$(SELECTED_TESTS))
 TEST_RUNS := $(foreach test,$(SELECTED_TESTS),$(foreach seed,$($(test)_SEEDS),$(test)/$(seed)))
+ALL_TEST_RUNS := $(foreach test,$(TESTS),$(foreach seed,$($(test)_SEEDS),$(test)/$(seed)))
 HDL_TESTS := $(foreach test,$(SELECTED_TESTS),$(if $(filter c,$($(test)_KIND)),,$(test)))
 HDL_RUNS := $(foreach test,$(HDL_TESTS),$(foreach seed,$($(test)_SEEDS),$(test)/$(seed)))
 
@@ -47,8 +48,11 @@ test-list:
 	@for test in $(TESTS); do echo $$test; done
 
 # Main simulator
+# Every run has a rule, whatever T selects, because the mutant baselines name
+# the runs of their tests
 SIM_RUN_TARGETS := $(addprefix sim-run/,$(TEST_RUNS))
-.PHONY: $(SIM_RUN_TARGETS)
+SIM_RULE_TARGETS := $(addprefix sim-run/,$(ALL_TEST_RUNS))
+.PHONY: $(SIM_RULE_TARGETS)
 
 # The longest runs start first, so that none of them is left to run alone at
 # the end of a parallel run
@@ -62,7 +66,7 @@ test: test-check-names $(addprefix sim-run/,$(SIM_FIRST_RUNS)) $(SIM_RUN_TARGETS
 
 run_kind = $($(call run_test,$(1))_KIND)
 
-$(SIM_RUN_TARGETS): sim-run/%: test-check-names
+$(SIM_RULE_TARGETS): sim-run/%: test-check-names
 	@dv/mk/run_one.sh $(SIM_RESULTS)/$* $(call run_timeout,$*) "$(call run_test,$*) seed $(call run_seed,$*)" -- \
 	  $(if $(filter c,$(call run_kind,$*)),dv/mk/run_c.sh $(SIM_RESULTS)/$* $(call run_seed,$*) $($(call run_test,$*)_C),$(call sim_command,$($(call run_test,$*)_TOP),$($(call run_test,$*)_FILES),$($(call run_test,$*)_C),$(call run_seed,$*),$($(call run_test,$*)_TWOSTATE_DUT),$($(call run_test,$*)_ARGS) +run_dir=$(SIM_RESULTS)/$*))
 

@@ -21,21 +21,22 @@ MUTANT_RUNS := $(foreach entry,$(MUTANT_PLAN),$(firstword $(subst :, ,$(entry)))
 
 .PHONY: mutants mutant-info mutant-setup
 
+mutant_report = KNOWN_SURVIVORS="$(KNOWN_SURVIVORS)" dv/mutants/run.sh --step report $(MUTANT_BUILD) $(MUTANT_RUNS)
+
 mutants: $(addprefix mutant-run/,$(MUTANT_RUNS))
-	@KNOWN_SURVIVORS="$(KNOWN_SURVIVORS)" dv/mutants/run.sh --step report $(MUTANT_BUILD) $(MUTANT_RUNS)
+	@$(mutant_report)
 
 mutant-setup:
 	@dv/mutants/run.sh --step setup $(MUTANT_BUILD)
 
-# Every other baseline waits for the one of the first row, so that make gives
-# the next free slot to the first mutant rather than to another baseline
+# A baseline is the run of its test in make test, the same test, build and
+# seed on the unchanged RTL, so it depends on those runs and reads their results
 mutant_field = $(word $(2),$(subst :, ,$(1)))
-MUTANT_FIRST_TEST := $(call mutant_field,$(firstword $(MUTANT_PLAN)),2)
 
 define mutant_baseline_rule
 .PHONY: mutant-baseline/$(1)
-mutant-baseline/$(1): mutant-setup $(if $(filter-out $(MUTANT_FIRST_TEST),$(1)),| mutant-baseline/$(MUTANT_FIRST_TEST))
-	@dv/mutants/run.sh --step baseline $(MUTANT_BUILD) $(1)
+mutant-baseline/$(1): mutant-setup $(addprefix sim-run/$(1)/,$($(1)_SEEDS))
+	@dv/mutants/run.sh --step baseline $(MUTANT_BUILD) $(1) $(addprefix $(SIM_RESULTS)/$(1)/,$($(1)_SEEDS))
 endef
 
 define mutant_rule

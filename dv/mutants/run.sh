@@ -4,7 +4,8 @@
 #        dv/mutants/run.sh --step setup|baseline|mutant|report BUILD_DIR [NAME...]
 # Without IDs it runs every row marked ci=yes. Run it from the repository root.
 # The steps let make schedule the baselines and mutants as jobs of its own:
-# baseline takes a test, mutant an ID, and report the IDs of the run.
+# baseline takes a test and the run folders of its seeds in make test, mutant
+# an ID, and report the IDs of the run.
 set -u
 
 step=
@@ -240,6 +241,39 @@ pool() {
   wait
 }
 
+# Baseline from the runs of make test, which are the same test, build and
+# seed on the unchanged RTL. Every seed must have passed in this make, and a
+# missing or failed run fails the baseline.
+reuse_baseline() {
+  local test=$1
+  shift
+  local copy=$build/baseline/$test
+  local run_dir result seconds longest=0 problems=""
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  [[ $# -gt 0 ]] || problems="no seed runs given, "
+  for run_dir in "$@"; do
+    result=$(cat "$run_dir/result" 2> /dev/null || echo "FAIL (no result)")
+    seconds=$(cat "$run_dir/seconds" 2> /dev/null)
+    if [[ $result != PASS ]]; then
+      problems+="seed ${run_dir##*/} $result, "
+    elif [[ ! $seconds =~ ^[0-9]+$ ]]; then
+      problems+="seed ${run_dir##*/} has no run time, "
+    elif [[ $seconds -gt $longest ]]; then
+      longest=$seconds
+    fi
+  done
+  printf '%s\n' "$@" > "$copy/runs"
+  if [[ -n $problems ]]; then
+    echo "no-result" > "$copy/status"
+    echo "${problems%, } in make test" > "$copy/detail"
+  else
+    echo "survived" > "$copy/status"
+    echo "$# seeds passed in make test" > "$copy/detail"
+    echo "$longest" > "$copy/seconds"
+  fi
+}
+
 # Limit of the mutants of a test, from its baseline, with the line to report
 finish_baseline() {
   local test=$1
@@ -251,7 +285,8 @@ finish_baseline() {
     limit=$((seconds * time_factor))
     [[ $limit -lt $time_floor ]] && limit=$time_floor
     echo "$limit" > "$copy/limit"
-    printf 'baseline %-16s passes, longest seed %s s, mutant limit %s s a seed\n' "$test" "$seconds" "$limit" \
+    printf 'baseline %-16s passes (%s), longest seed %s s, mutant limit %s s a seed\n' "$test" \
+      "$(cat "$copy/detail")" "$seconds" "$limit" \
       > "$build/baseline/$test.line"
   else
     printf 'baseline %-16s FAILS (%s), so its mutants cannot run\n' "$test" "$(cat "$copy/detail" 2> /dev/null)" \
@@ -341,14 +376,18 @@ case $step in
     exit 0
     ;;
   baseline)
-    [[ $# -eq 1 ]] || fail_setup "step baseline takes one test"
-    run_baseline "$1"
+    [[ $# -ge 2 ]] || fail_setup "step baseline takes a test and its run folders"
+    reuse_baseline "$@"
     finish_baseline "$1"
     exit 0
     ;;
   mutant)
     [[ $# -eq 1 && -n ${row_of[$1]:-} ]] || fail_setup "step mutant takes one ID of the table"
     run_mutant_checked "$1"
+    if [[ -d $build/$1 ]]; then
+      times | awk '{ split($1, user, "m"); split($2, kernel, "m");
+        sum += 60 * (user[1] + kernel[1]) + user[2] + kernel[2] } END { printf "%.1f\n", sum }' > "$build/$1/cpu"
+    fi
     exit 0
     ;;
   report)
