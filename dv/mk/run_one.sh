@@ -19,6 +19,9 @@ start=$EPOCHREALTIME
 timeout --kill-after=10 "$limit" "$@" > "$log" 2>&1
 status=$?
 seconds=$(awk -v start="$start" -v end="$EPOCHREALTIME" 'BEGIN { printf "%.1f", end - start }')
+times > "$run_dir/times"
+cpu=$(awk 'NR == 2 { split($1, user, "m"); split($2, kernel, "m");
+  printf "%.1f", 60 * (user[1] + kernel[1]) + user[2] + kernel[2] }' "$run_dir/times")
 
 if [[ $status -eq 0 ]] && grep -q 'TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; then
   verdict=PASS
@@ -35,7 +38,7 @@ fi
 
 printf '%.0f\n' "$seconds" > "$run_dir/seconds"
 echo "$verdict" > "$run_dir/result"
-printf '%-6s %s  %s s  %s\n' "${verdict%% *}" "$label" "$seconds" "$log"
+printf '%-6s %s  %s s, %s s of processor time  %s\n' "${verdict%% *}" "$label" "$seconds" "$cpu" "$log"
 if [[ $verdict != PASS ]]; then
   echo "       $verdict"
   tail -n 15 "$log" | sed 's/^/       | /'
