@@ -19,6 +19,23 @@ for stage in "$@"; do
   cat "$logs/$stage.log" 2> /dev/null || echo "no log"
 done
 
+# Longest jobs by processor time, from the times files that the runs and
+# builds leave beside their logs
+build=$(dirname "$logs")
+echo "== longest jobs (processor s, job)"
+# (the Verilator builds are build/NAME under the Verilator results)
+for file in "$build"/sim/*/*/times "$build"/verilator/*/*/times "$build"/mutants/*/cpu; do
+  [[ -f $file ]] || continue
+  job=${file#"$build"/}
+  job=${job%/*}
+  if [[ $file == */cpu ]]; then
+    cat "$file"
+  else
+    awk 'NR == 2 { split($1, user, "m"); split($2, kernel, "m");
+      printf "%.1f\n", 60 * (user[1] + kernel[1]) + user[2] + kernel[2] }' "$file"
+  fi | awk -v job="$job" '{ printf "%8.0f %s\n", $1, job }'
+done | sort -rn | head -n 12
+
 # Stage table
 for stage in "$@"; do
   status=
@@ -35,6 +52,7 @@ for stage in "$@"; do
 done
 echo "== stages"
 printf '%s\n' "${table[@]}"
+
 if [[ ${#failed[@]} -gt 0 ]]; then
   echo "ci failed in: ${failed[*]}"
 else
