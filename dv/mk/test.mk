@@ -125,7 +125,7 @@ define verilator_build_rule
 verilator-build/$(1): $(VERILATOR_RESULTS)/build/$(1)/Vtb
 
 $(VERILATOR_RESULTS)/build/$(1)/Vtb: $(VERILATOR_SOURCES) | test-check-names
-	@dv/mk/verilator_build.sh $(VERILATOR_RESULTS)/build/$(1) $($(2)_TOP) $($(2)_FILES) $($(2)_C) \
+	@CCACHE_DIR=$(abspath $(VERILATOR_RESULTS))/ccache dv/mk/verilator_build.sh $(VERILATOR_RESULTS)/build/$(1) $($(2)_TOP) $($(2)_FILES) $($(2)_C) \
 	  -- $(call verilator_args,$(2))
 endef
 $(foreach build,$(VERILATOR_BUILDS),$(eval $(call verilator_build_rule,$(build),$(call verilator_first_test,$(build)))))

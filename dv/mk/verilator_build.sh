@@ -79,6 +79,18 @@ else
 fi
 compile=(make -s "${jobs[@]}" OPT_FAST="$optimize" OPT_SLOW="$optimize" OPT_GLOBAL="$optimize")
 
+# Every build compiles the same Verilator runtime, so the compiles go through
+# the compiler cache when make names its folder. The cache starts empty with
+# the build folder, so it only shares objects within one build folder.
+cache_note=
+if [[ -n ${CCACHE_DIR:-} ]]; then
+  if command -v ccache > /dev/null; then
+    compile+=(OBJCACHE=ccache)
+  else
+    cache_note=", no compiler cache (ccache not found)"
+  fi
+fi
+
 if [[ -z $hier_config ]]; then
   (unset MAKEFLAGS; "${verilate[@]}") >> "$log" 2>&1 || fail
   MAKEFLAGS=$makeflags "${compile[@]}" -C "$obj" -f "V$top.mk" >> "$log" 2>&1 || fail
@@ -120,5 +132,5 @@ seconds=$(awk -v start="$start" -v end="$EPOCHREALTIME" 'BEGIN { printf "%.0f", 
 times > "$build_dir/times"
 cpu=$(awk 'NR == 2 { split($1, user, "m"); split($2, kernel, "m");
   printf "%.0f", 60 * (user[1] + kernel[1]) + user[2] + kernel[2] }' "$build_dir/times")
-echo "BUILT  $top ($files)  $seconds s, $cpu s of processor time  $log"
+echo "BUILT  $top ($files)  $seconds s, $cpu s of processor time$cache_note  $log"
 exit 0
