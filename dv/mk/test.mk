@@ -121,10 +121,16 @@ VERILATOR_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/* dv/model/
   dv/unit/*/*.f dv/unit/*/*.sv dv/unit/*/*.svh dv/unit/*/*.c dv/top/*/*.f \
   dv/formal/*/*.f dv/formal/*/*.sv dv/mk/*.vlt) dv/mk/verilator_build.sh dv/mk/verilator_block_start.awk
 
+# One small build goes first and fills the compiler cache with the runtime,
+# so that builds started side by side find it there. Its failure leaves
+# no binary but still lets the others start.
+VERILATOR_CACHE_FIRST := $(if $(filter cells,$(VERILATOR_TESTS)),$(call verilator_build,cells))
+verilator_cache_first = $(if $(filter-out $(1),$(VERILATOR_CACHE_FIRST)),$(VERILATOR_RESULTS)/build/$(VERILATOR_CACHE_FIRST)/Vtb)
+
 define verilator_build_rule
 verilator-build/$(1): $(VERILATOR_RESULTS)/build/$(1)/Vtb
 
-$(VERILATOR_RESULTS)/build/$(1)/Vtb: $(VERILATOR_SOURCES) | test-check-names
+$(VERILATOR_RESULTS)/build/$(1)/Vtb: $(VERILATOR_SOURCES) | test-check-names $(call verilator_cache_first,$(1))
 	@CCACHE_DIR=$(abspath $(VERILATOR_RESULTS))/ccache dv/mk/verilator_build.sh $(VERILATOR_RESULTS)/build/$(1) $($(2)_TOP) $($(2)_FILES) $($(2)_C) \
 	  -- $(call verilator_args,$(2))
 endef
