@@ -71,14 +71,19 @@ help:
 # file rather than the terminal, and a failed stage does not stop the others,
 # nor does a failed check stop the rest of its stage (-k). The logs are
 # printed in CI_STAGES order once all stages have ended, so the test summary
-# is still the last line, while CI_START_ORDER starts the stages with the
-# longest jobs first.
+# is still the last line.
+#
+# A stage's make runs its first job on the job slot that its stage holds, so
+# with fewer slots than stages each running stage runs one job at a time, and
+# only the last stages get more. CI_START_ORDER therefore starts the test
+# stage, runs the short stages beside it, and leaves coverage, whose builds
+# and runs spread over free slots, to share the end with the test stage.
 #
 # The mutants run inside the test stage's make, because each mutant baseline
 # is a run of make test. make runs such a run once for both, and the
 # mutants' report still gets a log and status of its own (ci-mutants).
 CI_STAGES := lint elab formal mutants coverage test
-CI_START_ORDER := test coverage formal elab lint
+CI_START_ORDER := test lint elab formal coverage
 CI_LOGS := $(BUILD_DIR)/ci
 CI_STAGE_TARGETS := $(addprefix ci-stage/,$(CI_START_ORDER))
 .PHONY: $(CI_STAGE_TARGETS) ci-mutants
