@@ -1,9 +1,9 @@
 # Line, branch and cover coverage of the RTL, measured with Verilator over the
 # runs of test-verilator, and the chip testbench's covergroups.
 
-# Chip sizes left out of the coverage runs. Their Verilator builds take longer
-# than the rest of CI together, and they hold no module that the 16 x 16 and
-# 32 x 32 builds lack. Override with an empty list for a full run.
+# Chip sizes left out of the coverage runs, to keep CI short. They hold no
+# module that the 16 x 16 and 32 x 32 builds lack, and the full size does not
+# fit in memory. Override with an empty list for a full run.
 COVERAGE_SKIP_SIZES ?= 64x64 384x16 384x400
 coverage_size_skipped = $(filter $(foreach size,$(COVERAGE_SKIP_SIZES),dv/top/chip/tb_$(size).f),$($(1)_FILES))
 COVERAGE_SKIP := $(foreach test,$(VERILATOR_TESTS),$(if $(call coverage_size_skipped,$(test)),$(test)))

@@ -130,33 +130,52 @@ It runs lint, elaboration, the formal proofs, the mutation test, coverage
 (the Verilator builds and runs of the tests, then the coverage report) and
 every registered test side by side under one make, so give it `-j`. Each
 stage writes its log to `build/ci/`. When every stage has ended, the logs are
-printed in that order, then a table of the stages with their wall and
-processor time, then the test log, so the test summary is the last line. A
-failed stage fails `make ci` without stopping the others.
+printed in that order, then the twelve jobs that took the most processor
+time, then a table of the stages with their wall and processor time, and the
+test log last, so the test summary is the last line. A failed check fails
+`make ci` without stopping the rest of its stage or the other stages.
+`.ci/run` installs `make` and `ccache` before it starts.
 
-From a clean clone with an empty HOME, `.ci/run` (`make -j8 ci`) passed in 25
-minutes on the machine with eight cores, with 165 minutes of processor time,
-while a two-core run of an earlier tree shared the machine. The stages ran
-side by side for 418 s (lint), 175 s (elaboration), 277 s (12 formal tasks),
-1,152 s (30 mutants, 28 killed and 2 waived), 1,491 s (coverage, 134
-Verilator runs) and 1,326 s (144 simulator and C test runs, all passing).
-On two cores of the same machine (`taskset -c 0,1`, so `make -j2 ci`), an
-earlier tree took 109 minutes, with 164 minutes of processor time, while the
-other runs shared the machine. Its coverage stage failed on the calibration
-exclusion, which then also took out the hit side of its branch, and its
-matrix sums test was still a flat Verilator build (18 minutes of processor
-time, 3 minutes as a block). Both were fixed before the eight-core run.
+Work that two stages would both do is done once:
+
+- The mutants run in the test stage's make. A mutant's baseline is the run
+  of its test in `make test` (the same testbench, build and seed on the
+  unchanged RTL), so make runs it once for both and starts the mutant after
+  it. A baseline fails, and with it every mutant of its test, when one of
+  those runs failed or left no result. The mutants keep a log and status of
+  their own, and their processor time is taken out of the test row.
+- Every Verilator build compiles through `ccache`, with its cache in
+  `build/verilator/ccache`, and the cells testbench is built first, so the
+  Verilator runtime that every build links is compiled once a run. The cache
+  starts empty with the build folder.
+
+Each stage is a make of its own, which holds one job slot of `make ci` and
+runs its first job on that slot. With fewer slots than stages, a running
+stage therefore runs one job at a time. With `-j2` the test stage and lint
+start first, elaboration and the formal proofs follow on lint's slot, and
+coverage starts last, so that the two longest stages share both slots at
+the end.
+
+These checks are not part of `make ci`. Each has a target of its own:
+
+| Target | Why it is outside CI |
+| --- | --- |
+| `make synth`, `make netlist-test`, `make equiv` | release checks on synthesized netlists, run before a release rather than at every landing |
+| `make targets` | a 1,000-trigger seed on the full matrix takes hours of one CPU (see known issues) |
+| `make model` | the protocol models are rerun when a protocol changes |
+| `make formal-long` | the gather proof on two regions takes 352 s on one job, and `make formal` proves it on one region |
+| `make test-verilator` | the Verilator runs of the 64 x 64, 384 x 16 and full-size chip tests, which `make coverage` leaves out. Their two block builds take about 300 s of processor time each, the full size does not fit in memory, and they hold no module that the 16 x 16 and 32 x 32 builds lack. Every other run of `make test-verilator` is in `make coverage` |
 
 The individual targets:
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the shipped build, waivers in `rtl/lint/` |
+| `make lint` | Verilator `-Wall` and slang on the shipped build, waivers in `rtl/lint/`, and a check that `make format` would change no SystemVerilog file under `rtl/` and `dv/` |
 | `make elab` | synthesis elaboration of `nd_top` at full size with the chip rules: no latch but the clock gates, no loop, no undriven or multiply driven net |
 | `make test` | unit tests, chip tests (`top_*`) and the model's C tests, under the main simulator |
 | `make test-verilator` | the same simulator tests built with Verilator, one build per testbench and file list. Chip, column, matrix and matrix sums builds compile the core once, as a hierarchical block, and `top_token_upset` has a flat build of its own |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
-| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test, each baseline and mutant a make job of its own (give `-j`). A run cut off at its wall-clock limit counts as a survivor |
+| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test, each mutant a make job of its own (give `-j`). The baselines are the runs of `make test` for the same tests, which `make mutants` runs first. A run cut off at its wall-clock limit counts as a survivor |
 | `make coverage` | the test-verilator runs but the 64 x 64, 384 x 16 and full-size chip tests, then line, branch, cover-point and covergroup coverage. It fails below 90 % of lines or branches, on a cover point or bin that no run hits and that is not excluded in `dv/coverage/exclusions.tsv`, on an excluded point that is hit, and on a failed run |
 | `make synth` | hierarchical synthesis of the full-size chip and timing of every block (outside CI) |
 | `make netlist-test` | TMR flops and upsets in synthesized netlists, and chip scenarios on a 16 x 16 chip netlist (outside CI) |
@@ -383,8 +402,6 @@ reported on a line of their own, and they do not fail the run.
 - The chip model does not check the spacing of service frames after a
   `SERVICE_RATIO` write. The substitution of 1 by 2 is checked only by the
   `config` unit test, and the spacing only by the framer test.
-- The mutation test's baselines rerun tests that the test stage also runs,
-  about 20 minutes of processor time in `make ci`.
 - The full-size runs of the results table were checked by the model as it
   was before it took a hit as seen in an event only when the event holds a
   hit for each of its pixel's edges in the window. They were not rerun, and
