@@ -384,9 +384,12 @@ case $step in
   mutant)
     [[ $# -eq 1 && -n ${row_of[$1]:-} ]] || fail_setup "step mutant takes one ID of the table"
     run_mutant_checked "$1"
+    # times must not run in a pipeline, whose subshell has no children
     if [[ -d $build/$1 ]]; then
-      times | awk '{ split($1, user, "m"); split($2, kernel, "m");
-        sum += 60 * (user[1] + kernel[1]) + user[2] + kernel[2] } END { printf "%.1f\n", sum }' > "$build/$1/cpu"
+      times > "$build/$1/times"
+      awk '{ split($1, user, "m"); split($2, kernel, "m");
+        sum += 60 * (user[1] + kernel[1]) + user[2] + kernel[2] } END { printf "%.1f\n", sum }' \
+        "$build/$1/times" > "$build/$1/cpu"
     fi
     exit 0
     ;;
