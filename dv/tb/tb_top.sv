@@ -576,7 +576,7 @@ module tb_top;
     end
     tb_model_init(Rows, Cols, int'(chip_id));
     tb_model_lock(0, 1);
-    check_trim = nd_stim_value("check_trim");
+    check_trim   = nd_stim_value("check_trim");
     trim_checked = 'x;
     if (nd_stim_value("no_timeouts") != 0) tb_model_option("no_timeouts", 1);
     if (nd_stim_value("status_held_floor") > 0)

@@ -393,7 +393,8 @@ module nd_column
       (chain_valid[CORE_ROWS] && !chain_ready[CORE_ROWS] && !flush) |=> (chain_valid[CORE_ROWS] && $stable
       (chain_item[CORE_ROWS])), clk_i, foot_rst_n)
   `ND_ASSERT(no_flush_kind_in_chain_a,
-             chain_valid[CORE_ROWS] |-> (chain_item[CORE_ROWS].kind != ItemFlush), clk_i, foot_rst_n)
+             chain_valid[CORE_ROWS] |-> (chain_item[CORE_ROWS].kind != ItemFlush), clk_i,
+             foot_rst_n)
   `ND_ASSERT(one_drop_per_crossing_a, $onehot0(core_drop), clk_i, foot_rst_n)
   `ND_ASSERT(group_strobes_equal_a, (group_stb == '0) || (group_stb == '1), clk_i, foot_rst_n)
   `ND_ASSERT(group_resets_equal_a, (group_rst_n == '0) || (group_rst_n == '1), clk_i, rst_ni)

@@ -32,11 +32,11 @@ module nd_builder_skip
     output logic [    TagWidth-1:0] apply_first_tag_o,
     output logic [   SkipWidth-1:0] apply_count_o,
 
-    output logic                late_done_o,
-    output logic [TagWidth-1:0] late_done_tag_o,
+    output logic                        late_done_o,
+    output logic [        TagWidth-1:0] late_done_tag_o,
     output logic [MonitorStepWidth-1:0] late_discard_o,
 
-    input  logic [ResyncBoundWidth-1:0] resync_bound_i,
+    input logic [ResyncBoundWidth-1:0] resync_bound_i,
     output logic [NUM_COLUMNS-1:0] bound_hit_o
 );
 
@@ -56,7 +56,8 @@ module nd_builder_skip
   logic [TagWidth-1:0] chosen_tag;
   logic [MonitorStepWidth-1:0] late_discard_q;
 
-  function automatic logic [RegionHitCountWidth-1:0] record_hits(input logic [RegionPixels-1:0][TotWidth-1:0] tot);
+  function automatic logic [RegionHitCountWidth-1:0] record_hits(
+      input logic [RegionPixels-1:0][TotWidth-1:0] tot);
     logic [RegionHitCountWidth-1:0] hits;
     hits = '0;
     for (int pixel = 0; pixel < int'(RegionPixels); pixel++) begin

@@ -34,7 +34,7 @@ module nd_calibration
 
   assign delay = (cal_delay_i < DelayMin) ? DelayMin : cal_delay_i;
 
-  assign fire = crossing_stb_i && pending_q && (count_q == SymbolDataWidth'(1));
+  assign fire  = crossing_stb_i && pending_q && (count_q == SymbolDataWidth'(1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -14,13 +14,13 @@ module nd_encoder_tree
     localparam int unsigned TreeMaxBits = 32,
     localparam int unsigned TreeLengthWidth = 6
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       load_i,
-    input  logic [  QuarterPixels-1:0] map_i,
-    input  logic [ PrefixTableWidth-1:0] prefix_table_i,
-    output logic [    TreeMaxBits-1:0] tree_o,
-    output logic [TreeLengthWidth-1:0] tree_length_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        load_i,
+    input  logic [   QuarterPixels-1:0] map_i,
+    input  logic [PrefixTableWidth-1:0] prefix_table_i,
+    output logic [     TreeMaxBits-1:0] tree_o,
+    output logic [ TreeLengthWidth-1:0] tree_length_o
 );
 
   localparam int unsigned QuarterRows = QuarterSize;
@@ -34,7 +34,7 @@ module nd_encoder_tree
 
   // Codeword of a two-child pattern (first child at bit 1)
   function automatic segment_t codeword(input logic [ChildPatternWidth-1:0] pattern,
-                                           input logic [PrefixTableWidth-1:0] table_select);
+                                        input logic [PrefixTableWidth-1:0] table_select);
     segment_t result;
     logic [ChildPatternWidth-1:0] short_pattern;
     logic [ChildPatternWidth-1:0] middle_pattern;

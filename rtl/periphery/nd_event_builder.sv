@@ -42,16 +42,16 @@ module nd_event_builder
 
     input logic [NUM_COLUMNS-1:0] column_enable_i,
     input logic [BuildTimeoutWidth-1:0] build_timeout_i,
-    input logic [ ResyncBoundWidth-1:0] resync_bound_i,
+    input logic [ResyncBoundWidth-1:0] resync_bound_i,
 
     output logic           out_valid_o,
     input  logic           out_ready_i,
     output nd_build_item_t out_item_o,
 
     output logic [MonitorStepWidth-1:0] hits_out_o,
-    output logic       timeout_o,
-    output logic       resync_o,
-    output logic       stall_o,
+    output logic                        timeout_o,
+    output logic                        resync_o,
+    output logic                        stall_o,
     output logic [MonitorStepWidth-1:0] late_discard_o
 );
 
@@ -67,7 +67,8 @@ module nd_event_builder
     StateReject
   } state_e;
 
-  function automatic logic [RegionHitCountWidth-1:0] record_hits(input logic [RegionPixels-1:0][TotWidth-1:0] tot);
+  function automatic logic [RegionHitCountWidth-1:0] record_hits(
+      input logic [RegionPixels-1:0][TotWidth-1:0] tot);
     logic [RegionHitCountWidth-1:0] hits;
     hits = '0;
     for (int pixel = 0; pixel < int'(RegionPixels); pixel++) begin

@@ -100,7 +100,9 @@ module nd_hitmap_encoder
     for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
       automatic logic [$clog2(RegionPixels)-1:0] pixel_bits = $clog2(RegionPixels)'(pixel);
       automatic
-      logic [$clog2(QuarterPixels)-1:0]
+      logic [$clog2(
+QuarterPixels
+)-1:0]
       map_index = {
         in_item_i.region[2], pixel_bits[1], in_item_i.region[0], pixel_bits[0]
       };

@@ -10,20 +10,20 @@
 module nd_lane_framer
   import nd_pkg::*;
 (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic                                         in_valid_i,
-    output logic                                         in_ready_o,
-    input  nd_payload_t                                  in_payload_i,
-    input  logic          [ServiceRatioWidth-1:0]       service_ratio_i,
-    input  logic                                         readback_valid_i,
-    input  nd_readback_t                                 readback_i,
-    output logic                                         readback_pop_o,
+    input  logic                                                     clk_i,
+    input  logic                                                     rst_ni,
+    input  logic                                                     in_valid_i,
+    output logic                                                     in_ready_o,
+    input  nd_payload_t                                              in_payload_i,
+    input  logic          [ ServiceRatioWidth-1:0]                   service_ratio_i,
+    input  logic                                                     readback_valid_i,
+    input  nd_readback_t                                             readback_i,
+    output logic                                                     readback_pop_o,
     input  logic          [NumMonitorCounters-1:0][MonitorWidth-1:0] monitor_values_i,
-    output logic          [          NumLanes-1:0][FrameWidth-1:0] lane_frame_o,
-    output logic          [          NumLanes-1:0]       lane_valid_o,
-    input  logic          [          NumLanes-1:0]       lane_ready_i,
-    output nd_lane_code_e                                active_lanes_o
+    output logic          [          NumLanes-1:0][  FrameWidth-1:0] lane_frame_o,
+    output logic          [          NumLanes-1:0]                   lane_valid_o,
+    input  logic          [          NumLanes-1:0]                   lane_ready_i,
+    output nd_lane_code_e                                            active_lanes_o
 );
 
   localparam int unsigned InputDepth = 2;

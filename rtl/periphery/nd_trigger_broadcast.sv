@@ -324,18 +324,16 @@ module nd_trigger_broadcast
     end
   end
 
-  `ND_ASSERT(
-      closes_in_tag_order_a,
-      crossing_stb_i && close && closed_once_q |-> close_ptr == last_close_q + TagWidth'(1),
-      clk_i, rst_ni)
+  `ND_ASSERT(closes_in_tag_order_a,
+             crossing_stb_i && close && closed_once_q |-> close_ptr == last_close_q + TagWidth'(1),
+             clk_i, rst_ni)
   `ND_ASSERT(count_within_window_a,
              crossing_stb_i |-> run_length <= TagCountWidth'(window_code_q) + TagCountWidth'(1),
              clk_i, rst_ni)
   `ND_ASSERT(window_is_prefix_a, crossing_stb_i |-> ((in_window >> 1) & ~in_window) == '0, clk_i,
              rst_ni)
   `ND_ASSERT(open_trigger_not_passed_a,
-             crossing_stb_i && (open_seen_q != '0) |-> distance[0] <= TargetReachMax, clk_i,
-             rst_ni)
+             crossing_stb_i && (open_seen_q != '0) |-> distance[0] <= TargetReachMax, clk_i, rst_ni)
   `ND_ASSERT(open_count_bounded_a, open_count_q <= (TagWidth + 1)'(NumTags), clk_i, rst_ni)
   `ND_ASSERT(flush_only_empty_a, apply |-> open_count_q == '0, clk_i, rst_ni)
   `ND_ASSERT(resync_not_repeated_a, resync_place && crossing_stb_i |-> !resync_busy_q, clk_i,

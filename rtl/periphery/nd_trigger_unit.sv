@@ -310,7 +310,9 @@ module nd_trigger_unit
   assign rejected_full_o = MonitorStepWidth'(rejected_full);
   assign rejected_settling_o = MonitorStepWidth'(rejected_settling);
   assign self_trigger_o = MonitorStepWidth'(self_edge);
-  assign ignored_o = (trig_valid_i && ignore_external) ? MonitorStepWidth'($countones(trig_pattern_i)) : '0;
+  assign ignored_o = (trig_valid_i && ignore_external) ? MonitorStepWidth'($countones(
+      trig_pattern_i
+  )) : '0;
 
   // Assertions
   `ND_ASSERT(one_crossing_stb_per_crossing_a, crossing_stb_q |=> !crossing_stb_q, clk_i, rst_ni)

@@ -16,41 +16,41 @@ module nd_periphery
   import nd_pkg::*;
   import nd_reg_pkg::*;
 #(
-  parameter int unsigned NumColumns = 50
+    parameter int unsigned NumColumns = 50
 ) (
-  input  logic                                          clk_i,
-  input  logic                                          rst_ni,
-  input  logic           [ ChipIdWidth-1:0]             chip_id_i,
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic [ChipIdWidth-1:0] chip_id_i,
 
-  // Commands
-  input  logic           [ SymbolWidth-1:0]             cmd_symbol_i,
-  input  logic                                          cmd_valid_i,
-  input  logic                                          cmd_lock_i,
+    // Commands
+    input logic [SymbolWidth-1:0] cmd_symbol_i,
+    input logic                   cmd_valid_i,
+    input logic                   cmd_lock_i,
 
-  // Lanes
-  output logic           [    NumLanes-1:0][FrameWidth-1:0] lane_frame_o,
-  output logic           [    NumLanes-1:0]             lane_valid_o,
-  input  logic           [    NumLanes-1:0]             lane_ready_i,
+    // Lanes
+    output logic [NumLanes-1:0][FrameWidth-1:0] lane_frame_o,
+    output logic [NumLanes-1:0]                 lane_valid_o,
+    input  logic [NumLanes-1:0]                 lane_ready_i,
 
-  // Reset release
-  output logic                                          unit_rst_no,
-  output logic                                          lanes_on_o,
-  output logic           [  NumColumns-1:0]             column_rst_no,
+    // Reset release
+    output logic                  unit_rst_no,
+    output logic                  lanes_on_o,
+    output logic [NumColumns-1:0] column_rst_no,
 
-  // Matrix
-  output logic           [  NumColumns-1:0]             column_stb_o,
-  output nd_bcast_t      [  NumColumns-1:0]             column_bcast_o,
-  output logic           [  NumColumns-1:0]             column_enable_o,
-  input  logic           [  NumColumns-1:0]             link_valid_i,
-  input  nd_chain_item_t [  NumColumns-1:0]             link_item_i,
-  output logic           [  NumColumns-1:0]             link_credit_o,
-  input  logic           [  NumColumns-1:0]             sum_valid_i,
-  input  logic           [  NumColumns-1:0][StampWidth-1:0] sum_stamp_i,
-  input  logic           [  NumColumns-1:0]             sum_hitor_i,
-  input  logic           [  NumColumns-1:0][ColumnSumWidth-1:0] sum_stored_i,
-  input  logic           [  NumColumns-1:0][ColumnSumWidth-1:0] sum_lost_i,
-  input  logic           [  NumColumns-1:0][ColumnDropSumWidth-1:0] sum_hits_dropped_i,
-  input  logic           [  NumColumns-1:0]             sum_dropped_i
+    // Matrix
+    output logic           [NumColumns-1:0]                         column_stb_o,
+    output nd_bcast_t      [NumColumns-1:0]                         column_bcast_o,
+    output logic           [NumColumns-1:0]                         column_enable_o,
+    input  logic           [NumColumns-1:0]                         link_valid_i,
+    input  nd_chain_item_t [NumColumns-1:0]                         link_item_i,
+    output logic           [NumColumns-1:0]                         link_credit_o,
+    input  logic           [NumColumns-1:0]                         sum_valid_i,
+    input  logic           [NumColumns-1:0][        StampWidth-1:0] sum_stamp_i,
+    input  logic           [NumColumns-1:0]                         sum_hitor_i,
+    input  logic           [NumColumns-1:0][    ColumnSumWidth-1:0] sum_stored_i,
+    input  logic           [NumColumns-1:0][    ColumnSumWidth-1:0] sum_lost_i,
+    input  logic           [NumColumns-1:0][ColumnDropSumWidth-1:0] sum_hits_dropped_i,
+    input  logic           [NumColumns-1:0]                         sum_dropped_i
 );
 
   localparam int unsigned IncrementWidth =
@@ -63,34 +63,34 @@ module nd_periphery
   logic rst_n;
 
   nd_pipe #(
-    .WIDTH(1),
-    .DEPTH(ResetDepth)
+      .WIDTH(1),
+      .DEPTH(ResetDepth)
   ) u_unit_release (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .d_i   (1'b1),
-    .q_o   (rst_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (1'b1),
+      .q_o   (rst_n)
   );
 
   nd_pipe #(
-    .WIDTH(1),
-    .DEPTH(ResetDepth)
+      .WIDTH(1),
+      .DEPTH(ResetDepth)
   ) u_lane_release (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .d_i   (1'b1),
-    .q_o   (lanes_on_o)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (1'b1),
+      .q_o   (lanes_on_o)
   );
 
   for (genvar column = 0; column < NumColumns; column++) begin : gen_column_release
     nd_pipe #(
-      .WIDTH(1),
-      .DEPTH(PeripheryHops)
+        .WIDTH(1),
+        .DEPTH(PeripheryHops)
     ) u_release (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (1'b1),
-      .q_o   (column_rst_no[column])
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   (1'b1),
+        .q_o   (column_rst_no[column])
     );
   end
 
@@ -116,29 +116,29 @@ module nd_periphery
   logic err_lock_loss;
 
   nd_cmd_decoder u_cmd_decoder (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .symbol_i        (cmd_symbol_i),
-    .valid_i         (cmd_valid_i),
-    .lock_i          (cmd_lock_i),
-    .chip_id_i       (chip_id_i),
-    .symbol_stb_o    (symbol_stb),
-    .trig_valid_o    (trig_valid),
-    .trig_pattern_o  (trig_pattern),
-    .trig_tag_o      (trig_tag),
-    .bcr_o           (bcr),
-    .ecr_o           (ecr),
-    .reg_write_o     (reg_write),
-    .reg_read_o      (reg_read),
-    .reg_addr_o      (reg_addr),
-    .reg_wdata_o     (reg_wdata),
-    .cal_o           (cal),
-    .cal_digital_o   (cal_digital),
-    .cal_delay_o     (cal_delay),
-    .err_bad_check_o (err_bad_check),
-    .err_broken_o    (err_broken),
-    .err_unexpected_o(err_unexpected),
-    .err_lock_loss_o (err_lock_loss)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .symbol_i        (cmd_symbol_i),
+      .valid_i         (cmd_valid_i),
+      .lock_i          (cmd_lock_i),
+      .chip_id_i       (chip_id_i),
+      .symbol_stb_o    (symbol_stb),
+      .trig_valid_o    (trig_valid),
+      .trig_pattern_o  (trig_pattern),
+      .trig_tag_o      (trig_tag),
+      .bcr_o           (bcr),
+      .ecr_o           (ecr),
+      .reg_write_o     (reg_write),
+      .reg_read_o      (reg_read),
+      .reg_addr_o      (reg_addr),
+      .reg_wdata_o     (reg_wdata),
+      .cal_o           (cal),
+      .cal_digital_o   (cal_digital),
+      .cal_delay_o     (cal_delay),
+      .err_bad_check_o (err_bad_check),
+      .err_broken_o    (err_broken),
+      .err_unexpected_o(err_unexpected),
+      .err_lock_loss_o (err_lock_loss)
   );
 
   // Column links
@@ -153,21 +153,21 @@ module nd_periphery
 
   for (genvar column = 0; column < NumColumns; column++) begin : gen_link
     nd_column_link #(
-      .HOPS(nd_column_hops(column, NumColumns))
+        .HOPS(nd_column_hops(column, NumColumns))
     ) u_link (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .link_valid_i    (link_valid_i[column]),
-      .link_item_i     (link_item_i[column]),
-      .link_credit_o   (link_credit_o[column]),
-      .flushed_o       (column_flushed[column]),
-      .hits_dropped_o  (column_hits_dropped[column]),
-      .eoc_valid_o     (eoc_valid[column]),
-      .eoc_item_o      (eoc_item[column]),
-      .eoc_pop_i       (eoc_pop[column]),
-      .readback_valid_o(column_readback_valid[column]),
-      .readback_item_o (column_readback_item[column]),
-      .readback_ready_i(column_readback_ready[column])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .link_valid_i    (link_valid_i[column]),
+        .link_item_i     (link_item_i[column]),
+        .link_credit_o   (link_credit_o[column]),
+        .flushed_o       (column_flushed[column]),
+        .hits_dropped_o  (column_hits_dropped[column]),
+        .eoc_valid_o     (eoc_valid[column]),
+        .eoc_item_o      (eoc_item[column]),
+        .eoc_pop_i       (eoc_pop[column]),
+        .readback_valid_o(column_readback_valid[column]),
+        .readback_item_o (column_readback_item[column]),
+        .readback_ready_i(column_readback_ready[column])
     );
   end
 
@@ -202,17 +202,17 @@ module nd_periphery
   logic readback_ready;
 
   nd_readback_merge #(
-    .NUM_COLUMNS(NumColumns)
+      .NUM_COLUMNS(NumColumns)
   ) u_readback_merge (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_n),
-    .in_valid_i  (column_readback_valid),
-    .in_ready_o  (column_readback_ready),
-    .in_item_i   (column_readback_item),
-    .out_valid_o (readback_valid),
-    .out_ready_i (readback_ready),
-    .out_item_o  (readback_item),
-    .out_column_o(readback_column)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .in_valid_i  (column_readback_valid),
+      .in_ready_o  (column_readback_ready),
+      .in_item_i   (column_readback_item),
+      .out_valid_o (readback_valid),
+      .out_ready_i (readback_ready),
+      .out_item_o  (readback_item),
+      .out_column_o(readback_column)
   );
 
   // Registers
@@ -236,35 +236,35 @@ module nd_periphery
   logic read_disabled;
 
   nd_config u_config (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .chip_id_i         (chip_id_i),
-    .reg_write_i       (reg_write),
-    .reg_read_i        (reg_read),
-    .reg_addr_i        (reg_addr),
-    .reg_wdata_i       (reg_wdata),
-    .config_o          (config_q),
-    .timing_write_o    (timing_write),
-    .mask_reload_o     (mask_reload),
-    .monitor_clear_o   (monitor_clear),
-    .op_valid_o        (cfg_op_valid),
-    .op_o              (cfg_op),
-    .op_ready_i        (cfg_op_ready),
-    .matrix_valid_i    (readback_valid),
-    .matrix_item_i     (readback_item),
-    .matrix_column_i   (readback_column),
-    .matrix_ready_o    (readback_ready),
-    .occupancy_i       (occupancy),
-    .settling_i        (settling),
-    .aligned_i         (aligned),
-    .active_lanes_i    (active_lanes),
-    .monitor_i         (monitor_values),
-    .readback_valid_o  (service_valid),
-    .readback_o        (service_entry),
-    .readback_pop_i    (service_pop),
-    .tmr_corrected_o   (tmr_corrected),
-    .readback_dropped_o(queue_dropped),
-    .read_disabled_o   (read_disabled)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .chip_id_i         (chip_id_i),
+      .reg_write_i       (reg_write),
+      .reg_read_i        (reg_read),
+      .reg_addr_i        (reg_addr),
+      .reg_wdata_i       (reg_wdata),
+      .config_o          (config_q),
+      .timing_write_o    (timing_write),
+      .mask_reload_o     (mask_reload),
+      .monitor_clear_o   (monitor_clear),
+      .op_valid_o        (cfg_op_valid),
+      .op_o              (cfg_op),
+      .op_ready_i        (cfg_op_ready),
+      .matrix_valid_i    (readback_valid),
+      .matrix_item_i     (readback_item),
+      .matrix_column_i   (readback_column),
+      .matrix_ready_o    (readback_ready),
+      .occupancy_i       (occupancy),
+      .settling_i        (settling),
+      .aligned_i         (aligned),
+      .active_lanes_i    (active_lanes),
+      .monitor_i         (monitor_values),
+      .readback_valid_o  (service_valid),
+      .readback_o        (service_entry),
+      .readback_pop_i    (service_pop),
+      .tmr_corrected_o   (tmr_corrected),
+      .readback_dropped_o(queue_dropped),
+      .read_disabled_o   (read_disabled)
   );
 
   logic [NumColumns-1:0] column_enable;
@@ -277,16 +277,16 @@ module nd_periphery
   nd_bcast_op_t inject_op;
 
   nd_calibration u_calibration (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .crossing_stb_i(crossing_stb),
-    .cal_i         (cal),
-    .cal_digital_i (cal_digital),
-    .cal_delay_i   (cal_delay),
-    .config_i      (config_q),
-    .mask_reload_i (mask_reload),
-    .inject_req_o  (inject_req),
-    .inject_op_o   (inject_op)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .crossing_stb_i(crossing_stb),
+      .cal_i         (cal),
+      .cal_digital_i (cal_digital),
+      .cal_delay_i   (cal_delay),
+      .config_i      (config_q),
+      .mask_reload_i (mask_reload),
+      .inject_req_o  (inject_req),
+      .inject_op_o   (inject_op)
   );
 
   // Trigger unit
@@ -317,52 +317,52 @@ module nd_periphery
   logic [StampWidth-1:0] hitor_stamp;
 
   nd_trigger_unit #(
-    .MATRIX_DELAY(BcastDepth - 1)
+      .MATRIX_DELAY(BcastDepth - 1)
   ) u_trigger_unit (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_n),
-    .symbol_stb_i       (symbol_stb),
-    .trig_valid_i       (trig_valid),
-    .trig_pattern_i     (trig_pattern),
-    .trig_tag_i         (trig_tag),
-    .bcr_i              (bcr),
-    .ecr_i              (ecr),
-    .config_i           (config_q),
-    .timing_write_i     (timing_write),
-    .crossing_stb_o     (crossing_stb),
-    .stamp_o            (stamp),
-    .aligned_o          (aligned),
-    .bcast_o            (bcast),
-    .hitor_valid_i      (hitor_valid),
-    .hitor_i            (hitor),
-    .hitor_stamp_i      (hitor_stamp),
-    .inject_req_i       (inject_req),
-    .inject_op_i        (inject_op),
-    .cfg_op_valid_i     (cfg_op_valid),
-    .cfg_op_i           (cfg_op),
-    .cfg_op_ready_o     (cfg_op_ready),
-    .resync_req_i       (resync_req),
-    .resync_column_i    (resync_column),
-    .resync_tag_i       (resync_tag),
-    .resync_ack_o       (resync_ack),
-    .entry_valid_o      (entry_valid),
-    .tag_closed_o       (tag_closed),
-    .entries_o          (entries),
-    .emit_i             (emit),
-    .emit_tag_i         (emit_tag),
-    .release_i          (release_entry),
-    .release_tag_i      (release_tag),
-    .marker_pending_o   (marker_pending),
-    .marker_o           (marker),
-    .marker_take_i      (marker_take),
-    .occupancy_o        (occupancy),
-    .settling_o         (settling),
-    .trig_received_o    (trig_received),
-    .trig_accepted_o    (trig_accepted),
-    .rejected_full_o    (rejected_full),
-    .rejected_settling_o(rejected_settling),
-    .self_trigger_o     (self_triggers),
-    .ignored_o          (ignored_triggers)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .symbol_stb_i       (symbol_stb),
+      .trig_valid_i       (trig_valid),
+      .trig_pattern_i     (trig_pattern),
+      .trig_tag_i         (trig_tag),
+      .bcr_i              (bcr),
+      .ecr_i              (ecr),
+      .config_i           (config_q),
+      .timing_write_i     (timing_write),
+      .crossing_stb_o     (crossing_stb),
+      .stamp_o            (stamp),
+      .aligned_o          (aligned),
+      .bcast_o            (bcast),
+      .hitor_valid_i      (hitor_valid),
+      .hitor_i            (hitor),
+      .hitor_stamp_i      (hitor_stamp),
+      .inject_req_i       (inject_req),
+      .inject_op_i        (inject_op),
+      .cfg_op_valid_i     (cfg_op_valid),
+      .cfg_op_i           (cfg_op),
+      .cfg_op_ready_o     (cfg_op_ready),
+      .resync_req_i       (resync_req),
+      .resync_column_i    (resync_column),
+      .resync_tag_i       (resync_tag),
+      .resync_ack_o       (resync_ack),
+      .entry_valid_o      (entry_valid),
+      .tag_closed_o       (tag_closed),
+      .entries_o          (entries),
+      .emit_i             (emit),
+      .emit_tag_i         (emit_tag),
+      .release_i          (release_entry),
+      .release_tag_i      (release_tag),
+      .marker_pending_o   (marker_pending),
+      .marker_o           (marker),
+      .marker_take_i      (marker_take),
+      .occupancy_o        (occupancy),
+      .settling_o         (settling),
+      .trig_received_o    (trig_received),
+      .trig_accepted_o    (trig_accepted),
+      .rejected_full_o    (rejected_full),
+      .rejected_settling_o(rejected_settling),
+      .self_trigger_o     (self_triggers),
+      .ignored_o          (ignored_triggers)
   );
 
   // Broadcast along the periphery
@@ -390,14 +390,14 @@ module nd_periphery
   end
 
   nd_floor_fanout #(
-    .WIDTH      ($bits(feed_t)),
-    .NUM_COLUMNS(NumColumns),
-    .DEPTH      (PeripheryHops)
+      .WIDTH      ($bits(feed_t)),
+      .NUM_COLUMNS(NumColumns),
+      .DEPTH      (PeripheryHops)
   ) u_bcast_fanout (
-    .clk_i (clk_i),
-    .rst_ni(rst_n),
-    .d_i   ({launch_stb_q, bcast}),
-    .q_o   (column_feed)
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .d_i   ({launch_stb_q, bcast}),
+      .q_o   (column_feed)
   );
 
   for (genvar column = 0; column < NumColumns; column++) begin : gen_column_feed
@@ -405,13 +405,13 @@ module nd_periphery
     assign column_bcast_o[column] = column_feed[column].word;
 
     nd_pipe #(
-      .WIDTH(1),
-      .DEPTH(PeripheryHops)
+        .WIDTH(1),
+        .DEPTH(PeripheryHops)
     ) u_enable (
-      .clk_i (clk_i),
-      .rst_ni(rst_n),
-      .d_i   (launch_enable_q[column]),
-      .q_o   (column_enable_o[column])
+        .clk_i (clk_i),
+        .rst_ni(rst_n),
+        .d_i   (launch_enable_q[column]),
+        .q_o   (column_enable_o[column])
     );
   end
 
@@ -437,33 +437,33 @@ module nd_periphery
     assign column_sums[column][0] = SumInWidth'(sum_stored_i[column]);
     assign column_sums[column][1] = SumInWidth'(sum_lost_i[column]);
     assign column_sums[column][2] = sum_hits_dropped_i[column];
-    assign column_flags[column] = {sum_dropped_i[column], sum_hitor_i[column]};
+    assign column_flags[column]   = {sum_dropped_i[column], sum_hitor_i[column]};
   end
 
   nd_floor_sum #(
-    .NUM_COLUMNS(NumColumns),
-    .NUM_SUMS   (NumSums),
-    .NUM_FLAGS  (NumFlags),
-    .IN_WIDTH   (SumInWidth),
-    .OUT_WIDTH  (IncrementWidth),
-    .DEPTH      (SumPeripheryStages)
+      .NUM_COLUMNS(NumColumns),
+      .NUM_SUMS   (NumSums),
+      .NUM_FLAGS  (NumFlags),
+      .IN_WIDTH   (SumInWidth),
+      .OUT_WIDTH  (IncrementWidth),
+      .DEPTH      (SumPeripheryStages)
   ) u_sum_tree (
-    .clk_i  (clk_i),
-    .rst_ni (rst_n),
-    .sums_i (column_sums),
-    .flags_i(column_flags),
-    .sums_o (total_sums),
-    .flags_o(total_flags)
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .sums_i (column_sums),
+      .flags_i(column_flags),
+      .sums_o (total_sums),
+      .flags_o(total_flags)
   );
 
   nd_pipe #(
-    .WIDTH(1 + StampWidth),
-    .DEPTH(SumPeripheryStages)
+      .WIDTH(1 + StampWidth),
+      .DEPTH(SumPeripheryStages)
   ) u_sum_stamp (
-    .clk_i (clk_i),
-    .rst_ni(rst_n),
-    .d_i   ({sum_valid_i[0], sum_stamp_i[0]}),
-    .q_o   ({hits_valid, hitor_stamp})
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .d_i   ({sum_valid_i[0], sum_stamp_i[0]}),
+      .q_o   ({hits_valid, hitor_stamp})
   );
 
   // The other columns' copies of the valid strobe and stamp are equal
@@ -488,39 +488,39 @@ module nd_periphery
   logic [MonitorStepWidth-1:0] late_discard;
 
   nd_event_builder #(
-    .NUM_COLUMNS(NumColumns)
+      .NUM_COLUMNS(NumColumns)
   ) u_event_builder (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .eoc_valid_i    (eoc_valid),
-    .eoc_item_i     (eoc_item),
-    .eoc_pop_o      (eoc_pop),
-    .entry_valid_i  (entry_valid),
-    .tag_closed_i   (tag_closed),
-    .entries_i      (entries),
-    .emit_o         (emit),
-    .emit_tag_o     (emit_tag),
-    .release_o      (release_entry),
-    .release_tag_o  (release_tag),
-    .marker_pending_i(marker_pending),
-    .marker_i       (marker),
-    .marker_take_o  (marker_take),
-    .resync_req_o   (resync_req),
-    .resync_column_o(resync_column),
-    .resync_tag_o   (resync_tag),
-    .resync_ack_i   (resync_ack),
-    .flushed_i      (column_flushed),
-    .column_enable_i(column_enable),
-    .build_timeout_i(config_q.build_timeout),
-    .resync_bound_i (config_q.resync_bound),
-    .out_valid_o    (build_valid),
-    .out_ready_i    (build_ready),
-    .out_item_o     (build_item),
-    .hits_out_o     (hits_out),
-    .timeout_o      (column_timeout),
-    .resync_o       (column_resync),
-    .stall_o        (builder_stall),
-    .late_discard_o (late_discard)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .eoc_valid_i     (eoc_valid),
+      .eoc_item_i      (eoc_item),
+      .eoc_pop_o       (eoc_pop),
+      .entry_valid_i   (entry_valid),
+      .tag_closed_i    (tag_closed),
+      .entries_i       (entries),
+      .emit_o          (emit),
+      .emit_tag_o      (emit_tag),
+      .release_o       (release_entry),
+      .release_tag_o   (release_tag),
+      .marker_pending_i(marker_pending),
+      .marker_i        (marker),
+      .marker_take_o   (marker_take),
+      .resync_req_o    (resync_req),
+      .resync_column_o (resync_column),
+      .resync_tag_o    (resync_tag),
+      .resync_ack_i    (resync_ack),
+      .flushed_i       (column_flushed),
+      .column_enable_i (column_enable),
+      .build_timeout_i (config_q.build_timeout),
+      .resync_bound_i  (config_q.resync_bound),
+      .out_valid_o     (build_valid),
+      .out_ready_i     (build_ready),
+      .out_item_o      (build_item),
+      .hits_out_o      (hits_out),
+      .timeout_o       (column_timeout),
+      .resync_o        (column_resync),
+      .stall_o         (builder_stall),
+      .late_discard_o  (late_discard)
   );
 
   // Hit-map encoder
@@ -529,15 +529,15 @@ module nd_periphery
   nd_field_t field;
 
   nd_hitmap_encoder u_hitmap_encoder (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_n),
-    .in_valid_i (build_valid),
-    .in_ready_o (build_ready),
-    .in_item_i  (build_item),
-    .mode_i     (config_q.out_mode),
-    .out_valid_o(field_valid),
-    .out_ready_i(field_ready),
-    .out_field_o(field)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .in_valid_i (build_valid),
+      .in_ready_o (build_ready),
+      .in_item_i  (build_item),
+      .mode_i     (config_q.out_mode),
+      .out_valid_o(field_valid),
+      .out_ready_i(field_ready),
+      .out_field_o(field)
   );
 
   // Stream packer and payload buffer
@@ -551,47 +551,47 @@ module nd_periphery
   nd_payload_t payload;
 
   nd_stream_packer u_stream_packer (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .in_valid_i      (field_valid),
-    .in_ready_o      (field_ready),
-    .in_field_i      (field),
-    .stream_events_i (config_q.stream_events),
-    .buffer_empty_i  (buffer_empty),
-    .out_valid_o     (packed_valid),
-    .out_ready_i     (packed_ready),
-    .out_payload_o   (packed_payload)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .in_valid_i     (field_valid),
+      .in_ready_o     (field_ready),
+      .in_field_i     (field),
+      .stream_events_i(config_q.stream_events),
+      .buffer_empty_i (buffer_empty),
+      .out_valid_o    (packed_valid),
+      .out_ready_i    (packed_ready),
+      .out_payload_o  (packed_payload)
   );
 
   nd_payload_buffer u_payload_buffer (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .in_valid_i   (packed_valid),
-    .in_ready_o   (packed_ready),
-    .in_payload_i (packed_payload),
-    .out_valid_o  (payload_valid),
-    .out_ready_i  (payload_ready),
-    .out_payload_o(payload),
-    .empty_o      (buffer_empty),
-    .full_o       (buffer_full)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .in_valid_i   (packed_valid),
+      .in_ready_o   (packed_ready),
+      .in_payload_i (packed_payload),
+      .out_valid_o  (payload_valid),
+      .out_ready_i  (payload_ready),
+      .out_payload_o(payload),
+      .empty_o      (buffer_empty),
+      .full_o       (buffer_full)
   );
 
   // Lanes
   nd_lane_framer u_lane_framer (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .in_valid_i      (payload_valid),
-    .in_ready_o      (payload_ready),
-    .in_payload_i    (payload),
-    .service_ratio_i (config_q.service_ratio),
-    .readback_valid_i(service_valid),
-    .readback_i      (service_entry),
-    .readback_pop_o  (service_pop),
-    .monitor_values_i(monitor_values),
-    .lane_frame_o    (lane_frame_o),
-    .lane_valid_o    (lane_valid_o),
-    .lane_ready_i    (lane_ready_i),
-    .active_lanes_o  (active_lanes)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .in_valid_i      (payload_valid),
+      .in_ready_o      (payload_ready),
+      .in_payload_i    (payload),
+      .service_ratio_i (config_q.service_ratio),
+      .readback_valid_i(service_valid),
+      .readback_i      (service_entry),
+      .readback_pop_o  (service_pop),
+      .monitor_values_i(monitor_values),
+      .lane_frame_o    (lane_frame_o),
+      .lane_valid_o    (lane_valid_o),
+      .lane_ready_i    (lane_ready_i),
+      .active_lanes_o  (active_lanes)
   );
 
   // Monitor
@@ -625,13 +625,13 @@ module nd_periphery
   end
 
   nd_monitor #(
-    .IncrementWidth(IncrementWidth)
+      .IncrementWidth(IncrementWidth)
   ) u_monitor (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_n),
-    .clear_i    (monitor_clear),
-    .increment_i(increments),
-    .value_o    (monitor_values)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .clear_i    (monitor_clear),
+      .increment_i(increments),
+      .value_o    (monitor_values)
   );
 
   logic unused;

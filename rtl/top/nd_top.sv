@@ -10,21 +10,21 @@
 module nd_top
   import nd_pkg::*;
 #(
-  parameter int unsigned ROWS = MatrixRows,
-  parameter int unsigned COLS = MatrixCols
+    parameter int unsigned ROWS = MatrixRows,
+    parameter int unsigned COLS = MatrixCols
 ) (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
-  input  logic [      ChipIdWidth-1:0]         chip_id_i,
-  input  logic [      SymbolWidth-1:0]         cmd_symbol_i,
-  input  logic                                 cmd_valid_i,
-  input  logic                                 cmd_lock_i,
-  input  logic [        ROWS*COLS-1:0]         disc_i,
-  output logic [ROWS*COLS*TrimWidth-1:0]       trim_o,
-  output logic [        ROWS*COLS-1:0]         inject_o,
-  output logic [         NumLanes-1:0][FrameWidth-1:0] lane_frame_o,
-  output logic [         NumLanes-1:0]         lane_valid_o,
-  input  logic [         NumLanes-1:0]         lane_ready_i
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic [        ChipIdWidth-1:0]                 chip_id_i,
+    input  logic [        SymbolWidth-1:0]                 cmd_symbol_i,
+    input  logic                                           cmd_valid_i,
+    input  logic                                           cmd_lock_i,
+    input  logic [          ROWS*COLS-1:0]                 disc_i,
+    output logic [ROWS*COLS*TrimWidth-1:0]                 trim_o,
+    output logic [          ROWS*COLS-1:0]                 inject_o,
+    output logic [           NumLanes-1:0][FrameWidth-1:0] lane_frame_o,
+    output logic [           NumLanes-1:0]                 lane_valid_o,
+    input  logic [           NumLanes-1:0]                 lane_ready_i
 );
 
   localparam int unsigned NumColumns = COLS / CoreSize;
@@ -38,10 +38,10 @@ module nd_top
   logic unused_sync_copy;
 
   nd_reset_sync u_reset_sync (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .rst_no (rst_sync_n),
-    .copy_no(unused_sync_copy)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .rst_no (rst_sync_n),
+      .copy_no(unused_sync_copy)
   );
 
   // Matrix to periphery
@@ -61,58 +61,58 @@ module nd_top
   logic [NumColumns-1:0] sum_dropped;
 
   nd_matrix #(
-    .ROWS(ROWS),
-    .COLS(COLS)
+      .ROWS(ROWS),
+      .COLS(COLS)
   ) u_matrix (
-    .clk_i            (clk_i),
-    .rst_ni           (unit_rst_n),
-    .column_rst_ni    (column_rst_n),
-    .column_stb_i     (column_stb),
-    .column_bcast_i   (column_bcast),
-    .column_enable_i  (column_enable),
-    .disc_i           (disc_i),
-    .trim_o           (trim_o),
-    .inject_o         (inject_o),
-    .link_valid_o     (link_valid),
-    .link_item_o      (link_item),
-    .link_credit_i    (link_credit),
-    .sum_valid_o       (sum_valid),
-    .sum_stamp_o       (sum_stamp),
-    .sum_hitor_o       (sum_hitor),
-    .sum_stored_o      (sum_stored),
-    .sum_lost_o        (sum_lost),
-    .sum_hits_dropped_o(sum_hits_dropped),
-    .sum_dropped_o     (sum_dropped)
+      .clk_i             (clk_i),
+      .rst_ni            (unit_rst_n),
+      .column_rst_ni     (column_rst_n),
+      .column_stb_i      (column_stb),
+      .column_bcast_i    (column_bcast),
+      .column_enable_i   (column_enable),
+      .disc_i            (disc_i),
+      .trim_o            (trim_o),
+      .inject_o          (inject_o),
+      .link_valid_o      (link_valid),
+      .link_item_o       (link_item),
+      .link_credit_i     (link_credit),
+      .sum_valid_o       (sum_valid),
+      .sum_stamp_o       (sum_stamp),
+      .sum_hitor_o       (sum_hitor),
+      .sum_stored_o      (sum_stored),
+      .sum_lost_o        (sum_lost),
+      .sum_hits_dropped_o(sum_hits_dropped),
+      .sum_dropped_o     (sum_dropped)
   );
 
   nd_periphery #(
-    .NumColumns(NumColumns)
+      .NumColumns(NumColumns)
   ) u_periphery (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_sync_n),
-    .chip_id_i        (chip_id_i),
-    .cmd_symbol_i     (cmd_symbol_i),
-    .cmd_valid_i      (cmd_valid_i),
-    .cmd_lock_i       (cmd_lock_i),
-    .lane_frame_o     (lane_frame_o),
-    .lane_valid_o     (framer_valid),
-    .lane_ready_i     (lane_ready_i),
-    .unit_rst_no      (unit_rst_n),
-    .lanes_on_o       (lanes_on),
-    .column_rst_no    (column_rst_n),
-    .column_stb_o     (column_stb),
-    .column_bcast_o   (column_bcast),
-    .column_enable_o  (column_enable),
-    .link_valid_i     (link_valid),
-    .link_item_i      (link_item),
-    .link_credit_o    (link_credit),
-    .sum_valid_i       (sum_valid),
-    .sum_stamp_i       (sum_stamp),
-    .sum_hitor_i       (sum_hitor),
-    .sum_stored_i      (sum_stored),
-    .sum_lost_i        (sum_lost),
-    .sum_hits_dropped_i(sum_hits_dropped),
-    .sum_dropped_i     (sum_dropped)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .chip_id_i         (chip_id_i),
+      .cmd_symbol_i      (cmd_symbol_i),
+      .cmd_valid_i       (cmd_valid_i),
+      .cmd_lock_i        (cmd_lock_i),
+      .lane_frame_o      (lane_frame_o),
+      .lane_valid_o      (framer_valid),
+      .lane_ready_i      (lane_ready_i),
+      .unit_rst_no       (unit_rst_n),
+      .lanes_on_o        (lanes_on),
+      .column_rst_no     (column_rst_n),
+      .column_stb_o      (column_stb),
+      .column_bcast_o    (column_bcast),
+      .column_enable_o   (column_enable),
+      .link_valid_i      (link_valid),
+      .link_item_i       (link_item),
+      .link_credit_o     (link_credit),
+      .sum_valid_i       (sum_valid),
+      .sum_stamp_i       (sum_stamp),
+      .sum_hitor_i       (sum_hitor),
+      .sum_stored_i      (sum_stored),
+      .sum_lost_i        (sum_lost),
+      .sum_hits_dropped_i(sum_hits_dropped),
+      .sum_dropped_i     (sum_dropped)
   );
 
   // Lane valids

@@ -5,15 +5,15 @@
 module nd_gather_check
   import nd_pkg::*;
 (
-    input logic                                                       clk_i,
-    input logic                                                       rst_ni,
-    input logic                                                       core_edge_i,
-    input nd_slot_view_t [CoreRegions-1:0][RegionSlots-1:0]           slot_i,
-    input logic                                                       record_i,
-    input logic                                                       end_of_tag_i,
-    input logic          [RegionIndexWidth-1:0]                       region_i,
-    input logic          [  SlotIndexWidth-1:0]                       slot_index_i,
-    input logic          [        TagWidth-1:0]                       tag_i
+    input logic                                                  clk_i,
+    input logic                                                  rst_ni,
+    input logic                                                  core_edge_i,
+    input nd_slot_view_t [     CoreRegions-1:0][RegionSlots-1:0] slot_i,
+    input logic                                                  record_i,
+    input logic                                                  end_of_tag_i,
+    input logic          [RegionIndexWidth-1:0]                  region_i,
+    input logic          [  SlotIndexWidth-1:0]                  slot_index_i,
+    input logic          [        TagWidth-1:0]                  tag_i
 );
 
   localparam int unsigned CountWidth = TagCountWidth;
@@ -82,6 +82,7 @@ module nd_gather_check
 
   `ND_ASSERT(gather_matched_in_run_a, record |-> gather_in_run, clk_i, rst_ni)
   `ND_ASSERT(gather_none_missed_a, end_of_tag |-> (missed == '0), clk_i, rst_ni)
-  `ND_COVER(gather_second_tag_c, record && (gathered_q[region_i][slot_index_i] != '0), clk_i, rst_ni)
+  `ND_COVER(gather_second_tag_c, record && (gathered_q[region_i][slot_index_i] != '0), clk_i,
+            rst_ni)
 
 endmodule

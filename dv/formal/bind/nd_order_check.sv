@@ -5,16 +5,16 @@
 module nd_order_check
   import nd_pkg::*;
 (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           accept_i,
-    input logic           [TagWidth-1:0]  accept_tag_i,
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             accept_i,
+    input logic           [   TagWidth-1:0] accept_tag_i,
     input logic           [ExtTagWidth-1:0] accept_ext_tag_i,
-    input logic           [L1idWidth-1:0] accept_l1id_i,
-    input logic                           emit_i,
-    input logic           [TagWidth-1:0]  emit_tag_i,
-    input logic                           header_i,
-    input nd_trig_entry_t                 header_entry_i
+    input logic           [  L1idWidth-1:0] accept_l1id_i,
+    input logic                             emit_i,
+    input logic           [   TagWidth-1:0] emit_tag_i,
+    input logic                             header_i,
+    input nd_trig_entry_t                   header_entry_i
 );
 
   typedef struct packed {
@@ -48,7 +48,8 @@ module nd_order_check
         void'(emitted_q.pop_front());
       end
       if (accept_i) begin
-        accepted_q.push_back('{tag: accept_tag_i, ext_tag: accept_ext_tag_i, l1id: accept_l1id_i});
+        accepted_q.push_back('{tag: accept_tag_i, ext_tag: accept_ext_tag_i, l1id: accept_l1id_i
+                             });
       end
     end
   end

@@ -7,18 +7,18 @@ module nd_timeout_check
 #(
     parameter int unsigned NUM_COLUMNS = 50
 ) (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic                          waiting_i,
-    input logic [      CoreColWidth-1:0] wait_column_i,
-    input logic                          timeout_i,
-    input logic [                  15:0] build_timeout_i,
-    input logic [       NUM_COLUMNS-1:0] owing_i,
-    input logic [       NUM_COLUMNS-1:0] ontime_done_i,
-    input logic                          apply_i,
-    input logic [      CoreColWidth-1:0] apply_column_i,
-    input logic [       NUM_COLUMNS-1:0] bound_hit_i,
-    input logic [                  15:0] resync_bound_i
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    waiting_i,
+    input logic [CoreColWidth-1:0] wait_column_i,
+    input logic                    timeout_i,
+    input logic [            15:0] build_timeout_i,
+    input logic [ NUM_COLUMNS-1:0] owing_i,
+    input logic [ NUM_COLUMNS-1:0] ontime_done_i,
+    input logic                    apply_i,
+    input logic [CoreColWidth-1:0] apply_column_i,
+    input logic [ NUM_COLUMNS-1:0] bound_hit_i,
+    input logic [            15:0] resync_bound_i
 );
 
   localparam int unsigned CycleWidth = 24;

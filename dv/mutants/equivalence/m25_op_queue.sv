@@ -6,16 +6,16 @@ module m25_op_queue
     parameter  int unsigned DEPTH      = 4,
     localparam int unsigned CountWidth = $clog2(DEPTH + 1)
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  flush_i,
-    input  logic                  in_valid_i,
-    output logic                  in_ready_o,
-    input  nd_bcast_op_t          in_data_i,
-    output logic                  out_valid_o,
-    input  logic                  out_ready_i,
-    output nd_bcast_op_t          out_data_o,
-    output logic [CountWidth-1:0] count_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          flush_i,
+    input  logic                          in_valid_i,
+    output logic                          in_ready_o,
+    input  nd_bcast_op_t                  in_data_i,
+    output logic                          out_valid_o,
+    input  logic                          out_ready_i,
+    output nd_bcast_op_t                  out_data_o,
+    output logic         [CountWidth-1:0] count_o
 );
 
   nd_fifo #(

@@ -4,16 +4,16 @@ module tb_speed_cores;
   import nd_pkg::*;
 
 `ifndef SPEED_CORES
-`define SPEED_CORES 288
+  `define SPEED_CORES 288
 `endif
 `ifndef SPEED_CROSSINGS
-`define SPEED_CROSSINGS 600
+  `define SPEED_CROSSINGS 600
 `endif
 `ifndef SPEED_STROBE
-`define SPEED_STROBE 1
+  `define SPEED_STROBE 1
 `endif
 `ifndef SPEED_BCAST
-`define SPEED_BCAST 1
+  `define SPEED_BCAST 1
 `endif
 
   localparam int unsigned Cores = `SPEED_CORES;

@@ -94,9 +94,9 @@ module tb_cells;
   );
 
   nd_reset_sync u_reset_sync (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .rst_no(reset_out_n),
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .rst_no (reset_out_n),
       .copy_no(reset_copy_n)
   );
 

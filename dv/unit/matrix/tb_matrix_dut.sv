@@ -109,11 +109,11 @@ module tb_matrix_dut
       .q_o   ({hits_valid_o, hitor_stamp_o})
   );
 
-  assign hitor_valid_o      = hits_valid_o;
-  assign hitor_o            = total_flags[0];
-  assign hits_stored_o      = HitsWidth'(total_sums[0]);
-  assign hits_lost_o        = HitsWidth'(total_sums[1]);
-  assign hits_dropped_o     = DropsWidth'(total_sums[2]);
-  assign read_dropped_o     = hits_valid_o && total_flags[1];
+  assign hitor_valid_o  = hits_valid_o;
+  assign hitor_o        = total_flags[0];
+  assign hits_stored_o  = HitsWidth'(total_sums[0]);
+  assign hits_lost_o    = HitsWidth'(total_sums[1]);
+  assign hits_dropped_o = DropsWidth'(total_sums[2]);
+  assign read_dropped_o = hits_valid_o && total_flags[1];
 
 endmodule

@@ -4,7 +4,10 @@ module tb_regmap;
   import nd_pkg::*;
   import nd_reg_pkg::*;
 
-  import "DPI-C" function int regmap_check(input string name, input int value);
+  import "DPI-C" function int regmap_check(
+    input string name,
+    input int value
+  );
   import "DPI-C" function int regmap_missing();
 
   int errors = 0;
