@@ -27,6 +27,8 @@ TEST_OF_FILE = [
     ("rtl/matrix/nd_core", "core"),
     ("rtl/matrix/nd_column.sv", "column"),
     ("rtl/periphery/nd_eoc_buffer.sv", "column"),
+    ("rtl/periphery/nd_column_link.sv", "column"),
+    ("rtl/periphery/nd_readback_merge.sv", "top_matrix_read_order"),
     ("rtl/matrix/nd_matrix.sv", "top_every_pixel"),
     ("rtl/periphery/nd_readback_arbiter.sv", "top_register_readback"),
     ("rtl/periphery/nd_builder_", "event_builder"),
@@ -42,6 +44,7 @@ TEST_OF_FILE = [
     ("rtl/periphery/nd_lane_framer.sv", "framer"),
     ("rtl/periphery/nd_config.sv", "top_register_readback"),
     ("rtl/periphery/nd_monitor.sv", "top_register_readback"),
+    ("rtl/top/", "top_single_hit"),
 ]
 UNIT_FOLDERS = ["rtl/common", "rtl/matrix", "rtl/periphery"]
 
