@@ -1,0 +1,29 @@
+# Core layout, one 400 um square of the matrix
+
+export PLATFORM = asap7
+export DESIGN_NAME = nd_core
+export DESIGN_NICKNAME = nd_core
+
+LAYOUT_HOME := $(dir $(DESIGN_CONFIG))
+export SDC_FILE = $(LAYOUT_HOME)nd_core.sdc
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+# The die is the core's own footprint in the matrix. The logic fills only a
+# few percent of it, so placement packs it around the middle and the ports
+# keep their distance to the edges.
+export DIE_AREA = 0 0 400 400
+export CORE_AREA = 2.16 2.16 397.84 397.84
+export PLACE_DENSITY = 0.60
+export PRE_IO_PLACEMENT_TCL = $(LAYOUT_HOME)nd_core_pins.tcl
+
+# Timing
+export PRE_CTS_TCL = $(LAYOUT_HOME)reset_timing.tcl
+export REPORT_CLOCK_SKEW = 1
+export SKIP_LAST_GASP = 1
+export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)corner_report.tcl

@@ -1,0 +1,54 @@
+# Core layout constraints, times in ps
+
+# Clock
+set clock_period 2083
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Port delays
+# Every port meets a register of the column or of the next core, or wiring
+# only to a chip port, so the far side keeps 40 % of the period. The minimum
+# of 0 takes the far side's register as launched by the same clock edge with
+# no delay at all.
+set input_delay_max [expr {0.4 * $clock_period}]
+set input_delay_min 0
+set output_delay_max [expr {0.4 * $clock_period}]
+set output_delay_min 0
+
+set inputs [list]
+foreach port [all_inputs] {
+  if {[get_name $port] ne "clk_i"} {
+    lappend inputs $port
+  }
+}
+
+set_input_delay -max $input_delay_max -clock clk $inputs
+set_input_delay -min $input_delay_min -clock clk $inputs
+set_output_delay -max $output_delay_max -clock clk [all_outputs]
+set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 2 [all_outputs]
+
+# The position ports are constants in the chip (the column ties the row and
+# the top flag, the matrix the column), so they take no budget
+set_input_delay -max 0 -clock clk [get_ports {core_row_i* core_col_i* is_top_i}]
+
+# Design rules
+set_max_transition 320 [current_design]
+set_max_fanout 24 [current_design]
+set_max_capacitance 8 [current_design]
+
+# Reset
+# The reset is left out until its nets are buffered after placement, where
+# the layout's reset step times it again.
+set_false_path -from [get_ports rst_ni]
+
+# Broadcast word to the region state
+# The regions run on the crossing clock. The column's last copy of the
+# broadcast word changes only at a crossing edge and is captured by the regions
+# at the next one, 12 cycles later. The hold check stays at the launching edge.
+# Slot advances and column enables reach the regions from registers that can
+# change in any cycle, so they keep one cycle.
+set region_state [get_cells -hierarchical *u_region*]
+set_multicycle_path -setup 12 -from [get_ports bcast_i*] -to $region_state
+set_multicycle_path -hold 11 -from [get_ports bcast_i*] -to $region_state

@@ -1,0 +1,38 @@
+# Periphery layout, a strip under the matrix as wide as the chip
+
+export PLATFORM = asap7
+export DESIGN_NAME = nd_periphery
+export DESIGN_NICKNAME = nd_periphery
+
+LAYOUT_HOME := $(dir $(DESIGN_CONFIG))
+export SDC_FILE = $(LAYOUT_HOME)nd_periphery.sdc
+
+# Payload buffer macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+# The macro has one library, used at both corners.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+# The die spans the 50 columns of 400 um. Its height leaves room for the
+# macros and their halo above and below the rows they block.
+export DIE_AREA = 0 0 20000 100
+export CORE_AREA = 2.16 2.16 19997.84 97.84
+export PLACE_DENSITY = 0.60
+export PRE_IO_PLACEMENT_TCL = $(LAYOUT_HOME)nd_periphery_pins.tcl
+
+# Timing
+# Incremental repair after global routing is skipped, because the router was
+# seen to stop (DRT-9419) where a path misses the clock by far.
+export PRE_CTS_TCL = $(LAYOUT_HOME)reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)corner_report.tcl
+export REPORT_CLOCK_SKEW = 1
+export SKIP_LAST_GASP = 1
+export SKIP_INCREMENTAL_REPAIR = 1

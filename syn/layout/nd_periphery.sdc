@@ -1,0 +1,42 @@
+# Periphery layout constraints, times in ps
+
+# Clock
+set clock_period 2083
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Port delays
+# The matrix ports meet registers at the column bottoms or wiring to chip
+# ports, so the far side keeps 40 % of the period, as do the chip ports. The
+# minimum of 0 takes the far side's register as launched by the same clock
+# edge with no delay at all.
+set input_delay_max [expr {0.4 * $clock_period}]
+set input_delay_min 0
+set output_delay_max [expr {0.4 * $clock_period}]
+set output_delay_min 0
+
+set inputs [list]
+foreach port [all_inputs] {
+  if {[get_name $port] ne "clk_i"} {
+    lappend inputs $port
+  }
+}
+
+set_input_delay -max $input_delay_max -clock clk $inputs
+set_input_delay -min $input_delay_min -clock clk $inputs
+set_output_delay -max $output_delay_max -clock clk [all_outputs]
+set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 2 [all_outputs]
+
+# Design rules
+set_max_transition 320 [current_design]
+set_max_fanout 24 [current_design]
+set_max_capacitance 8 [current_design]
+
+# Asynchronous inputs
+# The reset is left out until its nets are buffered after placement, where
+# the layout's reset step times it again. The deserializer lock passes through
+# a two-flop synchronizer, so it has no timed path.
+set_false_path -from [get_ports rst_ni]
+set_false_path -from [get_ports cmd_lock_i]
