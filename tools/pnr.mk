@@ -1,0 +1,62 @@
+# Layout of each block with laypnr under the OpenROAD flow scripts, from the
+# block's gatesyn netlist. The layouts are listed in syn/layout/layouts.mk.
+
+include syn/layout/layouts.mk
+
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_CORES ?= 2
+PNR_EXE ?= $(shell command -v $(PNR))
+# A command (a lock, say) that goes before the flow of a large layout
+PNR_HEAVY_LAYOUTS := nd_periphery
+PNR_HEAVY_PREFIX ?=
+
+layout_work = $(abspath $(PNR_DIR)/$(1))
+layout_results = $(call layout_work,$(1))/results/asap7/$(1)/base
+layout_logs = $(call layout_work,$(1))/logs/asap7/$(1)/base
+layout_reports = $(call layout_work,$(1))/reports/asap7/$(1)/base
+routed_netlist = $(call layout_results,$(1))/6_final.v
+
+PNR_TARGETS := $(addprefix pnr/,$(LAYOUTS))
+.PHONY: pnr $(PNR_TARGETS)
+
+# Every layout runs, then the summary, which fails on a missed figure
+pnr:
+	@failed=""; \
+	for layout in $(LAYOUTS); do \
+	  $(MAKE) --no-print-directory pnr/$$layout || failed="$$failed $$layout"; \
+	done; \
+	syn/layout/layout_report.py $(PNR_DIR) $(LAYOUTS) || failed="$$failed report"; \
+	if [[ -n $$failed ]]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
+	echo "pnr: $(words $(LAYOUTS)) layouts routed and timed"
+
+$(PNR_TARGETS): pnr/%: $(PNR_DIR)/%/layout.done
+
+# One layout. The netlist and constraints stand in as the flow's synthesis
+# results, and make is told they are current (-o), so the flow never runs its
+# own synthesis.
+define pnr_rules
+$(PNR_DIR)/$(1)/layout.done: $(LAYOUT_NETLIST_TARGET_$(1)) syn/layout/$(1).mk syn/layout/$(1).sdc \
+    $(LAYOUT_SCRIPTS) $(LAYOUT_FILES_$(1)) tools/pnr.mk
+	@[[ -x "$(PNR_EXE)" ]] || { echo "pnr $(1): $(PNR) not found"; exit 1; }
+	@[[ -f "$(FLOW_HOME)/Makefile" ]] || { echo "pnr $(1): no flow scripts in FLOW_HOME"; exit 1; }
+	@rm -rf $(PNR_DIR)/$(1) && mkdir -p $(call layout_results,$(1))
+	@cp $(LAYOUT_NETLIST_$(1)) $(call layout_results,$(1))/1_2_yosys.v
+	@cp syn/layout/$(1).sdc $(call layout_results,$(1))/1_2_yosys.sdc
+	@echo "pnr $(1)"
+	@start=$$$$EPOCHSECONDS; \
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+	  $(if $(filter $(1),$(PNR_HEAVY_LAYOUTS)),$(PNR_HEAVY_PREFIX)) \
+	  make -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/layout/$(1).mk) WORK_HOME=$(call layout_work,$(1)) \
+	  FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(PNR_EXE) \
+	  SYNTH_NETLIST_FILES=$(abspath $(LAYOUT_NETLIST_$(1))) \
+	  -o $(call layout_results,$(1))/1_2_yosys.v -o $(call layout_results,$(1))/1_2_yosys.sdc \
+	  finish > $(PNR_DIR)/$(1)/flow.log 2>&1; \
+	status=$$$$?; \
+	echo "$$$$((EPOCHSECONDS - start))" > $(PNR_DIR)/$(1)/flow.seconds; \
+	(( status == 0 )) || { tail -n 30 $(PNR_DIR)/$(1)/flow.log; echo "pnr $(1): FAILED (exit $$$$status)"; exit 1; }
+	@test -s $(call routed_netlist,$(1)) || { echo "pnr $(1): no routed netlist"; exit 1; }
+	@touch $$@
+endef
+
+$(foreach layout,$(LAYOUTS),$(eval $(call pnr_rules,$(layout))))
