@@ -44,6 +44,7 @@ include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 include tools/synth.mk
 include dv/netlist/netlist.mk
+include tools/pnr.mk
 include dv/targets/targets.mk
 
 .PHONY: help ci lint elab model format tool-versions clean
