@@ -13,9 +13,15 @@ proc note {file text} {
 
 foreach corner $::env(CORNERS) {
   note $figures "corner $corner"
-  report_worst_slack -max -corner $corner -digits 1 >> $figures
-  report_worst_slack -min -corner $corner -digits 1 >> $figures
-  report_tns -corner $corner -digits 1 >> $figures
+  foreach {check delay} {setup max hold min} {
+    set ends [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 -sort_by_slack]
+    if {[llength $ends] == 0} {
+      note $figures "$check slack none"
+      continue
+    }
+    set end [lindex $ends 0]
+    note $figures "$check slack [format %.1f [get_property $end slack]] at [get_full_name [get_property $end endpoint]]"
+  }
   report_clock_skew -setup -corner $corner -digits 1 >> $figures
   report_clock_skew -hold -corner $corner -digits 1 >> $figures
   report_power -corner $corner >> $figures
@@ -28,10 +34,45 @@ foreach corner $::env(CORNERS) {
     -endpoint_path_count 1 -digits 1 >> $paths
 }
 
+# Cells and area without fill, decap, tap and other physical-only cells
+# The fill cell list is not kept for this stage, so fill and decap cells go
+# by the platform's names.
+set block [ord::get_db_block]
+set microns [[ord::get_db_tech] getDbUnitsPerMicron]
+set physical_only [find_physical_only_masters]
+foreach library [[ord::get_db] getLibs] {
+  foreach master [$library getMasters] {
+    if {[string match {FILLER*} [$master getName]] || [string match {DECAP*} [$master getName]]} {
+      lappend physical_only [$master getName]
+    }
+  }
+}
+lappend physical_only $::env(TAP_CELL_NAME)
+set cells 0
+set macros 0
+set area 0.0
+foreach instance [$block getInsts] {
+  set master [$instance getMaster]
+  if {[$master getName] in $physical_only} {
+    continue
+  }
+  incr cells
+  if {[$master isBlock]} {
+    incr macros
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $microns / $microns}]
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $microns / $microns}]
+note $figures "cells $cells"
+note $figures "macros $macros"
+note $figures "cell area [format %.1f $area]"
+note $figures "core area [format %.1f $core_area]"
+
 # Signal nets with two or more pins and no wire
 set unrouted 0
 set signal_nets 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if {[$net getSigType] in {POWER GROUND}} {
     continue
   }

@@ -22,16 +22,22 @@ foreach port [all_inputs] {
   }
 }
 
-set_input_delay -max $input_delay_max -clock clk $inputs
-set_input_delay -min $input_delay_min -clock clk $inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+# The delays count from the clock at one of our own registers, which stands
+# for the far side's register on the same tree. Once the tree is built, both
+# sides then carry its insertion delay, which the clock port alone does not.
+set reference [lindex [all_registers -clock_pins] 0]
+
+set_input_delay -max $input_delay_max -clock clk -reference_pin $reference $inputs
+set_input_delay -min $input_delay_min -clock clk -reference_pin $reference $inputs
+set_output_delay -max $output_delay_max -clock clk -reference_pin $reference [all_outputs]
+set_output_delay -min $output_delay_min -clock clk -reference_pin $reference [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2 [all_outputs]
 
 # The position ports are constants in the chip (the column ties the row and
 # the top flag, the matrix the column), so they take no budget
-set_input_delay -max 0 -clock clk [get_ports {core_row_i* core_col_i* is_top_i}]
+set_input_delay -max 0 -clock clk -reference_pin $reference \
+  [get_ports {core_row_i* core_col_i* is_top_i}]
 
 # Design rules
 set_max_transition 320 [current_design]
@@ -39,9 +45,9 @@ set_max_fanout 24 [current_design]
 set_max_capacitance 8 [current_design]
 
 # Reset
-# The reset is left out until its nets are buffered after placement, where
-# the layout's reset step times it again.
-set_false_path -from [get_ports rst_ni]
+# The clears are left out until the reset nets are buffered after placement,
+# where the layout's reset step times them again.
+set_false_path -to [all_registers -async_pins]
 
 # Broadcast word to the region state
 # The regions run on the crossing clock. The column's last copy of the

@@ -22,10 +22,15 @@ foreach port [all_inputs] {
   }
 }
 
-set_input_delay -max $input_delay_max -clock clk $inputs
-set_input_delay -min $input_delay_min -clock clk $inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+# The delays count from the clock at one of our own registers, which stands
+# for the far side's register on the same tree. Once the tree is built, both
+# sides then carry its insertion delay, which the clock port alone does not.
+set reference [lindex [all_registers -clock_pins] 0]
+
+set_input_delay -max $input_delay_max -clock clk -reference_pin $reference $inputs
+set_input_delay -min $input_delay_min -clock clk -reference_pin $reference $inputs
+set_output_delay -max $output_delay_max -clock clk -reference_pin $reference [all_outputs]
+set_output_delay -min $output_delay_min -clock clk -reference_pin $reference [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2 [all_outputs]
 
@@ -34,9 +39,9 @@ set_max_transition 320 [current_design]
 set_max_fanout 24 [current_design]
 set_max_capacitance 8 [current_design]
 
-# Asynchronous inputs
-# The reset is left out until its nets are buffered after placement, where
-# the layout's reset step times it again. The deserializer lock passes through
-# a two-flop synchronizer, so it has no timed path.
-set_false_path -from [get_ports rst_ni]
+# Reset and asynchronous inputs
+# The clears are left out until the reset nets are buffered after placement,
+# where the layout's reset step times them again. The deserializer lock
+# passes through a two-flop synchronizer, so it has no timed path.
+set_false_path -to [all_registers -async_pins]
 set_false_path -from [get_ports cmd_lock_i]
