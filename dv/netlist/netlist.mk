@@ -6,8 +6,9 @@
 #                     scenarios on that netlist
 # make equiv          each block's netlist proved equal to its RTL: the
 #                     blocks of make synth at full size, our own runs of the
-#                     configuration block and the periphery, and the whole
-#                     16 x 16 chip
+#                     configuration block and the periphery, the whole
+#                     16 x 16 chip, and the routed netlist of every layout
+#                     of make pnr (rules beside the layout targets)
 #
 # A block of our own is a synthesis run: NAME_TOP, NAME_PARAMS, NAME_SDC and
 # NAME_LISTS.
@@ -71,11 +72,11 @@ netlist-test:
 
 equiv:
 	@failed=""; \
-	for check in $(EQUIV_TARGETS); do \
+	for check in $(EQUIV_TARGETS) $(ROUTED_EQUIV_TARGETS); do \
 	  $(MAKE) --no-print-directory $$check || failed="$$failed $$check"; \
 	done; \
 	if [[ -n $$failed ]]; then echo "equiv: FAILED:$$failed"; exit 1; fi; \
-	echo "equiv: $(words $(EQUIV_TARGETS)) blocks equivalent"
+	echo "equiv: $(words $(EQUIV_TARGETS) $(ROUTED_EQUIV_TARGETS)) netlists equivalent"
 
 # Synthesis of one block
 $(NETLIST_DIR)/%/net.v: $(NETLIST_SOURCES)
