@@ -16,7 +16,7 @@ layout_logs = $(call layout_work,$(1))/logs/asap7/$(1)/base
 layout_reports = $(call layout_work,$(1))/reports/asap7/$(1)/base
 routed_netlist = $(call layout_results,$(1))/6_final.v
 
-PNR_TARGETS := $(addprefix pnr/,$(LAYOUTS))
+PNR_TARGETS := $(addprefix pnr/,$(LAYOUTS) $(LAYOUTS_EXTRA))
 .PHONY: pnr $(PNR_TARGETS)
 
 # Every layout runs, then the summary, which fails on a missed figure
@@ -59,4 +59,14 @@ $(PNR_DIR)/$(1)/layout.done: $(LAYOUT_NETLIST_TARGET_$(1)) syn/layout/$(1).mk sy
 	@touch $$@
 endef
 
-$(foreach layout,$(LAYOUTS),$(eval $(call pnr_rules,$(layout))))
+$(foreach layout,$(LAYOUTS) $(LAYOUTS_EXTRA),$(eval $(call pnr_rules,$(layout))))
+
+# Equivalence of each routed netlist with its RTL, part of make equiv
+ROUTED_EQUIV_TARGETS := $(addprefix equiv/routed/,$(LAYOUTS))
+EXTRA_ROUTED_EQUIV_TARGETS := $(addprefix equiv/routed/,$(LAYOUTS_EXTRA))
+.PHONY: $(ROUTED_EQUIV_TARGETS) $(EXTRA_ROUTED_EQUIV_TARGETS)
+
+$(ROUTED_EQUIV_TARGETS) $(EXTRA_ROUTED_EQUIV_TARGETS): equiv/routed/%: $(PNR_DIR)/%/layout.done
+	@EQUIV_JOB_LINES="$(LAYOUT_EQUIV_LINES_$*)" EQUIV_BUDGET_S=$(or $(LAYOUT_EQUIV_BUDGET_S_$*),1200) \
+	  $(EQUIV_CHECK) $(NETLIST_DIR)/equiv/routed_$* $(LAYOUT_TOP_$*) $(call routed_netlist,$*) \
+	  "$(LAYOUT_PARAMS_$*)" "" $(LAYOUT_LISTS_$*)
