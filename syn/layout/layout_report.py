@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Table of the layout figures for the README, from the flow's reports."""
 
+import json
 import re
 import sys
 from pathlib import Path
@@ -52,9 +53,11 @@ def layout_figures(pnr_dir, layout):
         total = find(r"^Total\s+\S+\s+\S+\s+\S+\s+(\S+)\s+100\.0%$", text, corners_path)[0]
         figures[f"power {corner}"] = float(total) * 1e3
 
-    drc_path = reports / "5_route_drc.rpt"
-    drc_text = read(drc_path)
-    figures["drc"] = len(re.findall(r"^violation type:", drc_text, re.MULTILINE))
+    route_path = work / "logs" / "asap7" / layout / "base" / "5_2_route.json"
+    route = json.loads(read(route_path))
+    if not isinstance(route.get("detailedroute__route__drc_errors"), int):
+        raise Unparsed(f"{route_path}: no count of router DRC violations")
+    figures["drc"] = route["detailedroute__route__drc_errors"]
 
     seconds_path = work / "flow.seconds"
     figures["seconds"] = int(find(r"^(\d+)$", read(seconds_path), seconds_path)[0])
@@ -104,7 +107,7 @@ def main():
     for layout in sys.argv[2:]:
         try:
             figures = layout_figures(pnr_dir, layout)
-        except (Unparsed, ValueError) as error:
+        except (Unparsed, ValueError, json.JSONDecodeError) as error:
             failures.append(f"{layout}: unparsed, {error}")
             continue
         lines.append(row(layout, figures))
