@@ -7,7 +7,7 @@ PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CORES ?= 2
 PNR_EXE ?= $(shell command -v $(PNR))
 # A command (a lock, say) that goes before the flow of a large layout
-PNR_HEAVY_LAYOUTS := nd_periphery
+PNR_HEAVY_LAYOUTS := nd_periphery nd_top_16x16
 PNR_HEAVY_PREFIX ?=
 
 layout_work = $(abspath $(PNR_DIR)/$(1))
@@ -36,7 +36,7 @@ $(PNR_TARGETS): pnr/%: $(PNR_DIR)/%/layout.done
 # own synthesis.
 define pnr_rules
 $(PNR_DIR)/$(1)/layout.done: $(LAYOUT_NETLIST_TARGET_$(1)) syn/layout/$(1).mk syn/layout/$(1).sdc \
-    $(LAYOUT_SCRIPTS) $(LAYOUT_FILES_$(1)) tools/pnr.mk
+    $(LAYOUT_SCRIPTS) $(LAYOUT_FILES_$(1))
 	@[[ -x "$(PNR_EXE)" ]] || { echo "pnr $(1): $(PNR) not found"; exit 1; }
 	@[[ -f "$(FLOW_HOME)/Makefile" ]] || { echo "pnr $(1): no flow scripts in FLOW_HOME"; exit 1; }
 	@rm -rf $(PNR_DIR)/$(1) && mkdir -p $(call layout_results,$(1))
