@@ -70,3 +70,26 @@ $(ROUTED_EQUIV_TARGETS) $(EXTRA_ROUTED_EQUIV_TARGETS): equiv/routed/%: $(PNR_DIR
 	@EQUIV_JOB_LINES="$(LAYOUT_EQUIV_LINES_$*)" EQUIV_BUDGET_S=$(or $(LAYOUT_EQUIV_BUDGET_S_$*),1200) \
 	  $(EQUIV_CHECK) $(NETLIST_DIR)/equiv/routed_$* $(LAYOUT_TOP_$*) $(call routed_netlist,$*) \
 	  "$(LAYOUT_PARAMS_$*)" "" $(LAYOUT_LISTS_$*)
+
+# The routed 16 x 16 chip from X through reset and in one chip scenario, part
+# of make netlist-test. It stands in for nd_top under another name, as the
+# synthesized chip netlist does.
+ROUTED_CHIP_NETLIST := $(NETLIST_DIR)/routed_16x16/nd_top_netlist.v
+ROUTED_SCENARIO := single_hit
+NETLIST_CHECKS += netlist-routed-reset netlist-routed-scenario
+.PHONY: netlist-routed-reset netlist-routed-scenario
+
+$(ROUTED_CHIP_NETLIST): $(PNR_DIR)/nd_top_16x16/layout.done
+	@mkdir -p $(dir $@)
+	@sed -E 's/^module nd_top ?\(/module nd_top_netlist (/' $(call routed_netlist,nd_top_16x16) > $@
+	@grep -q '^module nd_top_netlist (' $@ || { echo "no module nd_top in the routed netlist"; rm -f $@; exit 1; }
+
+netlist-routed-reset: $(ROUTED_CHIP_NETLIST)
+	@$(NETLIST_SIM) $(NETLIST_DIR)/routed_reset_known tb_reset_known $(NETLIST_SEED) \
+	  dv/netlist/tb_reset_known.f $<
+
+netlist-routed-scenario: $(ROUTED_CHIP_NETLIST)
+	@[[ -n "$(TOP_TEST_C)" && -f dv/tests/cases/$(ROUTED_SCENARIO).cfg ]] \
+	  || { echo "netlist-routed-scenario: no scenario or no testbench C sources"; exit 1; }
+	@$(NETLIST_SIM) $(NETLIST_DIR)/routed_top_$(ROUTED_SCENARIO) tb_top $(NETLIST_SEED) \
+	  dv/netlist/tb_top_netlist.f $< $(TOP_TEST_C) +scenario=dv/tests/cases/$(ROUTED_SCENARIO).cfg
