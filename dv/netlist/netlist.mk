@@ -2,8 +2,10 @@
 #
 # make netlist-test   TMR flops and upsets in the configuration block netlist,
 #                     TMR flops in the periphery netlist of make synth, the
-#                     16 x 16 chip netlist from X through reset, and chip
-#                     scenarios on that netlist
+#                     16 x 16 chip netlist from X through reset, chip
+#                     scenarios on that netlist, and the routed 16 x 16 chip
+#                     from X through reset and in one scenario (rules beside
+#                     the layout targets)
 # make equiv          each block's netlist proved equal to its RTL: the
 #                     blocks of make synth at full size, our own runs of the
 #                     configuration block and the periphery, the whole
