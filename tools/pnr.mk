@@ -9,6 +9,8 @@ PNR_EXE ?= $(shell command -v $(PNR))
 # A command (a lock, say) that goes before the flow of a large layout
 PNR_HEAVY_LAYOUTS := nd_periphery nd_top_16x16
 PNR_HEAVY_PREFIX ?=
+# Flow variables of one run on top of the layout's settings (NAME=VALUE ...)
+PNR_FLOW_ARGS ?=
 
 layout_work = $(abspath $(PNR_DIR)/$(1))
 layout_results = $(call layout_work,$(1))/results/asap7/$(1)/base
@@ -49,7 +51,7 @@ $(PNR_DIR)/$(1)/layout.done: $(LAYOUT_NETLIST_TARGET_$(1)) syn/layout/$(1).mk sy
 	  make -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/layout/$(1).mk) WORK_HOME=$(call layout_work,$(1)) \
 	  FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(PNR_EXE) \
-	  SYNTH_NETLIST_FILES=$(abspath $(LAYOUT_NETLIST_$(1))) \
+	  SYNTH_NETLIST_FILES=$(abspath $(LAYOUT_NETLIST_$(1))) $(PNR_FLOW_ARGS) \
 	  -o $(call layout_results,$(1))/1_2_yosys.v -o $(call layout_results,$(1))/1_2_yosys.sdc \
 	  finish > $(PNR_DIR)/$(1)/flow.log 2>&1; \
 	status=$$$$?; \
