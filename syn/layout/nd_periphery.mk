@@ -21,11 +21,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-# The die spans the 50 columns of 400 um. Its height leaves room for the
-# macros and their halo above and below the rows they block.
-export DIE_AREA = 0 0 20000 100
-export CORE_AREA = 2.16 2.16 19997.84 97.84
-export PLACE_DENSITY = 0.60
+# The die spans the 50 columns of 400 um. All columns' items converge on the
+# event builder at the middle of the top edge, and a die of 100 um height
+# left the global router short of horizontal tracks there, so it is 300 um
+# high and placed at a lower density.
+export DIE_AREA = 0 0 20000 300
+export CORE_AREA = 2.16 2.16 19997.84 297.84
+export PLACE_DENSITY = 0.50
 export PRE_IO_PLACEMENT_TCL = $(LAYOUT_HOME)nd_periphery_pins.tcl
 
 # Timing
