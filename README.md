@@ -111,9 +111,11 @@ Verification beyond the unit tests:
   also run as bound checkers inside every core, the periphery and the event
   builder in the reduced-size chip tests (`dv/formal/bind/`).
 - Hierarchical synthesis and timing of the full-size chip (`make synth`),
-  netlist checks of the triplicated registers and of a 16 x 16 chip netlist
-  (`make netlist-test`), and equivalence of every synthesized block with its
-  RTL (`make equiv`). None of these three runs in CI.
+  layout of the core and of the full-width periphery through the OpenROAD
+  flow (`make pnr`), netlist checks of the triplicated registers and of a
+  16 x 16 chip netlist (`make netlist-test`), and equivalence of every
+  synthesized block and routed netlist with its RTL (`make equiv`). None of
+  these four runs in CI.
 
 The specification is [doc/interface.rst](doc/interface.rst), and the review
 of the plan is [doc/design_review.rst](doc/design_review.rst).
@@ -160,7 +162,8 @@ The individual targets:
 | `make coverage` | the test-verilator runs but the 64 x 64, 384 x 16 and full-size chip tests, then line, branch, cover-point and covergroup coverage. It fails below 90 % of lines or branches, on a cover point or bin that no run hits and that is not excluded in `dv/coverage/exclusions.tsv`, on an excluded point that is hit, and on a failed run |
 | `make synth` | hierarchical synthesis of the full-size chip and timing of every block (outside CI) |
 | `make netlist-test` | TMR flops and upsets in synthesized netlists, and chip scenarios on a 16 x 16 chip netlist (outside CI) |
-| `make equiv` | equivalence of each synthesized block with its RTL (outside CI) |
+| `make pnr` | layout of the core and the periphery from their synthesized netlists, then the table of layout figures, which fails on a missing or unparsed figure and on negative slack, a router DRC violation or an unrouted net (outside CI). `make pnr/nd_top_16x16` lays out the 16 x 16 chip |
+| `make equiv` | equivalence of each synthesized block and each routed netlist of `make pnr` with its RTL (outside CI) |
 | `make targets` | the requirement target runs on the full matrix, one at a time, then `make targets-report`, which fails on a missing or unreadable figure (outside CI, see known issues). `TARGET_SIM=verilator` runs them as a Verilator build with the core and column as hierarchical blocks |
 | `make model` | the Murphi protocol models in `dv/protocol/` (outside CI) |
 
@@ -171,7 +174,8 @@ The repository holds `rtl/` (packages, common cells, macro models, matrix,
 periphery, top, with `.f` file lists named from the repository root), `dv/`
 (testbenches, the C reference model and stream decoder, test cases, formal
 harnesses, mutants, netlist tests, target runs and protocol models), `doc/`,
-`syn/` (synthesis block list, constraints and elaboration cell declarations)
+`syn/` (synthesis block list, constraints, elaboration cell declarations,
+and the layout settings and constraints in `syn/layout/`)
 and `sw/include/nd_regs.h`, the register header.
 
 ## Measured results
@@ -241,6 +245,49 @@ the core and nothing else, and the paths from the slot advances into the
 region state keep one cycle. The core's two clock gates are enabled by the
 crossing strobe and by the core's pending work and chain state.
 
+Layout (`make pnr`) takes the netlists of `make synth` through the OpenROAD
+flow on ASAP7 at 2,083 ps. Timing is repaired at both corners after the
+clock tree, and setup and hold are checked at WC and BC after routing, with
+parasitics extracted from the routed wires. The figures below are of today's
+RTL, before the pipelined column links and broadcast of the floorplan plan.
+
+The core is laid out in a die of its own 400 um footprint. The column chain
+enters at the top edge and leaves at the bottom, where the broadcast, enables,
+sums, clock and reset also are, and the pixel ports are on the two sides.
+The periphery is laid out at its full width of 50 columns in a die of
+20,000 x 300 um, so the flow times its long wires. Its chip side (clock,
+reset, chip ID, command and lanes) is on the bottom edge and its matrix side
+on the top edge. Each column's slice of a per-column port lies within 100 um
+of that column's foot at x = (c + 0.5) x 400 um, and the broadcast, readback
+and sum ports lie in the 200 um gap at the middle of the edge.
+`syn/layout/nd_periphery_pins.tcl` finds these groups from the port names: a
+matrix port whose width is a multiple of the column count is split by
+column, so the placement follows the ports when they change. The flow places
+the 16 register file macros of the payload buffer.
+
+Every port has a maximum and a minimum delay. Inputs and outputs keep
+833 ps (40 % of the period) as their maximum and 0 ps as their minimum, and
+the core's position ports, which are constants in the chip, have 0 ps. The
+delays count from the clock at one of the block's own registers
+(`-reference_pin`), which stands for the register on the far side of the
+port, so the clock tree's insertion delay (about 400 ps in the core) is on
+both sides. Before placement the clears of the registers are left out,
+because the reset nets still have their full fan-out from synthesis. The
+layout's reset step (`syn/layout/reset_timing.tcl`) removes that exception
+before the clock tree, so recovery and removal are repaired and checked from
+there on. The other exceptions are those of synthesis: the broadcast
+multicycle into the regions and the deserializer lock.
+
+In the table, cells and area leave out fill, decap and tap cells, and the
+utilization is that area over the core area. The skew is the flow's
+`report_clock_skew` without the 50 ps uncertainty. The power is the flow's
+estimate with its default switching activity, not a simulated one. The run
+time is the wall time of the flow on two cores of a shared machine.
+
+| Layout | Cells | Area (um2) | Utilization | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Clock skew WC / BC (ps) | Power WC / BC (mW) | Router DRC | Unrouted nets | Run time | Measured by |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| nd_core | 52,195 | 5,921 | 3.8 % | +185.7 | +72.6 | +674.5 | +7.9 | 264.7 / 134.2 | 5.49 / 8.90 | 0 | 0 of 52,871 | 17 min | `make pnr` |
+
 | Figure | Value | Measured by |
 | --- | --- | --- |
 | triplicated registers in the configuration block and periphery netlists | 15 registers, 171 bits, three flops each | `make netlist-test` |
@@ -248,6 +295,7 @@ crossing strobe and by the core's pending work and chain state.
 | 16 x 16 chip netlist | 199,993 cells (35,020 registers), outputs known in reset and after it, four chip scenarios pass, 233 s for the whole target | `make netlist-test` |
 | equivalence of the `make synth` netlists with their RTL, block by block with the blocks below as boxes | core, column, matrix, periphery and top all equivalent, 4 to 68 s each | `make equiv` |
 | equivalence of the whole 16 x 16 chip netlist | equivalent with the checker's control rule off, 205 s | `make equiv` |
+| equivalence of the routed core netlist with its RTL | equivalent, 113 s | `make equiv` |
 | formal, 12 tasks on two jobs, every property unbounded (table below) | 12 proved, 136 s on a loaded machine | `make formal` |
 | per-tag gather proof on two regions | proved, 352 s | `make formal-long` |
 | mutants, 30 deliberate test bugs | 28 killed by a failing check that ends the run, m25 and m31 waived with equivalence proofs, no survivor, 945 s on two jobs | `make mutants` |
@@ -314,8 +362,48 @@ reported on a line of their own, and they do not fail the run.
   clocks, 50 ps uncertainty). The RAM macro has one corner's library, used
   for both corners, and the core's timing model drops the broadcast
   multicycle, so above the core the broadcast is timed as one cycle.
-- Layout (`make pnr`) is not built, so no routed netlist, router DRC or
-  post-layout timing exists.
+- Missed on today's RTL: the periphery layout misses setup by far. Its worst
+  paths run from the end-of-column items (`eoc_item_i`) through the event
+  builder's scan of all 50 columns, which pops a group of columns and selects
+  the first column's record in the same cycle, into `u_event_builder.u_output`
+  and the skip state. That path crosses the 20 mm die in one cycle: before
+  the clock tree it already missed by 70 ns, on a chain of about 1,760
+  repeaters. No setting of the flow can mend it. The pipelined column links
+  of the floorplan plan take it out of the builder, and the layout has not
+  been repeated on that RTL. The periphery layout of the table above had not
+  finished routing when these notes were written, so it has no figures.
+- The periphery's repair after the clock tree was skipped in the run above
+  (`make pnr/nd_periphery PNR_FLOW_ARGS=SKIP_CTS_REPAIR_TIMING=1`), so its
+  hold was not repaired either. With that repair on, it took 11.8 GB on the
+  far-missed paths and was stopped by the out-of-memory killer, and a second
+  try, with fewer ends to repair and no rebuilt logic, reached 7 GB before
+  its first pass and was stopped, because the machine is shared. The settings keep the repair on, for the RTL with pipelined links.
+  The first periphery die, 100 um high, also failed global routing with 1,635
+  tracks short along the top edge beside the middle ports, where every
+  column's items meet the builder; the die is now 300 um high at a placement
+  density of 0.5.
+- The 16 x 16 chip layout (`make pnr/nd_top_16x16`) was started twice and
+  stopped at global placement both times, to leave memory and processors to
+  the periphery, so it has no figures. Its routed netlist checks in
+  `make netlist-test` (`netlist-routed-reset`, `netlist-routed-scenario`) and
+  its proof in `make equiv` (`equiv/routed/nd_top_16x16`) have not run.
+- Port delays count from the clock at one of the block's own registers, so
+  each block assumes that the far side of every port has the same clock
+  insertion delay as itself. The skew between neighbouring cores, and
+  between the periphery, whose tree spans 20 mm with an insertion delay of
+  about 3.6 ns, and the column bottoms is not covered by any layout.
+- The core's clock skew in the table is that of the flow's report, between a
+  register and the enable check of a clock gate near the root of the tree.
+  Between registers the tree's skew was 4 ps.
+- The power figures use the flow's default switching activity. For 2,400
+  cores the core's figure would give 13 W at WC, which says more about that
+  activity than about the chip.
+- The router's DRC is the only layout check. Neither KLayout's DRC nor LVS
+  has been run on the GDS.
+- The routed netlists come from the flat netlists of `make synth`, which were
+  synthesized with the synthesis constraints, not the layout's.
+- `make equiv` now depends on `make pnr`, so it runs any layout that is not
+  built.
 - A column resync drops the matched slots, queued records and end-of-column
   items of its column without counting the hits they hold (the resync itself
   is counted in `COLUMN_RESYNCS`), as the specification's section "Column
