@@ -30,6 +30,10 @@ export CORE_AREA = 2.16 2.16 19997.84 297.84
 export PLACE_DENSITY = 0.50
 export PRE_IO_PLACEMENT_TCL = $(LAYOUT_HOME)nd_periphery_pins.tcl
 
+# No fill cells, because the die at about 2 % utilization would take some
+# 20 million of them (the core's 0.16 mm2 took 0.5 million)
+export FILL_CELLS =
+
 # Timing
 # Incremental repair after global routing is skipped, because the router was
 # seen to stop (DRT-9419) where a path misses the clock by far.

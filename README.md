@@ -377,7 +377,8 @@ reported on a line of their own, and they do not fail the run.
   hold was not repaired either. With that repair on, it took 11.8 GB on the
   far-missed paths and was stopped by the out-of-memory killer, and a second
   try, with fewer ends to repair and no rebuilt logic, reached 7 GB before
-  its first pass and was stopped, because the machine is shared. The settings keep the repair on, for the RTL with pipelined links.
+  its first pass and was stopped, because the machine is shared. The
+  settings keep the repair on, for the RTL with pipelined links.
   The first periphery die, 100 um high, also failed global routing with 1,635
   tracks short along the top edge beside the middle ports, where every
   column's items meet the builder; the die is now 300 um high at a placement
