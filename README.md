@@ -362,16 +362,22 @@ reported on a line of their own, and they do not fail the run.
   clocks, 50 ps uncertainty). The RAM macro has one corner's library, used
   for both corners, and the core's timing model drops the broadcast
   multicycle, so above the core the broadcast is timed as one cycle.
-- Missed on today's RTL: the periphery layout misses setup by far. Its worst
-  paths run from the end-of-column items (`eoc_item_i`) through the event
-  builder's scan of all 50 columns, which pops a group of columns and selects
-  the first column's record in the same cycle, into `u_event_builder.u_output`
-  and the skip state. That path crosses the 20 mm die in one cycle: before
-  the clock tree it already missed by 70 ns, on a chain of about 1,760
-  repeaters. No setting of the flow can mend it. The pipelined column links
-  of the floorplan plan take it out of the builder, and the layout has not
-  been repeated on that RTL. The periphery layout of the table above had not
-  finished routing when these notes were written, so it has no figures.
+- Missed on today's RTL: the periphery layout misses setup by far. After
+  global routing (`make pnr/nd_periphery`, WC, parasitics of the global
+  routes) its worst setup slack was -109.4 ns on 3,297 failing ends, with
+  hold at -34.5 ps on 4,360 ends (unrepaired, see below), a clock insertion
+  delay of 2.0 ns and a skew of 113 ps. The worst path runs from the event
+  builder's tag (`u_event_builder.tag_q`) through the compares with every
+  column's end-of-column item and the priority chain that pops a group of
+  columns and selects the first column's record in the same cycle, into
+  `u_event_builder.u_output.out_data_q`, about 2,500 cells with their
+  repeaters. Placement spreads that logic along the die towards the column
+  ports, so the chain runs across the 20 mm die in one cycle, and no setting
+  of the flow can mend it. The recovery check of the builder's skip state from the reset input
+  misses by 1.2 ns as well. The pipelined column links of the floorplan plan
+  take the scan into buffering beside the builder, and the layout has not
+  been repeated on that RTL. The run was still in detailed routing at the
+  end of the working session, so the periphery has no routed figures.
 - The periphery's repair after the clock tree was skipped in the run above
   (`make pnr/nd_periphery PNR_FLOW_ARGS=SKIP_CTS_REPAIR_TIMING=1`), so its
   hold was not repaired either. With that repair on, it took 11.8 GB on the
@@ -399,6 +405,8 @@ reported on a line of their own, and they do not fail the run.
 - The power figures use the flow's default switching activity. For 2,400
   cores the core's figure would give 13 W at WC, which says more about that
   activity than about the chip.
+- The periphery die has no fill cells (see its settings), so its GDS is not
+  complete for a DRC of the wells.
 - The router's DRC is the only layout check. Neither KLayout's DRC nor LVS
   has been run on the GDS.
 - The routed netlists come from the flat netlists of `make synth`, which were
