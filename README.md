@@ -248,8 +248,8 @@ crossing strobe and by the core's pending work and chain state.
 Layout (`make pnr`) takes the netlists of `make synth` through the OpenROAD
 flow on ASAP7 at 2,083 ps. Timing is repaired at both corners after the
 clock tree, and setup and hold are checked at WC and BC after routing, with
-parasitics extracted from the routed wires. The figures below are of today's
-RTL, before the pipelined column links and broadcast of the floorplan plan.
+parasitics extracted from the routed wires. The figures below are of the
+RTL before the pipelined column links and broadcast of the floorplan plan.
 
 The core is laid out in a die of its own 400 um footprint. The column chain
 enters at the top edge and leaves at the bottom, where the broadcast, enables,
@@ -266,8 +266,9 @@ column, so the placement follows the ports when they change. The flow places
 the 16 register file macros of the payload buffer.
 
 Every port has a maximum and a minimum delay. Inputs and outputs keep
-833 ps (40 % of the period) as their maximum and 0 ps as their minimum, and
-the core's position ports, which are constants in the chip, have 0 ps. The
+833 ps (40 % of the period) as their maximum and 0 ps as their minimum (the
+16 x 16 chip's inputs 100 ps), and the core's position ports, which are
+constants in the chip, have 0 ps. The
 delays count from the clock at one of the block's own registers
 (`-reference_pin`), which stands for the register on the far side of the
 port, so the clock tree's insertion delay (about 400 ps in the core) is on
@@ -287,6 +288,12 @@ time is the wall time of the flow on two cores of a shared machine.
 | Layout | Cells | Area (um2) | Utilization | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Clock skew WC / BC (ps) | Power WC / BC (mW) | Router DRC | Unrouted nets | Run time | Measured by |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | nd_core | 52,195 | 5,921 | 3.8 % | +185.7 | +72.6 | +674.5 | +7.9 | 264.7 / 134.2 | 5.49 / 8.90 | 0 | 0 of 52,871 | 17 min | `make pnr` |
+
+The core meets every target. Its worst setup path at WC runs from the column
+enable input into the region state, and its worst hold at BC is at a region
+register. It has 14,592 cells more than after synthesis, mostly the 3,599
+hold buffers, the clock tree and the buffers of timing repair. The periphery
+has no row, because its run did not finish (see known issues).
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
