@@ -291,8 +291,9 @@ time is the wall time of the flow on two cores of a shared machine.
 
 The core meets every target. Its worst setup path at WC runs from the column
 enable input into the region state, and its worst hold at BC is at a region
-register. It has 14,592 cells more than after synthesis, mostly the 3,599
-hold buffers, the clock tree and the buffers of timing repair. The periphery
+register. It has 14,592 cells more than after synthesis, mostly about 3,700
+hold buffers, 808 clock buffers, port buffers and the buffers of timing
+repair. The periphery
 has no row, because its run did not finish (see known issues).
 
 | Figure | Value | Measured by |
