@@ -14,9 +14,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-# The die is the core's own footprint in the matrix. The logic fills only a
-# few percent of it, so placement packs it around the middle and the ports
-# keep their distance to the edges.
+# The die is the core's own footprint in the matrix, of which the logic
+# fills about 4 %.
 export DIE_AREA = 0 0 400 400
 export CORE_AREA = 2.16 2.16 397.84 397.84
 export PLACE_DENSITY = 0.60

@@ -35,8 +35,8 @@ export PRE_IO_PLACEMENT_TCL = $(LAYOUT_HOME)nd_periphery_pins.tcl
 export FILL_CELLS =
 
 # Timing
-# Incremental repair after global routing is skipped, because the router was
-# seen to stop (DRT-9419) where a path misses the clock by far.
+# Incremental repair after global routing is skipped, because the router can
+# stop (DRT-9419) after it where a path misses the clock by far.
 export PRE_CTS_TCL = $(LAYOUT_HOME)reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)corner_report.tcl
 export REPORT_CLOCK_SKEW = 1
