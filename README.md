@@ -370,7 +370,7 @@ reported on a line of their own, and they do not fail the run.
   clocks, 50 ps uncertainty). The RAM macro has one corner's library, used
   for both corners, and the core's timing model drops the broadcast
   multicycle, so above the core the broadcast is timed as one cycle.
-- Missed on today's RTL: the periphery layout misses setup by far. After
+- Missed after two attempts: the periphery layout misses setup by far. After
   global routing (`make pnr/nd_periphery`, WC, parasitics of the global
   routes) its worst setup slack was -109.4 ns on 3,297 failing ends, with
   hold at -34.5 ps on 4,360 ends (unrepaired, see below), a clock insertion
@@ -381,11 +381,12 @@ reported on a line of their own, and they do not fail the run.
   `u_event_builder.u_output.out_data_q`, about 2,500 cells with their
   repeaters. Placement spreads that logic along the die towards the column
   ports, so the chain runs across the 20 mm die in one cycle, and no setting
-  of the flow can mend it. The recovery check of the builder's skip state from the reset input
-  misses by 1.2 ns as well. The pipelined column links of the floorplan plan
-  take the scan into buffering beside the builder, and the layout has not
-  been repeated on that RTL. The run was still in detailed routing at the
-  end of the working session, so the periphery has no routed figures.
+  of the flow can mend it. The recovery check of the builder's skip state
+  from the reset input misses by 1.2 ns as well. The pipelined column links
+  of the floorplan plan take the scan into buffering beside the builder, and
+  the layout has not been repeated on that RTL. The run had not finished
+  detailed routing when it was stopped, so the periphery has no routed
+  figures.
 - The periphery's repair after the clock tree was skipped in the run above
   (`make pnr/nd_periphery PNR_FLOW_ARGS=SKIP_CTS_REPAIR_TIMING=1`), so its
   hold was not repaired either. With that repair on, it took 11.8 GB on the
@@ -406,7 +407,7 @@ reported on a line of their own, and they do not fail the run.
   each block assumes that the far side of every port has the same clock
   insertion delay as itself. The skew between neighbouring cores, and
   between the periphery, whose tree spans 20 mm with an insertion delay of
-  about 3.6 ns, and the column bottoms is not covered by any layout.
+  about 2.0 ns, and the column bottoms is not covered by any layout.
 - The core's clock skew in the table is that of the flow's report, between a
   register and the enable check of a clock gate near the root of the tree.
   Between registers the tree's skew was 4 ps.
