@@ -67,8 +67,7 @@ help:
 
 # CI stages
 # Every stage is a sub-make of its own, and all of them share the job slots of
-# this one, so a short stage never leaves the slots idle. A stage logs to a
-# file rather than the terminal, and a failed stage does not stop the others,
+# this one. A stage logs to a file rather than the terminal, and a failed stage does not stop the others,
 # nor does a failed check stop the rest of its stage (-k). The logs are
 # printed in CI_STAGES order once all stages have ended, so the test summary
 # is still the last line.
@@ -120,12 +119,13 @@ $(CI_STAGE_TARGETS): ci-stage/%:
 	echo "$$status $$((EPOCHSECONDS - start)) $$cpu" > $(CI_LOGS)/$*.status; \
 	echo "ci: $* ended after $$((EPOCHSECONDS - start)) s, exit $$status"
 
-# Mutants in the test stage, timed from their setup to their report
+# Mutants in the test stage, timed from the start of the first mutant to
+# their report
 ci-mutants: $(addprefix mutant-run/,$(MUTANT_RUNS))
 	@mkdir -p $(CI_LOGS)
 	@$(mutant_report) > $(CI_LOGS)/mutants.log 2>&1; \
 	status=$$?; \
-	started=$$(cat $(MUTANT_BUILD)/started 2> /dev/null || echo $$EPOCHSECONDS); \
+	started=$$(cat $(MUTANT_BUILD)/first-mutant 2> /dev/null || echo $$EPOCHSECONDS); \
 	cpu=$$(cat $(MUTANT_BUILD)/*/cpu 2> /dev/null | awk '{ sum += $$1 } END { printf "%.0f", sum }'); \
 	echo "$$status $$((EPOCHSECONDS - started)) $$cpu" > $(CI_LOGS)/mutants.status
 

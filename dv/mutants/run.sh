@@ -383,6 +383,7 @@ case $step in
     ;;
   mutant)
     [[ $# -eq 1 && -n ${row_of[$1]:-} ]] || fail_setup "step mutant takes one ID of the table"
+    [[ -f $build/first-mutant ]] || echo "$EPOCHSECONDS" > "$build/first-mutant"
     run_mutant_checked "$1"
     # times must not run in a pipeline, whose subshell has no children
     if [[ -d $build/$1 ]]; then
