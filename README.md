@@ -157,40 +157,6 @@ start first, elaboration and the formal proofs follow on lint's slot, and
 coverage starts last, so that the two longest stages share both slots at
 the end.
 
-### CI run time
-
-`make ci` was measured on two cores on the tree of 2026-12-21, from a clean
-clone with an empty HOME (`taskset -c 0,1 make -j2 ci`). Other jobs shared
-the machine throughout (simulations, lint, layout and equivalence runs, with
-a load average of 30 to 50 on its eight cores), so they also ran on the two
-cores, and the run got only about half of them. The run was stopped after 88
-minutes with coverage unfinished, so it gives no total time. The stages
-took:
-
-| Stage | Wall | Processor | Result |
-| --- | --- | --- | --- |
-| lint | 1,075 s | 443 s | Verilator and slang clean. The format check failed, because 21 of the 100 files are not formatted yet |
-| elab | 255 s | 124 s | clean |
-| formal | 287 s | 176 s | 12 of 12 tasks proved |
-| test, with the mutants in its make | 4,711 s | 3,161 s, of which 2,132 s in the 144 test runs | 143 of 144 runs passed. `top_full_matrix` was stopped by the out-of-memory killer after 466 s (226 s of processor time), while other jobs held most of the memory. Mutants: 28 killed, m25 and m31 waived with their proofs passing |
-| coverage | unfinished | | builds that ended, in processor time: core 272 s, 16 x 16 chip block 241 s, 32 x 32 chip block 142 s, matrix block 167 s, matrix sums block 141 s, cells 40 s |
-
-The eight-core time was not measured on this tree. An earlier tree, before
-the baselines were shared and the compiler cache was added, took 25 minutes
-on eight cores and 109 minutes on two, with 165 and 164 minutes of processor
-time. Its mutant baselines took about 20 minutes of processor time. In a
-stopped eight-core run of that tree, the formal harness builds under
-Verilator took 36 to 87 s of processor time each, and in the run above 10 to
-17 s, with the compiler cache serving 101 of the 320 compiles of the builds
-that ended. In the run above the mutants' own processor time
-was not recorded (read in a pipeline, which has since been fixed), so the
-test row includes it. The figures are those of the stage table and job
-lines that `make ci` prints.
-
-The largest single job left is the flat 32 x 32 Verilator build that
-`top_token_upset` needs because it forces a register inside a core (1,097 s
-of processor time in the earlier eight-core run).
-
 These checks are not part of `make ci`. Each has a target of its own:
 
 | Target | Why it is outside CI |
@@ -227,6 +193,40 @@ periphery, top, with `.f` file lists named from the repository root), `dv/`
 harnesses, mutants, netlist tests, target runs and protocol models), `doc/`,
 `syn/` (synthesis block list, constraints and elaboration cell declarations)
 and `sw/include/nd_regs.h`, the register header.
+
+### CI run time
+
+`make ci` was measured on two cores on the tree of 2026-12-21, from a clean
+clone with an empty HOME (`taskset -c 0,1 make -j2 ci`). Other jobs shared
+the machine throughout (simulations, lint, layout and equivalence runs, with
+a load average of 30 to 50 on its eight cores), so they also ran on the two
+cores, and the run got only about half of them. The run was stopped after 88
+minutes with coverage unfinished, so it gives no total time. The stages
+took:
+
+| Stage | Wall | Processor | Result |
+| --- | --- | --- | --- |
+| lint | 1,075 s | 443 s | Verilator and slang clean. The format check failed, because 21 of the 100 files are not formatted yet |
+| elab | 255 s | 124 s | clean |
+| formal | 287 s | 176 s | 12 of 12 tasks proved |
+| test, with the mutants in its make | 4,711 s | 3,161 s, of which 2,132 s in the 144 test runs | 143 of 144 runs passed. `top_full_matrix` was stopped by the out-of-memory killer after 466 s (226 s of processor time), while other jobs held most of the memory. Mutants: 28 killed, m25 and m31 waived with their proofs passing |
+| coverage | unfinished | | builds that ended, in processor time: core 272 s, 16 x 16 chip block 241 s, 32 x 32 chip block 142 s, matrix block 167 s, matrix sums block 141 s, cells 40 s |
+
+The eight-core time was not measured on this tree. An earlier tree, before
+the baselines were shared and the compiler cache was added, took 25 minutes
+on eight cores and 109 minutes on two, with 165 and 164 minutes of processor
+time. Its mutant baselines took about 20 minutes of processor time. In a
+stopped eight-core run of that tree, the formal harness builds under
+Verilator took 36 to 87 s of processor time each, and in the run above 10 to
+17 s, with the compiler cache serving 101 of the 320 compiles of the builds
+that ended. In the run above the mutants' own processor time
+was not recorded (read in a pipeline, which has since been fixed), so the
+test row includes it. The figures are those of the stage table and job
+lines that `make ci` prints.
+
+The largest single job left is the flat 32 x 32 Verilator build that
+`top_token_upset` needs because it forces a register inside a core (1,097 s
+of processor time in the earlier eight-core run).
 
 ## Measured results
 
