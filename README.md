@@ -210,7 +210,7 @@ took:
 | elab | 255 s | 124 s | clean |
 | formal | 287 s | 176 s | 12 of 12 tasks proved |
 | test, with the mutants in its make | 4,711 s | 3,161 s, of which 2,132 s in the 144 test runs | 143 of 144 runs passed. `top_full_matrix` was stopped by the out-of-memory killer after 466 s (226 s of processor time), while other jobs held most of the memory. Mutants: 28 killed, m25 and m31 waived with their proofs passing |
-| coverage | unfinished | | builds that ended, in processor time: core 272 s, 16 x 16 chip block 241 s, 32 x 32 chip block 142 s, matrix block 167 s, matrix sums block 141 s, cells 40 s |
+| coverage | unfinished | | builds that ended, in processor time: 32 x 32 flat for `top_token_upset` 1,185 s, core 272 s, 16 x 16 chip block 241 s, column block 196 s, matrix block 167 s, 32 x 32 chip block 142 s, matrix sums block 141 s, cells 40 s, seven other unit and formal builds 10 to 18 s each (15 of 25 builds). Two runs had ended, both passing |
 
 The eight-core time was not measured on this tree. An earlier tree, before
 the baselines were shared and the compiler cache was added, took 25 minutes
@@ -218,15 +218,15 @@ on eight cores and 109 minutes on two, with 165 and 164 minutes of processor
 time. Its mutant baselines took about 20 minutes of processor time. In a
 stopped eight-core run of that tree, the formal harness builds under
 Verilator took 36 to 87 s of processor time each, and in the run above 10 to
-17 s, with the compiler cache serving 101 of the 320 compiles of the builds
+17 s, with the compiler cache serving 125 of the 401 compiles of the builds
 that ended. In the run above the mutants' own processor time
 was not recorded (read in a pipeline, which has since been fixed), so the
 test row includes it. The figures are those of the stage table and job
 lines that `make ci` prints.
 
 The largest single job left is the flat 32 x 32 Verilator build that
-`top_token_upset` needs because it forces a register inside a core (1,097 s
-of processor time in the earlier eight-core run).
+`top_token_upset` needs because it forces a register inside a core (1,185 s
+of processor time in the run above, 1,097 s in the earlier eight-core run).
 
 ## Measured results
 
