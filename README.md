@@ -824,23 +824,16 @@ reported on a line of their own, and they do not fail the run.
   pixel of a masked pair in every crossing around a mask write and around
   the write that takes the mask off. No chip test fires an injection in the
   word of a pixel write, or puts a hit next to a column enable write.
-- `top_pixel_mask_timing` fails: the design takes a pixel write one
-  crossing earlier than "Pixel configuration timing" gives. A mask written
-  with its last symbol in crossing 1252 already masks the leading edge of
-  crossing 1254, and one taken off with its last symbol in 1420 already lets
-  through the edge of 1422. Both edges belong to the old byte.
-- `top_backpressure` fails on seed 2 (seed 1 passes): the model finds a
-  monitor frame of counter 6 after one of counter 4 on lane 1 at crossing
-  3,744, so the rotation over the 21 monitor counters skipped one there. It
-  fails the same way on the tree before the column links, so it came with
-  the dropped-hit counter and its model, and it has not been traced.
-- `top_full_height` fails on seed 3 (seeds 1 and 2 pass) with the same kind
-  of model error, a monitor frame of counter 14 after one of counter 12 on
-  lane 2 and of counter 10 after 8 on lane 0. The same seed passes on the
-  tree before the column links, but the stimulus seed comes from the
-  simulator's own random numbers, which the design's random start state
-  moves, so the two runs had different traffic. The links do not touch the
-  framer or the monitor rotation, and the cause has not been traced.
+- `top_reset_phase_24` fails: the model finds a monitor frame of counter 0
+  after one of counter 19 on lane 2 at crossing 12,629, one crossing after
+  the reset of crossing 12,628, so the shared rotation over the 21 monitor
+  counters looks as if counter 20 was skipped across that reset. The model's
+  rule that the rotation starts again at a reset, and that a frame chosen at
+  a lane's last take before it is never seen, is new, and whether the framer
+  or that rule is at fault has not been traced. The same kind of skip was
+  seen earlier in this tree's history on `top_backpressure` seed 2 and
+  `top_full_height` seed 3, which pass on the integrated tree. No event data
+  is involved.
 
 - The reset sweep keeps the strobe grid fixed, so a strobe falls in the
   first cycle after the internal reset only for one offset. Lock changes one
