@@ -398,50 +398,43 @@ one thread.
 Synthesis, before layout, at 2,083 ps, setup at the slow corner (WC) and
 hold at the fast corner (BC). The core is synthesized once, the column once
 with the core as a timing model, then the matrix, the periphery and the top.
-Each block row is one instance, and the chip row sums every instance. The
-timer uses no wire parasitics, while synthesis's own estimate adds wires by
-fan-out.
+The timer uses no wire parasitics, while synthesis's own estimate adds wires
+by fan-out.
+
+The core and the periphery of the tree as it stands, with the pipelined
+broadcast, reset release and sums, the column links and the dropped-hit
+counts, were synthesized and timed alone (`make
+build/synth/nd_core/timing.done build/synth/nd_periphery/timing.done`, then
+`tools/synth_summary.py`). Both meet 480 MHz by the timer and by the
+estimate.
+
+| Block | Cells | Registers | Area (um2) | Setup WC, timer (ps) | Setup WC, synthesis estimate (ps) | Hold BC, timer (ps) | Measured by |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| core | 40,082 | 6,316 | 5,481 | +157.8 | +18 | -58.6 | `make synth` (core block) |
+| periphery | 354,181 | 90,478 | 56,851 | +162.0 | +22 | -58.6 | `make synth` (periphery block) |
+
+The periphery now holds the 50 end-of-column buffers with their link stages
+and the equal-depth fanout and sum trees, so it has six times the cells it
+had. Its estimate places every port at the block's edge by fan-out, not at
+the column feet, so the 2 mm spacing of the link and tree stages is timed
+only by the layout. The column, the matrix and the assembled chip were not
+synthesized again on this tree, so the last figures for them, below, are of
+the RTL before the floorplan pipelining, the column links and the dropped-hit
+counts. There the top level missed by 556 ps in the estimate on a path that
+was never traced, and the chip-spanning paths it may have held are now
+pipelined, which no rerun has confirmed.
 
 | Block | Instances | Cells | Area (um2) | Setup WC, timer (ps) | Setup WC, synthesis estimate (ps) | Hold BC, timer (ps) | Measured by |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| core | 2,400 | 35,936 | 4,917 | +252.5 | +25 | -44.5 | `make synth` |
 | column, own logic | 50 | 7,833 | 1,244 | +465.5 | +374 | -52.1 | `make synth` |
 | matrix, own logic | 1 | 8,383 | 1,215 | +296.8 | -10 | -58.6 | `make synth` |
-| periphery | 1 | 57,851 | 12,495 | +4.0 | -23 | -46.6 | `make synth` |
 | whole chip, assembled | 1 | 86.7 M (14.5 M registers) | 11.88 mm2 | +294.1 | -556 (top level) | -20.8 | `make synth` |
-
-The table is from the RTL before the core's readback store and the event
-builder's timeout fixes. Rerun alone after them, the core block gave 37,603
-cells, 5,098 um2, +392.2 ps by the timer and +8.1 ps by the estimate, and the
-periphery (with the builder fixes, before the readback drop count) 59,681
-cells, 12,766 um2, +12.9 ps and -16 ps. The matrix, the top and the chip row
-were not rerun. With the pipelined broadcast and the core's own word copy,
-the core block alone gave 36,641 cells, 5,048 um2, +449.4 ps by the timer,
-+28.3 ps by the estimate and -58.6 ps of hold at BC. The periphery with
-the fanout, the sum tree and the dropped-hit counts gave 99,231 cells,
-20,588 um2, -11.2 ps by the timer and -59.2 ps by the estimate, both on the
-event builder's path from the end-of-column items to the pops, and -58.6 ps
-of hold at BC. The column, matrix and top were not synthesized again.
-
-With the column links and the dropped-hit counts, but before the broadcast
-pipelining was merged in, the periphery alone
-(`make build/synth/nd_periphery/timing.done`, 2 min 39 s, 1.3 GB) gave
-320,178 cells (74,593 registers) and 49,734 um2, because it now holds the
-50 end-of-column buffers and their link stages. The timer gives -63.9 ps of
-setup at WC and -58.6 ps of hold at BC, and synthesis's estimate with wires
-+51 ps. The worst setup paths by the timer run from the `hits_valid_i`
-input into the `HITS_DROPPED` monitor counter, through the sum of the
-crossing sums' and the far buffers' dropped hits. The event builder's worst
-endpoint has +416.7 ps by the timer, and its worst path in the estimate,
-from its tag register to its output queue, +72 ps. The estimate places
-every port at the block's edge by fan-out, not at the column feet, so it
-does not yet time the link stages at their 2 mm spacing. The column block,
-which lost its buffer, was not rerun.
 
 The twelve-cycle broadcast exception starts only at the core's 79 word-copy
 registers (78 bits of the word and the column enable), which load once per
-crossing, and reaches all 4,720 region registers of the core and nothing
-else (`multicycle.rpt` of the core's timing). The arriving word, the slot
+crossing, and reaches all of the core's region registers and nothing else
+(`multicycle.rpt` of the core's timing; 4,816 region registers with the
+dropped-hit counts, the latest relaxed path arriving at 1,286 ps). The arriving word, the slot
 advances and the pixel inputs reach the region state and the analog pulse
 registers in one cycle. The core's two clock gates are enabled by the
 crossing strobe and by the core's pending work and chain state.
@@ -576,28 +569,17 @@ reported on a line of their own, and they do not fail the run.
   square-cluster scenario uses 2 x 2 squares, clipped at the matrix edge
   (mean 3.95 pixels), and a `cluster_size` that is not a square number
   would draw the wrong hit rate.
-- Timing is met by the timer at every block and on the assembled chip, but
-  the timer has no wires. Synthesis's own estimate with wires misses at the
-  matrix (-10 ps), the periphery (-23 ps, and -16 ps after the builder
-  fixes) and the top level (-556 ps, not traced to a path). These runs were
-  made before the column links, when the event builder read and popped the
-  buffers at the column feet in one cycle. The builder now reads only the
-  buffers beside it, and the synthesis figures have not been rerun with the
-  links. Two rounds of
-  RTL fixes were made. Hold is negative before layout in every block (ideal
-  clocks, 50 ps uncertainty). The RAM macro has one corner's library, used
-  for both corners, and the core's timing model drops the broadcast
-  multicycle, so above the core the broadcast is timed as one cycle.
-- Only the core and the periphery were synthesized again after the
-  broadcast, reset and sum paths were pipelined, and the periphery only
-  before the column links were merged in. The column hops and the column's
-  constraints have not been through synthesis, and the top level's -556 ps
-  estimate was not traced to its paths or rerun, so it is not known whether
-  the pipelining removed it. That periphery missed by 11.2 ps on the event
-  builder's path from the end-of-column items to the pops, which the column
-  links remove. The reset release registers drive only asynchronous resets,
-  and their paths are not timed before placement, as the reset port's are
-  not.
+- Synthesis of this tree covers the core and the periphery only (Measured
+  results), and both meet 480 MHz by the timer and the estimate. The column
+  with its hop and pad registers and their constraints, the matrix and the
+  assembled chip were not synthesized again, so the top level's -556 ps
+  estimate of the earlier RTL was neither traced nor rerun, and it is not
+  known whether the pipelining removed it. Hold is negative before layout in
+  every block (ideal clocks, 50 ps uncertainty). The RAM macro has one
+  corner's library, used for both corners, and the core's timing model drops
+  the broadcast multicycle, so above the core the broadcast is timed as one
+  cycle. The reset release registers drive only asynchronous resets, and
+  their paths are not timed before placement, as the reset port's are not.
 - Realignment after a lock regain can bring two crossing strobes to the
   cores fewer than 12 cycles apart. The regions then take the word copy
   that was loaded at the first of them before the twelve-cycle multicycle
