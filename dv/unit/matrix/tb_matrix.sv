@@ -187,7 +187,12 @@ tb_matrix_dut #(
 
   initial begin
     cycle = 0;
+    // A short pulse before the first clock edge gives the reset a falling
+    // edge from any start value, so the reset release pipelines are cleared
+    // before their first clocked update.
     rst_n = 1'b0;
+    #0.5 rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     crossing_stb = 1'b0;
     bcast = '0;
     disc = '0;

@@ -256,11 +256,19 @@ module tb_matrix_sums;
     op.op = BcastResync;
     op.column = CoreColWidth'(column);
     op_plan[crossing] = op;
-    foreach (slot_matched[region, stamp]) begin
+    // A foreach over both dimensions of this array does not build in Verilator
+    for (int region = 0; region < RegionRows * RegionCols; region++) begin
+      int stamp;
       if ((region % RegionCols) / CoreColumns != column) continue;
-      dropped += slot_hits[region][stamp];
-      dropped_regions.push_back(region);
-      dropped_stamps.push_back(stamp);
+      if (slot_matched[region].first(stamp)) begin
+        do begin
+          dropped += slot_hits[region][stamp];
+          dropped_regions.push_back(region);
+          dropped_stamps.push_back(stamp);
+        end while (slot_matched[region].next(
+            stamp
+        ));
+      end
     end
     foreach (dropped_regions[index]) begin
       slot_hits[dropped_regions[index]].delete(dropped_stamps[index]);

@@ -501,7 +501,7 @@ has no row, because its run did not finish (see known issues).
 | formal, 12 tasks on two jobs, every property unbounded (table below) | 12 proved, 136 s on a loaded machine | `make formal` |
 | per-tag gather proof on two regions | proved, 352 s | `make formal-long` |
 | mutants, 30 deliberate test bugs | 28 killed by a failing check that ends the run, m25 and m31 waived with equivalence proofs, no survivor, 945 s on two jobs | `make mutants` |
-| line and branch coverage under Verilator, every unit and formal testbench and the 16 x 16 and 32 x 32 chip tests, the core as a block (134 runs, all passing, in `make ci`) | 99.7 % of lines (1,927 of 1,933), 99.6 % of branches (513 of 515, target 90 % each), 38 of 39 cover points hit and `token_held_c` excluded, 121 of 121 covergroup bins, 9 points excluded by 4 rules | `make coverage` |
+| line and branch coverage under Verilator, every unit and formal testbench and the 16 x 16 and 32 x 32 chip tests, the core as a block (136 runs in `make ci`) | 99.7 % of lines (2,046 of 2,052), 99.6 % of branches (555 of 557, target 90 % each), in a run where five unit runs and a build still failed, since fixed (see below) | `make coverage` |
 | least-covered files under Verilator, same runs | lines: `nd_event_builder` 98.3 %, `nd_hitmap_encoder` 98.9 %, `nd_trigger_broadcast` 99.1 %; branches: `nd_trigger_table` 95.8 %, `nd_trigger_broadcast` 96.7 %, every other file 100 % | `make coverage` |
 | Verilator builds in `make ci` beside the other stages | 16 x 16 and 32 x 32 chip blocks 321 and 333 s (247 and 246 s of processor time), 32 x 32 flat for `top_token_upset` 661 s (1,097 s), core 293 s, column block 279 s (a flat build took 46 minutes), matrix block 228 s, matrix sums block 211 s | `make coverage` |
 | Verilator chip builds with the core as a block, 64 x 64 and 384 x 16, loaded machine | 297 and 298 s of CPU, peak 316 to 402 MB | `make test-verilator` |
@@ -722,8 +722,9 @@ reported on a line of their own, and they do not fail the run.
   test, where the testbench times the output release to the cycle. A chip
   scenario with 127 queued reads of one core over three seeds did not hit
   it, and whether it can be reached from the chip's ports is not settled.
-  `token_held_c` is excluded by a reading of the core's cycle timing, not by
-  a proof. BCR with the trigger table empty is hit only by
+  `token_held_c` was excluded by a reading of the core's cycle timing, which
+  no longer holds since the broadcast pipelining and the drop counts: runs
+  of the column unit test hit it, so the exclusion is gone. BCR with the trigger table empty is hit only by
   `top_counter_resets_empty`, and a resync applied while another column is
   pending only by `top_stuck_column` seed 1.
 - Verilator's wrapper of a hierarchical block creates the block's model in
