@@ -699,13 +699,6 @@ reported on a line of their own, and they do not fail the run.
   synthesized with the synthesis constraints, not the layout's.
 - `make equiv` now depends on `make pnr`, so it runs any layout that is not
   built.
-- A column resync drops the matched slots, queued records and end-of-column
-  items of its column without counting the hits they hold (the resync itself
-  is counted in `COLUMN_RESYNCS`), as the specification's section "Column
-  timeout and resync" states. So after a resync a core's hits in no longer
-  equal its hits out plus counted losses, which the requirements ask for.
-  Counting them needs a per-region drop count summed into `HITS_LOST` or a
-  counter of its own, which is not built.
 - `top_token_upset` reads `HITS_LOST` exactly because the model proves that
   no region of the upset core can have filled. The resync is not visible at
   the ports, so the model treats each slot of a timed-out tag as held until
