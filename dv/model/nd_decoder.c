@@ -86,6 +86,7 @@ void nd_decoder_frame(nd_decoder_t *decoder, int lane, unsigned sync, unsigned l
   /* A lane chooses a frame when it hands over the one before */
   service.chosen = decoder->last_take[lane];
   service.chosen_crossing = decoder->last_take_crossing[lane];
+  service.epoch = decoder->epoch;
   decoder->last_take[lane] = decoder->takes++;
   decoder->last_take_crossing[lane] = crossing;
 

@@ -97,6 +97,7 @@ typedef struct {
   long crossing;
   long chosen;  /* take on the same lane at which this frame was chosen, -1 at reset */
   long chosen_crossing;
+  int epoch;
 } nd_service_t;
 
 typedef struct {

@@ -795,8 +795,8 @@ static void check_dropped_count(nd_epoch_t *state, nd_decoder_t *decoder, const 
     const nd_service_t *service = &decoder->services.data[order[n]];
     long low = 0, high = 0;
     long value;
-    if (service->type != ND_BLOCK_MONITOR || service->crossing < state->start ||
-        service->crossing >= state->end || service->crossing >= state->monitor_clear)
+    if (service->type != ND_BLOCK_MONITOR || service->epoch != decoder->epoch ||
+        service->crossing >= state->monitor_clear)
       continue;
     if (((service->payload >> 51) & 0x1F) != MON_READBACK_DROPPED) continue;
     value = (long)(service->payload & 0xFFFFFFFFULL);
@@ -874,6 +874,38 @@ static int core_store_may_be_full(const nd_epoch_t *state, const nd_decoder_t *d
   return waiting >= CORE_READBACK_STORE;
 }
 
+/* The monitor rotation, in choice order from counter 0 at the reset. The frame that a lane chose
+   at its last take is never seen, so a gap is allowed of at most one counter for every lane whose
+   last take falls in it. */
+static void check_rotation(const nd_decoder_t *decoder, const long *order, long count) {
+  int expected = 0;
+  long base = -1;
+  for (long n = 0; n < count; n++) {
+    const nd_service_t *service = &decoder->services.data[order[n]];
+    int counter = (int)((service->payload >> 51) & 0x1F);
+    int lost = 0, gap;
+    if (service->type != ND_BLOCK_MONITOR || service->epoch != decoder->epoch ||
+        counter >= ND_MONITORS)
+      continue;
+    for (int lane = 0; lane < ND_LANES; lane++) {
+      if (decoder->last_take[lane] > base && decoder->last_take[lane] < service->chosen) lost++;
+    }
+    nd_check();
+    gap = (counter - expected + ND_MONITORS) % ND_MONITORS;
+    if (gap > lost) {
+      nd_error("lane %d crossing %ld: monitor frame of counter %d where counter %d was due, with "
+               "%d lanes that may have lost a frame since",
+               service->lane, service->crossing, counter, expected, lost);
+    } else if (gap > 0) {
+      nd_note("lane %d crossing %ld: monitor frame of counter %d, with %d counters from %d on "
+              "chosen at a lane's last take",
+              service->lane, service->crossing, counter, gap, expected);
+    }
+    expected = (counter + 1) % ND_MONITORS;
+    base = service->chosen;
+  }
+}
+
 /* Readback and monitor service frames */
 static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   long count = decoder->services.size;
@@ -882,15 +914,16 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   char *answered = calloc((size_t)state->reads.size + 1, 1);
   long *rank = calloc((size_t)state->reads.size + 1, sizeof(long));
   long unanswered = 0, first_unanswered = -1;
-  int last_monitor = -1;
-  long last_monitor_chosen = 0;
   for (long i = 0; i < count; i++) order[i] = i;
   sort_services = decoder->services.data;
   if (count > 1) qsort(order, (size_t)count, sizeof(long), compare_choice);
+  check_rotation(decoder, order, count);
   for (long n = 0; n < count; n++) {
     const nd_service_t *service = &decoder->services.data[order[n]];
     unsigned long long payload = service->payload;
-    if (service->crossing < state->start || service->crossing >= state->end) continue;
+    /* We sort frames into epochs by the decoder's epoch, not by crossing, because frames taken
+       in the crossing of a reset before rst_ni falls belong to the epoch that it ends */
+    if (service->epoch != decoder->epoch) continue;
     nd_check();
     if (service->type == ND_BLOCK_MONITOR) {
       int counter = (int)((payload >> 51) & 0x1F);
@@ -902,24 +935,6 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       }
       stats.monitor[counter] = (long)(payload & 0xFFFFFFFFULL);
       stats.monitor_seen[counter] = 1;
-
-      /* One rotation over every counter, shared by the lanes. A frame chosen at a lane's last
-         take is never seen, so a gap that such a frame may fill is allowed. */
-      if (last_monitor >= 0 && counter != (last_monitor + 1) % ND_MONITORS) {
-        int pending = 0;
-        for (int lane = 0; lane < ND_LANES; lane++) {
-          if (decoder->last_take[lane] >= last_monitor_chosen &&
-              decoder->last_take[lane] <= service->chosen)
-            pending = 1;
-        }
-        if (!pending) {
-          nd_error("lane %d crossing %ld: monitor frame of counter %d follows counter %d",
-                   service->lane, service->crossing, counter, last_monitor);
-        }
-      }
-      /* The rotation starts again at a reset, so a frame chosen before it is no base */
-      last_monitor = service->chosen_crossing > state->start ? counter : -1;
-      last_monitor_chosen = service->chosen;
       continue;
     }
     {
@@ -1338,8 +1353,8 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
     const nd_service_t *service = &decoder->services.data[n];
     long value, low = 0, high = 0;
     int counter;
-    if (service->type != ND_BLOCK_MONITOR || service->crossing < state->start ||
-        service->crossing >= state->end || service->chosen_crossing >= state->monitor_clear)
+    if (service->type != ND_BLOCK_MONITOR || service->epoch != decoder->epoch ||
+        service->chosen_crossing >= state->monitor_clear)
       continue;
     counter = (int)((service->payload >> 51) & 0x1F);
     if (counter != MON_HITS_DROPPED && counter != MON_LATE_DISCARDS) continue;

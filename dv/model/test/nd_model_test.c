@@ -26,6 +26,17 @@ static void send_payload(unsigned sync, unsigned long long plain, long crossing)
   nd_model_frame(0, sync, nd_scramble(&lane_state, plain), crossing);
 }
 
+static unsigned long long monitor(unsigned counter, unsigned value) {
+  return (unsigned long long)ND_BLOCK_MONITOR << 56 | (unsigned long long)counter << 51 | value;
+}
+
+/* Monitor frames of counters 0 to LAST-1 on one lane, so that counter LAST is due next */
+static void send_monitor_lead(int lane, unsigned long long *state, unsigned last, long crossing) {
+  for (unsigned k = 0; k < last; k++) {
+    nd_model_frame(lane, ND_SYNC_CONTROL, nd_scramble(state, monitor(k, 0)), crossing + k);
+  }
+}
+
 static int compare_record(const void *a, const void *b) {
   const record_t *x = a, *y = b;
   if (x->column != y->column) return x->column - y->column;
@@ -234,6 +245,7 @@ static int run_readback_order(int fault) {
   nd_model_frame(1, ND_SYNC_CONTROL,
                  nd_scramble(&state[1], fault == ORDER_BY_TAKE ? window : latency), 203);
   if (fault == ORDER_DROP_COUNT) {
+    send_monitor_lead(1, &state[1], 19, 280);
     nd_model_frame(1, ND_SYNC_CONTROL, nd_scramble(&state[1], dropped), 300);
   }
   nd_model_frame(0, ND_SYNC_CONTROL, nd_scramble(&state[0], idle), 390);
@@ -381,6 +393,8 @@ static int run_core_store(int fault) {
     }
   }
 
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 279);
+  send_monitor_lead(0, &lane_state, 19, 280);
   send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 300);
   for (int f = 0; f < reads - 1; f++) send_payload(ND_SYNC_CONTROL, stored, 301 + f);
   send_payload(ND_SYNC_CONTROL, dropped, 300 + reads);
@@ -582,10 +596,6 @@ static const char *const drops_name[DROPS_COUNT] = {
     "wrong HITS_DROPPED in a monitor frame", "counter 20 left out of the rotation",
     "a core's dropped counter not read"};
 
-static unsigned long long monitor(unsigned counter, unsigned value) {
-  return (unsigned long long)ND_BLOCK_MONITOR << 56 | (unsigned long long)counter << 51 | value;
-}
-
 static void send_at(long crossing, unsigned *symbols, int count) {
   for (int i = 0; i < count; i++) nd_model_symbol(crossing + 4 * i, symbols[i]);
 }
@@ -647,6 +657,7 @@ static int run_drops(int fault) {
   if (fault != DROPS_WAITING_DROPPED) add_hit(&items[1], 1, 9, 1);
   send_stream(1, &items[1], 1, 720);
 
+  send_monitor_lead(0, &lane_state, 19, 780);
   send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 800);
   if (fault == DROPS_DISABLED_ANSWERED) send_payload(ND_SYNC_CONTROL, readback(1, 0x004, 0), 801);
   send_payload(ND_SYNC_CONTROL, monitor(19, fault == DROPS_DISABLED_NOT_COUNTED ? 1 : 2), 802);
@@ -665,6 +676,68 @@ static int run_drops(int fault) {
 
   errors = nd_model_finish();
   printf("dropped hits with fault '%s': %d errors, %ld checks\n", drops_name[fault], errors,
+         nd_model_checks());
+  return errors;
+}
+
+/*
+ * Monitor rotation across a reset in crossing 150, on two lanes. Lane 0 sends
+ * counters 0 to 19, then lane 1 chooses counter 20 at its take of 140 and lane
+ * 0 chooses counter 0 at its take of 142. Lane 1's frame of counter 20 is taken
+ * in crossing 150 just before the reset, or is cut off by it. After the reset
+ * the rotation starts from counter 0, chosen by lane 0 before lane 1 chooses
+ * counter 1, though lane 1's frame is taken first.
+ */
+enum {
+  ROTATION_CLEAN,
+  ROTATION_CUT_CLEAN,
+  ROTATION_SKIPPED,
+  ROTATION_TWO_CUT,
+  ROTATION_CONTINUED,
+  ROTATION_COUNT
+};
+
+static const char *const rotation_name[ROTATION_COUNT] = {
+    "none", "counter 20 cut off by the reset", "counter 20 never chosen",
+    "two counters cut off on one lane", "rotation not started again at the reset"};
+
+static int run_rotation(int fault) {
+  unsigned long long state[2] = {(1ULL << 58) - 1, (1ULL << 58) - 1};
+  unsigned long long idle = (unsigned long long)ND_BLOCK_IDLE << 56;
+  int errors;
+  nd_model_init(ROWS, COLS, CHIP);
+
+  for (long s = 4; s < 148; s += 4) symbol(s, 4, 0);
+  nd_model_frame(0, ND_SYNC_CONTROL, nd_scramble(&state[0], idle), 100);
+  nd_model_frame(1, ND_SYNC_CONTROL, nd_scramble(&state[1], idle), 101);
+  send_monitor_lead(0, &state[0], 19, 102);
+  nd_model_frame(1, ND_SYNC_CONTROL, nd_scramble(&state[1], idle), 125);
+  nd_model_frame(0, ND_SYNC_CONTROL, nd_scramble(&state[0], monitor(19, 0)), 130);
+  nd_model_frame(1, ND_SYNC_CONTROL, nd_scramble(&state[1], idle), 140);
+  nd_model_frame(0, ND_SYNC_CONTROL, nd_scramble(&state[0], idle), 142);
+  nd_model_frame(0, ND_SYNC_CONTROL,
+                 nd_scramble(&state[0], monitor(fault == ROTATION_TWO_CUT ? 1 : 0, 0)), 148);
+  if (fault == ROTATION_CLEAN) {
+    nd_model_frame(1, ND_SYNC_CONTROL, nd_scramble(&state[1], monitor(20, 0)), 150);
+  } else if (fault == ROTATION_SKIPPED) {
+    nd_model_frame(1, ND_SYNC_CONTROL, nd_scramble(&state[1], idle), 150);
+  }
+
+  nd_model_reset(150);
+  nd_model_reset_release(160);
+  state[0] = state[1] = (1ULL << 58) - 1;
+  for (long s = 160; s < 300; s += 4) symbol(s, 4, 0);
+  nd_model_frame(0, ND_SYNC_CONTROL, nd_scramble(&state[0], idle), 170);
+  nd_model_frame(1, ND_SYNC_CONTROL, nd_scramble(&state[1], idle), 171);
+  nd_model_frame(1, ND_SYNC_CONTROL,
+                 nd_scramble(&state[1], monitor(fault == ROTATION_CONTINUED ? 2 : 1, 0)), 175);
+  nd_model_frame(0, ND_SYNC_CONTROL,
+                 nd_scramble(&state[0], monitor(fault == ROTATION_CONTINUED ? 1 : 0, 0)), 180);
+  nd_model_frame(0, ND_SYNC_CONTROL, nd_scramble(&state[0], idle), 290);
+  nd_model_frame(1, ND_SYNC_CONTROL, nd_scramble(&state[1], idle), 291);
+
+  errors = nd_model_finish();
+  printf("monitor rotation with fault '%s': %d errors, %ld checks\n", rotation_name[fault], errors,
          nd_model_checks());
   return errors;
 }
@@ -880,6 +953,16 @@ int main(void) {
     char what[96];
     snprintf(what, sizeof(what), "dropped hits fault '%s' must be reported", drops_name[fault]);
     expect(run_drops(fault) > 0, what);
+  }
+
+  expect(run_rotation(ROTATION_CLEAN) == 0,
+         "a monitor frame taken in the reset crossing before the reset must pass");
+  expect(run_rotation(ROTATION_CUT_CLEAN) == 0,
+         "a monitor frame cut off by the reset at its lane's last take must pass");
+  for (int fault = ROTATION_SKIPPED; fault < ROTATION_COUNT; fault++) {
+    char what[96];
+    snprintf(what, sizeof(what), "rotation fault '%s' must be reported", rotation_name[fault]);
+    expect(run_rotation(fault) > 0, what);
   }
 
   int clean = run_scenario(FAULT_NONE);
