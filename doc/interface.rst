@@ -629,6 +629,17 @@ If lane 0's serializer pulls before lane 2's, B is seen first. A receiver that
 needs the queue order sorts the readback frames by the take before each of
 them on its own lane. On one lane, readback frames are always in queue order.
 
+The monitor rotation follows the same order of choices, lowest lane first in
+one cycle. Reset starts it again from counter 0, so the first monitor frame
+chosen after reset carries counter 0, whichever lane chooses it. When
+``rst_ni`` falls, the frame that each lane offers is dropped, together with the
+monitor counter or readback entry chosen for it at the lane's last take. These
+are not sent again, so up to one counter a lane can be missing from the
+rotation before a reset. For example, lane 3 chooses counter 19, then lane 0
+chooses counter 20 and lane 2 counter 0. If the reset comes while lane 0 still
+offers its frame, the receiver sees counter 19 followed by counter 0, and the
+first monitor frame after the reset carries counter 0 once more.
+
 Matrix reads
 ~~~~~~~~~~~~
 
