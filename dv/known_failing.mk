@@ -1,7 +1,7 @@
 # Tests that fail on the design as it stands. Each one is listed with its
 # reason in the known issues of the README, still runs in every test target,
 # and has its failures reported, but does not fail the run.
-KNOWN_FAILING := top_reset_phase_24
+KNOWN_FAILING :=
 
 # Known failing under Verilator only (test-verilator and coverage)
 KNOWN_FAILING_VERILATOR :=

@@ -824,16 +824,6 @@ reported on a line of their own, and they do not fail the run.
   pixel of a masked pair in every crossing around a mask write and around
   the write that takes the mask off. No chip test fires an injection in the
   word of a pixel write, or puts a hit next to a column enable write.
-- `top_reset_phase_24` fails: the model finds a monitor frame of counter 0
-  after one of counter 19 on lane 2 at crossing 12,629, one crossing after
-  the reset of crossing 12,628, so the shared rotation over the 21 monitor
-  counters looks as if counter 20 was skipped across that reset. The model's
-  rule that the rotation starts again at a reset, and that a frame chosen at
-  a lane's last take before it is never seen, is new, and whether the framer
-  or that rule is at fault has not been traced. The same kind of skip was
-  seen earlier in this tree's history on `top_backpressure` seed 2 and
-  `top_full_height` seed 3, which pass on the integrated tree. No event data
-  is involved.
 
 - The reset sweep keeps the strobe grid fixed, so a strobe falls in the
   first cycle after the internal reset only for one offset. Lock changes one
