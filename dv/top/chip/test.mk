@@ -101,3 +101,8 @@ $(eval $(call top_test,counter_resets_empty,16x16,1,300))
 
 # A far core column resynced while its late records and credits are on its link
 $(eval $(call top_test,far_column_resync,16x400,1,900))
+
+# Pixel writes whose broadcast word carries an injection, and hits on both
+# sides of a column enable write
+$(eval $(call top_test,pixel_write_injection,16x16,1,300))
+$(eval $(call top_test,column_enable_timing,16x16,1,300))
