@@ -106,3 +106,4 @@ $(eval $(call top_test,far_column_resync,16x400,1,900))
 # sides of a column enable write
 $(eval $(call top_test,pixel_write_injection,16x16,1,300))
 $(eval $(call top_test,column_enable_timing,16x16,1,300))
+$(eval $(call top_test,calibration_commands,16x16,1,300))
