@@ -1034,35 +1034,6 @@ phase 4 of that crossing, a crossing ahead of the word. The stamp wrap still
 holds, since 1,000 + 4 - 1 + 7 = 1,010 is below 1,024.
 
 
-Link                    Span                    Register depth   Latency
-======================= ======================= ================ =========================
-strobe and word         trigger unit to every   15: 1 at the     15 cycles to each core's
-                        core, up to 10 mm along trigger unit, 5  copy of the word, which
-                        the periphery and 19.2  along the        is applied at the next
-                        mm up a column          periphery, 9 up  crossing edge
-                                                the column
-column enable, resync   as above                as above         enables sampled in phase
-                                                                 5 apply two crossings
-                                                                 later
-reset release           synchronizer to every   2 + 14           16 edges after ``rst_ni``
-                        core and every                           rises
-                        periphery unit
-sums and hit-OR         every core to the       1 + 10 up the    17 cycles from the
-                        trigger unit and the    column, 6 along  crossing edge to the
-                        monitor counters        the periphery    trigger unit, 18 to the
-                                                                 counters
-column data             column foot to the      1 + H: the foot  H + 1 cycles from the foot
-                        buffer beside the       register and H   register to the buffer's
-                        builder, 0.2 to 9.8 mm  stages           head
-column credits          buffer to the column    1 + H: the       H + 2 cycles from a pop to
-                        foot, 0.2 to 9.8 mm     credit register  the column's credit count
-                                                and H stages
-column readback         as column data          as column data   H + 4 cycles from the foot
-                                                                 register to the output of
-                                                                 the readback merge
-======================= ======================= ================ =========================
-
-=======
 Protocol models
 ---------------
 
