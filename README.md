@@ -32,75 +32,54 @@ ASAP7.
 
 ## Features
 
-Each feature below runs in at least one passing test of `make test`, unless
-its line names another target.
+Every feature of the requirements runs in the chip tests named beside it
+(`make test T=NAME`). These drive `nd_top` at reduced sizes through
+front-end, deserializer and serializer models, and the C reference model and
+stream decoder check every event, readback and monitor frame. Where a row
+says that a part is not checked in a chip test, the test that does check it
+is named.
 
-- Region buffers with leading-edge detection, eight slots per 2x2 region, ToT
-  counting to 15, masking, digital injection and overflow counting.
-- Trigger latency of 16 to 1,000 crossings and windows of one to four
-  crossings, a 32-entry trigger table with extended tags and BCID per trigger,
-  rejection markers for a full table and for settling after a latency change.
-- Core gather by tag with pending slot updates, token-ordered column chains
-  with a done marker for every tag.
-- One pipelined, credited link per column from its foot to its end-of-column
-  buffer beside the event builder, one register every 2 mm (1 to 5 hops, by
-  the column's distance from the middle of the periphery), with credits
-  back over as many registers. Readback items ride the same link and are
-  merged over the columns beside the builder. A resync sends a flush marker
-  down the link, the far buffer discards what is ahead of it and returns
-  those credits one a cycle, and the builder applies the resync when the
-  marker arrives.
-- Event builder merging the columns per tag, with column timeouts, late
-  discards and column resync. A column's timeout count starts in the cycle
-  the builder reaches it, and the owed time behind a resync counts every
-  cycle in which the column owes a late done marker. A resync replays every
-  closed tag from its restart tag, a full table of 32 closed tags included.
-- Tree-coded or raw 16-bit quarter-core maps, ToT on or off, run-time prefix
-  table, compressed column and row addresses, modes sampled per event.
-- Streams of 1 to 255 events, each decodable on its own, on 1, 2 or 4
-  scrambled lanes with service frames (register readback and monitor
-  counters) and idle frames, per-lane backpressure. A new service ratio takes
-  effect from each lane's next service frame.
-- Command symbols with a CRC-4 check field, register write and read with chip
-  ID and broadcast, BCR and ECR under traffic, calibration injection with row
-  and column masks, self-triggering on the hit-OR. Analog injection pulses
-  come from per-pixel registers.
-- Pixel configuration (trim, mask, injection enable and hit-OR enable)
-  written to one pixel pair or to a pair in every row, read back through
-  service frames, with trim on `trim_o`. Each core keeps up to four pixel or
-  core counter readbacks waiting in read order, and a read that finds them
-  full is dropped and counted in `READBACK_DROPPED`. A pixel or core counter
-  read of a disabled column is not sent to the matrix and is counted there
-  too.
-- Triplicated global registers with voting and refresh, per-core stored,
-  lost and dropped hit counters, 21 monitor counters.
-- Hits dropped by a column resync or disable are counted: a matched slot
-  once, and every record in a core queue, a chain stage, the column link or
-  the end-of-column buffer. The cores' counts go into their dropped counters
-  and down the crossing sums into `HITS_DROPPED`, and the end-of-column
-  buffers beside the event builder add the records that a flush marker
-  discards.
-- Every control path that spans the chip is a register pipeline with hops of
-  at most about 2 mm and the same depth to every core. The crossing strobe,
-  broadcast word and column enables reach each core 15 cycles after the
-  trigger unit, each core keeps its own copy of the word, loaded once per
-  crossing, and the reset release reaches every core and periphery unit 14
-  cycles after the synchronizer. The crossing sums, dropped-read flag and
-  hit-OR come back through equal-depth trees (section "Floorplan").
-- Each column's records, done markers and readback items travel to its
-  end-of-column buffer beside the event builder over a pipelined, credited
-  link of one to five 2 mm hops, and a resync sends a flush marker down the
-  link in order (section "Floorplan links" of the specification).
-- The payload buffer (1,024 x 67 bits) is built from sixteen 128 x 64
-  register file macros of the PDK behind `nd_ram_1r1w`. Arrays over 4,096
-  bits map to macros through the RAM wrappers, smaller ones stay in flops.
-  Our own simulation models of the macros are in `rtl/macros/`.
+| Feature | Chip tests |
+| --- | --- |
+| Leading edges, eight slots per 2x2 region with 10-bit stamps, ToT to 15, latency expiry, slot overflow | `top_single_hit`, `top_one_cluster`, `top_min_latency_last_slot`, `top_hit_over_latency`, `top_high_occupancy`, `top_full_height_counters` |
+| Latency of 16 to 1,000 crossings, windows of 1 to 4, stamp wrap | `top_window_1` to `top_window_4`, `top_latency_16_window_2` to `top_latency_16_window_4`, `top_latency_1000_window_1`, `top_latency_1000_window_3`, `top_latency_1000_window_4`, `top_latency_1000_wrap`, `top_latency_limits` |
+| Trigger symbols with 4-bit patterns and tags, extended tags | `top_trigger_patterns`, `top_window_1` to `top_window_4` |
+| 32-entry trigger table, markers for rejection on a full table and while settling | `top_table_full`, `top_table_full_counters`, `top_latency_limits`, `top_mode_sweep` |
+| BCID and L1ID per trigger, BCR and ECR under traffic, with 32 triggers held and with none | `top_counter_resets`, `top_counter_resets_full`, `top_table_full_resets`, `top_counter_resets_empty` |
+| Symbols with a CRC-4 check field, error counts, lock loss, SYNC | `top_command_errors`, `top_lock_phase`, and SYNC in every symbol period without a command |
+| Register write and read, chip ID and broadcast, unlisted addresses, readback queue overflow | `top_register_readback`, `top_readback_overflow` |
+| Digital and analog injection, row and column masks with step, delays, a CAL replaced before it fires | `top_every_pixel_injected`, `top_analog_injection`, `top_calibration_commands` |
+| Pixel trim, mask, injection and hit-OR enable written over the column buses, applied at their broadcast word or one later when that word carries an injection, `trim_o` | `top_pixel_config`, `top_pixel_mask_timing`, `top_pixel_write_injection`, `top_pixel_hitor` |
+| Pixel and core counter reads through each core's readback store, in command order, and dropped when the store is full | `top_pixel_readback`, `top_matrix_read_order`, `top_matrix_read_same_core`, `top_readback_store_full` |
+| Gather by tag, token-ordered column chains, a done marker for every tag, empty events | every chip test, `top_adjacent_cores`, `top_core_backlog`, `top_calibration_commands` (empty events) |
+| Credited column links to the end-of-column buffers, floorplan pipelines padded to full-size depth | every chip test, `top_full_matrix`, `top_full_height`, `top_far_column_resync` |
+| Event builder in column and row order, column timeout, late discards, column resync | `top_build_timeout`, `top_stuck_column`, `top_token_upset`, `top_timeout_during_resync`, `top_resync_full_table`, `top_far_column_resync` |
+| Column enable and disable, with the resync and the dropped hits they cause | `top_column_toggle`, `top_column_disable`, `top_column_enable_timing`, `top_far_column_resync` |
+| Per-core stored, lost and dropped counters, hits in equal to hits out plus counted losses | `top_hit_counters`, `top_high_occupancy`, `top_table_full_counters`, `top_full_height_counters`, and the resync tests |
+| Tree maps under every prefix table, raw maps, ToT off, compressed addresses | `top_output_modes`, `top_raw_tot_off`, `top_tree_tot_off`, `top_mode_change`. The decoder accepts a long address token where a short one fits, so the encoder's choice of the shortest token is not checked |
+| Streams of 1 to 255 events that decode on their own, modes changed only between streams | `top_mode_change`, `top_mode_sweep`, `top_isolated_trigger` |
+| 1, 2 or 4 scrambled lanes, idle frames, per-lane backpressure | `top_lanes_1`, `top_lanes_2`, `top_lanes_4`, `top_backpressure`, `top_random_mix` |
+| Service frames with register readback and monitor counters | `top_register_readback`, `top_command_errors`. Their spacing at the set ratio is not checked in a chip test, only in the `framer` unit test |
+| Monitor counters 0 to 20 | `top_command_errors` and `top_lock_phase` (10 to 13), `top_self_trigger` and `top_pixel_hitor` (16), the resync tests (5 to 7 and 17 to 20), `top_column_disable` and `top_readback_store_full` (19). Counters 0 to 4, 8, 9, 14 and 15 are not predicted by the model and their values are not checked |
+| Self triggers from the hit-OR | `top_self_trigger`, `top_pixel_hitor` |
+| Triplicated global registers with voting and refresh | not upset in a chip test, only in the `config` unit test and `make netlist-test` |
+| Reset under traffic, with a symbol in the first cycle after it | `top_reset_traffic`, `top_reset_phase_0`, `top_reset_phase_24` (known to fail), `top_full_height` |
+| Occupancy from empty events to every pixel firing | `top_calibration_commands`, `top_every_pixel`, `top_every_pixel_injected`, `top_high_occupancy` |
+| Full-size matrix | `top_full_matrix`, and the requirement targets in `make targets` |
+| Payload buffer in sixteen 128 x 64 register file macros of the PDK behind `nd_ram_1r1w` (our own models in `rtl/macros/`) | every chip test, and the `ram_models` unit test |
+
+The corner cases that the requirements name each have a test of their own.
+
+| Corner case | Chip test |
+| --- | --- |
+| A trigger at minimum latency in the crossing that frees a region's last slot | `top_min_latency_last_slot` |
+| Timestamp wrap at 1,000-crossing latency | `top_latency_1000_wrap` |
+| A hit still over threshold when its latency expires | `top_hit_over_latency` |
+| Counter resets with 32 triggers outstanding | `top_counter_resets_full`, `top_table_full_resets` |
+| Every pixel injected, four-crossing windows, one lane | `top_every_pixel_injected` |
 
 Verification beyond the unit tests:
 
-- The chip tests (`top_*`) drive `nd_top` through front-end, deserializer and
-  serializer models, and the C reference model and stream decoder check
-  every event, readback and monitor frame.
 - Resets are released at each of the 48 cycle offsets of a symbol period and
   lock is dropped at 13 offsets with traffic running, and probe hits check
   the crossing every trigger bit selects after each one (`top_reset_phase_0`,
@@ -135,6 +114,10 @@ Verification beyond the unit tests:
   (`top_far_column_resync`). With a window of one crossing every stored
   hit is owed to one event at most, so `LATE_DISCARDS` plus `HITS_DROPPED`
   must equal the owed hits missing from their events.
+- The `regmap` test compares the register header, the register package and
+  the specification's tables of registers (address, reset value and
+  fields), monitor counters, readback sources and `nd_top` ports. A table
+  or row of the specification that is missing or cannot be read fails it.
 - The register block has its own unit test (`config`) against the register
   table, and the RAM macro models are tested directly (`ram_models`), with
   write masks, separate read and write clocks and, in four states only,
