@@ -347,6 +347,14 @@ reads form one value. A counter that counts in the same cycle as it is read
 returns the value before the count. A clear in the same cycle as a count
 wins. Monitor counters wrap.
 
+``STATUS`` shows the chip's state in the cycle of the read. Bits [5:0] count
+the trigger table entries held, and bit 6 is high while settling is in
+progress. Bit 7 (aligned) rises at the first symbol strobe after reset, from
+which the stamp counter and BCID run, and falls only at reset. Bits [9:8] hold
+the lane code of the stream that the lane framer is sending (0: one lane, 1:
+two, 2: four, never 3). The code is 0 after reset and changes when the framer
+deals the first payload of a stream with a new lane count.
+
 The pixel configuration byte (``nd_pixel_config_t``) holds trim [3:0], mask
 [4], inject_enable [5], hitor_enable [6] and a reserved bit [7] that reads 0.
 A masked pixel gives no hits and no hit-OR. Writes reach the matrix in

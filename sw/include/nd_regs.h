@@ -44,6 +44,14 @@
 #define ND_RESET_RESYNC_BOUND   1024u
 #define ND_RESET_CAL_CONTROL    0x0001u
 #define ND_RESET_INJECT_MASK    0x00FFu
+#define ND_RESET_TRIG_CONTROL   0u
+#define ND_RESET_COL_ENABLE_0   0xFFFFu
+#define ND_RESET_COL_ENABLE_1   0xFFFFu
+#define ND_RESET_COL_ENABLE_2   0xFFFFu
+#define ND_RESET_COL_ENABLE_3   0x0003u
+#define ND_RESET_PIX_ROW        0u
+#define ND_RESET_PIX_PAIR       0u
+#define ND_RESET_CORE_SELECT    0u
 #define ND_CHIP_REVISION        0x01u
 
 /* OUTPUT_MODE fields */

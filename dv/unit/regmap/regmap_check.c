@@ -64,11 +64,18 @@ static entry_t resets[] = {
     {"CAL_CONTROL", ND_RESET_CAL_CONTROL},
     {"INJECT_ROW_MASK", ND_RESET_INJECT_MASK},
     {"INJECT_COL_MASK", ND_RESET_INJECT_MASK},
+    {"TRIG_CONTROL", ND_RESET_TRIG_CONTROL, 1},
+    {"PIX_ROW", ND_RESET_PIX_ROW, 1},
+    {"PIX_PAIR", ND_RESET_PIX_PAIR, 1},
+    {"CORE_SELECT", ND_RESET_CORE_SELECT, 1},
 };
 
-/* Reset values that the header does not give, from the package alone */
+/* Column enable resets, which the package gives by its column count */
 static entry_t package_resets[] = {
-    {"COL_ENABLE_0", 0}, {"COL_ENABLE_1", 0}, {"COL_ENABLE_2", 0}, {"COL_ENABLE_3", 0},
+    {"COL_ENABLE_0", ND_RESET_COL_ENABLE_0},
+    {"COL_ENABLE_1", ND_RESET_COL_ENABLE_1},
+    {"COL_ENABLE_2", ND_RESET_COL_ENABLE_2},
+    {"COL_ENABLE_3", ND_RESET_COL_ENABLE_3},
 };
 
 static entry_t monitors[] = {
@@ -526,7 +533,11 @@ int regmap_package_reset(const char *name, int value) {
     return 1;
   }
   entry->package_seen = 1;
-  entry->value = (unsigned)value;
+  if (entry->value != (unsigned)value) {
+    FAIL("reset of %s is 0x%x in the header and 0x%x in the package", name, entry->value,
+         (unsigned)value);
+    return 1;
+  }
   return 0;
 }
 
