@@ -215,11 +215,26 @@ module tb_event_builder;
   longint marker_due[$];
   bit early_marker;
   bit early_plan;
+  bit early_allowed;
   int planned_resyncs;
-  int flushed_column;
-  int flushed_tag;
+  int planned_early;
+  int flushed_columns[$];
+  int flushed_tags[$];
   int early_markers;
   int waiting_overlaps;
+
+  // A column waits for its flush marker from the sample of its request to the
+  // apply, and the builder must not pass it for the restart tag. From the ack
+  // on the builder must not pop it either. A case can hold the markers of
+  // acked columns back until several wait.
+  localparam longint Never = 64'h4000_0000_0000_0000;
+  bit marker_hold;
+  bit waiting[NumColumns];
+  bit acked[NumColumns];
+  int waiting_tag[NumColumns];
+  bit unstick_at_ack[NumColumns];
+  int case_most_waiting;
+  int case_flushed_items;
   longint first_timeout_cycle[NumColumns];
   longint resync_request_cycle[NumColumns];
   int resync_requests[NumColumns];
@@ -376,6 +391,18 @@ module tb_event_builder;
     end
   endfunction
 
+  // An item of the restart tag beyond a column that still waits for its flush
+  // marker means the builder passed that column
+  function automatic void check_not_passed(input int first_column, input string what);
+    for (int column = 0; column < NumColumns; column++) begin
+      if (waiting[column] && column <= first_column
+          && waiting_tag[column] == next_event_seq % SeqSpan) begin
+        fail($sformatf(
+             "%s of tag %0d while column %0d waits for its flush marker", what, event_tag, column));
+      end
+    end
+  endfunction
+
   function automatic void check_output(input nd_build_item_t item);
     case (item.kind)
       BuildHeader: begin
@@ -411,6 +438,7 @@ module tb_event_builder;
         int column;
         column = int'(item.column);
         check(in_event, "record outside an event");
+        check_not_passed(column - 1, $sformatf("record of column %0d", column));
         if (column < column_pointer) begin
           fail($sformatf(
                "tag %0d: record of column %0d after column %0d", event_tag, column, column_pointer
@@ -445,6 +473,7 @@ module tb_event_builder;
         longint decided;
         column = int'(item.column);
         check(in_event, "timeout outside an event");
+        check_not_passed(column, $sformatf("timeout of column %0d", column));
         check(column >= column_pointer, $sformatf(
               "tag %0d: timeout of column %0d after %0d", event_tag, column, column_pointer));
         check(timeout_cycle.size() != 0, "timeout item without a timeout pulse");
@@ -503,6 +532,7 @@ module tb_event_builder;
 
       BuildEnd: begin
         check(in_event, "end outside an event");
+        check_not_passed(NumColumns - 1, "end");
         close_columns(NumColumns);
         in_event = 1'b0;
         ended[event_tag] = 1'b1;
@@ -533,6 +563,7 @@ module tb_event_builder;
     int restart_seq;
     col_stuck[column] = 1'b0;
     withhold_until[column] = 0;
+    case_flushed_items += eoc[column].size();
     eoc[column].delete();
     source[column].delete();
     source_ready[column].delete();
@@ -601,6 +632,8 @@ module tb_event_builder;
             fail($sformatf("pop of empty column %0d", column));
             continue;
           end
+          check(!acked[column], $sformatf(
+                "pop of column %0d, which waits for its flush marker", column));
           item = eoc[column].pop_front();
           if (item.kind == ItemRecord) popped_hits += record_hits(item.tot);
           if (item.kind == ItemDone) late_done_popped[column][item.tag] = 1'b1;
@@ -719,7 +752,10 @@ module tb_event_builder;
         resync_sampled_tag = int'(resync_tag);
         resync_state = 2;
         planned_resyncs++;
-        early_plan = (planned_resyncs % 3 == 0);
+        early_plan = early_allowed && (planned_resyncs % 3 == 0);
+        if (early_plan) planned_early++;
+        waiting[resync_sampled_column] = 1'b1;
+        waiting_tag[resync_sampled_column] = resync_sampled_tag;
       end
       if (ack_drive) begin
         check(
@@ -731,16 +767,31 @@ module tb_event_builder;
         end else begin
           marker_column.push_back(resync_sampled_column);
           marker_tag.push_back(resync_sampled_tag);
-          marker_due.push_back(cycle + (($urandom_range(3) == 0) ? $urandom_range(20, 60
-                               ) : $urandom_range(0, 8)));
+          if (marker_hold) begin
+            marker_due.push_back(Never);
+          end else begin
+            marker_due.push_back(cycle + (($urandom_range(3) == 0) ? $urandom_range(20, 60
+                                 ) : $urandom_range(0, 8)));
+          end
+          acked[resync_sampled_column] = 1'b1;
+          if (unstick_at_ack[resync_sampled_column]) col_stuck[resync_sampled_column] = 1'b0;
         end
         resync_state = 0;
       end
-      if (flushed_column >= 0) begin
-        apply_resync(flushed_column, flushed_tag);
-        flushed_column = -1;
+      while (flushed_columns.size() != 0) begin
+        int column;
+        column = flushed_columns.pop_front();
+        waiting[column] = 1'b0;
+        acked[column] = 1'b0;
+        apply_resync(column, flushed_tags.pop_front());
       end
       if (marker_column.size() > 1) waiting_overlaps++;
+      begin
+        int count;
+        count = 0;
+        for (int column = 0; column < NumColumns; column++) count += acked[column];
+        if (count > case_most_waiting) case_most_waiting = count;
+      end
 
       // Triggers, rejections and closes
       if (triggers_on) begin
@@ -802,19 +853,27 @@ module tb_event_builder;
       end
 
       flushed <= '0;
-      flushed_column = -1;
+      flushed_columns.delete();
+      flushed_tags.delete();
       if (resync_state == 2 && early_plan && !ack_drive) begin
         early_plan   = 1'b0;
         early_marker = 1'b1;
         early_markers++;
-        flushed_column = resync_sampled_column;
-        flushed_tag = resync_sampled_tag;
+        flushed_columns.push_back(resync_sampled_column);
+        flushed_tags.push_back(resync_sampled_tag);
         flushed[resync_sampled_column] <= 1'b1;
-      end else if (marker_column.size() != 0 && marker_due[0] <= cycle) begin
-        flushed_column = marker_column.pop_front();
-        flushed_tag = marker_tag.pop_front();
-        void'(marker_due.pop_front());
-        flushed[flushed_column] <= 1'b1;
+      end else begin
+        // every marker that is due comes in, each on its own link
+        for (int index = marker_column.size() - 1; index >= 0; index--) begin
+          if (marker_due[index] <= cycle) begin
+            flushed_columns.push_front(marker_column[index]);
+            flushed_tags.push_front(marker_tag[index]);
+            flushed[marker_column[index]] <= 1'b1;
+            marker_column.delete(index);
+            marker_tag.delete(index);
+            marker_due.delete(index);
+          end
+        end
       end
       // Long downstream stalls, so that some fall inside a starved wait
       if (stall_left == 0 && $urandom_range(999) < stall_burst_per_mille) begin
@@ -863,6 +922,8 @@ module tb_event_builder;
     case_resyncs = 0;
     case_records = 0;
     case_events = 0;
+    case_most_waiting = 0;
+    case_flushed_items = 0;
   endtask
 
   task automatic run_cycles(input int count);
@@ -940,6 +1001,124 @@ module tb_event_builder;
     withhold_until[column+1] = 0;
   endtask
 
+  // Let the held flush markers in: 0 in ack order, 1 in reverse order, 2 all
+  // in one cycle
+  task automatic release_markers(input int order);
+    int count;
+    count = marker_column.size();
+    for (int index = 0; index < count; index++) begin
+      case (order)
+        0: marker_due[index] = cycle + 1 + 7 * index;
+        1: marker_due[index] = cycle + 1 + 7 * (count - 1 - index);
+        default: marker_due[index] = cycle + 1;
+      endcase
+    end
+    marker_hold = 1'b0;
+  endtask
+
+  // Several columns lose their tokens together, time out and are resynced
+  // after the bound. Their markers are held until all of them wait, while
+  // the stale items of each column reach its buffer after the ack, and then
+  // come in in the given order.
+  task automatic waiting_stuck(input string name, input int columns[$], input int order);
+    int waited;
+    int acks[$];
+    start_case(name);
+    build_timeout = 16'd50;
+    resync_bound = 16'd6;
+    close_delay_min = 60;
+    close_delay_max = 150;
+    trigger_per_mille = 12;
+    early_allowed = 1'b0;
+    run_cycles(300);
+    foreach (columns[index]) acks.push_back(resync_acks[columns[index]]);
+    marker_hold = 1'b1;
+    foreach (columns[index]) begin
+      col_stuck[columns[index]] = 1'b1;
+      unstick_at_ack[columns[index]] = 1'b1;
+    end
+    waited = 0;
+    while (marker_column.size() < columns.size() && waited < 10000) begin
+      run_cycles(1);
+      waited++;
+    end
+    check(marker_column.size() == columns.size(), $sformatf(
+          "%s: %0d of %0d columns waited for their markers at once",
+          name,
+          marker_column.size(),
+          columns.size()
+          ));
+    run_cycles(200);
+    release_markers(order);
+    run_cycles(1000);
+    drain();
+    check(case_most_waiting >= columns.size(), $sformatf(
+          "%s: at most %0d columns waited at once", name, case_most_waiting));
+    check(case_flushed_items > 0, $sformatf("%s: no item in a buffer at its marker", name));
+    $display("%s: %0d columns waited at once, %0d items dropped by markers", name,
+             case_most_waiting, case_flushed_items);
+    foreach (columns[index]) begin
+      check(resync_acks[columns[index]] == acks[index] + 1, $sformatf(
+            "%s: column %0d resynced %0d times",
+            name,
+            columns[index],
+            resync_acks[columns[index]] - acks[index]
+            ));
+      unstick_at_ack[columns[index]] = 1'b0;
+    end
+    early_allowed = 1'b1;
+  endtask
+
+  // Several columns are disabled in one cycle and enabled again in one
+  // cycle, with the markers of each group held until all of its columns wait
+  task automatic waiting_disable(input string name, input int columns[$], input int order_off,
+                                 input int order_on);
+    int waited;
+    int acks[$];
+    start_case(name);
+    trigger_per_mille = 12;
+    early_allowed = 1'b0;
+    run_cycles(300);
+    foreach (columns[index]) acks.push_back(resync_acks[columns[index]]);
+    for (int phase = 0; phase < 2; phase++) begin
+      marker_hold = 1'b1;
+      foreach (columns[index]) begin
+        col_enabled[columns[index]] = (phase == 1);
+        col_restart[columns[index]] = (phase == 1);
+        enable_change_cycle[columns[index]] = cycle;
+      end
+      waited = 0;
+      while (marker_column.size() < columns.size() && waited < 4000) begin
+        run_cycles(1);
+        waited++;
+      end
+      check(marker_column.size() == columns.size(), $sformatf(
+            "%s: %0d of %0d columns waited for their markers at once",
+            name,
+            marker_column.size(),
+            columns.size()
+            ));
+      run_cycles(200);
+      release_markers((phase == 0) ? order_off : order_on);
+      run_cycles(1000);
+    end
+    drain();
+    check(case_most_waiting >= columns.size(), $sformatf(
+          "%s: at most %0d columns waited at once", name, case_most_waiting));
+    foreach (columns[index]) begin
+      check(resync_acks[columns[index]] == acks[index] + 2, $sformatf(
+            "%s: column %0d resynced %0d times",
+            name,
+            columns[index],
+            resync_acks[columns[index]] - acks[index]
+            ));
+    end
+    check(case_timeouts == 0, $sformatf("%s: %0d timeouts", name, case_timeouts));
+    $display("%s: %0d columns waited at once, %0d items dropped by markers", name,
+             case_most_waiting, case_flushed_items);
+    early_allowed = 1'b1;
+  endtask
+
   initial begin
     int  column;
     int  probe;
@@ -955,10 +1134,12 @@ module tb_event_builder;
     set_defaults();
     resync_ack = 1'b0;
     flushed = '0;
-    flushed_column = -1;
     early_marker = 1'b0;
     early_plan = 1'b0;
+    early_allowed = 1'b1;
+    marker_hold = 1'b0;
     planned_resyncs = 0;
+    planned_early = 0;
     early_markers = 0;
     waiting_overlaps = 0;
     out_ready = 1'b0;
@@ -1001,6 +1182,9 @@ module tb_event_builder;
       resync_requests[index] = 0;
       resync_acks[index] = 0;
       enable_change_cycle[index] = -1;
+      waiting[index] = 1'b0;
+      acked[index] = 1'b0;
+      unstick_at_ack[index] = 1'b0;
     end
 
     repeat (4) @(negedge clk);
@@ -1109,6 +1293,13 @@ module tb_event_builder;
     due_marker(40, 10);
     due_marker(1, 0);
 
+    // Several columns wait for their flush markers at once
+    waiting_stuck("waiting_two_in_order", '{5, 20}, 0);
+    waiting_stuck("waiting_two_reversed", '{6, 44}, 1);
+    waiting_stuck("waiting_three_one_cycle", '{2, 25, 47}, 2);
+    waiting_stuck("waiting_four_reversed", '{0, 13, 31, 49}, 1);
+    waiting_disable("waiting_disable", '{8, 30, 41}, 1, 0);
+
     // Realistic load, no backpressure: builder cycles per event
     start_case("load");
     record_profile = ProfileRealistic;
@@ -1156,8 +1347,8 @@ module tb_event_builder;
     $display("hits out %0d, late discards %0d, checks %0d", hits_out_sum, late_discard_sum, checks);
     $display("flush markers before their ack %0d, cycles with two or more markers on the way %0d",
              early_markers, waiting_overlaps);
-    check(early_markers == planned_resyncs / 3, $sformatf(
-          "%0d flush markers before their ack, %0d planned", early_markers, planned_resyncs / 3));
+    check(early_markers == planned_early && planned_early > 0, $sformatf(
+          "%0d flush markers before their ack, %0d planned", early_markers, planned_early));
     check(planned_resyncs >= 3, "fewer than three resyncs");
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
