@@ -1069,8 +1069,8 @@ Protocol models
 Three Murphi models (``make model``) check the ordering rules above before
 and beside the RTL. They run outside CI, each within five minutes.
 
-The readout model has two columns of two cores, three triggers over a table
-of two tags (so a tag is reused while older data may be in flight), two-entry
+The readout model has two columns of two cores, three triggers over a table of
+two tags (so a tag is reused while older data may be in flight), two-entry
 core queues, and buffers of two entries beside the builder that the columns
 fill against two credits. It covers gathering, done tokens in the chain, the
 builder's column order, timeouts with skip counts and held entries, a column
@@ -1080,52 +1080,52 @@ is accounted for by an event or a marker, and that the run never stops short.
 To stay within five minutes, it allows at most two timeouts, one resync and
 two records a run, the faults all on the last column. Only that column has a
 link, of one register, and its credits come back as soon as an entry leaves
-the buffer. The other column's buffer sits at its foot. It found that a resync must restart
-the cores' gathering at exactly the restart tag (see `Column timeout and
-resync`_), and it fails when the restart tag is taken at the request instead
-of at the apply. Its cores count triggers by their true index, so a restarted
-core always knows how many triggers from the restart have closed, which is
-what the closed count of the resync word gives the RTL. The model does not
-encode tags with lap bits, so the all-closed case of a full table is left to
-the column unit test.
+the buffer. The other column's buffer sits at its foot. It found that a resync
+must restart the cores' gathering at exactly the restart tag (see `Column
+timeout and resync`_), and it fails when the restart tag is taken at the
+request instead of at the apply. Its cores count triggers by their true index,
+so a restarted core always knows how many triggers from the restart have
+closed, which is what the closed count of the resync word gives the RTL. The
+model does not encode tags with lap bits, so the all-closed case of a full
+table is left to the column unit test.
 
 The link model has two columns of one core each, with links of one and two
 hops, far buffers of two entries, two credits a column, and three triggers
-over two tags. Both columns can time out and be resynced, so both can wait
-for their flush markers at once, and the markers can come in in either
-order. The chip never has two columns waiting, but the builder allows it. The
-model leaves out the chain, the column enables and the rejection markers, and
-a trigger waits for a free table entry instead of being rejected.
+over two tags. Both columns can time out and be resynced, so both can wait for
+their flush markers at once, and the markers can come in in either order. The
+chip never has two columns waiting, but the builder allows it. The model
+leaves out the chain, the column enables and the rejection markers, and a
+trigger waits for a free table entry instead of being rejected.
 
 The link model treats the foot register and the stages of a link as one
 in-order queue of their size, and the credit pipe as a count of credits on
-their way back. The stages never stall, and with every step free to
-interleave they only add delay, so the models check order, room and credits
-on the links but not their latency. A resync at the columns is one step in the models. The
+their way back. The stages never stall, and with every step free to interleave they
+only add delay, so the models check order, room and credits on the links but
+not their latency. A resync at the columns is one step in the models. The
 restart tag is taken, the cores restart, and the marker enters the foot
 register behind every item already on the link, so that step waits until the
-foot register is free. Every item on the link or in the far buffer at that
-step is marked stale. The builder holds the column from that step until it
-applies the resync after the marker has arrived, and it may still time the
-column out or discard its late items between the request and that step. An
-item that reaches the far buffer after the marker and before the apply is
-kept, and it is read after the apply. The models check that:
+link has room for it. Every item on the link or in the far buffer at that step
+is marked stale. The builder holds the column from that step until it applies
+the resync after the marker has arrived, and it may still time the column out
+or discard its late items between the request and that step. An item that
+reaches the far buffer after the marker and before the apply is kept, and it
+is read after the apply. The models check that:
 
 * the far buffer never overflows, and the marker discards only stale items,
 * the builder pops no stale item, and no item reaches the wrong event,
-* the credits at the foot, the items on the link, the buffer entries and the
-  credits on their way back always add up to the buffer depth,
+* the credits at the foot and on their way back, the items on the link and
+  the buffer entries always add up to the buffer depth,
 * every record is read, discarded late or dropped by a resync exactly once.
 
-Every count in the models only grows, the fault budgets are finite, and only
-the last step of a finished run starts over, so every run either finishes or
-stops in a state with no step left, which the checker reports as a deadlock.
-Rumur's own liveness check did not finish within the limit on these models.
-On copies changed by hand, the link model fails when a resync empties the far
-buffer and refills every credit at once, when the far buffer keeps what is
-ahead of the marker, when the builder reads a column that waits for its
-marker, and when the marker overtakes items on the link. It found no fault in
-the rules above.
+Every run offers a fixed number of triggers and the fault budgets are finite,
+so no step can repeat forever, and only the last step of a finished run starts
+over. Every run therefore either finishes or stops in a state with no step
+left, which the checker reports as a deadlock. Rumur's own liveness check did
+not finish within the limit on these models. On copies changed by hand, the
+link model fails when a resync empties the far buffer and refills every credit
+at once, when the far buffer keeps what is ahead of the marker, when the
+builder reads a column that waits for its marker, and when the marker
+overtakes items on the link. It found no fault in the rules above.
 
 The slot model has one region of two slots, tags modulo four, windows of one
 and two crossings and three core cycles per crossing. It checks that no slot

@@ -641,9 +641,7 @@ reported on a line of their own, and they do not fail the run.
   holds the markers until two, three or four columns wait, lets them in in
   ack order, in reverse order or in one cycle, and checks that the builder
   neither pops nor passes a waiting column. The link model of `make model`
-  does the same for two columns. The columns wait because they were disabled
-  or lost their tokens, and in the disabled ones no item was left in the
-  buffer for the marker to drop. The formal harnesses tie the marker input
+  does the same for two columns. The formal harnesses tie the marker input
   off, as they leave out resync.
 - A readback item ahead of a flush marker is answered if it leaves the far
   buffer's head before the marker arrives, and discarded otherwise, so
@@ -651,11 +649,12 @@ reported on a line of their own, and they do not fail the run.
 - The protocol models of `make model` treat each column link as an in-order
   queue with free delays, so they check order, room, credits and the flush
   marker on the link, but no latency. The readout model times out and
-  resyncs only its last column, and only that column has a link. The link
-  model resyncs both columns but has one core a column and no chain, column
-  enables or rejections. Neither checks liveness with the checker's own
-  check, which did not finish in time. They rely on every run being finite
-  instead (specification, "Protocol models").
+  resyncs only its last column, makes at most two records a run, and gives
+  only that column a link, of one register, whose credits come back at once.
+  The link model resyncs both columns but has one core a column and no
+  chain, column enables or rejections. Neither checks liveness with the
+  checker's own check, which did not finish in time. They rely on every run
+  being finite instead (specification, "Protocol models").
 - The periphery layout of the RTL before the column links missed setup by
   far, and it has not been repeated on the RTL with the links. After
   global routing (`make pnr/nd_periphery`, WC, parasitics of the global
