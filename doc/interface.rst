@@ -1095,7 +1095,8 @@ over two tags. Both columns can time out and be resynced, so both can wait for
 their flush markers at once, and the markers can come in in either order. The
 chip never has two columns waiting, but the builder allows it. The model
 leaves out the chain, the column enables and the rejection markers, and a
-trigger waits for a free table entry instead of being rejected.
+trigger waits for a free table entry instead of being rejected. Neither model
+carries readback items on the links.
 
 The link model treats the foot register and the stages of a link as one
 in-order queue of their size, and the credit pipe as a count of credits on

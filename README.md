@@ -652,9 +652,10 @@ reported on a line of their own, and they do not fail the run.
   resyncs only its last column, makes at most two records a run, and gives
   only that column a link, of one register, whose credits come back at once.
   The link model resyncs both columns but has one core a column and no
-  chain, column enables or rejections. Neither checks liveness with the
-  checker's own check, which did not finish in time. They rely on every run
-  being finite instead (specification, "Protocol models").
+  chain, column enables or rejections. Neither carries readback items, and
+  neither checks liveness with the checker's own check, which did not
+  finish in time. They rely on every run being finite instead
+  (specification, "Protocol models").
 - The periphery layout of the RTL before the column links missed setup by
   far, and it has not been repeated on the RTL with the links. After
   global routing (`make pnr/nd_periphery`, WC, parasitics of the global
