@@ -189,13 +189,12 @@ in the test plan but has not run on the design yet. Test names are those of
        completes when it arrives, and credits come back as stale entries
        are discarded.
      - ``top_far_column_resync`` (16 x 400, edge column 49 timed out and
-       disabled while it sends, then the same pixels again). On the design
-       with the column links, run with the testbench and model of the
-       earlier reset release, every event was exact and ``LATE_DISCARDS``
-       plus ``HITS_DROPPED`` matched the 384 missing hits, but that model
-       could not yet predict its two ``COLUMN_RESYNCS`` reads. Before the
-       links 32 of 364 missing hits went uncounted. It has not run on a
-       design with both the column links and the pipelined broadcast
+       disabled while it sends, then the same pixels again), with every
+       event exact and ``LATE_DISCARDS`` plus ``HITS_DROPPED`` equal to the
+       missing hits. The link model of ``make model`` resyncs two columns
+       with records and credits in flight on links of one and two hops, and
+       the ``event_builder`` test holds the markers until two to four
+       columns wait at once.
    * - 21
      - The broadcast copies of a core group load every cycle, but the word is
        timed into the regions with a twelve-cycle multicycle through them, so
