@@ -395,6 +395,9 @@ module nd_core
   assign read_dropped_o = read_dropped_q;
 
   // Assertions
+  // The regions take the word copy through a path of a whole crossing
+  `ND_ASSERT(word_copy_held_a, crossing_stb_i |=> !crossing_stb_i [* CyclesPerCrossing - 1], clk_i,
+             rst_ni)
   `ND_ASSERT(disabled_chain_empty_a, !enable_q |=> !out_valid_o, clk_i, rst_ni)
   `ND_ASSERT(item_taken_when_clocked_a, (in_valid_i && in_ready_o) |-> core_enable, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(inputs_known_a, {crossing_stb_i, column_enable_i, is_top_i, in_valid_i,

@@ -68,13 +68,18 @@ module nd_trigger_unit
   localparam int unsigned BitIndexWidth = $clog2(CrossingsPerSymbol);
 
   // Time base
-  // A strobe that finds the counter out of step starts a new crossing only if
-  // the crossing_stb of the current one has already gone out, so that every
-  // counted crossing gets exactly one crossing_stb and one broadcast word.
+  // A strobe out of step moves the grid later by 1 to 11 cycles and stretches
+  // the crossing in progress to the new grid, so no crossing is added or
+  // skipped. Its crossing_stb goes out once, at phase 5 of whichever grid
+  // reaches it first, which keeps strobes at least a crossing apart for the
+  // twelve-cycle path from each core's word copy. A strobe in phase 0 comes
+  // one cycle after the counter moved on, so it takes that step back.
   logic [PhaseWidth-1:0] phase_q, phase_d;
   logic aligned_q;
-  logic crossing_stb_q;
+  logic crossing_stb_q, crossing_stb_d;
+  logic strobe_owed_q;
   logic advance;
+  logic step_back;
   logic [StampWidth-1:0] stamp_q;
   logic [BcidWidth-1:0] bcid_q;
   logic [BcidWidth-1:0] bcid_now;
@@ -89,7 +94,9 @@ module nd_trigger_unit
     end
   end
 
-  assign advance  = aligned_q && (symbol_stb_i ? (phase_q >= PhaseStrobe) : (phase_q == PhaseLast));
+  assign advance = aligned_q && !symbol_stb_i && (phase_q == PhaseLast);
+  assign step_back = aligned_q && symbol_stb_i && (phase_q == '0);
+  assign crossing_stb_d = aligned_q && strobe_owed_q && (phase_d == PhaseStrobe);
   assign bcid_now = bcr_i ? '0 : bcid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -97,19 +104,29 @@ module nd_trigger_unit
       phase_q <= '0;
       aligned_q <= 1'b0;
       crossing_stb_q <= 1'b0;
+      strobe_owed_q <= 1'b1;
       stamp_q <= '0;
       bcid_q <= '0;
     end else begin
       phase_q <= phase_d;
       aligned_q <= aligned_q || symbol_stb_i;
-      crossing_stb_q <= (aligned_q || symbol_stb_i) && (phase_d == PhaseStrobe);
+      crossing_stb_q <= crossing_stb_d;
+      if (crossing_stb_d || step_back) begin
+        strobe_owed_q <= 1'b0;
+      end else if (advance) begin
+        strobe_owed_q <= 1'b1;
+      end
       if (advance) begin
         stamp_q <= stamp_q + StampWidth'(1);
+      end else if (step_back) begin
+        stamp_q <= stamp_q - StampWidth'(1);
       end
       if (bcr_i) begin
         bcid_q <= '0;
       end else if (advance) begin
         bcid_q <= bcid_q + BcidWidth'(1);
+      end else if (step_back) begin
+        bcid_q <= bcid_q - BcidWidth'(1);
       end
     end
   end
@@ -315,11 +332,17 @@ module nd_trigger_unit
   )) : '0;
 
   // Assertions
-  `ND_ASSERT(one_crossing_stb_per_crossing_a, crossing_stb_q |=> !crossing_stb_q, clk_i, rst_ni)
+  `ND_ASSERT(crossing_stb_spacing_a, crossing_stb_q |=> !crossing_stb_q [* CyclesPerCrossing - 1],
+             clk_i, rst_ni)
+  `ND_ASSERT(one_crossing_stb_per_crossing_a, advance |-> !strobe_owed_q, clk_i, rst_ni)
   `ND_ASSERT(self_edge_not_lost_a, self_edge |-> !self_pending_q || self_issue, clk_i, rst_ni)
   `ND_ASSERT(pattern_drained_a, trig_valid_i |-> !ext_valid, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(time_base_known_a, {phase_q, crossing_stb_q, stamp_q, bcid_q}, clk_i, rst_ni)
   `ND_COVER(realign_c, aligned_q && symbol_stb_i && (phase_q != PhaseWidth'(SYMBOL_DELAY)), clk_i,
             rst_ni)
+  `ND_COVER(realign_after_strobe_c,
+            aligned_q && symbol_stb_i && !strobe_owed_q && (phase_q != PhaseWidth'(SYMBOL_DELAY)),
+            clk_i, rst_ni)
+  `ND_COVER(step_back_c, step_back, clk_i, rst_ni)
 
 endmodule
