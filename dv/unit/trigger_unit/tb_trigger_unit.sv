@@ -26,11 +26,19 @@ module tb_trigger_unit;
   longint unsigned checks;
   longint cycle;
 
-  // Strobe moved at the end of the run
+  // Strobe moved at the end of the run, by every step of the grid in turn. A
+  // move by k cycles stretches the crossing in progress by k, so the strobe
+  // of the moved crossing comes at its new phase 5 if it has not yet gone out
+  // (k up to 3), and the next one a crossing later otherwise.
   logic realigning;
-  longint realign_from;
   int unsigned strobe_offset;
   int unsigned realign_checks;
+  int unsigned move_step;
+  int unsigned grid_offset;
+  longint strobe_expected;
+  longint last_strobe;
+  logic [9:0] last_strobe_stamp;
+  int unsigned realign_strobes;
 
   initial begin
     clk = 1'b0;
@@ -325,17 +333,37 @@ module tb_trigger_unit;
       logic expect_ready;
       logic expect_ack;
       logic table_empty;
+      logic [9:0] grid_stamp;
       cycle++;
       crossing = crossing_of(cycle);
       phase = phase_of(cycle);
       if (realigning) begin
-        if (cycle >= realign_from) begin
-          checks++;
-          realign_checks++;
-          if (crossing_stb !== (phase_of(cycle - strobe_offset) == StrobePhase)) begin
-            fail("crossing_stb not aligned to the moved strobe");
+        checks++;
+        realign_checks++;
+        if (aligned !== 1'b1) fail("not aligned after the moved strobe");
+        if (crossing_stb !== (cycle == strobe_expected)) begin
+          fail($sformatf("crossing_stb %b, expected in cycle %0d", crossing_stb, strobe_expected));
+        end
+        if (crossing_stb === 1'b1) begin
+          realign_strobes++;
+          if (cycle - last_strobe < longint'(Phases)) begin
+            fail($sformatf("crossing_stb %0d cycles after the last", cycle - last_strobe));
           end
-          if (aligned !== 1'b1) fail("not aligned after the moved strobe");
+          if (stamp !== last_strobe_stamp + 10'd1) begin
+            fail($sformatf("stamp %0d at the strobe after stamp %0d", stamp, last_strobe_stamp));
+          end
+          grid_stamp = stamp_of(crossing_of(cycle - grid_offset));
+          if (stamp !== grid_stamp) begin
+            fail($sformatf("stamp %0d at the strobe, expected %0d", stamp, grid_stamp));
+          end
+          last_strobe = cycle;
+          last_strobe_stamp = stamp;
+          strobe_expected = cycle + Phases;
+        end
+        if (symbol_stb && move_step != 0) begin
+          grid_offset = strobe_offset;
+          strobe_expected = cycle + StrobePhase - SymbolDelay + (move_step > 3 ? Phases : 0);
+          move_step = 0;
         end
       end else begin
         expect_received = '0;
@@ -773,9 +801,14 @@ module tb_trigger_unit;
     checks = 0;
     cycle = -1;
     realigning = 1'b0;
-    realign_from = 0;
     strobe_offset = 0;
     realign_checks = 0;
+    move_step = 0;
+    grid_offset = 0;
+    strobe_expected = 0;
+    last_strobe = 0;
+    last_strobe_stamp = '0;
+    realign_strobes = 0;
     rst_n = 1'b0;
     symbol_stb = 1'b0;
     trig_valid = 1'b0;
@@ -931,18 +964,25 @@ module tb_trigger_unit;
     wait_crossings(20);
     check_outcomes();
 
-    // Strobe moved by five cycles
-    // The model keeps no crossing count across the move, so from here on only
-    // the crossing strobe and the alignment are checked, from the second
-    // strobe after the move.
+    // Strobe moved by 1 to 11 cycles, one step a symbol period apart
     op_percent = 0;
     builder_enable = 1'b0;
-    @(negedge clk);
+    // Values seen at a falling edge are checked at the next rising one
+    do @(negedge clk); while (crossing_stb !== 1'b1);
+    last_strobe = cycle + 1 - longint'(Phases);
+    last_strobe_stamp = stamp - 10'd1;
+    strobe_expected = cycle + 1;
     realigning = 1'b1;
-    strobe_offset = 5;
-    realign_from = cycle + 2 * CyclesPerSymbol;
-    wait_crossings(4 * 8);
-    $display("%0d cycles checked after the strobe moved", realign_checks);
+    for (int unsigned step = 1; step < Phases; step++) begin
+      do @(negedge clk); while (symbol_stb !== 1'b1);
+      @(negedge clk);
+      strobe_offset += step;
+      move_step = step;
+      wait_crossings(4 * 3);
+    end
+    wait_crossings(4 * 2);
+    $display("%0d cycles and %0d strobes checked while the strobe moved", realign_checks,
+             realign_strobes);
 
     $display("%0d cycles checked: %0d accepted, %0d rejected full, %0d rejected settling", checks,
              count_accepted, count_full, count_settle);
