@@ -68,6 +68,7 @@ static int initialized;
 static ND_VEC(long) lock_changes; /* pairs: crossing, level */
 static ND_VEC(long) lock_actual;  /* crossing in which each change was made */
 static long lock_next;
+static ND_VEC(long) resampled;    /* crossings whose edge samples the crossing before */
 static unsigned char *disc_level;  /* disc_i of every pixel, across resets */
 static int lock_level = 1;
 static unsigned monitor_holding[ND_MONITORS];
@@ -436,6 +437,7 @@ void nd_model_init(int rows, int cols, unsigned chip_id) {
   lock_changes.size = 0;
   lock_next = 0;
   lock_level = 1;
+  resampled.size = 0;
   latest_crossing = 0;
   start_epoch(rows, cols, chip_id, 0, 0);
 }
@@ -475,6 +477,21 @@ void nd_model_lock_exact(long crossing, long effect, int lock) {
   ND_PUSH(lock_changes, effect);
   ND_PUSH(lock_changes, (long)(lock != 0));
   ND_PUSH(lock_actual, crossing);
+}
+
+/* The edge of crossing s, and that of s+1 from 4 cycles late on, stay on the old grid at the
+   end of its phase 8. More than 8 cycles late puts both before the start of their crossings,
+   so they sample the levels of s-1 and s, and a change in s or s+1 is seen a crossing later. */
+void nd_model_strobe_late(long crossing, int cycles) {
+  if (cycles <= 8) return;
+  ND_PUSH(resampled, crossing);
+  ND_PUSH(resampled, crossing + 1);
+}
+
+static long sampled_crossing(long crossing) {
+  for (long i = 0; i < resampled.size; i++)
+    if (resampled.data[i] == crossing) return crossing + 1;
+  return crossing;
 }
 
 void nd_model_symbol(long crossing, unsigned symbol) {
@@ -550,7 +567,7 @@ void nd_model_symbol(long crossing, unsigned symbol) {
 }
 
 void nd_model_disc(long crossing, int pixel, int value) {
-  nd_pixel_event_t event = {crossing, pixel, 0, value != 0};
+  nd_pixel_event_t event = {sampled_crossing(crossing), pixel, 0, value != 0};
   seen_crossing(crossing);
   if (pixel < 0 || pixel >= epoch.rows * epoch.cols) {
     nd_error("disc change for pixel %d outside the %d x %d matrix", pixel, epoch.rows, epoch.cols);

@@ -32,6 +32,10 @@ void nd_model_lock(long crossing, int lock);
 /* Lock changed in one crossing, and the strobes after the effect crossing see it */
 void nd_model_lock_exact(long crossing, long effect, int lock);
 
+/* The strobe of this crossing comes this many cycles (1 to 11) after the
+   grid of the strobes before it */
+void nd_model_strobe_late(long crossing, int cycles);
+
 /* Symbol whose strobe is at phase 0 of this crossing */
 void nd_model_symbol(long crossing, unsigned symbol);
 
