@@ -91,10 +91,14 @@
  *                         COUNT reset_phase pulses SPACING crossings apart, the
  *                         i-th rising at cycle 96 + (FIRST + i) mod 48 and falling
  *                         at cycle (7 + 13 i) mod 48
- *   lock_phase = X FALL RISE
+ *   lock_phase = X FALL RISE [LATE]
  *                         cmd_lock_i drop (list). The first symbol taken after it
  *                         triggers the four crossings before it, and each of their
- *                         windows holds one probe hit
+ *                         windows holds one probe hit. Its strobe comes LATE cycles
+ *                         (0 to 11) after the grid of the strobes before, because
+ *                         the crossing before it is that much longer. A late strobe
+ *                         adds probe hits in the crossings from one before it to
+ *                         three after it, each triggered alone
  *   quiet                 cycles without data frames that end the drain
  *   max_cycles            watchdog limit
  *
@@ -288,6 +292,7 @@ typedef struct {
   int rise;
   long first;        /* first symbol crossing the chip takes afterwards */
   long fall_effect;  /* crossing before the first symbol a lock drop keeps out */
+  int late;          /* cycles the strobe of the first symbol comes after the grid */
 } phase_t;
 static phase_t *reset_phases;
 static int reset_phase_count, reset_phase_size;
@@ -679,8 +684,9 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   if (strcmp(key, "reset_phase") == 0 || strcmp(key, "lock_phase") == 0) {
     phase_t phase;
     memset(&phase, 0, sizeof(phase));
-    if (sscanf(value, "%ld %d %d", &phase.at, &phase.fall, &phase.rise) != 3 || phase.fall < 0 ||
-        phase.rise <= phase.fall)
+    int fields = sscanf(value, "%ld %d %d %d", &phase.at, &phase.fall, &phase.rise, &phase.late);
+    if (fields < 3 || (fields == 4 && key[0] == 'r') || phase.fall < 0 ||
+        phase.rise <= phase.fall || phase.late < 0 || phase.late >= 12)
       goto bad;
     if (key[0] == 'r') PUSH(reset_phases, reset_phase_count, reset_phase_size, phase);
     else PUSH(lock_phases, lock_phase_count, lock_phase_size, phase);
@@ -1071,6 +1077,19 @@ static void queue_phases(void) {
       hit.tot = 2 + j;
       PUSH(hits, hit_count, hit_size, hit);
     }
+    /* A late strobe also gets probe hits from the crossing before it to the
+       third after it, each alone in the window of its own trigger */
+    for (int j = -1; j <= 3 && phase->late > 0; j++) {
+      hit_t hit;
+      int pixel = (j * 29 + i * 13 + 40) % (cfg.rows * cfg.cols);
+      hit.crossing = phase->first + j - traffic_start;
+      hit.row = pixel / cfg.cols;
+      hit.col = pixel % cfg.cols;
+      hit.tot = 1 + (j + 1) % 3;
+      PUSH(hits, hit_count, hit_size, hit);
+      long at = hit.crossing + latency;
+      PUSH(trigger_at, trigger_count, trigger_size, at);
+    }
   }
 }
 
@@ -1380,6 +1399,8 @@ int nd_stim_phase(int64_t crossing, int what) {
         return (int)list[i].fall_effect;
       case 7:
         return (int)list[i].first - 1;
+      case 8:
+        return list[i].late;
       default:
         return -1;
     }

@@ -27,7 +27,8 @@ int nd_stim_reset(int64_t crossing);
 /* Reset or lock drop at a cycle offset in the symbol period starting at this
    crossing, or -1: reset fall (0), rise (1) and first symbol crossing taken
    after it (2); lock fall (4) and rise (5), crossing before the first symbol
-   not taken (6) and before the first symbol taken again (7) */
+   not taken (6) and before the first symbol taken again (7), and the cycles
+   that crossing is longer than 12 (8) */
 int nd_stim_phase(int64_t crossing, int what);
 
 /* 1 when the serializers hold off in this crossing */

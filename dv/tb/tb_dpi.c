@@ -16,6 +16,10 @@ void tb_model_reset(int64_t crossing) { nd_model_reset((long)crossing); }
 
 void tb_model_lock(int64_t crossing, int lock) { nd_model_lock((long)crossing, lock); }
 
+void tb_model_strobe_late(int64_t crossing, int cycles) {
+  nd_model_strobe_late((long)crossing, cycles);
+}
+
 void tb_model_symbol(int64_t crossing, int symbol) {
   nd_model_symbol((long)crossing, (unsigned)symbol & 0xFFFFu);
 }

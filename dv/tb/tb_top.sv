@@ -78,6 +78,10 @@ module tb_top;
     input longint effect,
     input int lock
   );
+  import "DPI-C" function void tb_model_strobe_late(
+    input longint crossing,
+    input int cycles
+  );
   import "DPI-C" function void tb_model_symbol(
     input longint crossing,
     input int symbol
@@ -196,6 +200,8 @@ module tb_top;
   int check_trim;
   logic [TrimWidth*Pixels-1:0] trim_checked;
   bit lock_forced;
+  longint late_crossing;
+  int late_cycles;
 
   // Serializer models
   int credit[NumLanes];
@@ -417,6 +423,7 @@ module tb_top;
     @(posedge clk);
     cmd_valid <= 1'b0;
     repeat (CyclesPerCrossing - 1) @(posedge clk);
+    if (number == late_crossing) repeat (late_cycles) @(posedge clk);
     if (check_trim != 0) compare_trim(number);
   endtask
 
@@ -492,6 +499,15 @@ module tb_top;
                number);
       tb_model_lock_exact(number + longint'(lock_fall / CyclesPerCrossing), lock_fall_effect, 0);
       tb_model_lock_exact(number + longint'(lock_rise / CyclesPerCrossing), lock_rise_effect, 1);
+
+      // The strobe of the first symbol taken comes late, which moves the grid
+      late_cycles = nd_stim_phase(number, 8);
+      if (late_cycles > 0) begin
+        late_crossing = lock_rise_effect;
+        $display("tb: crossing %0d lasts %0d cycles", late_crossing,
+                 CyclesPerCrossing + late_cycles);
+        tb_model_strobe_late(lock_rise_effect + 1, late_cycles);
+      end
       lock_forced = 1'b1;
       fork
         phase_lock(lock_fall, lock_rise);
@@ -537,6 +553,8 @@ module tb_top;
     cmd_symbol = '0;
     cmd_lock = 1'b1;
     lock_forced = 1'b0;
+    late_crossing = -1;
+    late_cycles = 0;
     disc = '0;
     want = '0;
     hold = 1'b0;

@@ -78,6 +78,7 @@ top_full_matrix_TWOSTATE_DUT :=
 $(eval $(call top_test,reset_phase_0,16x16,1,300))
 $(eval $(call top_test,reset_phase_24,16x16,1,300))
 $(eval $(call top_test,lock_phase,16x16,1 2,300))
+$(eval $(call top_test,lock_late_strobe,16x16,1 2,300))
 
 # Possibly lost hits against every core's counters
 $(eval $(call top_test,high_occupancy,32x32,1 2,300))
