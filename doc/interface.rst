@@ -61,10 +61,32 @@ before the crossing it serves. The first crossing sampled after reset is
 crossing ``s+2``, where ``s`` is the crossing of the first symbol strobe.
 Hits in crossings ``s`` and ``s+1`` are never stored. Crossing ``s+1`` is
 sampled only as the state before ``s+2``, as in a disabled column, so a pixel
-that is already high in ``s+1`` has no leading edge in ``s+2``. After lock is regained,
-crossing ``s`` of the first strobe may still be sampled in the old alignment,
-so hits are defined from crossing ``s+1`` on. Hits in crossings before these
-are not defined.
+that is already high in ``s+1`` has no leading edge in ``s+2``. After lock is
+regained, hits are defined from crossing ``s+1`` on, where ``s`` is the
+crossing of the first strobe taken. Hits in crossings before these are not
+defined.
+
+The first strobe after a regain may come off the 12-cycle grid that the chip
+kept through the drop, ``k`` cycles after a phase 0 of that grid (``k`` is 1
+to 11). The chip takes this as a delay, so a strobe that comes one cycle
+before a phase 0 has ``k`` = 11. Crossing ``s-1`` is then ``12 + k`` cycles
+long and no crossing is added or skipped. The stamp
+and BCID go on by one a crossing, the trigger bits of the strobe's symbol name
+``s-4`` to ``s-1`` as usual, and nothing is counted beyond the ``LOCK_LOSS``
+of the drop. Every crossing still gets exactly one crossing strobe, and the
+strobes reach the cores at least 12 cycles apart, because each core's regions
+take its copy of the word through a path of one crossing.
+
+The crossing edge of ``s``, and for ``k`` of 4 or more that of ``s+1`` too,
+come from strobes that left before the strobe of ``s`` arrived. They stay on
+the old grid, ``k`` cycles before the end of phase 8 of their crossing. For
+``k`` up to 8 that is still inside the crossing. For ``k`` of 9 to 11 it lies
+in the crossing before, so crossing ``s`` is sampled at the level of ``s-1``,
+crossing ``s+1`` at the level of ``s``, and the level of ``s+1`` is never
+sampled. A pixel that is high in ``s+1`` alone then gives no hit, and one
+that rises in ``s+1`` and stays high has its leading edge in ``s+2``, with a
+ToT one crossing shorter. From ``s+2`` on every crossing is sampled on the new
+grid.
 
 A symbol whose strobe is at phase 0 of crossing ``s`` belongs to the symbol
 period ``s`` to ``s+3``. Its trigger bits name the four crossings before it,
