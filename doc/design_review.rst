@@ -240,3 +240,17 @@ in the test plan but has not run on the design yet. Test names are those of
        ``READBACK_DROPPED`` figures are revised in the specification.
      - ``matrix_sums``, ``column``, ``top_self_trigger``; the periphery has
        not been synthesized with the tree yet
+   * - 25
+     - A strobe off the grid after a lock regain started a new crossing after
+       the strobe of the current one had gone out, so two crossing strobes
+       reached the cores 4 to 11 cycles apart and the regions took a word copy
+       before its twelve-cycle path had passed.
+     - data corruption
+     - The strobe stretches the crossing in progress to the new grid instead,
+       so no crossing is added and every crossing keeps exactly one strobe,
+       at least 12 cycles after the last. A strobe in phase 0 takes back the
+       step the counter made a cycle before. The specification gives the
+       levels that the two edges after the move sample, and every core
+       asserts the spacing of its strobes.
+     - ``top_lock_late_strobe`` (a regain late by each of 0 to 11 cycles),
+       ``trigger_unit``, ``top_lock_phase``
