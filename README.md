@@ -592,12 +592,6 @@ reported on a line of their own, and they do not fail the run.
   the broadcast multicycle, so above the core the broadcast is timed as one
   cycle. The reset release registers drive only asynchronous resets, and
   their paths are not timed before placement, as the reset port's are not.
-- Realignment after a lock regain can bring two crossing strobes to the
-  cores fewer than 12 cycles apart. The regions then take the word copy
-  that was loaded at the first of them before the twelve-cycle multicycle
-  has passed. The specification leaves hits of those crossings undefined,
-  but the slot state of that one edge is not protected either. This was so
-  before the pipelining as well.
 - Padding every core group and column foot to the full depth costs about
   54 word-wide registers per column (78 bits of word, strobe and enable) and
   the periphery's foot pads, about 230,000 flops in the chip. Padding only
