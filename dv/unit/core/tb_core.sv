@@ -975,12 +975,13 @@ module tb_core;
     repeat (4) @(posedge clk);
     #0.2 rst_n = 1'b1;
     // One strobe of its own brings the first word into the cores' copy before
-    // the first crossing, as the periphery does after reset
+    // the first crossing, as the periphery does after reset. The strobes
+    // that follow keep a crossing's distance from it, as the cores assert.
     @(posedge clk);
     #0.2 crossing_stb = 1'b1;
     @(posedge clk);
     #0.2 crossing_stb = 1'b0;
-    @(posedge clk);
+    repeat (CyclesPerCrossing) @(posedge clk);
     #0.2 running = 1'b1;
   endtask
 
