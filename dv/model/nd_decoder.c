@@ -301,6 +301,13 @@ static void read_event(reader_t *reader, nd_item_t *item) {
           reader->bad = 1;
           return;
         }
+        nd_check();
+        if (READER_OK(reader) && row <= quarter_row + 1) {
+          nd_error("stream %u event tag 0x%02x: column %d row %d after row %d sent absolute, "
+                   "where the code %s is shorter",
+                   reader->number, item->ext_tag, column, row, quarter_row,
+                   row == quarter_row ? "0" : "10");
+        }
         quarter_row = row;
       }
       read_record(reader, item, column, quarter_row, start);
@@ -326,6 +333,14 @@ static void read_event(reader_t *reader, nd_item_t *item) {
     }
     {
       int next = token == 2 ? column + 1 : (int)read_bits(reader, 6);
+      if (token == 3) {
+        nd_check();
+        if (READER_OK(reader) && next == column + 1) {
+          nd_error("stream %u event tag 0x%02x: column %d after column %d sent with 011, where "
+                   "010 is shorter",
+                   reader->number, item->ext_tag, next, column);
+        }
+      }
       if (next <= column) {
         nd_error("stream %u event tag 0x%02x: column %d after column %d", reader->number,
                  item->ext_tag, next, column);

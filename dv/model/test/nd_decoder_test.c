@@ -342,6 +342,45 @@ static void test_faults(void) {
   nd_decoder_frame(&decoder, 1, 3, 0, 4);
   EXPECT(nd_error_count() > errors, "bad sync header was not reported");
   nd_decoder_free(&decoder);
+
+  /* Longer tokens than needed: column 0 and row 3 after row 3 in one event, column 5 after 4
+     and row 8 after row 7 in the next */
+  for (int variant = 0; variant < 2; variant++) {
+    test_item_t item;
+    unsigned long long payloads[8];
+    long count;
+    memset(&item, 0, sizeof(item));
+    item.mode.l1id_enable = 1;
+    item.ext_tag = 0x21;
+    item.record_count = 2;
+    item.records[0].column = variant ? 4 : 0;
+    item.records[0].quarter_row = variant ? 7 : 3;
+    item.records[0].map = 1u;
+    item.records[0].tot[0] = 5;
+    item.records[1] = item.records[0];
+    item.records[1].half = 1;
+    if (variant) {
+      item.record_count = 3;
+      item.records[1].quarter_row = 8;
+      item.records[2] = item.records[1];
+      item.records[2].column = 5;
+    }
+    state = (1ULL << 58) - 1;
+    nd_decoder_init(&decoder);
+    long_tokens = 1;
+    count = stream_payloads(&item.mode, 0, &item, 1, payloads);
+    long_tokens = 0;
+    for (long i = 0; i < count; i++)
+      nd_decoder_frame(&decoder, 0, ND_SYNC_DATA, nd_scramble(&state, payloads[i]), 10 + i);
+    errors = nd_error_count();
+    nd_decoder_parse(&decoder, 1);
+    EXPECT(nd_error_count() == errors + 2,
+           "%ld reports of long tokens, expected 2 (variant %d)", nd_error_count() - errors,
+           variant);
+    EXPECT(decoder.items.size == 1 && decoder.items.data[0].hits.size == item.record_count,
+           "event with long tokens not decoded in full (variant %d)", variant);
+    nd_decoder_free(&decoder);
+  }
 }
 
 int main(void) {

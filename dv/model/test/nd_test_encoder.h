@@ -56,6 +56,9 @@ typedef struct {
   unsigned first_l1id, count;
 } test_item_t;
 
+/* Set to send every row and column absolute, which the decoder must report */
+static int long_tokens;
+
 /* Children of a node as a list of pixel bit sets */
 static void put_tree(bit_string_t *string, unsigned table, unsigned map, const unsigned *pixels,
                      int width) {
@@ -100,16 +103,16 @@ static void put_event(bit_string_t *string, const test_item_t *event) {
     const record_t *record = &event->records[r];
     if (record->column == column && row >= 0) {
       put_bits(string, 1, 1);
-      if (record->quarter_row == row) {
+      if (record->quarter_row == row && !long_tokens) {
         put_code(string, "0");
-      } else if (record->quarter_row == row + 1) {
+      } else if (record->quarter_row == row + 1 && !long_tokens) {
         put_code(string, "10");
       } else {
         put_code(string, "11");
         put_bits(string, (unsigned)record->quarter_row, 7);
       }
     } else {
-      if (record->column == column + 1) {
+      if (record->column == column + 1 && !long_tokens) {
         put_code(string, "010");
       } else {
         put_code(string, "011");
