@@ -43,6 +43,7 @@ static void start_epoch(nd_decoder_t *decoder) {
     decoder->next_word[lane] = 0;
     decoder->last_take[lane] = -1;
     decoder->last_take_crossing[lane] = -1;
+    decoder->lane_frames[lane].size = 0;
   }
   decoder->next_stream_number = 0;
   decoder->synchronized = 1;
@@ -60,7 +61,10 @@ void nd_decoder_free(nd_decoder_t *decoder) {
   }
   ND_FREE(decoder->items);
   ND_FREE(decoder->services);
-  for (int lane = 0; lane < ND_LANES; lane++) ND_FREE(decoder->words[lane]);
+  for (int lane = 0; lane < ND_LANES; lane++) {
+    ND_FREE(decoder->words[lane]);
+    ND_FREE(decoder->lane_frames[lane]);
+  }
 }
 
 void nd_decoder_reset(nd_decoder_t *decoder) {
@@ -89,6 +93,9 @@ void nd_decoder_frame(nd_decoder_t *decoder, int lane, unsigned sync, unsigned l
   service.epoch = decoder->epoch;
   decoder->last_take[lane] = decoder->takes++;
   decoder->last_take_crossing[lane] = crossing;
+  ND_PUSH(decoder->lane_frames[lane],
+          2 * crossing + (sync == ND_SYNC_CONTROL &&
+                          ((plain >> 56) == ND_BLOCK_READBACK || (plain >> 56) == ND_BLOCK_MONITOR)));
 
   if (sync == ND_SYNC_DATA) {
     word.payload = plain;

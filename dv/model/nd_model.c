@@ -111,6 +111,8 @@ static void free_epoch(void) {
   ND_FREE(epoch.select_seen);
   ND_FREE(epoch.expects);
   ND_FREE(epoch.mode_writes);
+  ND_FREE(epoch.ratio_writes);
+  ND_FREE(epoch.monitor_clears);
 }
 
 static void start_epoch(int rows, int cols, unsigned chip_id, int index, long crossing) {
@@ -146,7 +148,6 @@ static void start_epoch(int rows, int cols, unsigned chip_id, int index, long cr
   epoch.command_code = -1;
   epoch.bcr = LONG_MIN;
   epoch.unaligned_from = -1;
-  epoch.service_ratio_known = 1;
   epoch.monitor_clear = LONG_MAX;
   epoch.bound_off_from = LONG_MAX;
   memset(monitor_holding, 0, sizeof(monitor_holding));
@@ -324,7 +325,8 @@ static void register_write(long crossing, unsigned address, unsigned data) {
       ND_PUSH(epoch.self_mode_changes, (long)(data & 1));
       break;
     case REG_SERVICE_RATIO:
-      epoch.service_ratio_known = 0;
+      ND_PUSH(epoch.ratio_writes, crossing);
+      ND_PUSH(epoch.ratio_writes, (long)(data & 0xFF));
       break;
     case REG_INJECT_ROW_MASK:
       epoch.row_mask = data & 0xFF;
@@ -366,6 +368,7 @@ static void register_write(long crossing, unsigned address, unsigned data) {
     case REG_MON_CONTROL:
       if ((data & 1) && !epoch.monitor_cleared) epoch.monitor_clear = crossing;
       if (data & 1) epoch.monitor_cleared = 1;
+      if (data & 1) ND_PUSH(epoch.monitor_clears, crossing);
       break;
     default:
       break;
@@ -625,6 +628,8 @@ void nd_model_option(const char *name, long value) {
     nd_options.drop_balance = value != 0;
   } else if (strcmp(name, "settled_drops") == 0) {
     nd_options.settled_drops = value != 0;
+  } else if (strcmp(name, "free_service_positions") == 0) {
+    nd_options.free_service_positions = value != 0;
   } else if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 &&
              counter < ND_MONITORS) {
     nd_options.counter_floor[counter] = value;

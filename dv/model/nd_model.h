@@ -72,7 +72,8 @@ void nd_model_upset(long crossing, int column);
    (1: the last reads of LATE_DISCARDS and HITS_DROPPED must add up to the hits missing from
    their events) and
    "settled_drops" (1: HITS_DROPPED, LATE_DISCARDS and every core's dropped counter must be
-   seen once no further drop can come) */
+   seen once no further drop can come) and "free_service_positions" (1: service frames may
+   stand anywhere on a lane, for hand-built frame sequences only) */
 void nd_model_option(const char *name, long value);
 
 /* Symbol with its check field, code in bits 2:0 and data in bits 8:0 */

@@ -123,6 +123,9 @@ typedef struct {
   long streams;
   long bad_frames;
 
+  /* Every frame of each lane in take order, as crossing * 2 + 1 for a service frame */
+  ND_VEC(long) lane_frames[ND_LANES];
+
   /* Takes numbered over all lanes in the order they happened */
   long takes;
   long last_take[ND_LANES];
@@ -278,7 +281,6 @@ typedef struct {
   long lock_done;
   int lock_level;
   long unaligned_from;
-  int service_ratio_known;
   int monitor_cleared;
   long monitor_clear;  /* crossing of the first clear, LONG_MAX without one */
   long settle_check_until;
@@ -309,6 +311,8 @@ typedef struct {
   long *config_written;
   unsigned char *config_before;
   ND_VEC(long) mode_writes;  /* triples: crossing, OUTPUT_MODE, STREAM_EVENTS after it */
+  ND_VEC(long) ratio_writes;  /* pairs: crossing, SERVICE_RATIO after it */
+  ND_VEC(long) monitor_clears;
 } nd_epoch_t;
 
 /* Scoreboard over one finished epoch, with the decoder's items of it */
@@ -333,6 +337,7 @@ typedef struct {
   int exact_counters;
   int drop_balance;
   int settled_drops;
+  int free_service_positions;
 } nd_options_t;
 
 extern nd_options_t nd_options;

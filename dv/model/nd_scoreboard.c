@@ -17,6 +17,11 @@ enum { RESYNC_APPLY_MARGIN = 32, DECIDE_DELAY = 7, COLUMN_REACH = 16, REG_RESYNC
 enum { HIT_REQUIRED, HIT_OPTIONAL, HIT_FULL_REGION, HIT_COLUMN_OFF };
 enum {
   MONITOR_BASE = 0x40,
+  MON_TRIGGERS_RECEIVED = 1,
+  MON_TRIGGERS_ACCEPTED = 2,
+  MON_REJECTED_FULL = 3,
+  MON_REJECTED_SETTLING = 4,
+  MON_SELF_TRIGGERS = 15,
   MON_HITS_LOST = 5,
   MON_COLUMN_TIMEOUTS = 6,
   MON_COLUMN_RESYNCS = 7,
@@ -78,6 +83,9 @@ static struct {
   long drop_core_reads;
   long drop_core_reads_exact;
   long mode_checks;
+  long trigger_counter_reads;
+  long trigger_counter_frames;
+  long trigger_counter_exact;
   unsigned long modes_seen;  /* lanes 1, 2, 4; tree, raw; ToT on, off; prefix tables 0 to 7 */
   ND_VEC(long) arrival_latency;
   unsigned register_value[128];
@@ -740,6 +748,222 @@ static void require_exact_counters(const nd_epoch_t *state) {
       }
     }
   }
+}
+
+/* Service frame positions on every lane. A lane loads its ratio M when it chooses a service
+   frame, and when it chooses any frame while M is 0. A write reaches the lanes within 8 cycles
+   of its strobe, and we know only the crossing of each take, so a choice in the crossing of a
+   write may load either value. Each lane therefore follows a few candidate states. */
+enum { RATIO_STATES = 8 };
+
+typedef struct {
+  int ratio;
+  long position;
+} ratio_state_t;
+
+/* Ratios a lane may load when it chooses a frame in this crossing */
+static int ratio_choices(const nd_epoch_t *state, long crossing, int *values) {
+  int count = 1;
+  values[0] = 50;
+  for (long i = 0; i + 1 < state->ratio_writes.size; i += 2) {
+    long write = state->ratio_writes.data[i];
+    int value = (int)state->ratio_writes.data[i + 1] == 1 ? 2 : (int)state->ratio_writes.data[i + 1];
+    if (write < crossing) {
+      values[0] = value;
+      count = 1;
+    } else if (write == crossing && count < 2) {
+      values[count++] = value;
+    }
+  }
+  return count;
+}
+
+static int add_ratio_state(ratio_state_t *states, int count, int ratio, long position) {
+  for (int i = 0; i < count; i++) {
+    if (states[i].ratio == ratio && states[i].position == position) return count;
+  }
+  if (count == RATIO_STATES) return count;
+  states[count].ratio = ratio;
+  states[count].position = position;
+  return count + 1;
+}
+
+static void check_service_positions(const nd_epoch_t *state, const nd_decoder_t *decoder) {
+  if (nd_options.free_service_positions) {
+    nd_note("service frame positions not checked in this run");
+    return;
+  }
+  for (int lane = 0; lane < ND_LANES; lane++) {
+    ratio_state_t states[RATIO_STATES] = {{50, 0}};
+    int count = 1;
+    long chosen = -1;
+    for (long f = 0; f < decoder->lane_frames[lane].size; f++) {
+      long crossing = decoder->lane_frames[lane].data[f] >> 1;
+      int service = (int)(decoder->lane_frames[lane].data[f] & 1);
+      ratio_state_t next[RATIO_STATES];
+      int next_count = 0, values[2], choices;
+      choices = ratio_choices(state, chosen, values);
+      nd_check();
+      for (int i = 0; i < count; i++) {
+        int due = states[i].ratio != 0 && states[i].position == states[i].ratio - 1;
+        if (due != service) continue;
+        for (int v = 0; v < choices; v++) {
+          if (service || states[i].ratio == 0) {
+            next_count = add_ratio_state(next, next_count, values[v], 0);
+          } else {
+            next_count = add_ratio_state(next, next_count, states[i].ratio, states[i].position + 1);
+          }
+        }
+      }
+      if (next_count == 0) {
+        nd_error("lane %d crossing %ld: frame %ld is %s, but with SERVICE_RATIO use %d it is at "
+                 "position %ld",
+                 lane, crossing, f, service ? "a service frame" : "no service frame",
+                 states[0].ratio, states[0].position);
+        break;
+      }
+      memcpy(states, next, sizeof(states));
+      count = next_count;
+      chosen = crossing;
+    }
+  }
+}
+
+/*
+ * Trigger counters. Every trigger offered to the table is in the table by phase 4 of its
+ * arrival crossing, and a register read or a service frame takes its value in one crossing,
+ * so a trigger is counted before it when it arrived in an earlier crossing and may be in the
+ * same one. A clear works the same way. The counter that a rejection goes to is known only
+ * when the table cannot have been full or settling cannot have been in progress, and a
+ * trigger cut off by a reset may have gone either way.
+ */
+enum { TRIGGER_COUNTERS = 5 };
+
+static const int trigger_counters[TRIGGER_COUNTERS] = {
+    MON_TRIGGERS_RECEIVED, MON_TRIGGERS_ACCEPTED, MON_REJECTED_FULL, MON_REJECTED_SETTLING,
+    MON_SELF_TRIGGERS};
+
+/* Counters a trigger goes to: bit set in certain if always, in possible if maybe */
+static void trigger_classes(const nd_epoch_t *state, const nd_decoder_t *decoder, long j,
+                            int any_timeout, unsigned *certain, unsigned *possible) {
+  const nd_trigger_t *trigger = &state->triggers.data[j];
+  int settling = 0, full = any_timeout;
+  long held = 0;
+  *certain = 1u << 0;
+  *possible = 1u << 0;
+  if (trigger->self) {
+    *certain |= 1u << 4;
+    *possible |= 1u << 4;
+  }
+  if (trigger->item < 0) {
+    *possible |= 7u << 1;
+    return;
+  }
+  if (trigger->accepted) {
+    *certain |= 1u << 1;
+    *possible |= 1u << 1;
+    return;
+  }
+  for (long s = 0; s < state->settles.size; s++) {
+    const nd_settle_t *settle = &state->settles.data[s];
+    if (trigger->arrival >= settle->write &&
+        trigger->arrival <= settle->apply_high + SETTLE_CROSSINGS + 2)
+      settling = 1;
+  }
+  for (long k = 0; k < j; k++) {
+    const nd_trigger_t *earlier = &state->triggers.data[k];
+    if (earlier->accepted && earlier->item >= 0 &&
+        decoder->items.data[earlier->item].last_crossing >= trigger->arrival)
+      held++;
+  }
+  if (held >= TABLE_ENTRIES) full = 1;
+  if (full == settling) {
+    *possible |= 3u << 2;
+  } else {
+    *certain |= (full ? 1u : 2u) << 2;
+    *possible |= (full ? 1u : 2u) << 2;
+  }
+}
+
+/* Bounds of the trigger counters as seen in this crossing */
+static void trigger_counter_bounds(const nd_epoch_t *state, const unsigned *certain,
+                                   const unsigned *possible, long seen, long *low, long *high) {
+  for (int c = 0; c < TRIGGER_COUNTERS; c++) low[c] = high[c] = 0;
+  for (long j = 0; j < state->triggers.size; j++) {
+    long arrival = state->triggers.data[j].arrival;
+    int surely = arrival < seen, maybe = arrival <= seen;
+    for (long i = 0; i < state->monitor_clears.size; i++) {
+      long clear = state->monitor_clears.data[i];
+      if (clear >= arrival && clear <= seen) surely = 0;
+      if (clear > arrival && clear < seen) maybe = 0;
+    }
+    for (int c = 0; c < TRIGGER_COUNTERS; c++) {
+      if (surely && ((certain[j] >> c) & 1)) low[c]++;
+      if (maybe && ((possible[j] >> c) & 1)) high[c]++;
+    }
+  }
+}
+
+static void check_trigger_counters(nd_epoch_t *state, const nd_decoder_t *decoder,
+                                   int any_timeout) {
+  long count = state->triggers.size;
+  unsigned *certain = malloc((size_t)(count + 1) * sizeof(unsigned));
+  unsigned *possible = malloc((size_t)(count + 1) * sizeof(unsigned));
+  long low[TRIGGER_COUNTERS], high[TRIGGER_COUNTERS];
+  for (long j = 0; j < count; j++)
+    trigger_classes(state, decoder, j, any_timeout, &certain[j], &possible[j]);
+
+  /* Register reads, the high half only straight after the low half of the same counter */
+  for (long k = 0; k < state->reads.size; k++) {
+    const nd_readback_t *read = &state->reads.data[k];
+    for (int c = 0; c < TRIGGER_COUNTERS; c++) {
+      unsigned address = MONITOR_BASE + 2 * (unsigned)trigger_counters[c];
+      long value;
+      if (read->source != 0 || read->address != address || !read->answered) continue;
+      trigger_counter_bounds(state, certain, possible, read->crossing, low, high);
+      value = (long)read->value;
+      nd_check();
+      if (high[c] < 0x10000 && (value < low[c] || value > high[c])) {
+        nd_error("read of monitor counter %d in crossing %ld: low half %ld, expected %ld to %ld",
+                 trigger_counters[c], read->crossing, value, low[c], high[c]);
+      }
+      stats.trigger_counter_reads++;
+      if (low[c] == high[c]) stats.trigger_counter_exact++;
+      if (k + 1 < state->reads.size && state->reads.data[k + 1].source == 0 &&
+          state->reads.data[k + 1].address == address + 1 && state->reads.data[k + 1].answered &&
+          low[c] >> 16 == high[c] >> 16) {
+        nd_check();
+        if ((long)state->reads.data[k + 1].value != low[c] >> 16) {
+          nd_error("read of monitor counter %d in crossing %ld: high half %u, expected %ld",
+                   trigger_counters[c], state->reads.data[k + 1].crossing,
+                   state->reads.data[k + 1].value, low[c] >> 16);
+        }
+      }
+    }
+  }
+
+  /* Monitor frames, valued when the lane chose them */
+  for (long n = 0; n < decoder->services.size; n++) {
+    const nd_service_t *service = &decoder->services.data[n];
+    int counter = (int)((service->payload >> 51) & 0x1F);
+    long value = (long)(service->payload & 0xFFFFFFFFULL);
+    if (service->type != ND_BLOCK_MONITOR || service->epoch != decoder->epoch) continue;
+    for (int c = 0; c < TRIGGER_COUNTERS; c++) {
+      if (counter != trigger_counters[c]) continue;
+      trigger_counter_bounds(state, certain, possible, service->chosen_crossing, low, high);
+      nd_check();
+      if (value < low[c] || value > high[c]) {
+        nd_error("lane %d crossing %ld: monitor frame of counter %d shows %ld, expected %ld to "
+                 "%ld as chosen in crossing %ld",
+                 service->lane, service->crossing, counter, value, low[c], high[c],
+                 service->chosen_crossing);
+      }
+      stats.trigger_counter_frames++;
+      if (low[c] == high[c]) stats.trigger_counter_exact++;
+    }
+  }
+  free(certain);
+  free(possible);
 }
 
 /* Service frames in the order the lanes chose them, lowest lane first on a tie */
@@ -1631,6 +1855,8 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   predict_column_counters(state, decoder, cut);
   require_exact_counters(state);
   check_services(state, decoder, cut);
+  check_service_positions(state, decoder);
+  check_trigger_counters(state, decoder, any_timeout);
   nd_check_drop_balance(state, decoder, cut);
   check_core_counters(state, any_timeout);
   check_drops(state, decoder, cut);
@@ -1695,6 +1921,8 @@ void nd_scoreboard_stats(FILE *out) {
   fprintf(out, "timeout, resync reads  %ld compared exactly\n", stats.column_counter_reads);
   fprintf(out, "readbacks ahead of an earlier matrix read  %ld register, %ld of another core\n",
           stats.register_overtakes, stats.core_overtakes);
+  fprintf(out, "trigger counters       %ld reads and %ld monitor frames, %ld of them exact\n",
+          stats.trigger_counter_reads, stats.trigger_counter_frames, stats.trigger_counter_exact);
   fprintf(out, "core counter ranges    %ld reads, %ld of them exact\n", stats.core_reads,
           stats.core_reads_exact);
   fprintf(out, "HITS_DROPPED values    %ld checked, %ld of them exact\n", stats.drop_checks,

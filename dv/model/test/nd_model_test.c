@@ -30,10 +30,13 @@ static unsigned long long monitor(unsigned counter, unsigned value) {
   return (unsigned long long)ND_BLOCK_MONITOR << 56 | (unsigned long long)counter << 51 | value;
 }
 
-/* Monitor frames of counters 0 to LAST-1 on one lane, so that counter LAST is due next */
-static void send_monitor_lead(int lane, unsigned long long *state, unsigned last, long crossing) {
+/* Monitor frames of counters 0 to LAST-1 on one lane, so that counter LAST is due next, in a
+   run whose triggers were all external and accepted */
+static void send_monitor_lead(int lane, unsigned long long *state, unsigned last, long crossing,
+                              unsigned triggers) {
   for (unsigned k = 0; k < last; k++) {
-    nd_model_frame(lane, ND_SYNC_CONTROL, nd_scramble(state, monitor(k, 0)), crossing + k);
+    unsigned value = k == 1 || k == 2 ? triggers : 0;
+    nd_model_frame(lane, ND_SYNC_CONTROL, nd_scramble(state, monitor(k, value)), crossing + k);
   }
 }
 
@@ -120,6 +123,7 @@ static int run_scenario(int fault) {
   int errors;
   lane_state = (1ULL << 58) - 1;
   nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("free_service_positions", 1);
 
   for (long s = 4; s < 1400; s += 4) {
     if (s == 8) {
@@ -224,6 +228,7 @@ static int run_readback_order(int fault) {
   unsigned long long dropped = (unsigned long long)ND_BLOCK_MONITOR << 56 | 19ULL << 51 | 1;
   int errors;
   nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("free_service_positions", 1);
 
   for (long s = 4; s < 400; s += 4) {
     if (s == 100 || s == 108) {
@@ -245,7 +250,7 @@ static int run_readback_order(int fault) {
   nd_model_frame(1, ND_SYNC_CONTROL,
                  nd_scramble(&state[1], fault == ORDER_BY_TAKE ? window : latency), 203);
   if (fault == ORDER_DROP_COUNT) {
-    send_monitor_lead(1, &state[1], 19, 280);
+    send_monitor_lead(1, &state[1], 19, 280, 0);
     nd_model_frame(1, ND_SYNC_CONTROL, nd_scramble(&state[1], dropped), 300);
   }
   nd_model_frame(0, ND_SYNC_CONTROL, nd_scramble(&state[0], idle), 390);
@@ -308,6 +313,7 @@ static int run_matrix_order(int fault) {
   int errors;
   lane_state = (1ULL << 58) - 1;
   nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("free_service_positions", 1);
 
   queue_write(symbols, &count, 0x14, 0x000);
   queue_write(symbols, &count, 0x15, 0);
@@ -382,6 +388,7 @@ static int run_core_store(int fault) {
   int errors;
   lane_state = (1ULL << 58) - 1;
   nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("free_service_positions", 1);
 
   queue_write(symbols, &count, 0x14, 0x000);
   for (int r = 0; r < reads; r++) queue_write(symbols, &count, 0x15, 0);
@@ -394,7 +401,7 @@ static int run_core_store(int fault) {
   }
 
   send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 279);
-  send_monitor_lead(0, &lane_state, 19, 280);
+  send_monitor_lead(0, &lane_state, 19, 280, 0);
   send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 300);
   for (int f = 0; f < reads - 1; f++) send_payload(ND_SYNC_CONTROL, stored, 301 + f);
   send_payload(ND_SYNC_CONTROL, dropped, 300 + reads);
@@ -433,6 +440,7 @@ static int run_upset(int fault) {
   int errors;
   lane_state = (1ULL << 58) - 1;
   nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("free_service_positions", 1);
   nd_model_option("exact_counters", 1);
   if (fault == UPSET_TIMEOUT_COUNT) timeouts = 2;
 
@@ -511,6 +519,7 @@ static int run_held_slots(int fault) {
   int errors;
   lane_state = (1ULL << 58) - 1;
   nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("free_service_positions", 1);
   nd_model_option("exact_counters", 1);
 
   queue_write(symbols, &count, 0x01, 20);
@@ -607,6 +616,7 @@ static int run_drops(int fault) {
   int errors;
   lane_state = (1ULL << 58) - 1;
   nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("free_service_positions", 1);
   nd_model_option("settled_drops", 1);
 
   for (long s = 4; s < 1200; s += 4) {
@@ -657,7 +667,7 @@ static int run_drops(int fault) {
   if (fault != DROPS_WAITING_DROPPED) add_hit(&items[1], 1, 9, 1);
   send_stream(1, &items[1], 1, 720);
 
-  send_monitor_lead(0, &lane_state, 19, 780);
+  send_monitor_lead(0, &lane_state, 19, 780, 2);
   send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 800);
   if (fault == DROPS_DISABLED_ANSWERED) send_payload(ND_SYNC_CONTROL, readback(1, 0x004, 0), 801);
   send_payload(ND_SYNC_CONTROL, monitor(19, fault == DROPS_DISABLED_NOT_COUNTED ? 1 : 2), 802);
@@ -706,11 +716,12 @@ static int run_rotation(int fault) {
   unsigned long long idle = (unsigned long long)ND_BLOCK_IDLE << 56;
   int errors;
   nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("free_service_positions", 1);
 
   for (long s = 4; s < 148; s += 4) symbol(s, 4, 0);
   nd_model_frame(0, ND_SYNC_CONTROL, nd_scramble(&state[0], idle), 100);
   nd_model_frame(1, ND_SYNC_CONTROL, nd_scramble(&state[1], idle), 101);
-  send_monitor_lead(0, &state[0], 19, 102);
+  send_monitor_lead(0, &state[0], 19, 102, 0);
   nd_model_frame(1, ND_SYNC_CONTROL, nd_scramble(&state[1], idle), 125);
   nd_model_frame(0, ND_SYNC_CONTROL, nd_scramble(&state[0], monitor(19, 0)), 130);
   nd_model_frame(1, ND_SYNC_CONTROL, nd_scramble(&state[1], idle), 140);
@@ -775,6 +786,7 @@ static int run_apply(int fault) {
   int errors;
   lane_state = (1ULL << 58) - 1;
   nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("free_service_positions", 1);
 
   for (long s = 4; s < 900; s += 4) {
     count = 0;
@@ -856,6 +868,7 @@ static int run_mask(int fault) {
   int errors;
   lane_state = (1ULL << 58) - 1;
   nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("free_service_positions", 1);
 
   queue_write(symbols, &count, 0x10, 2);
   queue_write(symbols, &count, 0x11, 1);
@@ -886,6 +899,188 @@ static int run_mask(int fault) {
 
   errors = nd_model_finish();
   printf("pixel mask timing with fault '%s': %d errors, %ld checks\n", mask_name[fault], errors,
+         nd_model_checks());
+  return errors;
+}
+
+/*
+ * Service frame positions on lane 0, one frame a crossing from crossing 10 and
+ * with one crossing skipped after frame 159. SERVICE_RATIO is written to 10 in
+ * crossing 80 (frame 70, position 20), so frame 99 is still a service frame and
+ * then every tenth. A write of 1 (taken as 2) in crossing 148, where frame 138 is
+ * taken and frame 139 chosen, may load either value, so the next service frame is
+ * 141 or 149. A write of 0 in crossing 200 stops them after frame 191. A write of
+ * 3 in crossing 240, where frame 229 is taken, is loaded from frame 230 or 231 on,
+ * so the next service frame is 233 or 234. A reset then starts again at 50.
+ */
+enum {
+  POSITIONS_CLEAN,
+  POSITIONS_LATE_LOADS,
+  POSITIONS_FIRST_EARLY,
+  POSITIONS_RATIO_AT_ONCE,
+  POSITIONS_ONE_KEPT,
+  POSITIONS_AFTER_ZERO,
+  POSITIONS_THREE_EARLY,
+  POSITIONS_RATIO_KEPT_OVER_RESET,
+  POSITIONS_COUNT
+};
+
+static const char *const positions_name[POSITIONS_COUNT] = {
+    "none", "none, with the later of the allowed loads", "first service frame one early",
+    "new ratio used before the next service frame", "ratio 1 not taken as 2",
+    "service frame with the ratio at 0", "ratio 3 applied a frame early",
+    "ratio kept over a reset"};
+
+static int positions_service(int fault, int epoch, long frame) {
+  int late = fault == POSITIONS_LATE_LOADS;
+  if (epoch == 1) {
+    if (fault == POSITIONS_RATIO_KEPT_OVER_RESET) return frame % 3 == 2;
+    return frame == 49 || frame == 99;
+  }
+  if (fault == POSITIONS_FIRST_EARLY && frame < 50) return frame == 48;
+  if (fault == POSITIONS_RATIO_AT_ONCE && frame < 100) return frame == 49 || frame == 80 || frame == 90;
+  if (frame < 100) return frame == 49 || frame == 99;
+  if (frame < 140) return frame % 10 == 9;
+  if (fault == POSITIONS_ONE_KEPT && frame > 139 && frame < 192) return frame > (late ? 148 : 140);
+  if (frame < 192) return frame % 2 == 1 && frame >= (late ? 149 : 141);
+  if (frame < 230) return fault == POSITIONS_AFTER_ZERO && frame == 193;
+  if (fault == POSITIONS_THREE_EARLY && frame < 233) return frame == 232;
+  return frame >= 233 && (frame - (late ? 234 : 233)) % 3 == 0;
+}
+
+static int run_positions(int fault) {
+  unsigned symbols[16];
+  int count, errors;
+  unsigned counter = 0;
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+
+  for (long s = 4; s < 320; s += 4) {
+    count = 0;
+    if (s == 72) {
+      queue_write(symbols, &count, 0x06, 10);
+    } else if (s == 140) {
+      queue_write(symbols, &count, 0x06, 1);
+    } else if (s == 192) {
+      queue_write(symbols, &count, 0x06, 0);
+    } else if (s == 232) {
+      queue_write(symbols, &count, 0x06, 3);
+    } else if ((s > 72 && s <= 80) || (s > 140 && s <= 148) || (s > 192 && s <= 200) ||
+               (s > 232 && s <= 240)) {
+      continue;
+    } else {
+      symbol(s, 4, 0);
+    }
+    if (count) send_at(s, symbols, count);
+  }
+  for (long f = 0; f < 300; f++) {
+    long crossing = f < 160 ? 10 + f : 11 + f;
+    if (positions_service(fault, 0, f)) {
+      send_payload(ND_SYNC_CONTROL, monitor(counter, 0), crossing);
+      counter = (counter + 1) % ND_MONITORS;
+    } else {
+      send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, crossing);
+    }
+  }
+
+  nd_model_reset(320);
+  nd_model_reset_release(324);
+  lane_state = (1ULL << 58) - 1;
+  counter = 0;
+  for (long s = 328; s < 500; s += 4) symbol(s, 4, 0);
+  for (long f = 0; f < 120; f++) {
+    if (positions_service(fault, 1, f)) {
+      send_payload(ND_SYNC_CONTROL, monitor(counter, 0), 330 + f);
+      counter = (counter + 1) % ND_MONITORS;
+    } else {
+      send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 330 + f);
+    }
+  }
+
+  errors = nd_model_finish();
+  printf("service positions with fault '%s': %d errors, %ld checks\n", positions_name[fault],
+         errors, nd_model_checks());
+  return errors;
+}
+
+/*
+ * Trigger counters. Triggers for crossings 600 and 700 are accepted, a
+ * TRIG_LATENCY write in crossing 800 starts settling, and the trigger for
+ * crossing 900 is rejected. Reads of TRIGGERS_RECEIVED (both halves) and
+ * REJECTED_SETTLING follow, then monitor frames of counters 0 to 20.
+ */
+enum {
+  COUNTS_CLEAN,
+  COUNTS_RECEIVED,
+  COUNTS_ACCEPTED,
+  COUNTS_REJECTED_FULL,
+  COUNTS_READ_LOW,
+  COUNTS_READ_HIGH,
+  COUNTS_SELF,
+  COUNTS_COUNT
+};
+
+static const char *const counts_name[COUNTS_COUNT] = {
+    "none", "TRIGGERS_RECEIVED short by one", "rejection counted as accepted",
+    "settling rejection counted as table full", "wrong low half read",
+    "nonzero high half read", "external trigger counted as a self trigger"};
+
+static int run_trigger_counts(int fault) {
+  unsigned symbols[16];
+  int count, errors;
+  test_item_t items[2];
+  unsigned values[ND_MONITORS] = {0};
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("free_service_positions", 1);
+
+  for (long s = 4; s < 1300; s += 4) {
+    count = 0;
+    if (s == 8) {
+      symbol(s, 2, 0);
+    } else if (s == 604 || s == 704 || s == 904) {
+      symbol(s, 1, 0x8 << 5 | (unsigned)(s / 100));
+    } else if (s == 792) {
+      queue_write(symbols, &count, 0x01, 500);
+    } else if (s == 1000) {
+      queue_read(symbols, &count, 0x42);
+      queue_read(symbols, &count, 0x43);
+      queue_read(symbols, &count, 0x48);
+    } else if ((s > 792 && s <= 800) || (s > 1000 && s <= 1020)) {
+      continue;
+    } else {
+      symbol(s, 4, 0);
+    }
+    if (count) send_at(s, symbols, count);
+  }
+
+  event_header(&items[0], 6 << 2 | 3, 600 - 8, 0);
+  send_stream(0, &items[0], 1, 650);
+  event_header(&items[0], 7 << 2 | 3, 700 - 8, 1);
+  send_stream(1, &items[0], 1, 750);
+  memset(&items[1], 0, sizeof(items[1]));
+  items[1].is_marker = 1;
+  items[1].mode.bcid_enable = items[1].mode.l1id_enable = 1;
+  items[1].first_l1id = 2;
+  items[1].count = 1;
+  send_stream(2, &items[1], 1, 950);
+
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 1040);
+  send_payload(ND_SYNC_CONTROL, readback(0, 0x42, fault == COUNTS_READ_LOW ? 2 : 3), 1050);
+  send_payload(ND_SYNC_CONTROL, readback(0, 0x43, fault == COUNTS_READ_HIGH ? 1 : 0), 1051);
+  send_payload(ND_SYNC_CONTROL, readback(0, 0x48, 1), 1052);
+
+  values[1] = fault == COUNTS_RECEIVED ? 2 : 3;
+  values[2] = fault == COUNTS_ACCEPTED ? 3 : 2;
+  values[3] = fault == COUNTS_REJECTED_FULL ? 1 : 0;
+  values[4] = fault == COUNTS_REJECTED_FULL ? 0 : 1;
+  values[15] = fault == COUNTS_SELF ? 1 : 0;
+  for (unsigned k = 0; k < ND_MONITORS; k++)
+    send_payload(ND_SYNC_CONTROL, monitor(k, values[k]), 1100 + k);
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 1290);
+
+  errors = nd_model_finish();
+  printf("trigger counters with fault '%s': %d errors, %ld checks\n", counts_name[fault], errors,
          nd_model_checks());
   return errors;
 }
@@ -963,6 +1158,22 @@ int main(void) {
     char what[96];
     snprintf(what, sizeof(what), "rotation fault '%s' must be reported", rotation_name[fault]);
     expect(run_rotation(fault) > 0, what);
+  }
+
+  expect(run_positions(POSITIONS_CLEAN) == 0, "service frames at the ratio's positions must pass");
+  expect(run_positions(POSITIONS_LATE_LOADS) == 0,
+         "service frames with the later load of a write must pass");
+  for (int fault = POSITIONS_FIRST_EARLY; fault < POSITIONS_COUNT; fault++) {
+    char what[96];
+    snprintf(what, sizeof(what), "position fault '%s' must be reported", positions_name[fault]);
+    expect(run_positions(fault) > 0, what);
+  }
+
+  expect(run_trigger_counts(COUNTS_CLEAN) == 0, "exact trigger counters must pass");
+  for (int fault = 1; fault < COUNTS_COUNT; fault++) {
+    char what[96];
+    snprintf(what, sizeof(what), "trigger counter fault '%s' must be reported", counts_name[fault]);
+    expect(run_trigger_counts(fault) > 0, what);
   }
 
   int clean = run_scenario(FAULT_NONE);
