@@ -739,9 +739,6 @@ reported on a line of their own, and they do not fail the run.
   no upper bound on a count.
 - `ram_models_unknown` needs four-state values, so Verilator skips it, and
   the RAM models' lines for unknown controls are excluded from coverage.
-- The chip model does not check the spacing of service frames after a
-  `SERVICE_RATIO` write. The substitution of 1 by 2 is checked only by the
-  `config` unit test, and the spacing only by the framer test.
 - The full-size runs of the results table were checked by the model as it
   was before it took a hit as seen in an event only when the event holds a
   hit for each of its pixel's edges in the window. They were not rerun, and
@@ -786,7 +783,9 @@ reported on a line of their own, and they do not fail the run.
   | `READBACK_DROPPED` | checked only before the first monitor clear | the model does not place the clear against the counts within a crossing |
   | slots matched while their column is off | held until the enable of the column | whether the cores of a disabled column gather and send is not specified |
   | matrix read drops and crossing sums in the monitor counters | counted within margins of several crossings | the 18-cycle figures are finer than the crossings the model counts in |
-  | monitor counters 0 to 4, 8, 9, 14 and 15 | not predicted, only held to a scenario's floor | the model does not follow the trigger table, stalls or voters cycle by cycle |
+  | monitor counters 0, 8, 9 and 14 | not predicted, only held to a scenario's floor | the model does not follow the encoder's intake, stalls or voters cycle by cycle |
+  | `TRIGGERS_RECEIVED`, `TRIGGERS_ACCEPTED`, `REJECTED_FULL`, `REJECTED_SETTLING` and `SELF_TRIGGERS` in reads and monitor frames | exact, except that a trigger or clear in the crossing in which a lane chose the monitor frame may count either way, and so may a self trigger in the crossing of a read. A rejection that may have met both a held entry and settling may go to either rejection counter, and a trigger cut off by a reset to any of the three | the testbench gives each take only its crossing, the specification does not say which counter takes a rejection with both causes, and the fate of a trigger cut off by a reset is not seen |
+  | service frame positions | a lane that chooses a frame in the crossing of a `SERVICE_RATIO` write may load either value, where the specification allows this only for 8 cycles after the strobe | the testbench gives each take only its crossing |
 
   A pixel write now applies exactly from the broadcast word two crossings
   after its last symbol, or three when that word carries an injection, and a
