@@ -43,6 +43,7 @@ static void start_epoch(nd_decoder_t *decoder) {
     decoder->next_word[lane] = 0;
     decoder->last_take[lane] = -1;
     decoder->last_take_crossing[lane] = -1;
+    decoder->lane_frames[lane].size = 0;
   }
   decoder->next_stream_number = 0;
   decoder->synchronized = 1;
@@ -60,7 +61,10 @@ void nd_decoder_free(nd_decoder_t *decoder) {
   }
   ND_FREE(decoder->items);
   ND_FREE(decoder->services);
-  for (int lane = 0; lane < ND_LANES; lane++) ND_FREE(decoder->words[lane]);
+  for (int lane = 0; lane < ND_LANES; lane++) {
+    ND_FREE(decoder->words[lane]);
+    ND_FREE(decoder->lane_frames[lane]);
+  }
 }
 
 void nd_decoder_reset(nd_decoder_t *decoder) {
@@ -89,6 +93,9 @@ void nd_decoder_frame(nd_decoder_t *decoder, int lane, unsigned sync, unsigned l
   service.epoch = decoder->epoch;
   decoder->last_take[lane] = decoder->takes++;
   decoder->last_take_crossing[lane] = crossing;
+  ND_PUSH(decoder->lane_frames[lane],
+          2 * crossing + (sync == ND_SYNC_CONTROL &&
+                          ((plain >> 56) == ND_BLOCK_READBACK || (plain >> 56) == ND_BLOCK_MONITOR)));
 
   if (sync == ND_SYNC_DATA) {
     word.payload = plain;
@@ -301,6 +308,13 @@ static void read_event(reader_t *reader, nd_item_t *item) {
           reader->bad = 1;
           return;
         }
+        nd_check();
+        if (READER_OK(reader) && row <= quarter_row + 1) {
+          nd_error("stream %u event tag 0x%02x: column %d row %d after row %d sent absolute, "
+                   "where the code %s is shorter",
+                   reader->number, item->ext_tag, column, row, quarter_row,
+                   row == quarter_row ? "0" : "10");
+        }
         quarter_row = row;
       }
       read_record(reader, item, column, quarter_row, start);
@@ -326,6 +340,14 @@ static void read_event(reader_t *reader, nd_item_t *item) {
     }
     {
       int next = token == 2 ? column + 1 : (int)read_bits(reader, 6);
+      if (token == 3) {
+        nd_check();
+        if (READER_OK(reader) && next == column + 1) {
+          nd_error("stream %u event tag 0x%02x: column %d after column %d sent with 011, where "
+                   "010 is shorter",
+                   reader->number, item->ext_tag, next, column);
+        }
+      }
       if (next <= column) {
         nd_error("stream %u event tag 0x%02x: column %d after column %d", reader->number,
                  item->ext_tag, next, column);
