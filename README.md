@@ -56,11 +56,11 @@ is named.
 | Event builder in column and row order, column timeout, late discards, column resync | `top_build_timeout`, `top_stuck_column`, `top_token_upset`, `top_timeout_during_resync`, `top_resync_full_table`, `top_far_column_resync` |
 | Column enable and disable, with the resync and the dropped hits they cause | `top_column_toggle`, `top_column_disable`, `top_column_enable_timing`, `top_far_column_resync` |
 | Per-core stored, lost and dropped counters, hits in equal to hits out plus counted losses | `top_hit_counters`, `top_high_occupancy`, `top_table_full_counters`, `top_full_height_counters`, and the resync tests |
-| Tree maps under every prefix table, raw maps, ToT off, compressed addresses | `top_output_modes`, `top_raw_tot_off`, `top_tree_tot_off`, `top_mode_change`. The decoder accepts a long address token where a short one fits, so the encoder's choice of the shortest token is not checked |
+| Tree maps under every prefix table, raw maps, ToT off, compressed addresses | `top_output_modes`, `top_raw_tot_off`, `top_tree_tot_off`, `top_mode_change` |
 | Streams of 1 to 255 events that decode on their own, modes changed only between streams | `top_mode_change`, `top_mode_sweep`, `top_isolated_trigger` |
 | 1, 2 or 4 scrambled lanes, idle frames, per-lane backpressure | `top_lanes_1`, `top_lanes_2`, `top_lanes_4`, `top_backpressure`, `top_random_mix` |
-| Service frames with register readback and monitor counters | `top_register_readback`, `top_command_errors`. Their spacing at the set ratio is not checked in a chip test, only in the `framer` unit test |
-| Monitor counters 0 to 20 | `top_command_errors` and `top_lock_phase` (10 to 13), `top_self_trigger` and `top_pixel_hitor` (16), the resync tests (5 to 7 and 17 to 20), `top_column_disable` and `top_readback_store_full` (19). Counters 0 to 4, 8, 9, 14 and 15 are not predicted by the model and their values are not checked |
+| Service frames at the set ratio, with register readback and monitor counters | every chip test (the model checks each frame's position on its lane), `top_service_ratio_changes`, `top_register_readback`, `top_command_errors` |
+| Monitor counters 0 to 20 | `top_command_errors` and `top_lock_phase` (10 to 13), `top_self_trigger` and `top_pixel_hitor` (16), the resync tests (5 to 7 and 17 to 20), `top_column_disable` and `top_readback_store_full` (19), every chip test (1 to 4 and 15). Counters 0, 8, 9 and 14 are not predicted by the model and their values are not checked |
 | Self triggers from the hit-OR | `top_self_trigger`, `top_pixel_hitor` |
 | Triplicated global registers with voting and refresh | not upset in a chip test, only in the `config` unit test and `make netlist-test` |
 | Reset under traffic, with a symbol in the first cycle after it | `top_reset_traffic`, `top_reset_phase_0`, `top_reset_phase_24`, `top_full_height` |
