@@ -196,6 +196,7 @@ module tb_top;
   int check_trim;
   logic [TrimWidth*Pixels-1:0] trim_checked;
   bit lock_forced;
+  realtime frames_logged_at;
 
   // Serializer models
   int credit[NumLanes];
@@ -242,6 +243,7 @@ module tb_top;
           threshold[lane] = next_threshold();
         end
       end
+      frames_logged_at = $realtime;
 
       // Pull pace, stalls and holds
       for (int lane = 0; lane < NumLanes; lane++) begin
@@ -372,6 +374,7 @@ module tb_top;
 
     if (number % SymbolCrossings == 0 && number > 0 && nd_stim_reset(number) != 0) begin
       $display("tb: rst_ni pulsed before crossing %0d (cycle %0d)", number, cycle);
+      wait_frames_logged();
       tb_model_reset(number - 1);
       rst_n <= 1'b0;
       repeat (ResetCycles) @(posedge clk);
@@ -418,6 +421,14 @@ module tb_top;
     cmd_valid <= 1'b0;
     repeat (CyclesPerCrossing - 1) @(posedge clk);
     if (check_trim != 0) compare_trim(number);
+  endtask
+
+  // A reset made at a clock edge goes to the model after the frames taken at
+  // that edge, which the chip sent before rst_ni fell and which belong to the
+  // reset period that it ends. Both processes wake on the same edge in no
+  // fixed order, so we wait for the frame process to have run.
+  task automatic wait_frames_logged();
+    wait (frames_logged_at == $realtime);
   endtask
 
   // Trim outputs, on every change and every 16 crossings
@@ -475,6 +486,7 @@ module tb_top;
                reset_fall, reset_rise, number, first);
       // A fall in the strobe cycle itself keeps the chip from taking that strobe
       if (reset_fall == 0) begin
+        wait_frames_logged();
         tb_model_reset(number);
         tb_model_reset_release(first);
       end
