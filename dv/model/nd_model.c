@@ -39,6 +39,7 @@ enum {
   MON_BROKEN_COMMAND = 11,
   MON_UNEXPECTED_DATA = 12,
   MON_LOCK_LOSS = 13,
+  MON_TMR_CORRECTIONS = 14,
   MON_IGNORED_TRIGGERS = 16
 };
 
@@ -276,7 +277,7 @@ static void register_read(long crossing, unsigned address) {
     int high = (int)(address - REG_MONITOR_BASE) % 2;
     int exact = counter == MON_BAD_CHECK || counter == MON_BROKEN_COMMAND ||
                 counter == MON_UNEXPECTED_DATA || counter == MON_LOCK_LOSS ||
-                counter == MON_IGNORED_TRIGGERS;
+                counter == MON_TMR_CORRECTIONS || counter == MON_IGNORED_TRIGGERS;
     unsigned long value = (unsigned long)monitor_count(counter, crossing);
     if (!high) {
       monitor_holding[counter] = (unsigned)(value >> 16) & 0xFFFF;
@@ -637,6 +638,11 @@ void nd_model_upset(long crossing, int column) {
   seen_crossing(crossing);
   ND_PUSH(epoch.upsets, crossing);
   ND_PUSH(epoch.upsets, (long)column);
+}
+
+void nd_model_register_upset(long crossing) {
+  seen_crossing(crossing);
+  count_monitor(MON_TMR_CORRECTIONS, crossing);
 }
 
 long nd_model_column_change_after(const nd_epoch_t *state, int column, long from, int *enable) {

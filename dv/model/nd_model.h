@@ -63,6 +63,10 @@ void nd_model_trim(long crossing, int pixel, unsigned value);
    it held is lost */
 void nd_model_upset(long crossing, int column);
 
+/* One copy of a triplicated register was flipped in this crossing, which counts one
+   TMR_CORRECTIONS */
+void nd_model_register_upset(long crossing);
+
 /* Scenario expectations: "no_timeouts" (1: a column-timeout token is an error),
    "counter_floor_K" (the last monitor frame of counter K shows at least this) and
    "status_held_floor" (every STATUS readback shows at least this many entries held) and

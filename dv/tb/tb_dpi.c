@@ -51,6 +51,8 @@ void tb_model_option(const char *name, int value) { nd_model_option(name, (long)
 
 void tb_model_upset(int64_t crossing, int column) { nd_model_upset((long)crossing, column); }
 
+void tb_model_register_upset(int64_t crossing) { nd_model_register_upset((long)crossing); }
+
 void tb_model_lock_exact(int64_t crossing, int64_t effect, int lock) {
   nd_model_lock_exact((long)crossing, (long)effect, lock);
 }
