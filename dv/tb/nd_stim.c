@@ -115,6 +115,10 @@
  * Faults:
  *   token_upset = X       from crossing X on, the first time the upset core of the
  *                         testbench holds a token, its token state is cleared
+ *   register_upset = X ADDR COPY BIT
+ *                         bit BIT of copy COPY (0 to 2) of the triplicated register
+ *                         at ADDR is flipped in the middle of crossing X (list, in
+ *                         crossing order)
  */
 
 #include "nd_stim.h"
@@ -260,6 +264,15 @@ static struct {
   int has_token_upset;
   long token_upset;
 } cfg;
+
+typedef struct {
+  long crossing;
+  int address;
+  int copy;
+  int bit;
+} register_upset_t;
+static register_upset_t *register_upsets;
+static int register_upset_count, register_upset_size;
 
 /* Lists from the scenario */
 static hit_t *hits;
@@ -684,6 +697,15 @@ static int set_key(const char *key, char *value, const char *path, int line) {
       goto bad;
     if (key[0] == 'r') PUSH(reset_phases, reset_phase_count, reset_phase_size, phase);
     else PUSH(lock_phases, lock_phase_count, lock_phase_size, phase);
+    return 0;
+  }
+  if (strcmp(key, "register_upset") == 0) {
+    register_upset_t upset;
+    if (sscanf(value, "%ld %i %d %d", &upset.crossing, &upset.address, &upset.copy, &upset.bit) !=
+            4 ||
+        upset.copy < 0 || upset.copy > 2 || upset.bit < 0)
+      goto bad;
+    PUSH(register_upsets, register_upset_count, register_upset_size, upset);
     return 0;
   }
   if (strcmp(key, "reset_sweep") == 0) {
@@ -1326,10 +1348,24 @@ int nd_stim_value(const char *name) {
   if (strcmp(name, "resync_bound") == 0) return cfg.has_resync_bound ? cfg.resync_bound : 1024;
   if (strcmp(name, "token_upset") == 0)
     return cfg.has_token_upset ? (int)(traffic_start + cfg.token_upset) : -1;
+  if (strcmp(name, "register_upsets") == 0) return register_upset_count;
   {
     int counter;
+    int index;
     if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 && counter < MONITOR_COUNTERS)
       return (int)cfg.counter_floor[counter];
+    if (sscanf(name, "register_upset_crossing_%d", &index) == 1 && index >= 0 &&
+        index < register_upset_count)
+      return (int)(traffic_start + register_upsets[index].crossing);
+    if (sscanf(name, "register_upset_address_%d", &index) == 1 && index >= 0 &&
+        index < register_upset_count)
+      return register_upsets[index].address;
+    if (sscanf(name, "register_upset_copy_%d", &index) == 1 && index >= 0 &&
+        index < register_upset_count)
+      return register_upsets[index].copy;
+    if (sscanf(name, "register_upset_bit_%d", &index) == 1 && index >= 0 &&
+        index < register_upset_count)
+      return register_upsets[index].bit;
   }
   fprintf(stderr, "nd_stim: unknown value '%s'\n", name);
   return -1;

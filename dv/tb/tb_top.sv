@@ -113,6 +113,7 @@ module tb_top;
     input longint crossing,
     input int column
   );
+  import "DPI-C" function void tb_model_register_upset(input longint crossing);
 
   // Chip ports
   logic clk;
@@ -197,6 +198,8 @@ module tb_top;
   logic [TrimWidth*Pixels-1:0] trim_checked;
   bit lock_forced;
   realtime frames_logged_at;
+  logic [63:0] flipped_value;
+  int register_upsets_done;
 
   // Serializer models
   int credit[NumLanes];
@@ -364,6 +367,74 @@ module tb_top;
   end
 `endif
 
+  // Register upsets
+  // Each line flips one bit of one copy of a triplicated register between two
+  // clock edges. The voter hides it and the next edge refreshes the copy, so
+  // the chip must behave as without it and count one TMR_CORRECTIONS.
+  `define TB_TMR_COPY(register, copy) \
+  tb_top.u_dut.u_periphery.u_config.register.gen_copy[copy].u_copy.value_q
+  `define TB_TMR_FLIP(register, copy) \
+  begin \
+    flipped_value = 64'(`TB_TMR_COPY(register, copy)) ^ (64'd1 << upset_bit); \
+    force `TB_TMR_COPY(register, copy) = flipped_value[$bits(`TB_TMR_COPY(register, copy))-1:0]; \
+    #0.1 release `TB_TMR_COPY(register, copy); \
+  end
+  `define TB_TMR_COPIES(register) \
+  case (upset_copy) \
+    0: `TB_TMR_FLIP(register, 0) \
+    1: `TB_TMR_FLIP(register, 1) \
+    default: `TB_TMR_FLIP(register, 2) \
+  endcase
+`ifdef TB_NETLIST
+  // A netlist keeps no copy by name
+  initial begin : register_upset_refused
+    wait (started);
+    if (nd_stim_value("register_upsets") > 0) begin
+      $error("tb: register_upset needs the RTL, and this run is on a netlist");
+      errors++;
+    end
+  end
+`elsif TB_STANDIN
+`else
+  initial begin : register_upset
+    int upset_crossing;
+    int upset_address;
+    int upset_copy;
+    int upset_bit;
+    wait (started);
+    for (int index = 0; index < nd_stim_value("register_upsets"); index++) begin
+      upset_crossing = nd_stim_value($sformatf("register_upset_crossing_%0d", index));
+      upset_address = nd_stim_value($sformatf("register_upset_address_%0d", index));
+      upset_copy = nd_stim_value($sformatf("register_upset_copy_%0d", index));
+      upset_bit = nd_stim_value($sformatf("register_upset_bit_%0d", index));
+      wait (crossing >= longint'(upset_crossing));
+      repeat (CyclesPerCrossing / 2) @(posedge clk);
+      do @(negedge clk); while (!rst_n);
+      case (upset_address)
+        1:  `TB_TMR_COPIES(u_latency)
+        2:  `TB_TMR_COPIES(u_window)
+        4:  `TB_TMR_COPIES(u_output_mode)
+        6:  `TB_TMR_COPIES(u_service_ratio)
+        7:  `TB_TMR_COPIES(u_build_timeout)
+        9:  `TB_TMR_COPIES(u_column_enable)
+        17: `TB_TMR_COPIES(u_pix_pair)
+        20: `TB_TMR_COPIES(u_core_select)
+        default: begin
+          $error("tb: no triplicated register at address 0x%02x to upset", upset_address);
+          errors++;
+        end
+      endcase
+      tb_model_register_upset(crossing);
+      register_upsets_done++;
+      $display("tb: bit %0d of copy %0d of register 0x%02x flipped in crossing %0d (cycle %0d)",
+               upset_bit, upset_copy, upset_address, crossing, cycle);
+    end
+  end
+`endif
+  `undef TB_TMR_COPIES
+  `undef TB_TMR_FLIP
+  `undef TB_TMR_COPY
+
   // Command and front-end models, one crossing at a time
   task automatic run_crossing(input longint number);
     int symbol;
@@ -523,6 +594,13 @@ module tb_top;
       $error("the token upset of the scenario was never applied: the core held no token");
       errors++;
     end
+`ifndef TB_STANDIN
+    if (register_upsets_done != nd_stim_value("register_upsets")) begin
+      $error("%0d of the %0d register upsets of the scenario were applied", register_upsets_done,
+             nd_stim_value("register_upsets"));
+      errors++;
+    end
+`endif
     model_errors = tb_model_finish();
     checks = tb_model_checks();
     tb_model_stats();
@@ -544,6 +622,7 @@ module tb_top;
 
     started = 1'b0;
     upset_done = 1'b0;
+    register_upsets_done = 0;
     rst_n = 1'b0;
     cmd_valid = 1'b0;
     cmd_symbol = '0;

@@ -62,7 +62,7 @@ is named.
 | Service frames with register readback and monitor counters | `top_register_readback`, `top_command_errors`. Their spacing at the set ratio is not checked in a chip test, only in the `framer` unit test |
 | Monitor counters 0 to 20 | `top_command_errors` and `top_lock_phase` (10 to 13), `top_self_trigger` and `top_pixel_hitor` (16), the resync tests (5 to 7 and 17 to 20), `top_column_disable` and `top_readback_store_full` (19). Counters 0 to 4, 8, 9, 14 and 15 are not predicted by the model and their values are not checked |
 | Self triggers from the hit-OR | `top_self_trigger`, `top_pixel_hitor` |
-| Triplicated global registers with voting and refresh | not upset in a chip test, only in the `config` unit test and `make netlist-test` |
+| Triplicated global registers with voting and refresh | `top_tmr_upset`, the `config` unit test and `make netlist-test`. The chip test flips one copy of a register at a time under traffic, in eight of the fifteen registers and again later on another copy in five of them, and the model checks the events, readbacks and register reads and one `TMR_CORRECTIONS` count per upset. No upset falls in the cycle of a write to its register |
 | Reset under traffic, with a symbol in the first cycle after it | `top_reset_traffic`, `top_reset_phase_0`, `top_reset_phase_24`, `top_full_height` |
 | Occupancy from empty events to every pixel firing | `top_calibration_commands`, `top_every_pixel`, `top_every_pixel_injected`, `top_high_occupancy` |
 | Full-size matrix | `top_full_matrix`, and the requirement targets in `make targets` |
