@@ -60,9 +60,9 @@ is named.
 | Streams of 1 to 255 events that decode on their own, modes changed only between streams | `top_mode_change`, `top_mode_sweep`, `top_isolated_trigger` |
 | 1, 2 or 4 scrambled lanes, idle frames, per-lane backpressure | `top_lanes_1`, `top_lanes_2`, `top_lanes_4`, `top_backpressure`, `top_random_mix` |
 | Service frames at the set ratio, with register readback and monitor counters | every chip test (the model checks each frame's position on its lane), `top_service_ratio_changes`, `top_register_readback`, `top_command_errors` |
-| Monitor counters 0 to 20 | `top_command_errors` and `top_lock_phase` (10 to 13), `top_self_trigger` and `top_pixel_hitor` (16), the resync tests (5 to 7 and 17 to 20), `top_column_disable` and `top_readback_store_full` (19), every chip test (1 to 4 and 15). Counters 0, 8, 9 and 14 are not predicted by the model and their values are not checked |
+| Monitor counters 0 to 20 | `top_command_errors` and `top_lock_phase` (10 to 13), `top_self_trigger` and `top_pixel_hitor` (16), the resync tests (5 to 7 and 17 to 20), `top_column_disable` and `top_readback_store_full` (19), every chip test (1 to 4 and 15), `top_tmr_upset` (14). Counters 0, 8 and 9 are not predicted by the model and their values are not checked |
 | Self triggers from the hit-OR | `top_self_trigger`, `top_pixel_hitor` |
-| Triplicated global registers with voting and refresh | not upset in a chip test, only in the `config` unit test and `make netlist-test` |
+| Triplicated global registers with voting and refresh | `top_tmr_upset`, the `config` unit test and `make netlist-test`. The chip test flips one copy of a register at a time under traffic, in eight of the fifteen registers and again later on another copy in five of them, and the model checks the events, readbacks and register reads and one `TMR_CORRECTIONS` count per upset. No upset falls in the cycle of a write to its register |
 | Reset under traffic, with a symbol in the first cycle after it | `top_reset_traffic`, `top_reset_phase_0`, `top_reset_phase_24`, `top_full_height` |
 | Occupancy from empty events to every pixel firing | `top_calibration_commands`, `top_every_pixel`, `top_every_pixel_injected`, `top_high_occupancy` |
 | Full-size matrix | `top_full_matrix`, and the requirement targets in `make targets` |
