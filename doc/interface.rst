@@ -241,6 +241,9 @@ from the event builder to the encoder, or longer when a column timed out on it
 * the trigger is external and self-trigger mode is on (counted in
   ``IGNORED_TRIGGERS`` only, no marker, no L1ID).
 
+A trigger that meets a full table while settling is in progress counts
+``REJECTED_SETTLING`` only.
+
 A rejected trigger takes no tag, so the tags of accepted triggers stay
 consecutive, and it still takes an L1ID. It leaves a marker in the output. A
 marker stands for a run of consecutive rejected triggers and gives the L1ID of

@@ -786,8 +786,9 @@ reported on a line of their own, and they do not fail the run.
   | `READBACK_DROPPED` | checked only before the first monitor clear | the model does not place the clear against the counts within a crossing |
   | slots matched while their column is off | held until the enable of the column | whether the cores of a disabled column gather and send is not specified |
   | matrix read drops and crossing sums in the monitor counters | counted within margins of several crossings | the 18-cycle figures are finer than the crossings the model counts in |
-  | monitor counters 0, 8, 9 and 14 | not predicted, only held to a scenario's floor | the model does not follow the encoder's intake, stalls or voters cycle by cycle |
-  | `TRIGGERS_RECEIVED`, `TRIGGERS_ACCEPTED`, `REJECTED_FULL`, `REJECTED_SETTLING` and `SELF_TRIGGERS` in reads and monitor frames | exact, except that a trigger or clear in the crossing in which a lane chose the monitor frame may count either way, and so may a self trigger in the crossing of a read. A rejection that may have met both a held entry and settling may go to either rejection counter, and a trigger cut off by a reset to any of the three | the testbench gives each take only its crossing, the specification does not say which counter takes a rejection with both causes, and the fate of a trigger cut off by a reset is not seen |
+  | monitor counters 0, 8 and 9 | not predicted, only held to a scenario's floor | the model does not follow the encoder's intake or the stalls cycle by cycle |
+  | `TMR_CORRECTIONS` | exact in register reads, one count for each upset the testbench makes, but a read in the crossing of an upset is not predicted, so `top_tmr_upset` keeps its reads clear of its upsets | the model counts in crossings |
+  | `TRIGGERS_RECEIVED`, `TRIGGERS_ACCEPTED`, `REJECTED_FULL`, `REJECTED_SETTLING` and `SELF_TRIGGERS` in reads and monitor frames | exact, except that a trigger or clear in the crossing in which a lane chose the monitor frame may count either way, and so may a self trigger in the crossing of a read. A rejection that may have met both a held entry and settling may go to either rejection counter, and a trigger cut off by a reset to any of the three | the testbench gives each take only its crossing, the model knows the end of settling and the fill of the table only to within a few crossings, and the fate of a trigger cut off by a reset is not seen |
   | service frame positions | a lane that chooses a frame in the crossing of a `SERVICE_RATIO` write may load either value, where the specification allows this only for 8 cycles after the strobe | the testbench gives each take only its crossing |
 
   A pixel write now applies exactly from the broadcast word two crossings
