@@ -6,7 +6,13 @@
 # fit in memory. Override with an empty list for a full run.
 COVERAGE_SKIP_SIZES ?= 64x64 384x16 384x400
 coverage_size_skipped = $(filter $(foreach size,$(COVERAGE_SKIP_SIZES),dv/top/chip/tb_$(size).f),$($(1)_FILES))
-COVERAGE_SKIP := $(foreach test,$(VERILATOR_TESTS),$(if $(call coverage_size_skipped,$(test)),$(test)))
+
+# top_token_upset needs a flat 32 x 32 chip build of its own, about 1,000 s of
+# processor time, and its run hits no point that the other runs miss. It still
+# runs in test and test-verilator. Override with an empty list for a full run.
+COVERAGE_SKIP_TESTS ?= top_token_upset
+COVERAGE_SKIP := $(foreach test,$(VERILATOR_TESTS),$(if $(call coverage_size_skipped,$(test)),$(test))) \
+  $(filter $(COVERAGE_SKIP_TESTS),$(VERILATOR_TESTS))
 COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(VERILATOR_TESTS))
 COVERAGE_RUNS := $(foreach test,$(COVERAGE_TESTS),$(foreach seed,$($(test)_SEEDS),$(test)/$(seed)))
 
