@@ -66,9 +66,12 @@ verilate=(verilator --cc --exe --timing --assert --timescale 1ns/1ps -Wno-fatal
   --Mdir "$obj" -o ../Vtb "${extra[@]}")
 
 # The C++ compile takes most of the build, and the runs are short, so it is
-# built with light optimization. Under make it shares make's job slots, and
-# only the job flags are passed on, not the caller's variables.
+# built with light optimization. The slow-path files, which only run at
+# start-up, are built without it, because they are about half of the C++ of
+# a chip build. Under make it shares make's job slots, and only the job flags
+# are passed on, not the caller's variables.
 optimize=${VERILATOR_OPT:--O1}
+optimize_slow=${VERILATOR_OPT_SLOW:--O0}
 jobserver=$(grep -o -e '--jobserver-auth=[^ ]*' <<< "${MAKEFLAGS:-}")
 if [[ -n $jobserver ]]; then
   makeflags="-j $jobserver"
@@ -77,7 +80,7 @@ else
   makeflags=
   jobs=(-j "${VERILATOR_JOBS:-2}")
 fi
-compile=(make -s "${jobs[@]}" OPT_FAST="$optimize" OPT_SLOW="$optimize" OPT_GLOBAL="$optimize")
+compile=(make -s "${jobs[@]}" OPT_FAST="$optimize" OPT_SLOW="$optimize_slow" OPT_GLOBAL="$optimize")
 
 # Every build compiles the same Verilator runtime, so the compiles go through
 # the compiler cache when make names its folder. The cache starts empty with
