@@ -234,7 +234,7 @@ These checks are not part of `make ci`. Each has a target of its own:
 | `make targets` | a 1,000-trigger seed on the full matrix takes hours of one CPU (see known issues) |
 | `make model` | the protocol models are rerun when a protocol changes |
 | `make formal-long` | the gather proof on two regions takes 352 s on one job, and `make formal` proves it on one region |
-| `make test-verilator` | the Verilator runs of the 64 x 64, 384 x 16 and full-size chip tests, which `make coverage` leaves out. Their two block builds take about 300 s of processor time each, the full size does not fit in memory, and they hold no module that the 16 x 16 and 32 x 32 builds lack. Every other run of `make test-verilator` is in `make coverage` |
+| `make test-verilator` | the Verilator runs of the 64 x 64, 384 x 16 and full-size chip tests and of `top_token_upset`, which `make coverage` leaves out. The chip tests' two block builds take about 300 s of processor time each, the full size does not fit in memory, and they hold no module that the 16 x 16 and 32 x 32 builds lack. `top_token_upset` needs a flat 32 x 32 build of its own (about 1,000 s of processor time), and its run hit no point that the other coverage runs miss. It still runs in `make test`. Every other run of `make test-verilator` is in `make coverage` |
 
 The individual targets:
 
@@ -246,7 +246,7 @@ The individual targets:
 | `make test-verilator` | the same simulator tests built with Verilator, one build per testbench and file list. Chip, column, matrix and matrix sums builds compile the core once, as a hierarchical block, and `top_token_upset` has a flat build of its own |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test, each mutant a make job of its own (give `-j`). The baselines are the runs of `make test` for the same tests, which `make mutants` runs first. A run cut off at its wall-clock limit counts as a survivor |
-| `make coverage` | the test-verilator runs but the 64 x 64, 384 x 16 and full-size chip tests, then line, branch, cover-point and covergroup coverage. It fails below 90 % of lines or branches, on a cover point or bin that no run hits and that is not excluded in `dv/coverage/exclusions.tsv`, on an excluded point that is hit, and on a failed run |
+| `make coverage` | the test-verilator runs but the 64 x 64, 384 x 16 and full-size chip tests and `top_token_upset`, then line, branch, cover-point and covergroup coverage. It fails below 90 % of lines or branches, on a cover point or bin that no run hits and that is not excluded in `dv/coverage/exclusions.tsv`, on an excluded point that is hit, and on a failed run |
 | `make synth` | hierarchical synthesis of the full-size chip and timing of every block (outside CI) |
 | `make netlist-test` | TMR flops and upsets in synthesized netlists, and chip scenarios on a 16 x 16 chip netlist (outside CI) |
 | `make pnr` | layout of the core and the periphery from their synthesized netlists, then the table of layout figures, which fails on a missing or unparsed figure and on negative slack, a router DRC violation or an unrouted net (outside CI). `make pnr/nd_top_16x16` lays out the 16 x 16 chip |
@@ -268,49 +268,69 @@ and `sw/include/nd_regs.h`, the register header.
 
 ### CI run time
 
-`make ci` was measured on two cores on the tree of 2026-12-21, from a clean
-clone with an empty HOME (`taskset -c 0,1 make -j2 ci`). Other jobs shared
-the machine throughout (simulations, lint, layout and equivalence runs, with
-a load average of 30 to 50 on its eight cores), so they also ran on the two
-cores, and the run got only about half of them. The run was stopped after 88
-minutes with coverage unfinished, so it gives no total time. The stages
-took:
+`make ci` must pass within 80 minutes on two cores, run as `.ci/run` runs it
+from a clean clone with an empty HOME (`taskset -c 0,1 make -j2 ci`). On two
+cores the wall time is at least half the processor time, so the work was cut
+in processor time, aiming at about 100 minutes of it.
 
-| Stage | Wall | Processor | Result |
-| --- | --- | --- | --- |
-| lint | 1,075 s | 443 s | Verilator and slang clean. The format check failed, because 21 of the 100 files are not formatted yet |
-| elab | 255 s | 124 s | clean |
-| formal | 287 s | 176 s | 12 of 12 tasks proved |
-| test, with the mutants in its make | 4,711 s | 3,161 s, of which 2,132 s in the 144 test runs | 143 of 144 runs passed. `top_full_matrix` was stopped by the out-of-memory killer after 466 s (226 s of processor time), while other jobs held most of the memory. Mutants: 28 killed, m25 and m31 waived with their proofs passing |
-| coverage | unfinished | | builds that ended, in processor time: 32 x 32 flat for `top_token_upset` 1,185 s, core 272 s, 16 x 16 chip block 241 s, column block 196 s, matrix block 167 s, 32 x 32 chip block 142 s, matrix sums block 141 s, cells 40 s, seven other unit and formal builds 10 to 18 s each (15 of 25 builds). Two runs had ended, both passing |
+On eight cores with no other job on the machine, the tree of 2026-12-21 as it
+landed took about 27 minutes and 150 minutes of processor time. Its stage
+table gave lint 374 s (483 s of processor time), elaboration 152 s (105 s),
+formal 240 s (175 s), mutants 295 s (758 s), coverage 1,170 s (4,304 s) and
+test 1,285 s (3,145 s). Of the coverage stage, 3,329 s went into the 26
+Verilator builds and 966 s into the 136 runs. The simulator's processor
+time depends on the cores it is given: a stopped two-core run of the same
+day, on a loaded machine, spent 2,132 s in the 144 simulator runs of the test
+stage, against 3,138 s for the same runs on eight cores.
 
-On eight cores with no other job on the machine, `.ci/run` on the tree of
-2026-12-21 as it landed, from a clean clone with an empty HOME, took about 27
-minutes and 150 minutes of processor time. Its stage table gave lint 374 s
-(483 s of processor time), elaboration 152 s (105 s), formal 240 s (175 s),
-mutants 295 s (758 s), coverage 1,170 s (4,304 s) and test 1,285 s
-(3,145 s). That run failed in two places, which were then settled (known
-issues): the m25 waiver, whose proof no longer builds, and the cover point
-`token_held_c`, whose exclusion had been taken out after a failing run had
-hit it. The coverage report was rerun on the same runs with the exclusion
-back, and it passed. The two-core time of this tree was not measured on a
-free machine. Its processor time puts it at 75 minutes at the least.
+Two changes cut the coverage stage:
 
-The eight-core time was not measured on this tree. An earlier tree, before
-the baselines were shared and the compiler cache was added, took 25 minutes
-on eight cores and 109 minutes on two, with 165 and 164 minutes of processor
-time. Its mutant baselines took about 20 minutes of processor time. In a
-stopped eight-core run of that tree, the formal harness builds under
-Verilator took 36 to 87 s of processor time each, and in the run above 10 to
-17 s, with the compiler cache serving 125 of the 401 compiles of the builds
-that ended. In the run above the mutants' own processor time
-was not recorded (read in a pipeline, which has since been fixed), so the
-test row includes it. The figures are those of the stage table and job
-lines that `make ci` prints.
+- `top_token_upset` is left out of the coverage runs. Its Verilator run needs
+  a flat 32 x 32 chip build, because the testbench forces a register inside
+  a core, and that build took 987 s of processor time in the eight-core run
+  above. Over the 136 coverage runs of that run, the line, branch, cover
+  point and bin counts that the coverage report judges were read per run,
+  and its run hit none that another run missed. The test still runs in
+  `make test`, and under Verilator in `make test-verilator`.
+- Every Verilator build now compiles its slow-path C++ without
+  optimization and the rest at `-O1` as before. That code only runs at
+  start-up (constructors, initial values and the coverage tables). The
+  16 x 400 chip build of `top_far_column_resync` went from 740 s to 397 s
+  of processor time (the second on a loaded machine). Built without
+  optimization throughout it took 218 s, but its run had not ended after
+  7 minutes, against 60 s at `-O1`, so the fast path stays optimized.
 
-The largest single job left is the flat 32 x 32 Verilator build that
-`top_token_upset` needs because it forces a register inside a core (1,185 s
-of processor time in the run above, 1,097 s in the earlier eight-core run).
+The coverage stage of this tree, measured alone with
+`taskset -c 2-7 make -j2 ci-stage/coverage` on 2026-12-21 while other jobs
+kept a load average of about 30 on the machine's eight cores, gave:
+
+| Part | This tree, loaded machine | Eight-core run above |
+| --- | --- | --- |
+| Verilator builds | 1,997 s (25 builds) | 3,329 s (26 builds) |
+| 16 x 400 chip build | 291 s | 740 s |
+| 32 x 32 flat build of `top_token_upset` | not built | 987 s |
+| 16 x 16 and 32 x 32 chip builds | 195 and 123 s | 202 and 139 s |
+| matrix and matrix sums builds | 164 and 149 s | 178 and 165 s |
+| Verilator runs | 1,122 s (135 runs) | 966 s (136 runs) |
+| whole stage | 3,128 s (3,665 s of wall time on two job slots) | 4,304 s (1,170 s of wall time) |
+
+Every run passed, and the report passed with 99.7 % of lines, 99.6 % of
+branches, 49 of 50 cover points (the one left is waived) and 121 of 121
+bins, as in the run above. The load inflates processor time. Builds that
+hold little start-up code took 10 to 70 % more than in the run above (column
+214 s against 179 s, encoder and packer 149 s against 112 s), and so did the
+longer runs (`core` seed 1 14.6 s against 11.2 s), so the savings are
+larger than the table shows.
+
+The other stages were not changed and were not measured again. Running
+every simulation on one thread rather than the simulator's default saved no
+processor time on two cores (`top_matrix_read_order`: 29.6 and 32.0 s by
+default, 33.9 and 29.9 s on one thread), so it was left. The simulator also
+compiles the C model at every run, about 2.6 s of processor time a chip run,
+which a library built once would save.
+
+The full two-core and eight-core runs of `make ci` on this tree are not
+given here yet.
 
 ## Measured results
 
