@@ -729,6 +729,12 @@ reported on a line of their own, and they do not fail the run.
   (`top_hit_counters`, `top_random_mix_64`, `top_full_height` and
   `top_full_height_counters`) pass under Verilator as block builds, but
   `make test-verilator` as a whole, which runs them, is not part of CI.
+  It also leaves out `top_token_upset`, whose Verilator run needs a flat
+  32 x 32 build of its own (about 1,000 s of processor time). Over the 136
+  coverage runs of the tree of 2026-12-21 it hit no point that another run
+  missed, and it still runs in `make test` and `make test-verilator`. That
+  was checked once, by hand, so a later change could make it the only run
+  to hit a point without the coverage report seeing it.
 - `readback_follows_send_c` of `nd_core_chain` is hit only by the core unit
   test, where the testbench times the output release to the cycle. A chip
   scenario with 127 queued reads of one core over three seeds did not hit
