@@ -12,4 +12,4 @@ KNOWN_FAILING_FORMAL :=
 # Mutants that survive their test or run it past its limit
 # (dv/mutants/mutants.tsv). Each needs a new test or an equivalence proof, and
 # is listed with its reason in the README known issues.
-KNOWN_SURVIVORS := m25
+KNOWN_SURVIVORS :=

@@ -772,16 +772,15 @@ reported on a line of their own, and they do not fail the run.
   their split between predicted and unobservable losses may differ now.
 - The chip testbench draws its stimulus seed from the simulator's own random
   numbers, so one seed runs different traffic in the two simulators.
-- m25 (a pixel read sent to all rows) survives its test and is listed in
-  `KNOWN_SURVIVORS`. Its waiver rested on an equivalence proof in nine
-  pieces (`dv/mutants/equivalence/README.rst`), whose matrix and column
-  pieces name the ports and registers of the broadcast before the
-  floorplan pipelining (one word into `nd_matrix`, the column's group
-  copies and its end-of-column buffer). With the per-column words, the hop
-  registers and the periphery's fanout the proof no longer builds ("nd_matrix
-  has no port bcast_i"), so the waiver does not hold until the pieces are
-  rewritten for the new ports, with a piece for the fanout. m31 holds the
-  other waiver, and its proof passes.
+- m25 (a pixel read sent to all rows) survives its test and is waived on
+  an equivalence proof in ten pieces (`dv/mutants/equivalence/README.rst`),
+  which follows the word through the trigger unit, the periphery's fanout,
+  the matrix, the column's hop registers and pads and the core's word copy.
+  The proof leaves out the assertions, and the connections between the
+  pieces were read, not proved. The matrix piece runs at 8 x 16 pixels and
+  the column piece at 6 cores (two groups of cores, one hop register),
+  because larger runs held too much memory in the solver, so the chip's 50
+  columns and 48 cores a column are not proved themselves.
 - The gather proofs leave out resync, column disable and clock gating, and
   the event builder proofs use two columns with resync off. Column disable
   cannot be added to the gather proof alone, because without the resync that
