@@ -23,14 +23,19 @@ def read(path):
 
 
 def estimate(block_dir):
+    """Cells, registers, area and estimated slack; the slack is None where no
+    timed path has logic on it (a block of wiring and boxes)."""
     text = read(block_dir / "synth.log")
     match = re.search(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
-                      r"the clock of \d+ ps is (met with|missed by) (\d+) ps", text)
+                      r"(?:the clock of \d+ ps is (met with|missed by) (\d+) ps"
+                      r"|(no timed path has logic on it))", text)
     if not match:
         raise Missing(f"{block_dir}/synth.log has no FLOW-040 line")
-    slack = int(match.group(5))
-    if match.group(4) == "missed by":
-        slack = -slack
+    slack = None
+    if match.group(5) is not None:
+        slack = int(match.group(5))
+        if match.group(4) == "missed by":
+            slack = -slack
     return int(match.group(1)), int(match.group(2)), float(match.group(3)), slack
 
 
@@ -76,18 +81,25 @@ def broadcast_lines(synth_dir):
         if not report.is_file():
             continue
         block = timing_dir.parent.name
-        match = re.search(r"region registers: (\d+)", read(report))
-        if not match:
-            raise Missing(f"{report} does not count the region registers")
-        registers = int(match.group(1))
+        text = read(report)
+        counts = {}
+        for key in ("region registers", "word copy registers", "start points", "end points"):
+            match = re.search(rf"^{key}: (\d+)", text, re.M)
+            if not match:
+                raise Missing(f"{report} does not count its {key}")
+            counts[key] = int(match.group(1))
         relaxed = end_rows(report)
         single = end_rows(timing_dir / "one_cycle_into_regions.rpt")
         if not relaxed or not single:
             raise Missing(f"{timing_dir}: a broadcast report holds no path")
+        if len(relaxed) != counts["end points"]:
+            raise Missing(f"{report}: {len(relaxed)} end point rows for {counts['end points']} end points")
         lines += [
             "",
-            f"Broadcast exception of {block}: {len(relaxed)} of its {registers} region registers end a "
-            f"relaxed path from the broadcast, the latest arriving at {max(row[2] for row in relaxed):.1f} ps "
+            f"Broadcast exception of {block}: {counts['start points']} of its {counts['word copy registers']} "
+            f"word copy registers start a relaxed path, and {len(relaxed)} of its "
+            f"{counts['region registers']} region registers end one (both listed in multicycle.rpt), "
+            f"the latest arriving at {max(row[2] for row in relaxed):.1f} ps "
             f"against {min(row[1] for row in relaxed):.1f} ps required. Paths from the slot advances "
             f"into the region state keep one cycle: {max(row[1] for row in single):.1f} ps required at most.",
         ]
@@ -151,7 +163,8 @@ def main():
         "--- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---:",
     ]
     for row in rows:
-        lines.append(f"{row[0]} | {row[1]} | {row[2]:,} | {row[3]:,} | {row[4]:,.1f} | {row[5]} | "
+        estimate_text = "no logic on a timed path" if row[5] is None else f"{row[5]:+d}"
+        lines.append(f"{row[0]} | {row[1]} | {row[2]:,} | {row[3]:,} | {row[4]:,.1f} | {estimate_text} | "
                      f"{row[6]:.1f} | {row[7]:.1f} | {row[8]:.0f}, {row[9]:.2f} | "
                      f"{row[10]:.0f}, {row[11]:.2f}")
     lines.append(f"whole chip | 1 | {chip_cells:,} | {chip_registers:,} | {chip_area:,.1f} | | "

@@ -85,18 +85,46 @@ foreach gate [get_cells -hierarchical * -filter "ref_name =~ ICG*"] {
 close $channel
 
 # Broadcast exception
-# Every region register that the core's word copy reaches is listed with its
-# required time, then the start points of the paths into the region state and
-# the worst one-cycle paths beside them.
+# Each word copy register that starts a relaxed path is listed with the count
+# of region registers it reaches, then each region register it reaches with
+# the start of its latest path. The worst one-cycle paths follow apart.
+proc cell_of {pin} {
+  regsub {/[^/]*$} [get_full_name $pin] "" name
+  return $name
+}
+
 if {[setting TIMING_CHECKS] == 1} {
   set region_state [get_cells -hierarchical *u_region*]
   set word_copy [get_cells {word_q* enable_q*}]
   set channel [open $out/multicycle.rpt w]
   puts $channel "region registers: [llength $region_state]"
   puts $channel "word copy registers: [llength $word_copy]"
+
+  set starts [list]
+  foreach register $word_copy {
+    set paths [find_timing_paths -path_delay max -scenes WC -from $register -to $region_state \
+      -group_path_count 100000 -endpoint_path_count 1]
+    if {[llength $paths] > 0} {
+      lappend starts [list [get_full_name $register] [llength $paths]]
+    }
+  }
+  puts $channel "start points: [llength $starts]"
+  foreach start $starts {
+    puts $channel "  [lindex $start 0] reaches [lindex $start 1]"
+  }
+
+  set paths [find_timing_paths -path_delay max -scenes WC -from $word_copy -to $region_state \
+    -group_path_count 100000 -endpoint_path_count 1]
+  puts $channel "end points: [llength $paths]"
+  puts $channel "  end start required arrival slack"
+  foreach path $paths {
+    set slack [get_property $path slack]
+    puts $channel [format "%s %s %.1f %.1f %.1f (%s)" [cell_of [get_property $path endpoint]] \
+      [cell_of [get_property $path startpoint]] [get_property $path required] \
+      [get_property $path arrival] $slack [expr {$slack < 0 ? "VIOLATED" : "MET"}]]
+  }
   close $channel
-  report_checks -path_delay max -scenes WC -from $word_copy -to $region_state \
-    -group_path_count 100000 -format end -digits 1 >> $out/multicycle.rpt
+
   report_checks -path_delay max -scenes WC -from $word_copy -to $region_state \
     -group_path_count 1 -digits 1 > $out/multicycle_worst.rpt
   report_checks -path_delay max -scenes WC -to $region_state -group_path_count 1 \
