@@ -22,6 +22,7 @@ synth_block_dir = $(SYNTH_DIR)/$(1)
 synth_netlist = $(SYNTH_DIR)/$(1)/$(1).v
 synth_model = $(SYNTH_DIR)/$(2)/timing/$(2)_$(1).lib
 synth_models = $(foreach block,$(SYNTH_MODELS_$(2)),$(call synth_model,$(1),$(block)))
+box_models = $(foreach block,$(SYNTH_BOX_MODELS_$(2)),$(call synth_model,$(1),$(block)))
 synth_macros = $(foreach macro,$(SYNTH_MACROS_$(1)),$(ASAP7_LIB_DIR)/$(macro).lib)
 timing_macros = $(sort $(foreach part,$(TIMING_PARTS_$(1)),$(call synth_macros,$(part))))
 
@@ -47,12 +48,13 @@ synth-blocks: $(SYNTH_DONE)
 # One block: synthesis at WC, then timing at WC and BC
 define synth_rules
 $(SYNTH_DIR)/$(1)/synth.done: $(call SYNTH_LIST,$(1)) $(call SYNTH_SDC,$(1)) syn/blocks.mk tools/synth_block.tcl \
-    $(call synth_models,WC,$(1))
+    $(call synth_models,WC,$(1)) $(call box_models,WC,$(1))
 	@rm -rf $(SYNTH_DIR)/$(1) && mkdir -p $(SYNTH_DIR)/$(1)
 	@echo "synth $(1)"
 	@SYNTH_TOP=$(1) SYNTH_LIST=$(call SYNTH_LIST,$(1)) SYNTH_SDC=$(call SYNTH_SDC,$(1)) \
 	  SYNTH_OUT=$(SYNTH_DIR)/$(1) SYNTH_LIBS="$(SYNTH_LIBS_WC)" \
-	  SYNTH_MODELS="$(call synth_models,WC,$(1)) $(call synth_macros,$(1))" SYNTH_BOXES="$(SYNTH_BOXES_$(1))" \
+	  SYNTH_MODELS="$(call synth_models,WC,$(1)) $(call box_models,WC,$(1)) $(call synth_macros,$(1))" \
+	  SYNTH_BOXES="$(SYNTH_BOXES_$(1))" \
 	  SYNTH_KEEP="$(SYNTH_KEEP_$(1))" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
 	  SYNTH_THREADS=$(SYNTH_THREADS) \
 	  $(if $(filter $(1),$(SYNTH_HEAVY_BLOCKS)),$(SYNTH_HEAVY_PREFIX)) \
