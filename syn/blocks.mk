@@ -19,6 +19,16 @@ SYNTH_MODELS_nd_top := nd_core
 SYNTH_BOXES_nd_matrix := nd_column
 SYNTH_BOXES_nd_top := nd_matrix nd_periphery
 
+# Boxes that synthesis reads as timing models, while the timer reads their
+# netlists. The chip top reads the periphery's model, so that its estimate
+# sees the periphery's real ports. Without it, synthesis took the periphery's
+# reset input for a reset net of unknown fan-out (3 pF) and the reset
+# synchronizer missed the clock by 394 ps, where the synthesized periphery
+# buffers that input to 8 fF. The matrix stays a plain box, whose port times
+# synthesis guesses, so that the top need not wait for the matrix's timing,
+# the largest step of all.
+SYNTH_BOX_MODELS_nd_top := nd_periphery
+
 # RAM macros of the platform, read from their Liberty files. The platform has
 # them at one corner only, which serves for both.
 SYNTH_MACROS_nd_periphery := fakeregfile_128x64
@@ -35,7 +45,7 @@ TIMING_PARTS_nd_top := nd_top nd_matrix nd_column nd_periphery
 
 # Blocks whose timing model the level above reads, and the one whose
 # broadcast exception is reported
-TIMING_MODEL_BLOCKS := nd_core
+TIMING_MODEL_BLOCKS := nd_core nd_periphery
 TIMING_CHECK_BLOCKS := nd_core
 
 # Instances of each block in the full-size chip (384 x 400 pixels)
