@@ -23,6 +23,7 @@ synth_netlist = $(SYNTH_DIR)/$(1)/$(1).v
 synth_model = $(SYNTH_DIR)/$(2)/timing/$(2)_$(1).lib
 synth_models = $(foreach block,$(SYNTH_MODELS_$(2)),$(call synth_model,$(1),$(block)))
 box_models = $(foreach block,$(SYNTH_BOX_MODELS_$(2)),$(call synth_model,$(1),$(block)))
+timing_models = $(foreach block,$(TIMING_MODELS_$(2)),$(call synth_model,$(1),$(block)))
 synth_macros = $(foreach macro,$(SYNTH_MACROS_$(1)),$(ASAP7_LIB_DIR)/$(macro).lib)
 timing_macros = $(sort $(foreach part,$(TIMING_PARTS_$(1)),$(call synth_macros,$(part))))
 
@@ -65,14 +66,14 @@ $(SYNTH_DIR)/$(1)/synth.done: $(call SYNTH_LIST,$(1)) $(call SYNTH_SDC,$(1)) syn
 
 $(SYNTH_DIR)/$(1)/timing.done: $(SYNTH_DIR)/$(1)/synth.done tools/synth_timing.tcl \
     $(foreach part,$(TIMING_PARTS_$(1)),$(SYNTH_DIR)/$(part)/synth.done) \
-    $(call synth_models,WC,$(1))
+    $(call timing_models,WC,$(1))
 	@rm -rf $(SYNTH_DIR)/$(1)/timing
 	@echo "timing $(1)"
 	@TIMING_TOP=$(1) TIMING_SDC=$(call SYNTH_SDC,$(1)) TIMING_OUT=$(SYNTH_DIR)/$(1)/timing \
 	  TIMING_NETLISTS="$(foreach part,$(TIMING_PARTS_$(1)),$(call synth_netlist,$(part)))" \
 	  TIMING_LIBS_WC="$(SYNTH_LIBS_WC)" TIMING_LIBS_BC="$(SYNTH_LIBS_BC)" \
-	  TIMING_MODELS_WC="$(call synth_models,WC,$(1)) $(call timing_macros,$(1))" \
-	  TIMING_MODELS_BC="$(call synth_models,BC,$(1)) $(call timing_macros,$(1))" \
+	  TIMING_MODELS_WC="$(call timing_models,WC,$(1)) $(call timing_macros,$(1))" \
+	  TIMING_MODELS_BC="$(call timing_models,BC,$(1)) $(call timing_macros,$(1))" \
 	  TIMING_MODEL=$(if $(filter $(1),$(TIMING_MODEL_BLOCKS)),1,0) \
 	  TIMING_CHECKS=$(if $(filter $(1),$(TIMING_CHECK_BLOCKS)),1,0) \
 	  $(if $(filter $(1),$(SYNTH_HEAVY_BLOCKS)),$(SYNTH_HEAVY_PREFIX)) \
