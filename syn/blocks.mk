@@ -36,16 +36,22 @@ SYNTH_MACROS_nd_periphery := fakeregfile_128x64
 # Modules kept whole, so the three copies of a triplicated register stay apart
 SYNTH_KEEP_nd_periphery := nd_tmr_copy
 
-# Netlists timed together for each block
+# Netlists timed together for each block, and the timing models of the
+# blocks they place. The matrix and the chip read the column as a model, whose
+# own paths the column's timing covers. Read as 50 netlists, the column took
+# the matrix's timing past 6 GB.
 TIMING_PARTS_nd_core := nd_core
 TIMING_PARTS_nd_column := nd_column
-TIMING_PARTS_nd_matrix := nd_matrix nd_column
+TIMING_PARTS_nd_matrix := nd_matrix
 TIMING_PARTS_nd_periphery := nd_periphery
-TIMING_PARTS_nd_top := nd_top nd_matrix nd_column nd_periphery
+TIMING_PARTS_nd_top := nd_top nd_matrix nd_periphery
+TIMING_MODELS_nd_column := nd_core
+TIMING_MODELS_nd_matrix := nd_column
+TIMING_MODELS_nd_top := nd_column
 
 # Blocks whose timing model the level above reads, and the one whose
 # broadcast exception is reported
-TIMING_MODEL_BLOCKS := nd_core nd_periphery
+TIMING_MODEL_BLOCKS := nd_core nd_column nd_periphery
 TIMING_CHECK_BLOCKS := nd_core
 
 # Instances of each block in the full-size chip (384 x 400 pixels)
