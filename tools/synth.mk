@@ -20,7 +20,7 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 synth_block_dir = $(SYNTH_DIR)/$(1)
 synth_netlist = $(SYNTH_DIR)/$(1)/$(1).v
-synth_model = $(SYNTH_DIR)/$(2)/timing/$(2)_$(1).lib
+synth_model = $(SYNTH_DIR)/$(2)/$(if $(filter $(2),$(TIMING_BOXED_MODEL_BLOCKS)),model,timing)/$(2)_$(1).lib
 synth_models = $(foreach block,$(SYNTH_MODELS_$(2)),$(call synth_model,$(1),$(block)))
 box_models = $(foreach block,$(SYNTH_BOX_MODELS_$(2)),$(call synth_model,$(1),$(block)))
 timing_models = $(foreach block,$(TIMING_MODELS_$(2)),$(call synth_model,$(1),$(block)))
@@ -83,7 +83,21 @@ $(SYNTH_DIR)/$(1)/timing.done: $(SYNTH_DIR)/$(1)/synth.done tools/synth_timing.t
 	@test -s $(SYNTH_DIR)/$(1)/timing/slack.rpt || { echo "timing $(1): no slack report"; exit 1; }
 	@touch $$@
 
-$(foreach corner,WC BC,$(call synth_model,$(corner),$(1))): $(SYNTH_DIR)/$(1)/timing.done
+$(foreach corner,WC BC,$(call synth_model,$(corner),$(1))): \
+    $(SYNTH_DIR)/$(1)/$(if $(filter $(1),$(TIMING_BOXED_MODEL_BLOCKS)),model,timing).done
+
+# Timing model of a block with the blocks it places left as empty boxes
+$(SYNTH_DIR)/$(1)/model.done: $(SYNTH_DIR)/$(1)/synth.done tools/synth_timing.tcl
+	@rm -rf $(SYNTH_DIR)/$(1)/model
+	@echo "model $(1)"
+	@TIMING_TOP=$(1) TIMING_SDC=$(call SYNTH_SDC,$(1)) TIMING_OUT=$(SYNTH_DIR)/$(1)/model \
+	  TIMING_NETLISTS="$(call synth_netlist,$(1))" \
+	  TIMING_LIBS_WC="$(SYNTH_LIBS_WC)" TIMING_LIBS_BC="$(SYNTH_LIBS_BC)" TIMING_MODEL=1 TIMING_CHECKS=0 \
+	  $(call timed,$(SYNTH_DIR)/$(1)/model) laypnr -exit -no_splash -threads $(SYNTH_THREADS) tools/synth_timing.tcl \
+	  > $(SYNTH_DIR)/$(1)/model.log 2>&1 \
+	  || { tail -n 20 $(SYNTH_DIR)/$(1)/model.log; echo "model $(1): FAILED"; exit 1; }
+	@test -s $(call synth_model,WC,$(1)) -a -s $(call synth_model,BC,$(1)) || { echo "model $(1): no model"; exit 1; }
+	@touch $$@
 endef
 
 $(foreach block,$(SYNTH_BLOCKS),$(eval $(call synth_rules,$(block))))
