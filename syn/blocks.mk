@@ -40,6 +40,13 @@ SYNTH_KEEP_nd_periphery := nd_tmr_copy
 # blocks they place. The matrix and the chip read the column as a model, whose
 # own paths the column's timing covers. Read as 50 netlists, the column took
 # the matrix's timing past 6 GB.
+#
+# The column's model is written with its cores left as empty boxes, because
+# with the cores' models inside it had not been written after 40 minutes. It
+# holds the column's own registers at its ports (broadcast, enables, reset
+# release, link and sums). Its pixel ports and column number reach the cores
+# by wiring alone and carry no timing, so above the column they are timed
+# only by the core's and the column's own budgets.
 TIMING_PARTS_nd_core := nd_core
 TIMING_PARTS_nd_column := nd_column
 TIMING_PARTS_nd_matrix := nd_matrix
@@ -51,7 +58,8 @@ TIMING_MODELS_nd_top := nd_column
 
 # Blocks whose timing model the level above reads, and the one whose
 # broadcast exception is reported
-TIMING_MODEL_BLOCKS := nd_core nd_column nd_periphery
+TIMING_MODEL_BLOCKS := nd_core nd_periphery
+TIMING_BOXED_MODEL_BLOCKS := nd_column
 TIMING_CHECK_BLOCKS := nd_core
 
 # Instances of each block in the full-size chip (384 x 400 pixels)
