@@ -409,47 +409,69 @@ one thread.
 
 Synthesis, before layout, at 2,083 ps, setup at the slow corner (WC) and
 hold at the fast corner (BC). The core is synthesized once, the column once
-with the core as a timing model, then the matrix, the periphery and the top.
-The timer uses no wire parasitics, while synthesis's own estimate adds wires
-by fan-out.
+with the core as a timing model, the matrix with the column as a box, the
+periphery whole, and the top with the matrix as a box and the periphery as a
+timing model. The timer takes each block's netlist with the blocks it places
+as timing models, the core in the column and the column in the matrix and
+the chip. It uses no wire parasitics, while synthesis's own estimate adds
+wires by fan-out. The column's model is written with its cores left out, so
+above the column the pixel ports are timed only by the core's and the
+column's own budgets (`syn/blocks.mk`).
 
-The core and the periphery of the tree as it stands, with the pipelined
-broadcast, reset release and sums, the column links and the dropped-hit
-counts, were synthesized and timed alone (`make
-build/synth/nd_core/timing.done build/synth/nd_periphery/timing.done`, then
-`tools/synth_summary.py`). Both meet 480 MHz by the timer and by the
-estimate.
+The figures are of one `make synth` of the tree of 2026-12-21 on a shared
+machine, with a load of about 30 on the six cores it had. Midway the
+column's model was changed to leave its cores out (written with them, it had
+not finished after 40 minutes), and make then ran the column's timing and
+model and the matrix and chip timing again. That change reaches no input of
+synthesis. Every block meets 480 MHz by the timer and by the estimate.
 
-| Block | Cells | Registers | Area (um2) | Setup WC, timer (ps) | Setup WC, synthesis estimate (ps) | Hold BC, timer (ps) | Measured by |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| core | 40,082 | 6,316 | 5,481 | +157.8 | +18 | -58.6 | `make synth` (core block) |
-| periphery | 354,181 | 90,478 | 56,851 | +162.0 | +22 | -58.6 | `make synth` (periphery block) |
+| Block | Instances | Cells | Registers | Area (um2) | Setup WC, timer (ps) | Setup WC, synthesis estimate (ps) | Hold BC, timer (ps) | Synthesis CPU time, peak memory | Timing wall time, peak memory | Measured by |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| core | 2,400 | 40,082 | 6,316 | 5,481.0 | +157.8 | +18 | -58.6 | 24 s, 0.21 GB | 244 s, 0.52 GB | `make synth` |
+| column, own logic | 50 | 12,562 | 4,956 | 2,458.5 | +362.8 | +329 | -57.6 | 6 s, 0.24 GB | 7 s, 0.34 GB, and 21 s, 0.30 GB for its model | `make synth` |
+| matrix, own logic | 1 | 2 | 0 | 0.1 | +766.9 | no logic on a timed path | -57.6 | 67 s, 3.54 GB | 67 s, 3.38 GB | `make synth` |
+| periphery | 1 | 354,181 | 90,478 | 56,851.4 | +162.0 | +22 | -58.6 | 137 s, 1.00 GB | 613 s, 1.84 GB | `make synth` |
+| top, own logic | 1 | 8 | 2 | 1.1 | +364.2 | +124 | -23.9 | 101 s, 4.32 GB | 113 s, 4.86 GB | `make synth` |
+| whole chip, assembled | 1 | 97.2 M | 15.5 M | 13.33 mm2 | +364.2 | | -23.9 | | | `make synth` |
 
-The periphery now holds the 50 end-of-column buffers with their link stages
-and the equal-depth fanout and sum trees, so it has six times the cells it
-had. Its estimate places every port at the block's edge by fan-out, not at
-the column feet, so the 2 mm spacing of the link and tree stages is timed
-only by the layout. The column, the matrix and the assembled chip were not
-synthesized again on this tree, so the last figures for them, below, are of
-the RTL before the floorplan pipelining, the column links and the dropped-hit
-counts. There the top level missed by 556 ps in the estimate on a path that
-was never traced, and the chip-spanning paths it may have held are now
-pipelined, which no rerun has confirmed.
+The timing of the core and the periphery includes writing their models at
+both corners. The chip's row is the top's timing, which holds the top, the
+matrix and the periphery as netlists and the columns as models. Its worst
+setup paths run from the lane ready inputs into the lane framers. Hold is
+repaired in layout.
 
-| Block | Instances | Cells | Area (um2) | Setup WC, timer (ps) | Setup WC, synthesis estimate (ps) | Hold BC, timer (ps) | Measured by |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| column, own logic | 50 | 7,833 | 1,244 | +465.5 | +374 | -52.1 | `make synth` |
-| matrix, own logic | 1 | 8,383 | 1,215 | +296.8 | -10 | -58.6 | `make synth` |
-| whole chip, assembled | 1 | 86.7 M (14.5 M registers) | 11.88 mm2 | +294.1 | -556 (top level) | -20.8 | `make synth` |
+The worst paths of the blocks:
 
-The twelve-cycle broadcast exception starts only at the core's 79 word-copy
-registers (78 bits of the word and the column enable), which load once per
-crossing, and reaches all of the core's region registers and nothing else
-(`multicycle.rpt` of the core's timing; 4,816 region registers with the
-dropped-hit counts, the latest relaxed path arriving at 1,286 ps). The arriving word, the slot
-advances and the pixel inputs reach the region state and the analog pulse
-registers in one cycle. The core's two clock gates are enabled by the
-crossing strobe and by the core's pending work and chain state.
+| Block | Timer | Estimate |
+| --- | --- | --- |
+| core | a record from the core above (`in_item_i`) into the drop count (`drop_pending_q`) | a region's dropped count to the core's dropped-hit output (`dropped_o`) |
+| column | the pixel inputs into the cores' model | a core's dropped-hit output into the column's group sum |
+| periphery | the dropped-hit sum inputs into the sum tree, with the 40 % port budget | the event builder's tag into its skip register |
+| top | as the chip | the matrix's dropped-hit sums into the periphery |
+
+The first run of this tree missed at the top level by 394 ps in the
+estimate. The path ran from the reset synchronizer to the periphery's reset
+input, which synthesis, seeing the periphery as a box without a model, took
+for a reset net of unknown fan-out and loaded with about 3 pF. The
+synthesized periphery buffers that input to 8 fF and drives only the
+asynchronous clears of its release registers from it. The top now reads the
+periphery's timing model in synthesis. The -556 ps of the earlier RTL was
+the same path. The top step of `make synth`, run by hand on that RTL's
+sources, missed by 556 ps from the synchronizer to the periphery's reset
+input, whose net then also fed the matrix (3.3 pF).
+
+The twelve-cycle broadcast exception starts only at the core's word-copy
+registers, which load once per crossing, and ends only at its region
+registers (`multicycle.rpt` of the core's timing lists both, with the start
+of each end's latest path). Of the 79 copy registers (78 bits of the word
+and the column enable), 69 start relaxed paths, and all 4,816 region
+registers end one, the latest arriving at 1,285.7 ps. The other ten bits
+(the inject width and the close fields) reach only the core's own registers
+in one cycle. The arriving word, the slot advances and the pixel inputs
+reach the region state and the analog pulse registers in one cycle, and the
+paths from the slot advances have at most 2,020.1 ps required. The core's
+two clock gates are enabled by the crossing strobe and by the core's pending
+work and chain state.
 
 Layout (`make pnr`) takes the netlists of `make synth` through the OpenROAD
 flow on ASAP7 at 2,083 ps. Timing is repaired at both corners after the
@@ -581,17 +603,25 @@ reported on a line of their own, and they do not fail the run.
   square-cluster scenario uses 2 x 2 squares, clipped at the matrix edge
   (mean 3.95 pixels), and a `cluster_size` that is not a square number
   would draw the wrong hit rate.
-- Synthesis of this tree covers the core and the periphery only (Measured
-  results), and both meet 480 MHz by the timer and the estimate. The column
-  with its hop and pad registers and their constraints, the matrix and the
-  assembled chip were not synthesized again, so the top level's -556 ps
-  estimate of the earlier RTL was neither traced nor rerun, and it is not
-  known whether the pipelining removed it. Hold is negative before layout in
-  every block (ideal clocks, 50 ps uncertainty). The RAM macro has one
-  corner's library, used for both corners, and the core's timing model drops
-  the broadcast multicycle, so above the core the broadcast is timed as one
-  cycle. The reset release registers drive only asynchronous resets, and
-  their paths are not timed before placement, as the reset port's are not.
+- Every block and the assembled chip were synthesized and timed on this
+  tree (Measured results), and all meet 480 MHz by the timer and the
+  estimate, the core by only 18 ps and the periphery by 22 ps in the
+  estimate. Hold is negative before layout in every block (ideal clocks,
+  50 ps uncertainty). In the top's synthesis the matrix is a box without a
+  model, whose port times the estimate guesses (outputs from 0.4 of the
+  period, inputs due at 0.6). The column's timing model leaves its cores
+  out, so above the column the pixel ports are timed only by the core's and
+  the column's budgets, and the core's model drops the broadcast multicycle,
+  so above the core the broadcast is timed as one cycle. The periphery's
+  estimate places every port at the block's edge by fan-out, not at the
+  column feet, so the 2 mm spacing of the link and tree stages is timed only
+  by layout, and synthesis leaves to layout the buffers of two sum tree nets
+  that drive 280 register inputs each. The RAM macro has one corner's
+  library, used for both corners. The reset synchronizer's output and the
+  reset release registers drive only asynchronous clears, and their paths
+  are not timed before placement, as the reset port's are not. The
+  synchronizer's output reaches the release registers of all 50 column feet
+  along the periphery, which only the chip's layout can time.
 - Realignment after a lock regain can bring two crossing strobes to the
   cores fewer than 12 cycles apart. The regions then take the word copy
   that was loaded at the first of them before the twelve-cycle multicycle
@@ -616,14 +646,14 @@ reported on a line of their own, and they do not fail the run.
   `matrix_sums` and chip tests, not by a formal proof. Where a dropped slot
   still owed records of closed tags, the unit tests know only bounds on the
   count, because how far the core had gathered is not seen from outside.
-- The drop counts cost the core about 5 % of its cells and 6 % of its area.
-  Synthesized alone, the core block now has 39,552 cells and 5,422 um2
-  (37,603 and 5,098 before), +199.3 ps of setup slack by the timer and
-  +20 ps by synthesis's estimate (+392.2 and +8.1 before). The timer's worst
-  path runs from a record entering from the core above through the held-hit
-  count, and the estimate's worst path ends at the core's dropped-hit sum,
-  which is ten bits wide and feeds the column's group adder in the same
-  cycle. The column, the matrix and the chip were not synthesized again.
+- The drop counts cost the core about 5 % of its cells and 6 % of its area,
+  measured when they were added (37,603 to 39,552 cells, 5,098 to
+  5,422 um2). On this tree the core has 40,082 cells and 5,481 um2, with
+  +157.8 ps of setup slack by the timer and +18 ps by synthesis's estimate
+  (Measured results). The timer's worst path runs from a record entering
+  from the core above into the drop count, and the estimate's worst path
+  ends at the core's dropped-hit output, which is ten bits wide and feeds
+  the column's group adder in the same cycle.
 - Every column of a matrix up to ten core columns wide has a one-hop link,
   so the reduced chip tests (16 x 16 to 64 x 64, and 384 x 16) run every
   link at its shortest. Deeper links run in the column test (five hops),
