@@ -418,20 +418,19 @@ wires by fan-out. The column's model is written with its cores left out, so
 above the column the pixel ports are timed only by the core's and the
 column's own budgets (`syn/blocks.mk`).
 
-The figures are of one `make synth` of the tree of 2026-12-21 on a shared
-machine, with a load of about 30 on the six cores it had. Midway the
-column's model was changed to leave its cores out (written with them, it had
-not finished after 40 minutes), and make then ran the column's timing and
-model and the matrix and chip timing again. That change reaches no input of
-synthesis. Every block meets 480 MHz by the timer and by the estimate.
+The figures are of one `make -j2 synth` of the tree of 2026-12-21 from an
+empty build folder, on six cores of a shared machine with a load of 10 to 20.
+It took 11 minutes 46 seconds, no step passed 4.9 GB, and an earlier run
+wrote the same netlists. Every block meets 480 MHz by the timer and by the
+estimate.
 
 | Block | Instances | Cells | Registers | Area (um2) | Setup WC, timer (ps) | Setup WC, synthesis estimate (ps) | Hold BC, timer (ps) | Synthesis CPU time, peak memory | Timing wall time, peak memory | Measured by |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| core | 2,400 | 40,082 | 6,316 | 5,481.0 | +157.8 | +18 | -58.6 | 24 s, 0.21 GB | 244 s, 0.52 GB | `make synth` |
-| column, own logic | 50 | 12,562 | 4,956 | 2,458.5 | +362.8 | +329 | -57.6 | 6 s, 0.24 GB | 7 s, 0.34 GB, and 21 s, 0.30 GB for its model | `make synth` |
-| matrix, own logic | 1 | 2 | 0 | 0.1 | +766.9 | no logic on a timed path | -57.6 | 67 s, 3.54 GB | 67 s, 3.38 GB | `make synth` |
-| periphery | 1 | 354,181 | 90,478 | 56,851.4 | +162.0 | +22 | -58.6 | 137 s, 1.00 GB | 613 s, 1.84 GB | `make synth` |
-| top, own logic | 1 | 8 | 2 | 1.1 | +364.2 | +124 | -23.9 | 101 s, 4.32 GB | 113 s, 4.86 GB | `make synth` |
+| core | 2,400 | 40,082 | 6,316 | 5,481.0 | +157.8 | +18 | -58.6 | 25 s, 0.21 GB | 122 s, 0.51 GB | `make synth` |
+| column, own logic | 50 | 12,562 | 4,956 | 2,458.5 | +362.8 | +329 | -57.6 | 5 s, 0.24 GB | 6 s, 0.34 GB, and 19 s, 0.30 GB for its model | `make synth` |
+| matrix, own logic | 1 | 2 | 0 | 0.1 | +766.9 | no logic on a timed path | -57.6 | 61 s, 3.54 GB | 68 s, 3.44 GB | `make synth` |
+| periphery | 1 | 354,181 | 90,478 | 56,851.4 | +162.0 | +22 | -58.6 | 139 s, 0.99 GB | 322 s, 1.84 GB | `make synth` |
+| top, own logic | 1 | 8 | 2 | 1.1 | +364.2 | +124 | -23.9 | 109 s, 4.33 GB | 64 s, 4.88 GB | `make synth` |
 | whole chip, assembled | 1 | 97.2 M | 15.5 M | 13.33 mm2 | +364.2 | | -23.9 | | | `make synth` |
 
 The timing of the core and the periphery includes writing their models at
