@@ -465,12 +465,11 @@ registers (`multicycle.rpt` of the core's timing lists both, with the start
 of each end's latest path). Of the 79 copy registers (78 bits of the word
 and the column enable), 69 start relaxed paths, and all 4,816 region
 registers end one, the latest arriving at 1,285.7 ps. The other ten bits
-(the inject width and the close fields) reach only the core's own registers
-in one cycle. The arriving word, the slot advances and the pixel inputs
-reach the region state and the analog pulse registers in one cycle, and the
-paths from the slot advances have at most 2,020.1 ps required. The core's
-two clock gates are enabled by the crossing strobe and by the core's pending
-work and chain state.
+(the inject width and the close fields) start none. The arriving word, the
+slot advances and the pixel inputs reach the region state and the analog
+pulse registers in one cycle, and the paths from the slot advances have at
+most 2,020.1 ps required. The core's two clock gates are enabled by the
+crossing strobe and by the core's pending work and chain state.
 
 Layout (`make pnr`) takes the netlists of `make synth` through the OpenROAD
 flow on ASAP7 at 2,083 ps. Timing is repaired at both corners after the
