@@ -17,7 +17,8 @@ module nd_column
     localparam int unsigned CorePixels = CoreSize * CoreSize,
     localparam int unsigned CountWidth = $clog2(CorePixels + 1),
     localparam int unsigned SumWidth = $clog2(CORE_ROWS * CorePixels + 1),
-    localparam int unsigned DropSumWidth = $clog2(CORE_ROWS * CoreDropMax + 1)
+    localparam int unsigned DropSumWidth = $clog2(CORE_ROWS * CoreDropMax + 1),
+    localparam int unsigned ReadDropWidth = $clog2(CORE_ROWS * CoreReadDropMax + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -37,7 +38,7 @@ module nd_column
     output logic [SumWidth-1:0] sum_stored_o,
     output logic [SumWidth-1:0] sum_lost_o,
     output logic [DropSumWidth-1:0] sum_hits_dropped_o,
-    output logic sum_dropped_o
+    output logic [ReadDropWidth-1:0] sum_dropped_o
 );
 
   localparam int unsigned GroupCores = HopCores;
@@ -126,7 +127,7 @@ module nd_column
   logic [CORE_ROWS-1:0][CountWidth-1:0] core_stored;
   logic [CORE_ROWS-1:0][CountWidth-1:0] core_lost;
   logic [CORE_ROWS-1:0][CoreDropCountWidth-1:0] core_hits_dropped;
-  logic [CORE_ROWS-1:0] core_drop;
+  logic [CORE_ROWS-1:0][CoreReadDropWidth-1:0] core_drop;
 
   assign chain_valid[0] = 1'b0;
   assign chain_item[0]  = '0;
@@ -230,8 +231,8 @@ module nd_column
   // The stamp of the word applied at the crossing edge is captured with the
   // edge and starts down the column with the first stage one cycle later. That
   // word arrived one crossing earlier, so the top group keeps its stamp until
-  // then. Dropped reads travel as one flag, because a broadcast word carries
-  // one operation and a read in it names a single core.
+  // then. Dropped reads travel as a count, because a resync drops the
+  // readbacks of every core at once.
   logic top_stb;
   logic sum_start_q;
   logic [StampWidth-1:0] stamp_next_q;
@@ -242,7 +243,7 @@ module nd_column
   logic [Groups-1:0][SumWidth-1:0] stage_stored_q;
   logic [Groups-1:0][SumWidth-1:0] stage_lost_q;
   logic [Groups-1:0][DropSumWidth-1:0] stage_hits_dropped_q;
-  logic [Groups-1:0] stage_drop_q;
+  logic [Groups-1:0][ReadDropWidth-1:0] stage_drop_q;
 
   assign top_stb = group_feed[0].stb;
 
@@ -271,12 +272,12 @@ module nd_column
     logic [SumWidth-1:0] stored_in;
     logic [SumWidth-1:0] lost_in;
     logic [DropSumWidth-1:0] hits_dropped_in;
-    logic drop_in;
+    logic [ReadDropWidth-1:0] drop_in;
     logic hitor_group;
     logic [SumWidth-1:0] stored_group;
     logic [SumWidth-1:0] lost_group;
     logic [DropSumWidth-1:0] hits_dropped_group;
-    logic drop_group;
+    logic [ReadDropWidth-1:0] drop_group;
 
     if (group == 0) begin : gen_first
       assign enable = sum_start_q;
@@ -285,7 +286,7 @@ module nd_column
       assign stored_in = '0;
       assign lost_in = '0;
       assign hits_dropped_in = '0;
-      assign drop_in = 1'b0;
+      assign drop_in = '0;
     end else begin : gen_next
       assign enable = stage_valid_q[group-1];
       assign stamp_in = stage_stamp_q[group-1];
@@ -307,7 +308,7 @@ module nd_column
         stored_group += SumWidth'(core_stored[row]);
         lost_group += SumWidth'(core_lost[row]);
         hits_dropped_group += DropSumWidth'(core_hits_dropped[row]);
-        drop_group |= core_drop[row];
+        drop_group += ReadDropWidth'(core_drop[row]);
       end
     end
 
@@ -319,7 +320,7 @@ module nd_column
         stage_stored_q[group] <= '0;
         stage_lost_q[group] <= '0;
         stage_hits_dropped_q[group] <= '0;
-        stage_drop_q[group] <= 1'b0;
+        stage_drop_q[group] <= '0;
       end else begin
         stage_valid_q[group] <= enable;
         if (enable) begin
@@ -342,7 +343,7 @@ module nd_column
     logic [SumWidth-1:0] stored;
     logic [SumWidth-1:0] lost;
     logic [DropSumWidth-1:0] hits_dropped;
-    logic dropped;
+    logic [ReadDropWidth-1:0] dropped;
   } sum_t;
 
   sum_t column_sum;
@@ -395,7 +396,6 @@ module nd_column
   `ND_ASSERT(no_flush_kind_in_chain_a,
              chain_valid[CORE_ROWS] |-> (chain_item[CORE_ROWS].kind != ItemFlush), clk_i,
              foot_rst_n)
-  `ND_ASSERT(one_drop_per_crossing_a, $onehot0(core_drop), clk_i, foot_rst_n)
   `ND_ASSERT(group_strobes_equal_a, (group_stb == '0) || (group_stb == '1), clk_i, foot_rst_n)
   `ND_ASSERT(group_resets_equal_a, (group_rst_n == '0) || (group_rst_n == '1), clk_i, rst_ni)
   `ND_ASSERT(foot_leaves_reset_with_cores_a, group_rst_n == {Groups{foot_rst_n}}, clk_i, rst_ni)

@@ -32,7 +32,7 @@ module nd_core
     output logic           [ CoreHitCountWidth-1:0]                stored_o,
     output logic           [ CoreHitCountWidth-1:0]                lost_o,
     output logic           [CoreDropCountWidth-1:0]                dropped_o,
-    output logic                                                   read_dropped_o
+    output logic           [ CoreReadDropWidth-1:0]                read_dropped_o
 );
 
   localparam int unsigned RegionCols = CoreSize / RegionSize;
@@ -338,7 +338,7 @@ module nd_core
   end
 
   // Gather engine and chain stage
-  logic read_dropped;
+  logic [CoreReadDropWidth-1:0] read_dropped;
 
   nd_core_ctrl u_ctrl (
       .clk_bx_i        (clk_bx),
@@ -378,15 +378,15 @@ module nd_core
     end
   end
 
-  // Dropped read flag
-  // A read reaches the chain only in the cycle of the crossing strobe, so the
-  // crossing clock takes the drop at that edge and holds it for the crossing
-  // sums, as the region counts are held.
-  logic read_dropped_q;
+  // Dropped reads
+  // A read reaches the chain only in the cycle of the crossing strobe, and a
+  // disable's drops wait for it, so the crossing clock takes the count at that
+  // edge and holds it for the crossing sums, as the region counts are held.
+  logic [CoreReadDropWidth-1:0] read_dropped_q;
 
   always_ff @(posedge clk_bx or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_dropped_q <= 1'b0;
+      read_dropped_q <= '0;
     end else begin
       read_dropped_q <= read_dropped;
     end
@@ -399,7 +399,8 @@ module nd_core
   `ND_ASSERT(item_taken_when_clocked_a, (in_valid_i && in_ready_o) |-> core_enable, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(inputs_known_a, {crossing_stb_i, column_enable_i, is_top_i, in_valid_i,
                                     out_ready_i}, clk_i, rst_ni)
-  `ND_ASSERT(drop_only_at_strobe_a, read_dropped |-> crossing_stb_i, clk_i, rst_ni)
+  `ND_ASSERT(drop_only_at_strobe_a, (read_dropped != '0) |-> (crossing_stb_i || !enable_q), clk_i,
+             rst_ni)
   `ND_ASSERT(hits_dropped_by_flush_only_a, (dropped_sum != '0) |-> drop_edge_q, clk_i, rst_ni)
   `ND_ASSERT(hits_dropped_in_range_a, dropped_sum <= CoreDropCountWidth'(CoreDropMax), clk_i,
              rst_ni)

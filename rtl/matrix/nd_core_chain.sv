@@ -5,31 +5,32 @@
 // passes the token on. The top core has no input and sends its queue in order,
 // turning each end-of-tag entry into the token. Readbacks wait in a small
 // in-order store and go in only while no token is held. A read that finds the
-// store full is dropped and flagged for READBACK_DROPPED.
+// store full is dropped, and a flush drops the readbacks held in the store and
+// the stage, and both are counted for READBACK_DROPPED.
 
 `include "nd_assert.svh"
 
 module nd_core_chain
   import nd_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          flush_i,
-    input  logic           [TagWidth-1:0] restart_tag_i,
-    input  logic                          is_top_i,
-    input  logic                          queue_valid_i,
-    input  nd_chain_item_t                queue_item_i,
-    output logic                          queue_pop_o,
-    input  logic                          readback_valid_i,
-    input  nd_chain_item_t                readback_item_i,
-    input  logic                          in_valid_i,
-    output logic                          in_ready_o,
-    input  nd_chain_item_t                in_item_i,
-    output logic                          out_valid_o,
-    input  logic                          out_ready_i,
-    output nd_chain_item_t                out_item_o,
-    output logic                          read_dropped_o,
-    output logic                          busy_o
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   flush_i,
+    input  logic           [         TagWidth-1:0] restart_tag_i,
+    input  logic                                   is_top_i,
+    input  logic                                   queue_valid_i,
+    input  nd_chain_item_t                         queue_item_i,
+    output logic                                   queue_pop_o,
+    input  logic                                   readback_valid_i,
+    input  nd_chain_item_t                         readback_item_i,
+    input  logic                                   in_valid_i,
+    output logic                                   in_ready_o,
+    input  nd_chain_item_t                         in_item_i,
+    output logic                                   out_valid_o,
+    input  logic                                   out_ready_i,
+    output nd_chain_item_t                         out_item_o,
+    output logic           [CoreReadDropWidth-1:0] read_dropped_o,
+    output logic                                   busy_o
 );
 
   localparam int unsigned StageDepth = ChainStageDepth;
@@ -121,7 +122,35 @@ module nd_core_chain
       .count_o    (store_count)
   );
 
-  assign read_dropped_o = readback_valid_i && !store_ready && !flush_i;
+  logic read_full;
+
+  assign read_full = readback_valid_i && !store_ready && !flush_i;
+
+  // Readbacks held
+  // Readbacks move from the store to the stage inside the core, so only reads
+  // stored, readbacks from the core above and readbacks to the core below
+  // change the count. As for records, a flush drops a readback taken from
+  // above in that cycle.
+  logic [CoreReadDropWidth-1:0] reads_held_d, reads_held_q;
+  logic [CoreReadDropWidth-1:0] reads_held_next;
+  logic read_from_above;
+  logic read_to_below;
+
+  assign read_from_above = in_fire && (in_item_i.kind == ItemReadback);
+  assign read_to_below = out_valid_o && out_ready_i && (out_item_o.kind == ItemReadback);
+  assign reads_held_next = reads_held_q + CoreReadDropWidth'(store_push)
+      + CoreReadDropWidth'(read_from_above) - CoreReadDropWidth'(read_to_below);
+  assign reads_held_d = flush_i ? '0 : reads_held_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_held_q <= '0;
+    end else begin
+      reads_held_q <= reads_held_d;
+    end
+  end
+
+  assign read_dropped_o = (flush_i ? reads_held_next : '0) + CoreReadDropWidth'(read_full);
 
   // Input ready for the next cycle
   // The stage above sees a registered ready, so a slot is kept free for its
@@ -208,10 +237,14 @@ module nd_core_chain
   `ND_ASSERT(readback_item_kind_a, readback_valid_i |-> (readback_item_i.kind == ItemReadback),
              clk_i, rst_ni)
   `ND_ASSERT(readback_stored_or_dropped_a,
-             (readback_valid_i && !flush_i) |-> (store_push != read_dropped_o), clk_i, rst_ni)
+             (readback_valid_i && !flush_i) |-> (store_push != read_full), clk_i, rst_ni)
   `ND_ASSERT(readback_dropped_when_full_a,
-             read_dropped_o |-> (store_count == ReadbackCountWidth'(ReadbackStoreDepth)), clk_i,
-             rst_ni)
+             read_full |-> (store_count == ReadbackCountWidth'(ReadbackStoreDepth)), clk_i, rst_ni)
+  `ND_ASSERT(
+      reads_held_cover_store_a,
+      (store_count <= reads_held_q) && (reads_held_q <= store_count + CoreReadDropWidth'(stage_count)),
+      clk_i, rst_ni)
+  `ND_ASSERT(reads_held_never_below_zero_a, !(read_to_below && (reads_held_q == '0)), clk_i, rst_ni)
   `ND_ASSERT(readback_blocks_input_a, readback_waiting |-> !ready_q, clk_i, rst_ni)
   `ND_ASSERT(readback_head_kind_a, readback_waiting |-> (readback_head.kind == ItemReadback),
              clk_i, rst_ni)
@@ -221,6 +254,7 @@ module nd_core_chain
   `ND_COVER(readback_queued_behind_c, readback_valid_i && readback_waiting, clk_i, rst_ni)
   `ND_COVER(readback_store_full_c, store_count == ReadbackCountWidth'(ReadbackStoreDepth), clk_i,
             rst_ni)
-  `ND_COVER(readback_dropped_c, read_dropped_o, clk_i, rst_ni)
+  `ND_COVER(readback_dropped_c, read_full, clk_i, rst_ni)
+  `ND_COVER(flush_drops_reads_c, flush_i && (reads_held_next != '0), clk_i, rst_ni)
 
 endmodule

@@ -32,7 +32,7 @@ module nd_core_ctrl
     output logic out_valid_o,
     input logic out_ready_i,
     output nd_chain_item_t out_item_o,
-    output logic read_dropped_o,
+    output logic [CoreReadDropWidth-1:0] read_dropped_o,
     output logic [CoreHeldHitsWidth-1:0] dropped_o,
     output logic busy_o
 );
@@ -321,6 +321,7 @@ module nd_core_ctrl
 
   // Chain stage
   logic chain_busy;
+  logic [CoreReadDropWidth-1:0] read_drop_now;
 
   nd_core_chain u_chain (
       .clk_i           (clk_core_i),
@@ -339,7 +340,7 @@ module nd_core_ctrl
       .out_valid_o     (out_valid_o),
       .out_ready_i     (out_ready_i),
       .out_item_o      (out_item_o),
-      .read_dropped_o  (read_dropped_o),
+      .read_dropped_o  (read_drop_now),
       .busy_o          (chain_busy)
   );
 
@@ -383,20 +384,30 @@ module nd_core_ctrl
   assign drop_pending_d = crossing_stb_i ? '0 : drop_total;
   assign dropped_o = drop_total;
 
+  // Dropped readbacks wait for the edge in the same way
+  logic [CoreReadDropWidth-1:0] read_drop_total;
+  logic [CoreReadDropWidth-1:0] read_drop_pending_d, read_drop_pending_q;
+
+  assign read_drop_total = read_drop_pending_q + read_drop_now;
+  assign read_drop_pending_d = crossing_stb_i ? '0 : read_drop_total;
+  assign read_dropped_o = read_drop_total;
+
   always_ff @(posedge clk_core_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
       drop_pending_q <= '0;
+      read_drop_pending_q <= '0;
     end else begin
       held_q <= held_d;
       drop_pending_q <= drop_pending_d;
+      read_drop_pending_q <= read_drop_pending_d;
     end
   end
 
   // Work for the core clock, all from registers
   assign busy_o = (outstanding != '0) || (gather_state_q != GatherIdle) || select_q
       || end_of_tag_q || queue_valid || (pending_q != '0) || chain_busy
-      || (drop_pending_q != '0);
+      || (drop_pending_q != '0) || (read_drop_pending_q != '0);
 
   // Assertions
   logic unused_bcast;
@@ -449,7 +460,11 @@ module nd_core_ctrl
   `ND_ASSERT(held_never_below_zero_a, held_out <= held_q + held_in, clk_core_i, rst_ni)
   `ND_ASSERT(one_drop_per_crossing_a, (drop_now != '0) |-> (drop_pending_q == '0), clk_core_i,
              rst_ni)
+  `ND_ASSERT(one_read_drop_per_crossing_a, (read_drop_now != '0) |-> (read_drop_pending_q == '0),
+             clk_core_i, rst_ni)
   `ND_COVER(queue_full_c, !queue_in_ready, clk_core_i, rst_ni)
+  `ND_COVER(read_drop_waits_for_edge_c, (read_drop_now != '0) && !crossing_stb_i, clk_core_i,
+            rst_ni)
   `ND_COVER(drop_held_c, drop_now != '0, clk_core_i, rst_ni)
   `ND_COVER(drop_waits_for_edge_c, (drop_now != '0) && !crossing_stb_i, clk_core_i, rst_ni)
   `ND_COVER(drop_takes_from_above_c, flush && taken_from_above, clk_core_i, rst_ni)

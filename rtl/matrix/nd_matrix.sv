@@ -14,33 +14,35 @@ module nd_matrix
     parameter int unsigned COLS = MatrixCols,
     localparam int unsigned NC = COLS / CoreSize,
     localparam int unsigned SumWidth = ColumnSumWidth,
-    localparam int unsigned DropWidth = ColumnDropSumWidth
+    localparam int unsigned DropWidth = ColumnDropSumWidth,
+    localparam int unsigned ReadDropWidth = ColumnReadDropWidth
 ) (
-    input  logic                                                     clk_i,
-    input  logic                                                     rst_ni,
-    input  logic           [                 NC-1:0]                 column_rst_ni,
-    input  logic           [                 NC-1:0]                 column_stb_i,
-    input  nd_bcast_t      [                 NC-1:0]                 column_bcast_i,
-    input  logic           [                 NC-1:0]                 column_enable_i,
-    input  logic           [          ROWS*COLS-1:0]                 disc_i,
-    output logic           [ROWS*COLS*TrimWidth-1:0]                 trim_o,
-    output logic           [          ROWS*COLS-1:0]                 inject_o,
-    output logic           [                 NC-1:0]                 link_valid_o,
-    output nd_chain_item_t [                 NC-1:0]                 link_item_o,
-    input  logic           [                 NC-1:0]                 link_credit_i,
-    output logic           [                 NC-1:0]                 sum_valid_o,
-    output logic           [                 NC-1:0][StampWidth-1:0] sum_stamp_o,
-    output logic           [                 NC-1:0]                 sum_hitor_o,
-    output logic           [                 NC-1:0][  SumWidth-1:0] sum_stored_o,
-    output logic           [                 NC-1:0][  SumWidth-1:0] sum_lost_o,
-    output logic           [                 NC-1:0][ DropWidth-1:0] sum_hits_dropped_o,
-    output logic           [                 NC-1:0]                 sum_dropped_o
+    input  logic                                                        clk_i,
+    input  logic                                                        rst_ni,
+    input  logic           [                 NC-1:0]                    column_rst_ni,
+    input  logic           [                 NC-1:0]                    column_stb_i,
+    input  nd_bcast_t      [                 NC-1:0]                    column_bcast_i,
+    input  logic           [                 NC-1:0]                    column_enable_i,
+    input  logic           [          ROWS*COLS-1:0]                    disc_i,
+    output logic           [ROWS*COLS*TrimWidth-1:0]                    trim_o,
+    output logic           [          ROWS*COLS-1:0]                    inject_o,
+    output logic           [                 NC-1:0]                    link_valid_o,
+    output nd_chain_item_t [                 NC-1:0]                    link_item_o,
+    input  logic           [                 NC-1:0]                    link_credit_i,
+    output logic           [                 NC-1:0]                    sum_valid_o,
+    output logic           [                 NC-1:0][   StampWidth-1:0] sum_stamp_o,
+    output logic           [                 NC-1:0]                    sum_hitor_o,
+    output logic           [                 NC-1:0][     SumWidth-1:0] sum_stored_o,
+    output logic           [                 NC-1:0][     SumWidth-1:0] sum_lost_o,
+    output logic           [                 NC-1:0][    DropWidth-1:0] sum_hits_dropped_o,
+    output logic           [                 NC-1:0][ReadDropWidth-1:0] sum_dropped_o
 );
 
   localparam int unsigned CoreRows = ROWS / CoreSize;
   localparam int unsigned CorePixels = CoreSize * CoreSize;
   localparam int unsigned OwnSumWidth = $clog2(CoreRows * CorePixels + 1);
   localparam int unsigned OwnDropWidth = $clog2(CoreRows * CoreDropMax + 1);
+  localparam int unsigned OwnReadDropWidth = $clog2(CoreRows * CoreReadDropMax + 1);
 
   if ((ROWS % CoreSize != 0) || (COLS % CoreSize != 0) || (NC > 50) || (CoreRows > 48)) begin
     : gen_size_check
@@ -75,7 +77,7 @@ module nd_matrix
         .sum_stored_o      (sum_stored_o[column][OwnSumWidth-1:0]),
         .sum_lost_o        (sum_lost_o[column][OwnSumWidth-1:0]),
         .sum_hits_dropped_o(sum_hits_dropped_o[column][OwnDropWidth-1:0]),
-        .sum_dropped_o     (sum_dropped_o[column])
+        .sum_dropped_o     (sum_dropped_o[column][OwnReadDropWidth-1:0])
     );
 
     // Columns shorter than the full height give narrower sums
@@ -86,6 +88,10 @@ module nd_matrix
 
     if (OwnDropWidth < DropWidth) begin : gen_extend_drops
       assign sum_hits_dropped_o[column][DropWidth-1:OwnDropWidth] = '0;
+    end
+
+    if (OwnReadDropWidth < ReadDropWidth) begin : gen_extend_read_drops
+      assign sum_dropped_o[column][ReadDropWidth-1:OwnReadDropWidth] = '0;
     end
   end
 
@@ -117,7 +123,6 @@ module nd_matrix
   `ND_ASSERT(column_sums_aligned_a, (sum_valid_o == '0) || (sum_valid_o == '1), clk_i, rst_ni)
   `ND_ASSERT(column_stamps_equal_a, sum_valid_o[0] |-> (sum_stamp_o == {NC{sum_stamp_o[0]}}),
              clk_i, rst_ni)
-  `ND_ASSERT(one_dropping_column_a, sum_valid_o[0] |-> $onehot0(sum_dropped_o), clk_i, rst_ni)
   `ND_ASSERT(column_strobes_equal_a, (column_stb_i == '0) || (column_stb_i == '1), clk_i, rst_ni)
   `ND_ASSERT_KNOWN(inputs_known_a, {column_stb_i, column_enable_i, link_credit_i}, clk_i, rst_ni)
 

@@ -5,8 +5,9 @@
 // while a readback item at the head is moved into its own holding register for
 // the readback merge, so it never blocks the builder. A flush marker from the
 // column discards everything ahead of it and is reported on flushed_o. We keep
-// a running count of the pixel hits held, so the marker gives the hits of the
-// discarded records without reading the entries.
+// running counts of the pixel hits and the readbacks held, so the marker gives
+// the hits of the discarded records and the number of discarded readbacks
+// without reading the entries.
 
 `include "nd_assert.svh"
 
@@ -24,6 +25,7 @@ module nd_eoc_buffer
     output logic           [       CountWidth-1:0] held_o,
     output logic                                   flushed_o,
     output logic           [EocDropCountWidth-1:0] hits_dropped_o,
+    output logic           [       CountWidth-1:0] reads_dropped_o,
     output logic                                   eoc_valid_o,
     output nd_chain_item_t                         eoc_item_o,
     input  logic                                   eoc_pop_i,
@@ -160,6 +162,25 @@ module nd_eoc_buffer
 
   assign hits_dropped_o = hits_dropped_q;
 
+  // Readbacks held
+  logic [CountWidth-1:0] reads_held_d, reads_held_q;
+  logic [CountWidth-1:0] reads_dropped_q;
+
+  assign reads_held_d = marker ? '0 : reads_held_q + CountWidth'(push && (in_item_i.kind == ItemReadback))
+      - CountWidth'(move_readback);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_held_q <= '0;
+      reads_dropped_q <= '0;
+    end else begin
+      reads_held_q <= reads_held_d;
+      reads_dropped_q <= marker ? reads_held_q : '0;
+    end
+  end
+
+  assign reads_dropped_o = reads_dropped_q;
+
   // Assertions
   `ND_ASSERT(hits_empty_a, (count == '0) |-> (hits_held_q == '0), clk_i, rst_ni)
   `ND_ASSERT(hits_in_range_a, hits_held_q <= EocDropCountWidth'(DEPTH * RegionPixels), clk_i,
@@ -167,6 +188,9 @@ module nd_eoc_buffer
   `ND_ASSERT(hits_never_below_zero_a, hits_out <= hits_held_q, clk_i, rst_ni)
   `ND_ASSERT(hits_dropped_with_marker_a, (hits_dropped_o != '0) |-> flushed_o, clk_i, rst_ni)
   `ND_COVER(marker_drops_hits_c, marker && (hits_held_q != '0), clk_i, rst_ni)
+  `ND_ASSERT(reads_in_range_a, reads_held_q <= count, clk_i, rst_ni)
+  `ND_ASSERT(reads_dropped_with_marker_a, (reads_dropped_o != '0) |-> flushed_o, clk_i, rst_ni)
+  `ND_COVER(marker_drops_reads_c, marker && (reads_held_q != '0), clk_i, rst_ni)
   `ND_ASSERT(push_has_room_a, push |-> in_ready, clk_i, rst_ni)
   `ND_ASSERT(pop_has_item_a, eoc_pop_i |-> eoc_valid_o, clk_i, rst_ni)
   `ND_ASSERT(no_pop_at_marker_a, marker |-> !eoc_pop_i, clk_i, rst_ni)

@@ -317,6 +317,14 @@ package nd_pkg;
   localparam int unsigned ColumnSumWidth = $clog2(FloorCoreRows * CoreSize * CoreSize + 1);
   localparam int unsigned ColumnDropSumWidth = $clog2(FloorCoreRows * CoreDropMax + 1);
 
+  // Readback items dropped by a resync
+  // A core drops its store and the readbacks in its chain stage, with one more
+  // taken from the core above, and a read that finds the store full is counted
+  // with them. The end-of-column buffer drops the readbacks it holds.
+  localparam int unsigned CoreReadDropMax = ReadbackStoreDepth + ChainStageDepth + 1;
+  localparam int unsigned CoreReadDropWidth = $clog2(CoreReadDropMax + 1);
+  localparam int unsigned ColumnReadDropWidth = $clog2(FloorCoreRows * CoreReadDropMax + 1);
+
   // Pixel hits of a region record: its non-zero ToT values
   function automatic logic [RegionHitCountWidth-1:0] nd_record_hits(
       input logic [RegionPixels-1:0][TotWidth-1:0] tot);

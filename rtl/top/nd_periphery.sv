@@ -38,19 +38,19 @@ module nd_periphery
     output logic [NumColumns-1:0] column_rst_no,
 
     // Matrix
-    output logic           [NumColumns-1:0]                         column_stb_o,
-    output nd_bcast_t      [NumColumns-1:0]                         column_bcast_o,
-    output logic           [NumColumns-1:0]                         column_enable_o,
-    input  logic           [NumColumns-1:0]                         link_valid_i,
-    input  nd_chain_item_t [NumColumns-1:0]                         link_item_i,
-    output logic           [NumColumns-1:0]                         link_credit_o,
-    input  logic           [NumColumns-1:0]                         sum_valid_i,
-    input  logic           [NumColumns-1:0][        StampWidth-1:0] sum_stamp_i,
-    input  logic           [NumColumns-1:0]                         sum_hitor_i,
-    input  logic           [NumColumns-1:0][    ColumnSumWidth-1:0] sum_stored_i,
-    input  logic           [NumColumns-1:0][    ColumnSumWidth-1:0] sum_lost_i,
-    input  logic           [NumColumns-1:0][ColumnDropSumWidth-1:0] sum_hits_dropped_i,
-    input  logic           [NumColumns-1:0]                         sum_dropped_i
+    output logic           [NumColumns-1:0]                          column_stb_o,
+    output nd_bcast_t      [NumColumns-1:0]                          column_bcast_o,
+    output logic           [NumColumns-1:0]                          column_enable_o,
+    input  logic           [NumColumns-1:0]                          link_valid_i,
+    input  nd_chain_item_t [NumColumns-1:0]                          link_item_i,
+    output logic           [NumColumns-1:0]                          link_credit_o,
+    input  logic           [NumColumns-1:0]                          sum_valid_i,
+    input  logic           [NumColumns-1:0][         StampWidth-1:0] sum_stamp_i,
+    input  logic           [NumColumns-1:0]                          sum_hitor_i,
+    input  logic           [NumColumns-1:0][     ColumnSumWidth-1:0] sum_stored_i,
+    input  logic           [NumColumns-1:0][     ColumnSumWidth-1:0] sum_lost_i,
+    input  logic           [NumColumns-1:0][ ColumnDropSumWidth-1:0] sum_hits_dropped_i,
+    input  logic           [NumColumns-1:0][ColumnReadDropWidth-1:0] sum_dropped_i
 );
 
   localparam int unsigned IncrementWidth =
@@ -147,6 +147,7 @@ module nd_periphery
   logic [NumColumns-1:0] eoc_pop;
   logic [NumColumns-1:0] column_flushed;
   logic [NumColumns-1:0][EocDropCountWidth-1:0] column_hits_dropped;
+  logic [NumColumns-1:0][EocCountWidth-1:0] column_reads_dropped;
   logic [NumColumns-1:0] column_readback_valid;
   logic [NumColumns-1:0] column_readback_ready;
   nd_chain_item_t [NumColumns-1:0] column_readback_item;
@@ -162,6 +163,7 @@ module nd_periphery
         .link_credit_o   (link_credit_o[column]),
         .flushed_o       (column_flushed[column]),
         .hits_dropped_o  (column_hits_dropped[column]),
+        .reads_dropped_o (column_reads_dropped[column]),
         .eoc_valid_o     (eoc_valid[column]),
         .eoc_item_o      (eoc_item[column]),
         .eoc_pop_i       (eoc_pop[column]),
@@ -171,25 +173,31 @@ module nd_periphery
     );
   end
 
-  // Hits dropped at the far buffers
+  // Hits and readbacks dropped at the far buffers
   // Resyncs are applied crossings apart and the links differ by a few
   // cycles, so at most one buffer discards in a cycle and an OR merges them.
   logic [EocDropCountWidth-1:0] eoc_hits_dropped_d, eoc_hits_dropped_q;
+  logic [EocCountWidth-1:0] eoc_reads_dropped_d, eoc_reads_dropped_q;
   logic [NumColumns-1:0] column_dropping;
 
   always_comb begin
-    eoc_hits_dropped_d = '0;
+    eoc_hits_dropped_d  = '0;
+    eoc_reads_dropped_d = '0;
     for (int unsigned column = 0; column < NumColumns; column++) begin
       eoc_hits_dropped_d |= column_hits_dropped[column];
-      column_dropping[column] = (column_hits_dropped[column] != '0);
+      eoc_reads_dropped_d |= column_reads_dropped[column];
+      column_dropping[column] = (column_hits_dropped[column] != '0)
+          || (column_reads_dropped[column] != '0);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      eoc_hits_dropped_q <= '0;
+      eoc_hits_dropped_q  <= '0;
+      eoc_reads_dropped_q <= '0;
     end else begin
-      eoc_hits_dropped_q <= eoc_hits_dropped_d;
+      eoc_hits_dropped_q  <= eoc_hits_dropped_d;
+      eoc_reads_dropped_q <= eoc_reads_dropped_d;
     end
   end
 
@@ -418,8 +426,8 @@ module nd_periphery
   // Crossing sums along the periphery
   // Every column gives its sums in the same cycle, so column 0 gives the valid
   // strobe and the stamp for all of them.
-  localparam int unsigned NumSums = 3;
-  localparam int unsigned NumFlags = 2;
+  localparam int unsigned NumSums = 4;
+  localparam int unsigned NumFlags = 1;
   localparam int unsigned SumInWidth =
       (ColumnDropSumWidth > ColumnSumWidth) ? ColumnDropSumWidth : ColumnSumWidth;
 
@@ -431,13 +439,14 @@ module nd_periphery
   logic [IncrementWidth-1:0] hits_stored;
   logic [IncrementWidth-1:0] hits_lost;
   logic [IncrementWidth-1:0] hits_dropped;
-  logic read_dropped;
+  logic [IncrementWidth-1:0] reads_dropped;
 
   for (genvar column = 0; column < NumColumns; column++) begin : gen_column_sums
     assign column_sums[column][0] = SumInWidth'(sum_stored_i[column]);
     assign column_sums[column][1] = SumInWidth'(sum_lost_i[column]);
     assign column_sums[column][2] = sum_hits_dropped_i[column];
-    assign column_flags[column]   = {sum_dropped_i[column], sum_hitor_i[column]};
+    assign column_sums[column][3] = SumInWidth'(sum_dropped_i[column]);
+    assign column_flags[column]   = sum_hitor_i[column];
   end
 
   nd_floor_sum #(
@@ -475,7 +484,7 @@ module nd_periphery
   assign hits_stored = total_sums[0];
   assign hits_lost = total_sums[1];
   assign hits_dropped = total_sums[2];
-  assign read_dropped = hits_valid && total_flags[1];
+  assign reads_dropped = hits_valid ? total_sums[3] : '0;
 
   // Event builder
   logic build_valid;
@@ -618,8 +627,8 @@ module nd_periphery
     increments[MonIgnoredTriggers] = IncrementWidth'(ignored_triggers);
     increments[MonLateDiscards] = IncrementWidth'(late_discard);
     increments[MonHitsStored] = hits_valid ? hits_stored : '0;
-    increments[MonReadbackDropped] = IncrementWidth'(queue_dropped)
-        + IncrementWidth'(read_dropped) + IncrementWidth'(read_disabled);
+    increments[MonReadbackDropped] = IncrementWidth'(queue_dropped) + reads_dropped
+        + IncrementWidth'(read_disabled) + IncrementWidth'(eoc_reads_dropped_q);
     increments[MonHitsDropped] = (hits_valid ? hits_dropped : '0)
         + IncrementWidth'(eoc_hits_dropped_q);
   end

@@ -58,7 +58,7 @@ module nd_top
   logic [NumColumns-1:0][ColumnSumWidth-1:0] sum_stored;
   logic [NumColumns-1:0][ColumnSumWidth-1:0] sum_lost;
   logic [NumColumns-1:0][ColumnDropSumWidth-1:0] sum_hits_dropped;
-  logic [NumColumns-1:0] sum_dropped;
+  logic [NumColumns-1:0][ColumnReadDropWidth-1:0] sum_dropped;
 
   nd_matrix #(
       .ROWS(ROWS),
