@@ -384,15 +384,31 @@ module nd_column
     assign group_stb[group] = group_feed[group].stb;
   end
 
+  // A disabled core flushes its stage between crossing edges, so the bottom
+  // item may vanish while the foot holds it back. The checker keeps the
+  // enable that the bottom cores took at their last edge.
+`ifndef SYNTHESIS
+  logic bottom_enabled_q;
+
+  always_ff @(posedge clk_i or negedge foot_rst_n) begin
+    if (!foot_rst_n) begin
+      bottom_enabled_q <= 1'b0;
+    end else if (foot_stb) begin
+      bottom_enabled_q <= group_feed[BottomGroup].enable;
+    end
+  end
+
+  `ND_ASSERT(
+      bottom_handshake_a,
+      (chain_valid[CORE_ROWS] && !chain_ready[CORE_ROWS] && !flush && bottom_enabled_q) |=> (chain_valid[CORE_ROWS] && $stable
+      (chain_item[CORE_ROWS])), clk_i, foot_rst_n)
+`endif
+
   `ND_ASSERT(credits_in_range_a, credits_q <= FullCredits, clk_i, foot_rst_n)
   `ND_ASSERT(no_send_without_credit_a, send |-> (credits_q != '0), clk_i, foot_rst_n)
   `ND_ASSERT(credit_not_overfilled_a, !(link_credit_i && !send && (credits_q == FullCredits)),
              clk_i, foot_rst_n)
   `ND_ASSERT(no_send_at_flush_a, flush |-> !send, clk_i, foot_rst_n)
-  `ND_ASSERT(
-      bottom_handshake_a,
-      (chain_valid[CORE_ROWS] && !chain_ready[CORE_ROWS] && !flush) |=> (chain_valid[CORE_ROWS] && $stable
-      (chain_item[CORE_ROWS])), clk_i, foot_rst_n)
   `ND_ASSERT(no_flush_kind_in_chain_a,
              chain_valid[CORE_ROWS] |-> (chain_item[CORE_ROWS].kind != ItemFlush), clk_i,
              foot_rst_n)
