@@ -66,6 +66,9 @@ int core_lost[NumColumns][CoreRows];
 int expected_readbacks[NumColumns][$];
 // Reads still in the column at a resync, which may be dropped with its items
 int optional_readbacks[NumColumns][$];
+// Crossings whose word carried a resync, and the readbacks counted as dropped by one
+bit resync_at[int];
+int unsigned resync_reads_counted;
 // Every read by crossing, and the reads of its core then still unanswered
 int read_value_at[int];
 int read_column_at[int];
@@ -335,6 +338,7 @@ function automatic nd_bcast_op_t make_op(input int crossing);
     op.data = resync_data;
     resync_drop_bounds(0);
     resync_drop_crossing = crossing;
+    resync_at[crossing]  = 1'b1;
     $display("resync at crossing %0d, restart tag %0d, %0d tags closed, %0d to %0d hits to drop",
              crossing, restart % NumTags, closed, resync_drop_low, resync_drop_high);
     for (int serial = restart; serial < next_serial; serial++) begin
@@ -542,7 +546,7 @@ endtask
 // before the next read of that core, so the dropped read is the newest one of
 // its core still waiting. A core may drop a read only when its store is full,
 // so at least ReadbackStoreDepth earlier reads of that core must be unanswered.
-task automatic check_drop(input int stamp, input int column);
+task automatic check_drop(input int stamp, input int column, input int count);
   int crossing = -1;
   int core_row;
   for (int candidate = current_crossing; candidate >= 0; candidate--) begin
@@ -550,6 +554,14 @@ task automatic check_drop(input int stamp, input int column);
       crossing = candidate;
       break;
     end
+  end
+  // A resync drops the readbacks held in the cores, which are checked at the end
+  if (resync_at.exists(crossing)) begin
+    resync_reads_counted += count;
+    return;
+  end
+  if (count != 1) begin
+    fail($sformatf("column %0d: %0d reads dropped in crossing %0d", column, count, crossing));
   end
   if (!read_value_at.exists(crossing) || (read_column_at[crossing] != column)) begin
     fail($sformatf(
@@ -710,10 +722,20 @@ task automatic report_results();
     $display("dropped-read flag %0d to %0d cycles after the strobe of its crossing",
              drop_delay_min, drop_delay_max);
   end
-  for (int column = 0; column < NumColumns; column++) begin
-    if (optional_readbacks[column].size() != 0) begin
-      $display("column %0d: %0d reads in flight at a resync were dropped with it", column,
-               optional_readbacks[column].size());
+  // Every read in flight at a resync is answered or counted
+  begin
+    int unsigned unanswered = 0;
+    for (int column = 0; column < NumColumns; column++) begin
+      unanswered += optional_readbacks[column].size();
+    end
+    $display("%0d reads in flight at a resync went unanswered, %0d counted as dropped", unanswered,
+             resync_reads_counted);
+    if (unanswered != resync_reads_counted) begin
+      fail($sformatf(
+           "%0d reads in flight at a resync went unanswered, but %0d were counted",
+           unanswered,
+           resync_reads_counted
+           ));
     end
   end
   if (latency_samples != 0) begin

@@ -36,7 +36,8 @@ module tb_column;
   logic sum_hitor;
   logic [SumWidth-1:0] sum_stored;
   logic [SumWidth-1:0] sum_lost;
-  logic sum_dropped;
+  logic [$clog2(CoreRows * CoreReadDropMax + 1)-1:0] sum_dropped;
+  logic [EocCountWidth-1:0] eoc_reads_dropped;
   logic [$clog2(CoreRows * CoreDropMax + 1)-1:0] sum_hits_dropped;
   logic [EocDropCountWidth-1:0] eoc_hits_dropped;
 
@@ -76,6 +77,7 @@ nd_column #(
       .link_credit_o   (link_credit),
       .flushed_o       (flushed),
       .hits_dropped_o  (eoc_hits_dropped),
+      .reads_dropped_o (eoc_reads_dropped),
       .eoc_valid_o     (eoc_valid),
       .eoc_item_o      (eoc_item),
       .eoc_pop_i       (eoc_pop),
@@ -145,6 +147,7 @@ nd_column #(
   // cycles of its edge, so they are added up and checked four crossings later.
   // Outside that window nothing may be dropped.
   int unsigned dropped_seen;
+  int unsigned buffer_reads_counted;
   int unsigned dropped_checked;
   int unsigned resync_drops_checked;
   int unsigned resync_drops_exact;
@@ -153,6 +156,8 @@ nd_column #(
     if (rst_n) begin
       if (sum_valid) dropped_seen += sum_hits_dropped;
       dropped_seen += eoc_hits_dropped;
+      resync_reads_counted += eoc_reads_dropped;
+      buffer_reads_counted += eoc_reads_dropped;
       if (resync_drop_crossing >= 0) begin
         if (current_crossing >= resync_drop_crossing + 4) begin
           automatic int dropped = int'(dropped_seen - dropped_checked);
@@ -209,7 +214,7 @@ nd_column #(
       end
       if (sum_valid) begin
         check_sums(int'(sum_stamp), 0, 1, sum_hitor, int'(sum_stored), int'(sum_lost));
-        if (sum_dropped) check_drop(int'(sum_stamp), 0);
+        if (sum_dropped != '0) check_drop(int'(sum_stamp), 0, int'(sum_dropped));
       end
     end
   end
@@ -217,6 +222,7 @@ nd_column #(
   initial begin
     cycle = 0;
     dropped_seen = 0;
+    buffer_reads_counted = 0;
     dropped_checked = 0;
     resync_drops_checked = 0;
     resync_drops_exact = 0;
@@ -312,6 +318,32 @@ nd_column #(
            held_answered,
            held_dropped
            ));
+    end
+
+    // Resync with readbacks held
+    // Random reads with the readback port and the builder held fill the far
+    // buffer, the chain and the stores, and the resync must count every
+    // readback it drops.
+    readback_held = 1'b1;
+    builder_stalled = 1'b1;
+    reads_off = 1'b0;
+    resync_start = crossing_after_drain;
+    drive_crossings(resync_start, resync_start + 60 * CountReadInterval, 1'b0, 1'b0);
+    reads_off = 1'b1;
+    resync_start = resync_start + 60 * CountReadInterval + 1;
+    drive_crossings(resync_start, resync_start + 3, 1'b0, 1'b0);
+    if (u_link.u_buffer.reads_held_q == 0) fail("no readback in the buffer before the resync");
+    resync_pending = 1'b1;
+    drive_crossings(resync_start + 4, resync_start + 6, 1'b0, 1'b0);
+    readback_held = 1'b0;
+    builder_stalled = 1'b0;
+    crossing_after_drain = resync_start + 7;
+    drive_crossings(crossing_after_drain, crossing_after_drain + 100, 1'b0, 1'b0);
+    crossing_after_drain = crossing_after_drain + 101;
+    $display("the resync counted %0d readbacks in the cores and %0d in the buffer",
+             resync_reads_counted - buffer_reads_counted, buffer_reads_counted);
+    if ((buffer_reads_counted == 0) || (resync_reads_counted == buffer_reads_counted)) begin
+      fail("the resync did not count readbacks both in the cores and in the buffer");
     end
 
     // Resync with all 32 tags closed and none taken, which must replay all 32

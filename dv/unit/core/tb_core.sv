@@ -36,6 +36,7 @@ module tb_core;
   logic [Cores-1:0][6:0] stored;
   logic [Cores-1:0][6:0] lost;
   logic [Cores-1:0][CoreDropCountWidth-1:0] dropped;
+  logic [Cores-1:0][CoreReadDropWidth-1:0] read_dropped;
   logic link_valid;
   logic link_ready;
   nd_chain_item_t link_item;
@@ -68,7 +69,8 @@ module tb_core;
       .hitor_o        (hitor[0]),
       .stored_o       (stored[0]),
       .lost_o         (lost[0]),
-      .dropped_o      (dropped[0])
+      .dropped_o      (dropped[0]),
+      .read_dropped_o (read_dropped[0])
   );
 
   nd_core u_second (
@@ -92,7 +94,8 @@ module tb_core;
       .hitor_o        (hitor[1]),
       .stored_o       (stored[1]),
       .lost_o         (lost[1]),
-      .dropped_o      (dropped[1])
+      .dropped_o      (dropped[1]),
+      .read_dropped_o (read_dropped[1])
   );
 
   // Per-region loss of the last edge. The specification leaves the readout
@@ -119,15 +122,20 @@ module tb_core;
       most_waiting_tags = int'(u_second.u_ctrl.outstanding);
   end
 
-  // A resync drops whatever the chain holds, so an item may vanish at its edge
+  // A resync drops whatever the chain holds, so an item may vanish at its
+  // edge, and a disabled core drops it in any cycle
   logic resync_edge;
   assign resync_edge = crossing_stb && (u_top.word_q.op.op == BcastResync) &&
       (u_top.word_q.op.column == Column);
 
-  `ND_ASSERT(link_held_a, (link_valid && !link_ready && !resync_edge) |=> (link_valid && $stable
-                          (link_item)), clk, rst_n)
-  `ND_ASSERT(out_held_a, (out_valid && !out_ready && !resync_edge) |=> (out_valid && $stable
-                         (out_item)), clk, rst_n)
+  `ND_ASSERT(
+      link_held_a,
+      (link_valid && !link_ready && !resync_edge && u_top.enable_q) |=> (link_valid && $stable
+      (link_item)), clk, rst_n)
+  `ND_ASSERT(
+      out_held_a,
+      (out_valid && !out_ready && !resync_edge && u_second.enable_q) |=> (out_valid && $stable
+      (out_item)), clk, rst_n)
 
   // Case settings
   int latency;
@@ -206,7 +214,18 @@ module tb_core;
   int received_records[NumTags][$];
   int last_rank[NumTags];
   int expected_done_tag;
-  int expected_readback[$];  // Time and the latency from a close to its done token at the output
+  int expected_readback[$];
+  // Reads waiting at a resync or disable, and the drops the cores counted
+  int optional_readback[$];
+  int reads_counted;
+  int reads_counted_total;
+
+  // Dropped reads, held for a crossing from each edge
+  always @(posedge clk) begin
+    if (rst_n && crossing_stb) reads_counted += int'(read_dropped[0]) + int'(read_dropped[1]);
+  end
+
+  // Time and the latency from a close to its done token at the output
   longint cycle;
   longint close_cycle[NumTags];
   bit tag_has_records[NumTags];
@@ -458,9 +477,18 @@ module tb_core;
           if ((found < 0) && (expected_readback[index] == key)) found = index;
         end
 
-        // Reads of one core are answered in command order
+        // Reads of one core are answered in command order, and a read that
+        // waited at a resync or disable may still come back
         if (found < 0) begin
-          fail($sformatf("unexpected readback %h", key));
+          foreach (optional_readback[index]) begin
+            if ((found < 0) && (optional_readback[index] == key)) found = index;
+          end
+          if (found < 0) begin
+            fail($sformatf("unexpected readback %h", key));
+          end else begin
+            optional_readback.delete(found);
+            readbacks_checked++;
+          end
         end else if (found != first) begin
           fail($sformatf(
                "readback %h of core %0d came before %h, which was read earlier",
@@ -627,6 +655,9 @@ module tb_core;
     // Resync drops matched slots and restarts the tag order
     if (((word.op.op == BcastResync) && (word.op.column == Column)) || !column_enable) begin
       count_drops();
+      while (expected_readback.size() != 0) begin
+        optional_readback.push_back(expected_readback.pop_front());
+      end
     end
     if ((word.op.op == BcastResync) && (word.op.column == Column)) begin
       for (int region = 0; region < AllRegions; region++) begin
@@ -959,6 +990,8 @@ module tb_core;
     dropped_hits = 0;
     dropped_count_known = 1'b1;
     expected_readback.delete();
+    optional_readback.delete();
+    reads_counted = 0;
     crossing = 0;
     phase = 0;
     ready_hold = 0;
@@ -1005,6 +1038,14 @@ module tb_core;
     repeat (200) @(posedge clk);
     if (expected_readback.size() != 0)
       fail($sformatf("%0d readbacks missing", expected_readback.size()));
+    if (optional_readback.size() != reads_counted) begin
+      fail($sformatf(
+           "%0d reads waiting at a resync or disable went unanswered, but %0d were counted",
+           optional_readback.size(),
+           reads_counted
+           ));
+    end
+    reads_counted_total += reads_counted;
     for (int tag = 0; tag < NumTags; tag++) begin
       if (tag_closed[tag]) fail($sformatf("no done token for closed tag %0d", tag));
       if (tag_busy[tag] && (expected_records[tag].size() != 0)) begin
@@ -1315,6 +1356,34 @@ module tb_core;
     finish_case(40);
   endtask
 
+  // Reads of both cores pile up behind a held output, and a disable and then a
+  // resync drop what the cores still hold, which they must count
+  task automatic case_readback_flush();
+    clear_plan();
+    ready_percent = 100;
+    for (int row = 0; row < 16; row++) begin
+      for (int pair = 0; pair < 4; pair++) begin
+        op_plan[5+row*4+pair] =
+            pixel_op(BcastPixWrite, row, pair, 0, 16'($urandom_range(65535)) & ~16'h1010);
+      end
+    end
+    for (int n = 78; n < 232; n++) hold_ready_plan[n] = 1'b1;
+    for (int read = 0; read < 10; read++) begin
+      op_plan[80+12*read] = pixel_op(BcastPixRead, 8 * (read % 2) + read % 8, read % 4, 0, 16'd0);
+    end
+    for (int n = 210; n < 230; n++) disable_plan[n] = 1'b1;
+    op_plan[231] = pixel_op(BcastResync, 0, 0, 0, 16'd0);
+    for (int n = 240; n < 332; n++) hold_ready_plan[n] = 1'b1;
+    for (int read = 0; read < 6; read++) begin
+      op_plan[242+12*read] = pixel_op(BcastPixRead, 8 * (read % 2) + 3, read % 4, 0, 16'd0);
+    end
+    op_plan[320] = pixel_op(BcastResync, 0, 0, 0, 16'd0);
+    crossings = 400;
+    start_case("readbacks dropped by a disable and a resync", 20, 1);
+    finish_case(40);
+    if (reads_counted == 0) fail("no dropped readback was counted");
+  endtask
+
   task automatic case_random(int seed_case);
     clear_plan();
     crossings = 1500;
@@ -1366,6 +1435,7 @@ module tb_core;
     records_checked = 0;
     dones_checked = 0;
     readbacks_checked = 0;
+    reads_counted_total = 0;
     losses_seen = 0;
     ambiguous_resolved = 0;
     running = 1'b0;
@@ -1391,6 +1461,7 @@ module tb_core;
     case_all_tags_waiting();
     case_configuration();
     case_readback_release();
+    case_readback_flush();
     case_stamp_wrap();
     case_random(0);
     case_random(1);
@@ -1398,6 +1469,8 @@ module tb_core;
     $display(
         "records %0d, done tokens %0d, readbacks %0d, losses %0d, settled by the lost count %0d",
         records_checked, dones_checked, readbacks_checked, losses_seen, ambiguous_resolved);
+    $display("reads dropped and counted by a resync, a disable or a full store: %0d",
+             reads_counted_total);
     $display(
         "close to done token at the second core, empty tags, no backpressure: %0d to %0d cycles",
         empty_latency_min, empty_latency_max);

@@ -37,7 +37,7 @@ module tb_matrix;
   logic hits_valid;
   logic [HitsWidth-1:0] hits_stored;
   logic [HitsWidth-1:0] hits_lost;
-  logic read_dropped;
+  logic [HitsWidth-1:0] read_dropped;
 
   `include "matrix_tb.svh"
 

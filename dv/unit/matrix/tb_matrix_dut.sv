@@ -30,7 +30,7 @@ module tb_matrix_dut
     output logic           [          HitsWidth-1:0] hits_stored_o,
     output logic           [          HitsWidth-1:0] hits_lost_o,
     output logic           [         DropsWidth-1:0] hits_dropped_o,
-    output logic                                     read_dropped_o
+    output logic           [          HitsWidth-1:0] read_dropped_o
 );
 
   localparam int unsigned SumWidth = (HitsWidth > DropsWidth) ? HitsWidth : DropsWidth;
@@ -43,7 +43,7 @@ module tb_matrix_dut
   logic [NC-1:0][ColumnSumWidth-1:0] sum_stored;
   logic [NC-1:0][ColumnSumWidth-1:0] sum_lost;
   logic [NC-1:0][ColumnDropSumWidth-1:0] sum_hits_dropped;
-  logic [NC-1:0] sum_dropped;
+  logic [NC-1:0][ColumnReadDropWidth-1:0] sum_dropped;
 
   nd_matrix #(
       .ROWS(ROWS),
@@ -71,22 +71,23 @@ module tb_matrix_dut
   );
 
   // Sum tree
-  logic [NC-1:0][2:0][SumInWidth-1:0] column_sums;
-  logic [NC-1:0][1:0] column_flags;
-  logic [2:0][SumWidth-1:0] total_sums;
-  logic [1:0] total_flags;
+  logic [NC-1:0][3:0][SumInWidth-1:0] column_sums;
+  logic [NC-1:0][0:0] column_flags;
+  logic [3:0][SumWidth-1:0] total_sums;
+  logic [0:0] total_flags;
 
   for (genvar column = 0; column < NC; column++) begin : gen_column
     assign column_sums[column][0] = SumInWidth'(sum_stored[column]);
     assign column_sums[column][1] = SumInWidth'(sum_lost[column]);
     assign column_sums[column][2] = sum_hits_dropped[column];
-    assign column_flags[column]   = {sum_dropped[column], sum_hitor[column]};
+    assign column_sums[column][3] = SumInWidth'(sum_dropped[column]);
+    assign column_flags[column]   = sum_hitor[column];
   end
 
   nd_floor_sum #(
       .NUM_COLUMNS(NC),
-      .NUM_SUMS   (3),
-      .NUM_FLAGS  (2),
+      .NUM_SUMS   (4),
+      .NUM_FLAGS  (1),
       .IN_WIDTH   (SumInWidth),
       .OUT_WIDTH  (SumWidth),
       .DEPTH      (SumPeripheryStages)
@@ -114,6 +115,6 @@ module tb_matrix_dut
   assign hits_stored_o  = HitsWidth'(total_sums[0]);
   assign hits_lost_o    = HitsWidth'(total_sums[1]);
   assign hits_dropped_o = DropsWidth'(total_sums[2]);
-  assign read_dropped_o = hits_valid_o && total_flags[1];
+  assign read_dropped_o = hits_valid_o ? HitsWidth'(total_sums[3]) : '0;
 
 endmodule

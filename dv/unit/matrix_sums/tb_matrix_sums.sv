@@ -47,7 +47,7 @@ module tb_matrix_sums;
   logic [HitsWidth-1:0] hits_stored;
   logic [HitsWidth-1:0] hits_lost;
   logic [DropHitsWidth-1:0] hits_dropped;
-  logic read_dropped;
+  logic [HitsWidth-1:0] read_dropped;
   logic [EocDropCountWidth-1:0] eoc_hits_dropped;
   logic [NumColumns-1:0] link_valid;
   nd_chain_item_t [NumColumns-1:0] link_item;
@@ -84,6 +84,7 @@ module tb_matrix_sums;
   nd_chain_item_t [NumColumns-1:0] column_readback_item;
   logic [NumColumns-1:0] flushed;
   logic [NumColumns-1:0][EocDropCountWidth-1:0] column_hits_dropped;
+  logic [NumColumns-1:0][EocCountWidth-1:0] column_reads_dropped;
 
   for (genvar column = 0; column < NumColumns; column++) begin : gen_link
     nd_column_link #(
@@ -96,6 +97,7 @@ module tb_matrix_sums;
         .link_credit_o   (link_credit[column]),
         .flushed_o       (flushed[column]),
         .hits_dropped_o  (column_hits_dropped[column]),
+        .reads_dropped_o (column_reads_dropped[column]),
         .eoc_valid_o     (eoc_valid[column]),
         .eoc_item_o      (eoc_item[column]),
         .eoc_pop_i       (1'b0),
@@ -372,9 +374,11 @@ module tb_matrix_sums;
       if ((inject != '0) || (trim != '0)) fail("injection or trim without configuration");
       if (eoc_valid != '0) fail("column output without a trigger");
       if (eoc_hits_dropped != '0) fail("hits dropped from an empty end-of-column buffer");
+      if (column_reads_dropped != '0) fail("readbacks dropped from an empty end-of-column buffer");
       if (readback_valid && (reads_made == 0)) fail("readback without a read");
-      if (read_dropped) check_drop(int'(hitor_stamp));
-      if (read_dropped && !hits_valid) fail("dropped-read flag outside the sums");
+      // Nothing is read at a resync here, so only a full store drops a read
+      if (read_dropped > 1) fail($sformatf("%0d reads dropped in one crossing", read_dropped));
+      if (read_dropped != 0) check_drop(int'(hitor_stamp));
       if (readback_valid && readback_ready) check_readback();
     end
   end
