@@ -210,7 +210,7 @@ typedef struct {
   unsigned address;
   unsigned data;
   unsigned mask;   /* data bits with a known value */
-  int dropped;     /* 1 dropped, -1 unknown (cut by a reset, or a resync of its column) */
+  int dropped;     /* 1 dropped, -1 unknown (cut by a reset) */
   long proof;      /* crossing by which a drop had certainly happened */
   int answered;    /* a readback was matched to it */
   int disabled;    /* matrix read of a disabled column, dropped at the command */

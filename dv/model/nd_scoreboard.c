@@ -906,6 +906,8 @@ static void check_rotation(const nd_decoder_t *decoder, const long *order, long 
   }
 }
 
+static long drop_settled(const nd_epoch_t *state, const nd_decoder_t *decoder);
+
 /* Readback and monitor service frames */
 static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   long count = decoder->services.size;
@@ -1004,10 +1006,9 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
           read->proof = read->crossing + REGISTER_READ_REACH;
           if (service->chosen_crossing < read->proof) read->proof = service->chosen_crossing;
         } else {
-          read->dropped = resync_possible(state, decoder, (class - 1) / 64, read->crossing,
-                                          service->chosen_crossing)
-                              ? -1
-                              : 1;
+          /* A read of its core behind it came back, so it was dropped at its store or by a
+             resync, and counted before that readback was chosen */
+          read->dropped = 1;
           read->proof = service->chosen_crossing;
         }
       }
@@ -1055,10 +1056,15 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       }
     } else if (class > 0 && resync_possible(state, decoder, (class - 1) / 64, read->crossing,
                                             state->end)) {
-      read->dropped = -1;
-      nd_note("read of source %u address 0x%05x in crossing %ld not answered, its column may "
-              "have been resynced",
-              read->source, read->address, read->crossing);
+      /* A resync counts every readback it drops, by the crossing after which no resync
+         can come */
+      read->dropped = 1;
+      read->proof = drop_settled(state, decoder);
+      if (read->proof < read->crossing + CORE_DROP_REACH)
+        read->proof = read->crossing + CORE_DROP_REACH;
+      nd_note("read of source %u address 0x%05x in crossing %ld not answered, taken as dropped "
+              "by a resync of its column and counted by crossing %ld",
+              read->source, read->address, read->crossing, read->proof);
     } else if (class > 0 && core_store_may_be_full(state, decoder, order, rank, answered, d)) {
       read->dropped = 1;
       read->proof = read->crossing + CORE_DROP_REACH;
