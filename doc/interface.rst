@@ -409,7 +409,8 @@ k     Name                   Counts
 18    HITS_STORED            pixel hits stored in region slots, all columns
 19    READBACK_DROPPED       readback entries dropped with the readback queue
                              full, and matrix reads dropped with their core's
-                             readback store full or their column disabled
+                             readback store full, their column disabled or
+                             their readback dropped by a column resync
                              (`Matrix reads`_)
 20    HITS_DROPPED           pixel hits dropped by a column resync, all columns
                              (`Dropped hits`_)
@@ -663,7 +664,7 @@ write.
 
 The store of every core holds 4 entries. A read that finds it full is dropped
 at the core. It is never answered and counts ``READBACK_DROPPED`` once, within
-18 cycles of its crossing edge, because the flag travels with the crossing
+18 cycles of its crossing edge, because the count travels with the crossing
 sums. The store counts as full at that edge even if
 its oldest entry leaves in the same cycle. The host therefore sees such a drop
 as a missing readback and one more count. Each read is a three-symbol WRITE,
@@ -678,6 +679,29 @@ is held gets reads A to F of its stored counter 12 crossings apart. A to D
 fill its store and E is dropped, which counts ``READBACK_DROPPED``. If the
 column moves again before F arrives, F is stored, and A, B, C, D and F come
 back in that order.
+
+A column resync or disable drops the readbacks that the column still holds
+(`Column timeout and resync`_). Each of them counts ``READBACK_DROPPED`` once,
+so every pixel or core counter read ends either answered on a service frame or
+counted once. The count comes where the readback was held:
+
+======================================== =====================================
+Readback held in                         Counted within
+======================================== =====================================
+a core's store or chain stage, resync    18 cycles of the crossing edge that
+                                         applies the resync
+a core's store or chain stage, disable   30 cycles of the first crossing edge
+                                         at which the cores see the disable
+the column's end-of-column buffer        H + 4 cycles of the crossing edge
+                                         that applies the resync
+======================================== =====================================
+
+A readback that moves from one core to the next in the cycle of the flush is
+counted by the lower core, and one that moves onto the link goes on to the
+end-of-column buffer. For
+example, a host that reads cores 3 and 9 of column 20 while the column is held
+and then disables it gets no readback of either read, and
+``READBACK_DROPPED`` grows by two.
 
 Lane count
 ~~~~~~~~~~
@@ -744,9 +768,10 @@ Table entries held for it are released when the builder applies the resync
 no hits. The items dropped include readback items of pixel and core counter
 reads of that column that are still in a core's readback store or its chain
 at the crossing edge that applies the resync, or still in the column's
-end-of-column buffer when the flush marker reaches it, so those reads are not
-answered and not counted. A readback that has already moved from the head of
-the buffer into its readback register before the marker arrives is kept.
+end-of-column buffer when the flush marker reaches it. Those reads are not
+answered, and each counts ``READBACK_DROPPED`` once (`Matrix reads`_). A
+readback that has already moved from the head of the buffer into its readback
+register before the marker arrives is kept and answered.
 
 The builder sees a column only through the column's end-of-column buffer
 beside it. The wait above counts the cycles in which that buffer is empty,
@@ -788,7 +813,8 @@ the crossing edge that applies the resync, and into ``HITS_DROPPED`` through
 the crossing sums, with the same delay as ``HITS_STORED``. The hits of the
 third kind belong to no single core, so they go into ``HITS_DROPPED`` only,
 when the flush marker reaches the end-of-column buffer and it discards them.
-Readback items and done markers count nothing.
+Done markers count nothing, and readback items count in
+``READBACK_DROPPED`` instead (`Matrix reads`_).
 
 A column disable is followed by a resync, and its hits are counted the same
 way, except that the cores drop and count their slots and records at the
