@@ -85,7 +85,7 @@ its line names another target.
   broadcast word and column enables reach each core 15 cycles after the
   trigger unit, each core keeps its own copy of the word, loaded once per
   crossing, and the reset release reaches every core and periphery unit 14
-  cycles after the synchronizer. The crossing sums, dropped-read flag and
+  cycles after the synchronizer. The crossing sums, dropped-read count and
   hit-OR come back through equal-depth trees (section "Floorplan").
 - Each column's records, done markers and readback items travel to its
   end-of-column buffer beside the event builder over a pipelined, credited
@@ -128,6 +128,9 @@ Verification beyond the unit tests:
   not seen after the last resync.
   `top_column_disable` also reads a pixel and core counters of cores in
   disabled columns, which must go unanswered and count `READBACK_DROPPED`.
+  `top_resync_readbacks` reads cores of two columns while their chains are
+  full behind held lanes and then disables and enables both, so every read
+  must come back or be counted in `READBACK_DROPPED`.
 - The edge core column of a 16 x 400 chip, five link stages from the middle
   of the periphery, times out on its tags under a zero build timeout and is
   disabled while their late records are on its link, then enabled again,
@@ -179,7 +182,7 @@ keep the chip's timing.
 | --- | --- | --- |
 | crossing strobe, broadcast word, column enables | trigger unit, then `nd_floor_fanout` in `nd_periphery` (a chain to each side, a register at every column foot), then one hop per group of five cores in `nd_column` | 1 + 5 + 9, then the core's own copy |
 | reset release | `nd_reset_sync`, then the same hops as the broadcast, and 14 local registers for the periphery units | 2 + 14 |
-| crossing sums (stored, lost, dropped hits), dropped-read flag, hit-OR | one stage per group of five cores in `nd_column` (padded to 10), then `nd_floor_sum` in `nd_periphery` | 1 + 10 + 6 |
+| crossing sums (stored, lost, dropped hits), dropped-read count, hit-OR | one stage per group of five cores in `nd_column` (padded to 10), then `nd_floor_sum` in `nd_periphery` | 1 + 10 + 6 |
 | hits dropped by an end-of-column flush | the same `nd_floor_sum`, as a sum of its own | 6 |
 
 The core's word copy is the only start point of the twelve-cycle multicycle
@@ -641,9 +644,13 @@ reported on a line of their own, and they do not fail the run.
   up to 60 cycles and drives some before their ack, but it has not yet had
   two columns waiting at once. The formal harnesses tie the marker input
   off, as they leave out resync.
-- A readback item ahead of a flush marker is answered if it leaves the far
-  buffer's head before the marker arrives, and discarded otherwise, so
-  whether a read in flight at a resync is answered depends on the cycle.
+- A read in flight at a resync is answered if its readback leaves the far
+  buffer's head before the flush marker arrives, and otherwise dropped and
+  counted once in `READBACK_DROPPED`, so which of the two happens depends on
+  the cycle, but no read is lost. The column test checks the count of the
+  drops in the cores and the far buffer only in total, at the end of the
+  run, and the latency bounds of the specification's section "Matrix reads"
+  are not measured by any test.
 - The protocol model of `make model` still has the end-of-column buffers at
   the column feet and flushes them with the resync. It does not model the
   link or the flush marker.
@@ -799,7 +806,7 @@ reported on a line of their own, and they do not fail the run.
   | `HITS_DROPPED` | exact where every missed hit is surely stored and no timeout token names its column, otherwise bounded, and before the last resync only bounded above | a dropped slot counts once however many tags of its run it still held, and in a column that timed out a missed hit may have been discarded late instead |
   | `HITS_DROPPED` plus `LATE_DISCARDS` | bounded by the misses, exact with one tag a slot | same as above |
   | `COLUMN_RESYNCS` | compared only where every column timeout comes from a forced upset, or `RESYNC_BOUND` was 65535 before the first timeout | the owed time behind a timeout resync is not seen at the ports |
-  | pixel and core counter reads of an enabled column | may go unanswered from the read to a possible resync of that column | a resync drops the column's readback items uncounted, and the time of a timeout resync is not seen |
+  | pixel and core counter reads of an enabled column | an unanswered read counts as dropped, but its count is required only once a later read of its core has come back, or else from the crossing after which no resync can come | the time of a timeout resync is not seen, and which of a column's readbacks a resync reaches depends on the cycle |
   | `READBACK_DROPPED` | checked only before the first monitor clear | the model does not place the clear against the counts within a crossing |
   | slots matched while their column is off | held until the enable of the column | whether the cores of a disabled column gather and send is not specified |
   | matrix read drops and crossing sums in the monitor counters | counted within margins of several crossings | the 18-cycle figures are finer than the crossings the model counts in |
