@@ -698,10 +698,9 @@ the column's end-of-column buffer        H + 4 cycles of the crossing edge
 
 A readback that moves from one core to the next in the cycle of the flush is
 counted by the lower core, and one that moves onto the link goes on to the
-end-of-column buffer. For
-example, a host that reads cores 3 and 9 of column 20 while the column is held
-and then disables it gets no readback of either read, and
-``READBACK_DROPPED`` grows by two.
+end-of-column buffer. For example, a host that reads cores 3 and 9 of column
+20 while the column is held and then disables it gets no readback of either
+read, and ``READBACK_DROPPED`` grows by two.
 
 Lane count
 ~~~~~~~~~~
