@@ -50,7 +50,7 @@ is named.
 | Register write and read, chip ID and broadcast, unlisted addresses, readback queue overflow | `top_register_readback`, `top_readback_overflow` |
 | Digital and analog injection, row and column masks with step, delays, a CAL replaced before it fires | `top_every_pixel_injected`, `top_analog_injection`, `top_calibration_commands` |
 | Pixel trim, mask, injection and hit-OR enable written over the column buses, applied at their broadcast word or one later when that word carries an injection, `trim_o` | `top_pixel_config`, `top_pixel_mask_timing`, `top_pixel_write_injection`, `top_pixel_hitor` |
-| Pixel and core counter reads through each core's readback store, in command order, and dropped when the store is full | `top_pixel_readback`, `top_matrix_read_order`, `top_matrix_read_same_core`, `top_readback_store_full` |
+| Pixel and core counter reads through each core's readback store, in command order, dropped and counted when the store is full or a resync or disable drops them | `top_pixel_readback`, `top_matrix_read_order`, `top_matrix_read_same_core`, `top_readback_store_full`, `top_resync_readbacks` |
 | Gather by tag, token-ordered column chains, a done marker for every tag, empty events | every chip test, `top_adjacent_cores`, `top_core_backlog`, `top_calibration_commands` (empty events) |
 | Credited column links to the end-of-column buffers, floorplan pipelines padded to full-size depth | every chip test, `top_full_matrix`, `top_full_height`, `top_far_column_resync` |
 | Event builder in column and row order, column timeout, late discards, column resync | `top_build_timeout`, `top_stuck_column`, `top_token_upset`, `top_timeout_during_resync`, `top_resync_full_table`, `top_far_column_resync` |
@@ -107,6 +107,9 @@ Verification beyond the unit tests:
   not seen after the last resync.
   `top_column_disable` also reads a pixel and core counters of cores in
   disabled columns, which must go unanswered and count `READBACK_DROPPED`.
+  `top_resync_readbacks` reads cores of two columns while their chains are
+  full behind held lanes and then disables and enables both, so every read
+  must come back or be counted in `READBACK_DROPPED`.
 - The edge core column of a 16 x 400 chip, five link stages from the middle
   of the periphery, times out on its tags under a zero build timeout and is
   disabled while their late records are on its link, then enabled again,
@@ -162,7 +165,7 @@ keep the chip's timing.
 | --- | --- | --- |
 | crossing strobe, broadcast word, column enables | trigger unit, then `nd_floor_fanout` in `nd_periphery` (a chain to each side, a register at every column foot), then one hop per group of five cores in `nd_column` | 1 + 5 + 9, then the core's own copy |
 | reset release | `nd_reset_sync`, then the same hops as the broadcast, and 14 local registers for the periphery units | 2 + 14 |
-| crossing sums (stored, lost, dropped hits), dropped-read flag, hit-OR | one stage per group of five cores in `nd_column` (padded to 10), then `nd_floor_sum` in `nd_periphery` | 1 + 10 + 6 |
+| crossing sums (stored, lost, dropped hits), dropped-read count, hit-OR | one stage per group of five cores in `nd_column` (padded to 10), then `nd_floor_sum` in `nd_periphery` | 1 + 10 + 6 |
 | hits dropped by an end-of-column flush | the same `nd_floor_sum`, as a sum of its own | 6 |
 
 The core's word copy is the only start point of the twelve-cycle multicycle
@@ -668,9 +671,13 @@ reported on a line of their own, and they do not fail the run.
   neither pops nor passes a waiting column. The link model of `make model`
   does the same for two columns. The formal harnesses tie the marker input
   off, as they leave out resync.
-- A readback item ahead of a flush marker is answered if it leaves the far
-  buffer's head before the marker arrives, and discarded otherwise, so
-  whether a read in flight at a resync is answered depends on the cycle.
+- A read in flight at a resync is answered if its readback leaves the far
+  buffer's head before the flush marker arrives, and otherwise dropped and
+  counted once in `READBACK_DROPPED`, so which of the two happens depends on
+  the cycle, but no read is lost. The column test checks the count of the
+  drops in the cores and the far buffer only in total, at the end of the
+  run, and the latency bounds of the specification's section "Matrix reads"
+  are not measured by any test.
 - The protocol models of `make model` treat each column link as an in-order
   queue with free delays, so they check order, room, credits and the flush
   marker on the link, but no latency. The readout model times out and
@@ -835,7 +842,7 @@ reported on a line of their own, and they do not fail the run.
   | `HITS_DROPPED` | exact where every missed hit is surely stored and no timeout token names its column, otherwise bounded, and before the last resync only bounded above | a dropped slot counts once however many tags of its run it still held, and in a column that timed out a missed hit may have been discarded late instead |
   | `HITS_DROPPED` plus `LATE_DISCARDS` | bounded by the misses, exact with one tag a slot | same as above |
   | `COLUMN_RESYNCS` | compared only where every column timeout comes from a forced upset, or `RESYNC_BOUND` was 65535 before the first timeout | the owed time behind a timeout resync is not seen at the ports |
-  | pixel and core counter reads of an enabled column | may go unanswered from the read to a possible resync of that column | a resync drops the column's readback items uncounted, and the time of a timeout resync is not seen |
+  | pixel and core counter reads of an enabled column | an unanswered read counts as dropped, but its count is required only once a later read of its core has come back, or else from the crossing after which no resync can come | the time of a timeout resync is not seen, and which of a column's readbacks a resync reaches depends on the cycle |
   | `READBACK_DROPPED` | checked only before the first monitor clear | the model does not place the clear against the counts within a crossing |
   | slots matched while their column is off | held until the enable of the column | whether the cores of a disabled column gather and send is not specified |
   | matrix read drops and crossing sums in the monitor counters | counted within margins of several crossings | the 18-cycle figures are finer than the crossings the model counts in |
