@@ -828,6 +828,17 @@ reported on a line of their own, and they do not fail the run.
   it, because it cannot see the store. The delay from a core's crossing edge
   to the `READBACK_DROPPED` count (16 cycles at most) comes from the column
   and matrix unit tests, not from the chip.
+- The model takes an unanswered register read as dropped only when a later
+  register readback leaves ahead of it. A register read that meets a full
+  readback queue after the last register readback of a run is therefore
+  reported as never answered, although the chip drops and counts it as the
+  specification says, so the scenarios end with reads that are answered.
+  This can fail a test falsely, but it cannot pass a lost read.
+- When a strobe returns one cycle early after a lock regain (phase 0 of
+  the kept grid), the trigger unit steps its stamp and BCID back by one, so
+  for one cycle they are one ahead. Nothing reads them in that cycle (the
+  trigger capture comes a cycle later), which was checked by reading the
+  RTL, and no test looks at that cycle.
 - `top_full_matrix`, the one full-size chip test in `make test`, takes about
   seven minutes alone and up to 15 beside the other CI jobs, and up to
   13.5 GB, and starts from unknown values (X) rather
