@@ -424,20 +424,20 @@ wires by fan-out. The column's model is written with its cores left out, so
 above the column the pixel ports are timed only by the core's and the
 column's own budgets (`syn/blocks.mk`).
 
-The figures are of one `make -j2 synth` of the tree of 2026-12-21 from an
-empty build folder, on six cores of a shared machine with a load of 10 to 20.
-It took 11 minutes 46 seconds, no step passed 4.9 GB, and an earlier run
-wrote the same netlists. Every block meets 480 MHz by the timer and by the
-estimate.
+The figures are of one `make -j2 synth` of the tree of 2026-12-21 with the
+lock-regain time base and the counted read drops, from an empty build folder,
+on six cores of a shared machine. It took 7 minutes 16 seconds, and no step
+passed 5.1 GB. Every block meets 480 MHz by the timer and by the estimate,
+the core by only 1 ps in the estimate.
 
 | Block | Instances | Cells | Registers | Area (um2) | Setup WC, timer (ps) | Setup WC, synthesis estimate (ps) | Hold BC, timer (ps) | Synthesis CPU time, peak memory | Timing wall time, peak memory | Measured by |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| core | 2,400 | 40,082 | 6,316 | 5,481.0 | +157.8 | +18 | -58.6 | 25 s, 0.21 GB | 122 s, 0.51 GB | `make synth` |
-| column, own logic | 50 | 12,562 | 4,956 | 2,458.5 | +362.8 | +329 | -57.6 | 5 s, 0.24 GB | 6 s, 0.34 GB, and 19 s, 0.30 GB for its model | `make synth` |
-| matrix, own logic | 1 | 2 | 0 | 0.1 | +766.9 | no logic on a timed path | -57.6 | 61 s, 3.54 GB | 68 s, 3.44 GB | `make synth` |
-| periphery | 1 | 354,181 | 90,478 | 56,851.4 | +162.0 | +22 | -58.6 | 139 s, 0.99 GB | 322 s, 1.84 GB | `make synth` |
-| top, own logic | 1 | 8 | 2 | 1.1 | +364.2 | +124 | -23.9 | 109 s, 4.33 GB | 64 s, 4.88 GB | `make synth` |
-| whole chip, assembled | 1 | 97.2 M | 15.5 M | 13.33 mm2 | +364.2 | | -23.9 | | | `make synth` |
+| core | 2,400 | 39,672 | 6,324 | 5,433.0 | +83.0 | +1 | -58.6 | 23 s, 0.21 GB | 61 s, 0.51 GB | `make synth` |
+| column, own logic | 50 | 13,118 | 5,030 | 2,537.2 | +439.1 | +351 | -57.6 | 6 s, 0.24 GB | 2 s, 0.34 GB | `make synth` |
+| matrix, own logic | 1 | 2 | 0 | 0.1 | +769.9 | no logic on a timed path | -57.6 | 65 s, 3.55 GB | 31 s, 3.44 GB | `make synth` |
+| periphery | 1 | 359,561 | 91,898 | 57,773.0 | +133.8 | +105 | -58.6 | 145 s, 0.98 GB | 173 s, 1.85 GB | `make synth` |
+| top, own logic | 1 | 8 | 2 | 1.1 | +393.5 | +100 | -23.9 | 105 s, 4.35 GB | 55 s, 4.90 GB | `make synth` |
+| whole chip, assembled | 1 | 96.2 M | 15.5 M | 13.22 mm2 | +393.5 | | -23.9 | | | `make synth` |
 
 The timing of the core and the periphery includes writing their models at
 both corners. The chip's row is the top's timing, which holds the top, the
@@ -445,14 +445,18 @@ matrix and the periphery as netlists and the columns as models. Its worst
 setup paths run from the lane ready inputs into the lane framers. Hold is
 repaired in layout.
 
-The worst paths of the blocks:
+The worst setup paths of the blocks by the timer:
 
-| Block | Timer | Estimate |
-| --- | --- | --- |
-| core | a record from the core above (`in_item_i`) into the drop count (`drop_pending_q`) | a region's dropped count to the core's dropped-hit output (`dropped_o`) |
-| column | the pixel inputs into the cores' model | a core's dropped-hit output into the column's group sum |
-| periphery | the dropped-hit sum inputs into the sum tree, with the 40 % port budget | the event builder's tag into its skip register |
-| top | as the chip | the matrix's dropped-hit sums into the periphery |
+| Block | Worst path |
+| --- | --- |
+| core | the crossing strobe input into the drop count (`drop_pending_q`) |
+| column | a core's dropped-hit output into the column's group sum (`stage_hits_dropped_q`) |
+| periphery | the dropped-hit sum inputs into the sum tree, with the 40 % port budget |
+| top | the lane ready inputs into the lane framers |
+
+The path reports of synthesis (`*_synth_paths.rpt`) begin with the same
+paths. Which path sets the estimate's slack of each block was not traced on
+this run.
 
 The first run of this tree missed at the top level by 394 ps in the
 estimate. The path ran from the reset synchronizer to the periphery's reset
@@ -470,7 +474,7 @@ registers, which load once per crossing, and ends only at its region
 registers (`multicycle.rpt` of the core's timing lists both, with the start
 of each end's latest path). Of the 79 copy registers (78 bits of the word
 and the column enable), 69 start relaxed paths, and all 4,816 region
-registers end one, the latest arriving at 1,285.7 ps. The other ten bits
+registers end one, the latest arriving at 1,163.5 ps. The other ten bits
 (the inject width and the close fields) start none. The arriving word, the
 slot advances and the pixel inputs reach the region state and the analog
 pulse registers in one cycle, and the paths from the slot advances have at
@@ -609,8 +613,7 @@ reported on a line of their own, and they do not fail the run.
   would draw the wrong hit rate.
 - Every block and the assembled chip were synthesized and timed on this
   tree (Measured results), and all meet 480 MHz by the timer and the
-  estimate, the core by only 18 ps and the periphery by 22 ps in the
-  estimate. Hold is negative before layout in every block (ideal clocks,
+  estimate, the core by only 1 ps in the estimate. Hold is negative before layout in every block (ideal clocks,
   50 ps uncertainty). In the top's synthesis the matrix is a box without a
   model, whose port times the estimate guesses (outputs from 0.4 of the
   period, inputs due at 0.6). The column's timing model leaves its cores
@@ -646,12 +649,10 @@ reported on a line of their own, and they do not fail the run.
   count, because how far the core had gathered is not seen from outside.
 - The drop counts cost the core about 5 % of its cells and 6 % of its area,
   measured when they were added (37,603 to 39,552 cells, 5,098 to
-  5,422 um2). On this tree the core has 40,082 cells and 5,481 um2, with
-  +157.8 ps of setup slack by the timer and +18 ps by synthesis's estimate
-  (Measured results). The timer's worst path runs from a record entering
-  from the core above into the drop count, and the estimate's worst path
-  ends at the core's dropped-hit output, which is ten bits wide and feeds
-  the column's group adder in the same cycle.
+  5,422 um2). On this tree, with the counted read drops, the core has
+  39,672 cells and 5,433 um2, with +83.0 ps of setup slack by the timer and
+  +1 ps by synthesis's estimate (Measured results). The worst path runs from
+  the crossing strobe input into the drop count.
 - Every column of a matrix up to ten core columns wide has a one-hop link,
   so the reduced chip tests (16 x 16 to 64 x 64, and 384 x 16) run every
   link at its shortest. Deeper links run in the column test (five hops),
