@@ -54,6 +54,11 @@ $(eval $(call top_test,matrix_read_order,32x32,1 2,300))
 $(eval $(call top_test,matrix_read_same_core,32x32,1,300))
 $(eval $(call top_test,resync_readbacks,32x32,1,300))
 $(eval $(call top_test,token_upset,32x32,1,300))
+# The testbench draws the stimulus seed from the simulator's own random numbers,
+# which move when a process is added to the testbench. The upset test's
+# exact HITS_LOST reads hold only where no upset region can reach eight
+# slots, so its stimulus seed stays the one it was written on.
+top_token_upset_ARGS += +stim_seed=928145094
 $(eval $(call top_test,hit_counters,64x64,1,300))
 $(eval $(call top_test,self_trigger,16x16,1,300))
 $(eval $(call top_test,random_mix,32x32,1 2 3 4 5 6 7 8,300))

@@ -748,7 +748,11 @@ reported on a line of their own, and they do not fail the run.
   crossings apart the upset regions reach seven such slots. On other
   stimulus seeds a random hit can make eight, and the model then refuses the
   read as unpredictable rather than mispredicting it (seeds 8 and 10 of
-  seeds 2 to 11, run by hand; only seed 1 is in the test). The upset hits
+  seeds 2 to 11, run by hand; only seed 1 is in the test). The testbench
+  draws its stimulus seed from the simulator's random numbers, which moved
+  when the register-upset process was added, and the new stimulus of seed 1
+  was such a case, so the test now keeps the stimulus seed it was written on
+  (`+stim_seed=928145094`). The upset hits
   one fixed core and its holding flag only.
 - The model takes an on-time done marker after a run of column timeouts as
   proof that the slots of the timed-out tags have left their cores, because
