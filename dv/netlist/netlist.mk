@@ -29,6 +29,7 @@ nd_periphery_own_TOP := nd_periphery
 nd_periphery_own_PARAMS :=
 nd_periphery_own_SDC :=
 nd_periphery_own_LISTS := syn/lists/nd_periphery.f
+nd_periphery_own_JOB_LINES := control_rule: off
 
 nd_top_16x16_TOP := nd_top
 nd_top_16x16_PARAMS := ROWS=16 COLS=16
@@ -50,6 +51,12 @@ equiv_boxes_nd_column := nd_core
 equiv_lists_nd_column := rtl/matrix_core.f
 equiv_boxes_nd_matrix := nd_column
 equiv_boxes_nd_top := nd_matrix nd_periphery
+# The stages of the reset release pipeline drive asynchronous clears, and with
+# the control rule on the proofs of the column and the periphery stop without
+# an answer at a stage that has no partner of its own in the reference, as
+# the 16 x 16 chip does at the synchronizer.
+equiv_job_lines_nd_column := control_rule: off
+equiv_job_lines_nd_periphery := control_rule: off
 
 OWN_EQUIV_BLOCKS := nd_config nd_periphery_own nd_top_16x16
 EQUIV_BLOCKS ?= $(OWN_EQUIV_BLOCKS) $(SHIPPED_EQUIV_BLOCKS)
@@ -123,5 +130,6 @@ $(OWN_EQUIV_TARGETS): equiv/%: $(NETLIST_DIR)/%/net.v
 
 # Equivalence of one block of the hierarchical synthesis
 $(SHIPPED_EQUIV_TARGETS): equiv/%: $(SYNTH_DIR)/%/synth.done
-	@$(EQUIV_CHECK) $(NETLIST_DIR)/equiv/$* $* $(call synth_netlist,$*) "" "$(equiv_boxes_$*)" \
+	@EQUIV_JOB_LINES="$(equiv_job_lines_$*)" \
+	  $(EQUIV_CHECK) $(NETLIST_DIR)/equiv/$* $* $(call synth_netlist,$*) "" "$(equiv_boxes_$*)" \
 	  $(call SYNTH_LIST,$*) $(equiv_lists_$*)
