@@ -59,8 +59,17 @@ def layout_figures(pnr_dir, layout):
         raise Unparsed(f"{route_path}: no count of router DRC violations")
     figures["drc"] = route["detailedroute__route__drc_errors"]
 
-    seconds_path = work / "flow.seconds"
-    figures["seconds"] = int(find(r"^(\d+)$", read(seconds_path), seconds_path)[0])
+    # Run time is the sum of the steps' own times, so that a wait for a lock
+    # before the flow is not counted
+    logs = work / "logs" / "asap7" / layout / "base"
+    steps = sorted(logs.glob("[1-6]_*.log"))
+    if not steps:
+        raise Unparsed(f"{logs}: no step logs")
+    figures["seconds"] = 0.0
+    for step in steps:
+        elapsed = find(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\.", read(step), step)[0]
+        hours, minutes, seconds = (float(part or 0) for part in elapsed)
+        figures["seconds"] += 3600 * hours + 60 * minutes + seconds
     return figures
 
 
@@ -88,7 +97,7 @@ def row(layout, figures):
         f"{figures['skew WC']:.1f} / {figures['skew BC']:.1f}",
         f"{figures['power WC']:.2f} / {figures['power BC']:.2f}",
         f"{figures['drc']}", f"{figures['unrouted nets']} of {figures['signal nets']:,}",
-        f"{figures['seconds'] / 60:.0f} min", "`make pnr`",
+        f"{figures['seconds'] / 60:.0f} min", f"`make pnr/{layout}`",
     ]
     return "| " + " | ".join(cells_and_slacks) + " |"
 
