@@ -34,6 +34,18 @@ foreach corner $::env(CORNERS) {
     -endpoint_path_count 1 -digits 1 >> $paths
 }
 
+# Ports without an input or output delay, the clock port aside
+set port_check $::env(REPORTS_DIR)/6_port_delays.rpt
+check_setup -verbose -no_input_delay -no_output_delay > $port_check
+set channel [open $port_check r]
+set port_text [read $channel]
+close $channel
+foreach {direction command} {input set_input_delay output set_output_delay} {
+  set missing 0
+  regexp "(\\d+) $direction ports? missing $command" $port_text -> missing
+  note $figures "$direction ports without delay $missing"
+}
+
 # Cells and area without fill, decap, tap and other physical-only cells
 # The fill cell list is not kept for this stage, so fill and decap cells go
 # by the platform's names.

@@ -31,7 +31,8 @@ def layout_figures(pnr_dir, layout):
     corners_text = read(corners_path)
     figures = {}
 
-    for name in ("cells", "macros", "signal nets", "unrouted nets"):
+    for name in ("cells", "macros", "signal nets", "unrouted nets",
+                 "input ports without delay", "output ports without delay"):
         figures[name] = int(find(rf"^{name} (\d+)$", corners_text, corners_path)[0])
     for name in ("cell area", "core area"):
         figures[name] = float(find(rf"^{name} ([\d.]+)$", corners_text, corners_path)[0])
@@ -82,6 +83,9 @@ def misses(figures):
         found.append(f"{figures['drc']} router DRC violations")
     if figures["unrouted nets"]:
         found.append(f"{figures['unrouted nets']} unrouted nets")
+    for direction in ("input", "output"):
+        if figures[f"{direction} ports without delay"]:
+            found.append(f"{figures[direction + ' ports without delay']} {direction} ports without delay")
     return found
 
 
