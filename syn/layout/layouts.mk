@@ -30,5 +30,5 @@ LAYOUT_EQUIV_BUDGET_S_nd_top_16x16 := 2400
 # Files of each layout beside its settings and constraints
 LAYOUT_SCRIPTS := syn/layout/reset_timing.tcl syn/layout/corner_report.tcl
 LAYOUT_FILES_nd_core := syn/layout/nd_core_pins.tcl
-LAYOUT_FILES_nd_periphery := syn/layout/nd_periphery_pins.tcl
+LAYOUT_FILES_nd_periphery := syn/layout/nd_periphery_pins.tcl syn/layout/nd_periphery_stages.tcl
 LAYOUT_FILES_nd_top_16x16 := syn/layout/nd_top_pins.tcl

@@ -30,6 +30,13 @@ export CORE_AREA = 2.16 2.16 19997.84 297.84
 export PLACE_DENSITY = 0.50
 export PRE_IO_PLACEMENT_TCL = $(LAYOUT_HOME)nd_periphery_pins.tcl
 
+# Placement
+# The registers of the links, pipes and trees are fixed at their hops before
+# global placement (see the script). With the long paths held by them,
+# timing-driven placement only added half an hour to the run.
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(LAYOUT_HOME)nd_periphery_stages.tcl
+export GPL_TIMING_DRIVEN = 0
+
 # No fill cells, because the die at about 2 % utilization would take some
 # 20 million of them (the core's 0.16 mm2 took 0.5 million)
 export FILL_CELLS =

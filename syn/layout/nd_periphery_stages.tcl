@@ -1,0 +1,283 @@
+# Periphery pipeline stages, placed along the die before global placement
+# A chain of registers between two far points has the same wire length
+# wherever its stages sit, so the placer is free to bunch them, and it did,
+# leaving paths of several millimetres in one cycle. We therefore place the
+# registers of the column links, the fanout, enable and release pipes and the
+# sum tree at their hop positions and fix them there. Each stage lies on the
+# straight line between the middle of the die and its column foot, with half
+# a segment at an end that meets a port, because the port delay takes 40 % of
+# the period.
+
+proc column_foot {column pitch} {
+  return [expr {($column + 0.5) * $pitch}]
+}
+
+proc column_hops {column columns hop_columns} {
+  set distance [expr {abs(2 * $column + 1 - $columns)}]
+  return [expr {($distance + 2 * $hop_columns - 1) / (2 * $hop_columns)}]
+}
+
+# A point at a fraction of the way from one x to another
+proc between {from to fraction} {
+  return [expr {$from + ($to - $from) * $fraction}]
+}
+
+proc target {inst x structure} {
+  upvar 1 targets targets found found
+  set targets($inst) $x
+  dict incr found $structure
+}
+
+proc take {row first last} {
+  upvar 1 taken taken
+  for {set site $first} {$site <= $last} {incr site} {
+    set taken($row,$site) 1
+  }
+}
+
+# The flow sources this file inside one of its own procedures, so the work
+# runs in a procedure with local names
+proc place_periphery_stages {} {
+  set column_pitch 400.0
+  set hop_columns 5
+  set periphery_hops 5
+
+  set block [ord::get_db_block]
+  set microns [[ord::get_db_tech] getDbUnitsPerMicron]
+  set die [$block getDieArea]
+  set die_width [expr {double([$die dx]) / $microns}]
+  set columns [expr {int(round($die_width / $column_pitch))}]
+  set middle [expr {$die_width / 2}]
+  set hop_length [expr {$hop_columns * $column_pitch}]
+
+
+  # Registers by name, with the index of their flattened vector
+  array set targets {}
+  set found [dict create]
+
+  foreach inst [$block getInsts] {
+    if {![string match {DFF*} [[$inst getMaster] getName]]} {
+      continue
+    }
+    set name [string map {\\ {}} [$inst getName]]
+
+    # Column links: items towards the middle, credits back to the foot
+    if {[regexp {^gen_link\[(\d+)\]\.u_link\.u_item_pipe\.gen_stages\.stage_q\[(\d+)\]} $name -> column bit]} {
+      lappend link_items($column) [list $inst $bit]
+    } elseif {[regexp {^gen_link\[(\d+)\]\.u_link\.u_credit_pipe\.gen_stages\.stage_q(?:\[(\d+)\])?\$} $name -> column stage]} {
+      if {$stage eq ""} {
+        set stage 0
+      }
+      set hops [column_hops $column $columns $hop_columns]
+      target $inst [between $middle [column_foot $column $column_pitch] [expr {($stage + 1) / ($hops + 0.5)}]] credit
+
+    # Enable and release pipes from the middle to each foot
+    } elseif {[regexp {^gen_column_(?:feed|release)\[(\d+)\]\.u_(?:enable|release)\.gen_stages\.stage_q\[(\d+)\]} $name -> column stage]} {
+      target $inst [between $middle [column_foot $column $column_pitch] [expr {($stage + 1) / ($periphery_hops + 0.5)}]] pipe
+
+    # Broadcast fanout: chain stages a hop apart, foot pads at the feet
+    } elseif {[regexp {^u_bcast_fanout\.chain\[(\d+)\]} $name -> bit]} {
+      lappend fanout_chain $inst $bit
+    } elseif {[regexp {^u_bcast_fanout\.gen_foot\[(\d+)\]\.} $name -> column]} {
+      target $inst [column_foot $column $column_pitch] foot
+
+    # Sum tree: groups, pads and chain stages at the middle of their group
+    } elseif {[regexp {^u_sum_tree\.group_q\[(\d+)\]} $name -> bit]} {
+      lappend sum_groups $inst $bit
+    } elseif {[regexp {^u_sum_tree\.gen_side\[(\d+)\]\.gen_pad\[(\d+)\]\.} $name -> side hop]} {
+      set distance [expr {max($hop * $hop_length - $hop_length / 2, 0)}]
+      target $inst [expr {$middle + ($side ? 1 : -1) * $distance}] sum
+    } elseif {[regexp {^u_sum_tree\.chain_q\[(\d+)\]} $name -> bit]} {
+      lappend sum_chain $inst $bit
+
+    # Stamp of the sums, from column 0 to the middle
+    } elseif {[regexp {^u_sum_stamp\.gen_stages\.stage_q\[(\d+)\]} $name -> bit]} {
+      lappend sum_stamp $inst $bit
+    }
+  }
+
+  # Flattened vectors: the width of a stage follows from the register count
+  foreach column [array names link_items] {
+    set hops [column_hops $column $columns $hop_columns]
+    set width [expr {[llength $link_items($column)] / $hops}]
+    if {$width * $hops != [llength $link_items($column)]} {
+      error "periphery stages: link $column has [llength $link_items($column)] item registers for $hops stages"
+    }
+    foreach pair $link_items($column) {
+      lassign $pair inst bit
+      set stage [expr {$bit / $width}]
+      target $inst [between [column_foot $column $column_pitch] $middle [expr {($stage + 0.5) / ($hops + 0.5)}]] item
+    }
+  }
+
+  set far_hops [column_hops 0 $columns $hop_columns]
+  set chain_width [expr {[llength $fanout_chain] / 2 / 2 / ($far_hops - 1)}]
+  foreach {inst bit} $fanout_chain {
+    set side [expr {$bit / ($far_hops * $chain_width)}]
+    set stage [expr {($bit / $chain_width) % $far_hops}]
+    target $inst [expr {$middle + ($side ? 1 : -1) * $stage * $hop_length}] chain
+  }
+
+  set sum_hops $periphery_hops
+  set part_width [expr {[llength $sum_groups] / 2 / 2 / ($sum_hops + 1)}]
+  foreach {inst bit} $sum_groups {
+    set side [expr {$bit / (($sum_hops + 1) * $part_width)}]
+    set hop [expr {($bit / $part_width) % ($sum_hops + 1)}]
+    set distance [expr {max($hop * $hop_length - $hop_length / 2, 0)}]
+    target $inst [expr {$middle + ($side ? 1 : -1) * $distance}] sum
+  }
+  foreach {inst bit} $sum_chain {
+    set side [expr {$bit / (($sum_hops - 1) * $part_width)}]
+    set hop [expr {($bit / $part_width) % ($sum_hops - 1) + 1}]
+    set distance [expr {$hop * $hop_length - $hop_length / 2}]
+    target $inst [expr {$middle + ($side ? 1 : -1) * $distance}] sum
+  }
+
+  set stamp_stages [expr {$sum_hops + 1}]
+  set stamp_width [expr {[llength $sum_stamp] / 2 / $stamp_stages}]
+  foreach {inst bit} $sum_stamp {
+    set stage [expr {$bit / $stamp_width}]
+    target $inst [between [column_foot 0 $column_pitch] $middle [expr {($stage + 0.5) / ($stamp_stages + 0.5)}]] stamp
+  }
+
+  foreach structure {item credit pipe chain foot sum stamp} {
+    if {![dict exists $found $structure]} {
+      error "periphery stages: no registers of the $structure stages found"
+    }
+  }
+
+  # Rows by height level, where a macro may split a level into several rows
+  set levels [dict create]
+  foreach row [$block getRows] {
+    dict lappend levels [[$row getBBox] yMin] $row
+  }
+  set level_ys [lsort -integer [dict keys $levels]]
+  set first_row [lindex [dict get $levels [lindex $level_ys 0]] 0]
+  set site_width [[$first_row getSite] getWidth]
+  set row_height [[$first_row getSite] getHeight]
+  set row_x [[$first_row getBBox] xMin]
+  set row_y [lindex $level_ys 0]
+  set row_count [llength $level_ys]
+  if {[lindex $level_ys end] != $row_y + ($row_count - 1) * $row_height} {
+    error "periphery stages: the rows are not evenly stacked"
+  }
+
+  # Windows of 10 um buckets around the targets
+  set bucket [expr {10 * $microns}]
+  array set window {}
+  foreach inst [array names targets] {
+    set x [expr {int($targets($inst) * $microns / $bucket)}]
+    for {set offset -6} {$offset <= 6} {incr offset} {
+      set window([expr {$x + $offset}]) 1
+    }
+  }
+
+  array set taken {}
+
+  # Taken: every placed cell, and the macros with their halo. The flow drops
+  # the floorplan's halo setting before placement, so the 2 um of the layout
+  # settings is repeated here.
+  set halo [expr {2 * $microns}]
+  set boxes [list]
+  foreach inst [$block getInsts] {
+    if {![$inst isPlaced]} {
+      continue
+    }
+    set box [$inst getBBox]
+    set grow [expr {[[$inst getMaster] isBlock] ? $halo : 0}]
+    lappend boxes [list [expr {[$box xMin] - $grow}] [expr {[$box yMin] - $grow}] \
+      [expr {[$box xMax] + $grow}] [expr {[$box yMax] + $grow}]]
+  }
+  foreach blockage [$block getBlockages] {
+    set box [$blockage getBBox]
+    lappend boxes [list [$box xMin] [$box yMin] [$box xMax] [$box yMax]]
+  }
+  foreach box $boxes {
+    lassign $box x_min y_min x_max y_max
+    set seen 0
+    for {set x [expr {$x_min / $bucket}]} {$x <= $x_max / $bucket} {incr x} {
+      if {[info exists window($x)]} {
+        set seen 1
+        break
+      }
+    }
+    if {!$seen} {
+      continue
+    }
+    set first_site [expr {($x_min - $row_x) / $site_width}]
+    set last_site [expr {($x_max - $row_x - 1) / $site_width}]
+    set bottom [expr {max(($y_min - $row_y) / $row_height, 0)}]
+    set top [expr {min(($y_max - $row_y - 1) / $row_height, $row_count - 1)}]
+    for {set row $bottom} {$row <= $top} {incr row} {
+      take $row $first_site $last_site
+    }
+  }
+
+  # Each register goes to the free site nearest its target, from the middle row
+  # outwards and then one register width aside, up to 50 um, within the
+  # windows whose sites are known, and is fixed there. The search of a target
+  # resumes where its last register was placed.
+  set middle_row [expr {$row_count / 2}]
+  set slots_per_step [expr {2 * $row_count}]
+  array set cursor {}
+  set placed 0
+  foreach inst [lsort [array names targets]] {
+    set master [$inst getMaster]
+    set sites [expr {([$master getWidth] + $site_width - 1) / $site_width}]
+    set target_site [expr {int(round(($targets($inst) * $microns - $row_x) / $site_width))}]
+    set slot [expr {[info exists cursor($target_site,$sites)] ? $cursor($target_site,$sites) : 0}]
+    set steps [expr {2 * int(50 * $microns / ($sites * $site_width))}]
+    set done 0
+    for {} {$slot < $steps * $slots_per_step} {incr slot} {
+      set step [expr {$slot / $slots_per_step}]
+      set reach [expr {($slot % $slots_per_step) / 2}]
+      set row [expr {$slot % 2 ? $middle_row - $reach - 1 : $middle_row + $reach}]
+      if {$row < 0 || $row >= $row_count} {
+        continue
+      }
+      set site [expr {$target_site + ($step % 2 ? 1 : -1) * (($step + 1) / 2) * $sites}]
+      set free 1
+      for {set check $site} {$check < $site + $sites} {incr check} {
+        if {[info exists taken($row,$check)]} {
+          set free 0
+          break
+        }
+      }
+      if {!$free} {
+        continue
+      }
+      set left [expr {$row_x + $site * $site_width}]
+      set row_object ""
+      foreach candidate [dict get $levels [lindex $level_ys $row]] {
+        set row_box [$candidate getBBox]
+        if {$left >= [$row_box xMin] && $left + $sites * $site_width <= [$row_box xMax]
+            && ($left - [$row_box xMin]) % $site_width == 0} {
+          set row_object $candidate
+        }
+      }
+      if {$row_object eq ""} {
+        continue
+      }
+      take $row $site [expr {$site + $sites - 1}]
+      $inst setOrient [$row_object getOrient]
+      $inst setLocation $left [lindex $level_ys $row]
+      $inst setPlacementStatus FIRM
+      set done 1
+      break
+    }
+    if {!$done} {
+      error "periphery stages: no free site for [$inst getName]"
+    }
+    set cursor($target_site,$sites) $slot
+    incr placed
+  }
+
+  # Sizing would move a fixed register's edges, so they keep their size
+  foreach inst [array names targets] {
+    $inst setDoNotTouch 1
+  }
+
+  puts "periphery stages: $placed registers fixed at their hops ([join [lmap {structure count} $found {string cat $structure " " $count}] {, }])"
+}
+
+place_periphery_stages
