@@ -4,6 +4,7 @@
 include syn/layout/layouts.mk
 
 PNR_DIR := $(BUILD_DIR)/pnr
+# Threads of a layout, unless its LAYOUT_CORES_NAME in syn/layout/layouts.mk sets them
 PNR_CORES ?= 2
 PNR_EXE ?= $(shell command -v $(PNR))
 # A command (a lock, say) that goes before the flow of a large layout
@@ -50,7 +51,7 @@ $(PNR_DIR)/$(1)/layout.done: $(LAYOUT_NETLIST_TARGET_$(1)) syn/layout/$(1).mk sy
 	  $(if $(filter $(1),$(PNR_HEAVY_LAYOUTS)),$(PNR_HEAVY_PREFIX)) \
 	  make -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/layout/$(1).mk) WORK_HOME=$(call layout_work,$(1)) \
-	  FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(PNR_EXE) \
+	  FLOW_VARIANT=base NUM_CORES=$(or $(LAYOUT_CORES_$(1)),$(PNR_CORES)) OPENROAD_EXE=$(PNR_EXE) \
 	  SYNTH_NETLIST_FILES=$(abspath $(LAYOUT_NETLIST_$(1))) $(PNR_FLOW_ARGS) \
 	  -o $(call layout_results,$(1))/1_2_yosys.v -o $(call layout_results,$(1))/1_2_yosys.sdc \
 	  finish > $(PNR_DIR)/$(1)/flow.log 2>&1; \
