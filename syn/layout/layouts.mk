@@ -16,6 +16,7 @@ LAYOUT_LISTS_nd_core = $(call SYNTH_LIST,nd_core)
 LAYOUT_NETLIST_nd_periphery = $(call synth_netlist,nd_periphery)
 LAYOUT_NETLIST_TARGET_nd_periphery = $(SYNTH_DIR)/nd_periphery/synth.done
 LAYOUT_TOP_nd_periphery := nd_periphery
+LAYOUT_CORES_nd_periphery := 4
 LAYOUT_LISTS_nd_periphery = $(call SYNTH_LIST,nd_periphery)
 
 # The 16 x 16 chip, flat, from the netlist of the netlist tests
