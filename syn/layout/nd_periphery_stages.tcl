@@ -22,6 +22,14 @@ proc between {from to fraction} {
   return [expr {$from + ($to - $from) * $fraction}]
 }
 
+proc element_width {bits elements what} {
+  set total [expr {[tcl::mathfunc::max {*}$bits] + 1}]
+  if {$total % $elements != 0} {
+    error "periphery stages: $what vector of $total bits is not $elements elements"
+  }
+  return [expr {$total / $elements}]
+}
+
 proc target {inst x structure} {
   upvar 1 targets targets found found
   set targets($inst) $x
@@ -96,13 +104,11 @@ proc place_periphery_stages {} {
     }
   }
 
-  # Flattened vectors: the width of a stage follows from the register count
+  # Flattened vectors: the width of an element follows from the highest bit,
+  # because synthesis may have dropped a constant register
   foreach column [array names link_items] {
     set hops [column_hops $column $columns $hop_columns]
-    set width [expr {[llength $link_items($column)] / $hops}]
-    if {$width * $hops != [llength $link_items($column)]} {
-      error "periphery stages: link $column has [llength $link_items($column)] item registers for $hops stages"
-    }
+    set width [element_width [lmap pair $link_items($column) {lindex $pair 1}] $hops link]
     foreach pair $link_items($column) {
       lassign $pair inst bit
       set stage [expr {$bit / $width}]
@@ -111,7 +117,7 @@ proc place_periphery_stages {} {
   }
 
   set far_hops [column_hops 0 $columns $hop_columns]
-  set chain_width [expr {[llength $fanout_chain] / 2 / 2 / ($far_hops - 1)}]
+  set chain_width [element_width [dict values $fanout_chain] [expr {2 * $far_hops}] fanout]
   foreach {inst bit} $fanout_chain {
     set side [expr {$bit / ($far_hops * $chain_width)}]
     set stage [expr {($bit / $chain_width) % $far_hops}]
@@ -119,7 +125,10 @@ proc place_periphery_stages {} {
   }
 
   set sum_hops $periphery_hops
-  set part_width [expr {[llength $sum_groups] / 2 / 2 / ($sum_hops + 1)}]
+  set part_width [element_width [dict values $sum_groups] [expr {2 * ($sum_hops + 1)}] sum]
+  if {[element_width [dict values $sum_chain] [expr {2 * ($sum_hops - 1)}] sum] != $part_width} {
+    error "periphery stages: the sum tree's groups and chain differ in width"
+  }
   foreach {inst bit} $sum_groups {
     set side [expr {$bit / (($sum_hops + 1) * $part_width)}]
     set hop [expr {($bit / $part_width) % ($sum_hops + 1)}]
@@ -134,7 +143,7 @@ proc place_periphery_stages {} {
   }
 
   set stamp_stages [expr {$sum_hops + 1}]
-  set stamp_width [expr {[llength $sum_stamp] / 2 / $stamp_stages}]
+  set stamp_width [element_width [dict values $sum_stamp] $stamp_stages stamp]
   foreach {inst bit} $sum_stamp {
     set stage [expr {$bit / $stamp_width}]
     target $inst [between [column_foot 0 $column_pitch] $middle [expr {($stage + 0.5) / ($stamp_stages + 0.5)}]] stamp
@@ -175,18 +184,21 @@ proc place_periphery_stages {} {
   array set taken {}
 
   # Taken: every placed cell, and the macros with their halo. The flow drops
-  # the floorplan's halo setting before placement, so the 2 um of the layout
-  # settings is repeated here.
-  set halo [expr {2 * $microns}]
+  # the floorplan's halo setting before placement, so the 15 um and 2 um of
+  # the layout settings are repeated here.
+  set halo_x [expr {15 * $microns}]
+  set halo_y [expr {2 * $microns}]
   set boxes [list]
   foreach inst [$block getInsts] {
     if {![$inst isPlaced]} {
       continue
     }
     set box [$inst getBBox]
-    set grow [expr {[[$inst getMaster] isBlock] ? $halo : 0}]
-    lappend boxes [list [expr {[$box xMin] - $grow}] [expr {[$box yMin] - $grow}] \
-      [expr {[$box xMax] + $grow}] [expr {[$box yMax] + $grow}]]
+    set macro [[$inst getMaster] isBlock]
+    set grow_x [expr {$macro ? $halo_x : 0}]
+    set grow_y [expr {$macro ? $halo_y : 0}]
+    lappend boxes [list [expr {[$box xMin] - $grow_x}] [expr {[$box yMin] - $grow_y}] \
+      [expr {[$box xMax] + $grow_x}] [expr {[$box yMax] + $grow_y}]]
   }
   foreach blockage [$block getBlockages] {
     set box [$blockage getBBox]
