@@ -11,7 +11,8 @@ export SDC_FILE = $(LAYOUT_HOME)nd_periphery.sdc
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# The macros keep 15 um at their pin sides, as in the 16 x 16 chip
+export MACRO_PLACE_HALO = 15 2
 
 # Corners
 # The macro has one library, used at both corners.

@@ -12,7 +12,10 @@ export SDC_FILE = $(LAYOUT_HOME)nd_top_16x16.sdc
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# Each macro has its 200 pins on one side edge, on every M4 track, so it keeps
+# 15 um at its sides for the vias up from them. At 2 um the router left 1,622
+# violations at the macros' pins and supply straps.
+export MACRO_PLACE_HALO = 15 2
 
 # Corners
 # The macro has one library, used at both corners.
