@@ -455,7 +455,8 @@ Layout (`make pnr`) takes the netlists of `make synth` through the OpenROAD
 flow on ASAP7 at 2,083 ps. Timing is repaired at both corners after the
 clock tree, and setup and hold are checked at WC and BC after routing, with
 parasitics extracted from the routed wires. The figures below are of the
-RTL before the pipelined column links and broadcast of the floorplan plan.
+tree as it stands, with the column links and the pipelined broadcast, resets
+and sums.
 
 The core is laid out in a die of its own 400 um footprint. The column chain
 enters at the top edge and leaves at the bottom, where the broadcast, enables,
@@ -469,7 +470,13 @@ and sum ports lie in the 200 um gap at the middle of the edge.
 `syn/layout/nd_periphery_pins.tcl` finds these groups from the port names: a
 matrix port whose width is a multiple of the column count is split by
 column, so the placement follows the ports when they change. The flow places
-the 16 register file macros of the payload buffer.
+the 16 register file macros of the payload buffer, with 15 um kept free at
+their sides, because each macro has its 200 pins on one edge. Before global
+placement, `syn/layout/nd_periphery_stages.tcl` fixes the registers of the
+column links, the fanout, enable and release pipes and the sum tree at their
+hops along the die. A chain of registers between two far points has the same
+wire length wherever its stages sit, so the placer left them in bunches
+otherwise.
 
 Every port has a maximum and a minimum delay. Inputs and outputs keep
 833 ps (40 % of the period) as their maximum and 0 ps as their minimum (the
@@ -483,24 +490,27 @@ because the reset nets still have their full fan-out from synthesis. The
 layout's reset step (`syn/layout/reset_timing.tcl`) removes that exception
 before the clock tree, so recovery and removal are repaired and checked from
 there on. The other exceptions are those of synthesis: the broadcast
-multicycle into the regions and the deserializer lock.
+multicycle into the regions and the deserializer lock. After routing, the
+layout's report counts the ports that lack an input or output delay (the
+flow's `check_setup`), and the table fails on any.
 
 In the table, cells and area leave out fill, decap and tap cells, and the
 utilization is that area over the core area. The skew is the flow's
 `report_clock_skew` without the 50 ps uncertainty. The power is the flow's
 estimate with its default switching activity, not a simulated one. The run
-time is the wall time of the flow on two cores of a shared machine.
+time is the sum of the flow's step times on two threads of a shared machine.
 
 | Layout | Cells | Area (um2) | Utilization | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Clock skew WC / BC (ps) | Power WC / BC (mW) | Router DRC | Unrouted nets | Run time | Measured by |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| nd_core | 52,195 | 5,921 | 3.8 % | +185.7 | +72.6 | +674.5 | +7.9 | 264.7 / 134.2 | 5.49 / 8.90 | 0 | 0 of 52,871 | 17 min | `make pnr` |
+| nd_core | 58,259 | 6,534 | 4.2 % | +107.1 | +72.4 | +662.1 | +7.9 | 246.7 / 123.3 | 5.94 / 9.64 | 0 | 0 of 59,416 | 16 min | `make pnr/nd_core` |
 
-The core meets every target. Its worst setup path at WC runs from the column
-enable input into the region state, and its worst hold at BC is at a region
-register. It has 14,592 cells more than after synthesis, mostly about 3,700
-hold buffers, 808 clock buffers, port buffers and the buffers of timing
-repair. The periphery
-has no row, because its run did not finish (see known issues).
+The core meets every target, and every port but the clock has its delay.
+Its worst setup path at WC runs from the column chain's item input
+(`in_item_i`) into the dropped-hit count of the queue, and its worst hold at
+BC is a region register's count feeding itself. It has 18,177 cells more than
+after synthesis: 3,584 tie cells, about 3,100 hold buffers, 969 clock
+buffers and the buffers of timing repair. The periphery and the 16 x 16 chip
+have no row, because neither has been routed (see known issues).
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
@@ -509,7 +519,7 @@ has no row, because its run did not finish (see known issues).
 | 16 x 16 chip netlist | 199,993 cells (35,020 registers), outputs known in reset and after it, four chip scenarios pass, 233 s for the whole target | `make netlist-test` |
 | equivalence of the `make synth` netlists with their RTL, block by block with the blocks below as boxes | core, column, matrix, periphery and top all equivalent, 4 to 68 s each | `make equiv` |
 | equivalence of the whole 16 x 16 chip netlist | equivalent with the checker's control rule off, 205 s | `make equiv` |
-| equivalence of the routed core netlist with its RTL | equivalent, 113 s | `make equiv` |
+| equivalence of the routed core netlist with its RTL, the core as one block | equivalent, 66 s | `make equiv` |
 | formal, 12 tasks on two jobs, every property unbounded (table below) | 12 proved, 136 s on a loaded machine | `make formal` |
 | per-tag gather proof on two regions | proved, 352 s | `make formal-long` |
 | mutants, 30 deliberate test bugs | 28 killed by a failing check that ends the run, m31 waived with its equivalence proof passing, m25 a known survivor whose proof must be rewritten for the pipelined broadcast (known issues) | `make mutants` |
@@ -647,47 +657,59 @@ reported on a line of their own, and they do not fail the run.
 - The protocol model of `make model` still has the end-of-column buffers at
   the column feet and flushes them with the resync. It does not model the
   link or the flush marker.
-- The periphery layout of the RTL before the column links missed setup by
-  far, and it has not been repeated on the RTL with the links. After
-  global routing (`make pnr/nd_periphery`, WC, parasitics of the global
-  routes) its worst setup slack was -109.4 ns on 3,297 failing ends, with
-  hold at -34.5 ps on 4,360 ends (unrepaired, see below), a clock insertion
-  delay of 2.0 ns and a skew of 113 ps. The worst path runs from the event
-  builder's tag (`u_event_builder.tag_q`) through the compares with every
-  column's end-of-column item and the priority chain that pops a group of
-  columns and selects the first column's record in the same cycle, into
-  `u_event_builder.u_output.out_data_q`, about 2,500 cells with their
-  repeaters. Placement spreads that logic along the die towards the column
-  ports, so the chain runs across the 20 mm die in one cycle, and no setting
-  of the flow can mend it. The recovery check of the builder's skip state
-  from the reset input misses by 1.2 ns as well. The pipelined column links
-  take the scan into buffering beside the builder. The run had not finished
-  detailed routing when it was stopped, so the periphery has no routed
-  figures.
-- The periphery's repair after the clock tree was skipped in the run above
-  (`make pnr/nd_periphery PNR_FLOW_ARGS=SKIP_CTS_REPAIR_TIMING=1`), so its
-  hold was not repaired either. With that repair on, it took 11.8 GB on the
-  far-missed paths and was stopped by the out-of-memory killer, and a second
-  try, with fewer ends to repair and no rebuilt logic, reached 7 GB before
-  its first pass and was stopped, because the machine is shared. The
-  settings keep the repair on, for the RTL with pipelined links.
-  The first periphery die, 100 um high, also failed global routing with 1,635
-  tracks short along the top edge beside the middle ports, where every
-  column's items meet the builder; the die is now 300 um high at a placement
-  density of 0.5.
-- The 16 x 16 chip layout (`make pnr/nd_top_16x16`) was started twice and
-  stopped at global placement both times, to leave memory and processors to
-  the periphery, so it has no figures. Its routed netlist checks in
-  `make netlist-test` (`netlist-routed-reset`, `netlist-routed-scenario`) and
-  its proof in `make equiv` (`equiv/routed/nd_top_16x16`) have not run.
+- The periphery layout (`make pnr/nd_periphery`) has not been routed on the
+  tree with the column links, so it has no row in the layout table. Its first
+  attempt, with the settings of the older RTL on four threads, was stopped in
+  the repair after the clock tree, which had reached 11.9 GB within minutes,
+  as on the older RTL. After detailed placement its worst setup slack at WC
+  was -23.6 ns, with -32.8 us in all (placement parasitics, ideal clock). The
+  placer had bunched the registers of the links, pipes and sum tree, so one
+  cycle of the sum tree's chain ran about 10 mm. Its placement took
+  27 minutes and 6.6 GB.
+- The second attempt fixes those registers at their hops before global
+  placement (`syn/layout/nd_periphery_stages.tcl`) and places the rest without
+  timing weights. It ran through placement and its first repair only (the flow
+  with the layout's settings, up to the resized placement, on two threads and
+  with the macros' older 2 um halo), whose steps took 8 minutes and 4.4 GB at
+  most. The steps after it can pass 6 GB (detailed placement alone took 5.5 GB
+  on four threads), and the shared machine had no room for such a run in time.
+  After that repair its worst setup slack at WC was -50.0 ns, on the unit
+  reset output (`unit_rst_no`), which is driven straight from the reset net of
+  every periphery register, and -19.0 ns on the sum tree's chain. There the
+  chain stages sit 2 mm apart as planned, but each hop wire was left as one
+  segment with a single buffer at its driver, about 11 ns at WC. The repair
+  after the clock tree may mend such wires, and no run has shown whether a 2
+  mm hop fits in one cycle once routed.
+- The periphery's first die, 100 um high, failed global routing on the older
+  RTL with 1,635 tracks short along the top edge beside the middle ports, so
+  the die is 300 um high at a placement density of 0.5.
+- The 16 x 16 chip layout (`make pnr/nd_top_16x16`, flat, on two threads, 4.5
+  GB at most) was not routed in two attempts, so it has no row in the layout
+  table. In both, the router stopped with DRC violations and unrouted nets at
+  the 16 macros of the payload buffer, nearly all in the area of the macros
+  and most of them against the supply straps there. Each macro
+  (`fakeregfile_128x64`) has its 200 pins on one side edge, each 0.1 um from
+  its M4 blockage. The first attempt, with a 2 um halo around each macro, left
+  1,622 violations. After global routing and its repair it met hold and missed
+  setup at WC by 4.5 ps at one macro pin (global-route parasitics). The second
+  attempt kept 15 um beside each macro and left 1,521 violations, and after
+  its repair setup missed by 409 ps at the lane frame outputs
+  (`lane_frame_o`). The routed netlist checks of `make netlist-test`
+  (`netlist-routed-reset`, `netlist-routed-scenario`) and the proof of `make
+  equiv` (`equiv/routed/nd_top_16x16`) have not run, because there is no
+  routed netlist. A macro whose pins the router can reach, or the macros' own
+  placement, is still to be found, and the periphery, which holds the same
+  macros, can be expected to meet the same problem.
 - Port delays count from the clock at one of the block's own registers, so
   each block assumes that the far side of every port has the same clock
   insertion delay as itself. The skew between neighbouring cores, and
-  between the periphery, whose tree spans 20 mm with an insertion delay of
-  about 2.0 ns, and the column bottoms is not covered by any layout.
+  between the periphery, whose tree spanned 20 mm with an insertion delay of
+  about 2.0 ns on the older RTL, and the column bottoms is not covered by any
+  layout.
 - The core's clock skew in the table is that of the flow's report, between a
   register and the enable check of a clock gate near the root of the tree.
-  Between registers the tree's skew was 4 ps.
+  The worst hold skew between two registers, at BC, was 24 ps (two region
+  registers, latencies of 241.6 and 265.6 ps).
 - The power figures use the flow's default switching activity. For 2,400
   cores the core's figure would give 13 W at WC, which says more about that
   activity than about the chip.
