@@ -12,9 +12,9 @@ export SDC_FILE = $(LAYOUT_HOME)nd_top_16x16.sdc
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
-# Each macro has its 200 pins on one side edge, on every M4 track, so it keeps
-# 15 um at its sides for the vias up from them. At 2 um the router left 1,622
-# violations at the macros' pins and supply straps.
+# Each macro has its 200 pins on one side edge, so it keeps 15 um at its
+# sides for the vias up from them. The router has reached these pins neither
+# at 2 um (1,622 violations) nor at 15 um (1,521).
 export MACRO_PLACE_HALO = 15 2
 
 # Corners

@@ -664,7 +664,7 @@ reported on a line of their own, and they do not fail the run.
   as on the older RTL. After detailed placement its worst setup slack at WC
   was -23.6 ns, with -32.8 us in all (placement parasitics, ideal clock). The
   placer had bunched the registers of the links, pipes and sum tree, so one
-  cycle of the sum tree's chain ran about 10 mm. Its placement took
+  cycle of the sum tree's chain ran about 10 mm. Its global placement took
   27 minutes and 6.6 GB.
 - The second attempt fixes those registers at their hops before global
   placement (`syn/layout/nd_periphery_stages.tcl`) and places the rest without
@@ -694,7 +694,13 @@ reported on a line of their own, and they do not fail the run.
   setup at WC by 4.5 ps at one macro pin (global-route parasitics). The second
   attempt kept 15 um beside each macro and left 1,521 violations, and after
   its repair setup missed by 409 ps at the lane frame outputs
-  (`lane_frame_o`). The routed netlist checks of `make netlist-test`
+  (`lane_frame_o`). A third try, outside the settings, took the platform's
+  supply strategy for macros, which keeps the straps off a halo around them,
+  and placed the macros by hand in two rows with 20 um beside each pin edge.
+  Its macro places were off the M4 track grid, so the router found no way into
+  2,154 of the macros' pins and stopped in its global routing step. The macro
+  placer had also left some macros 0.3 um apart in the second attempt,
+  whatever the halo. The routed netlist checks of `make netlist-test`
   (`netlist-routed-reset`, `netlist-routed-scenario`) and the proof of `make
   equiv` (`equiv/routed/nd_top_16x16`) have not run, because there is no
   routed netlist. A macro whose pins the router can reach, or the macros' own
