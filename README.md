@@ -698,14 +698,18 @@ reported on a line of their own, and they do not fail the run.
   supply strategy for macros, which keeps the straps off a halo around them,
   and placed the macros by hand in two rows with 20 um beside each pin edge.
   Its macro places were off the M4 track grid, so the router found no way into
-  2,154 of the macros' pins and stopped in its global routing step. The macro
-  placer had also left some macros 0.3 um apart in the second attempt,
-  whatever the halo. The routed netlist checks of `make netlist-test`
-  (`netlist-routed-reset`, `netlist-routed-scenario`) and the proof of `make
-  equiv` (`equiv/routed/nd_top_16x16`) have not run, because there is no
-  routed netlist. A macro whose pins the router can reach, or the macros' own
-  placement, is still to be found, and the periphery, which holds the same
-  macros, can be expected to meet the same problem.
+  2,154 of the macros' pins and stopped in its global routing step. With the
+  macros moved onto the tracks, a fourth try reached detailed routing, which
+  still had 1,412 violations after five iterations when it was stopped, 1,021
+  of them between fixed shapes near the macros, and after global routing and
+  its repair setup at WC missed by 486 ps in the lane framer (`u_lane_framer`,
+  lane state). The macro placer had also left some macros 0.3 um apart in the
+  second attempt, whatever the halo. The routed netlist checks of `make
+  netlist-test` (`netlist-routed-reset`, `netlist-routed-scenario`) and the
+  proof of `make equiv` (`equiv/routed/nd_top_16x16`) have not run, because
+  there is no routed netlist. A macro whose pins the router can reach, or the
+  macros' own placement, is still to be found, and the periphery, which holds
+  the same macros, can be expected to meet the same problem.
 - Port delays count from the clock at one of the block's own registers, so
   each block assumes that the far side of every port has the same clock
   insertion delay as itself. The skew between neighbouring cores, and
