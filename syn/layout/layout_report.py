@@ -31,7 +31,8 @@ def layout_figures(pnr_dir, layout):
     corners_text = read(corners_path)
     figures = {}
 
-    for name in ("cells", "macros", "signal nets", "unrouted nets"):
+    for name in ("cells", "macros", "signal nets", "unrouted nets",
+                 "input ports without delay", "output ports without delay"):
         figures[name] = int(find(rf"^{name} (\d+)$", corners_text, corners_path)[0])
     for name in ("cell area", "core area"):
         figures[name] = float(find(rf"^{name} ([\d.]+)$", corners_text, corners_path)[0])
@@ -59,8 +60,17 @@ def layout_figures(pnr_dir, layout):
         raise Unparsed(f"{route_path}: no count of router DRC violations")
     figures["drc"] = route["detailedroute__route__drc_errors"]
 
-    seconds_path = work / "flow.seconds"
-    figures["seconds"] = int(find(r"^(\d+)$", read(seconds_path), seconds_path)[0])
+    # Run time is the sum of the steps' own times, so that a wait for a lock
+    # before the flow is not counted
+    logs = work / "logs" / "asap7" / layout / "base"
+    steps = sorted(logs.glob("[1-6]_*.log"))
+    if not steps:
+        raise Unparsed(f"{logs}: no step logs")
+    figures["seconds"] = 0.0
+    for step in steps:
+        elapsed = find(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\.", read(step), step)[0]
+        hours, minutes, seconds = (float(part or 0) for part in elapsed)
+        figures["seconds"] += 3600 * hours + 60 * minutes + seconds
     return figures
 
 
@@ -73,6 +83,9 @@ def misses(figures):
         found.append(f"{figures['drc']} router DRC violations")
     if figures["unrouted nets"]:
         found.append(f"{figures['unrouted nets']} unrouted nets")
+    for direction in ("input", "output"):
+        if figures[f"{direction} ports without delay"]:
+            found.append(f"{figures[direction + ' ports without delay']} {direction} ports without delay")
     return found
 
 
@@ -88,7 +101,7 @@ def row(layout, figures):
         f"{figures['skew WC']:.1f} / {figures['skew BC']:.1f}",
         f"{figures['power WC']:.2f} / {figures['power BC']:.2f}",
         f"{figures['drc']}", f"{figures['unrouted nets']} of {figures['signal nets']:,}",
-        f"{figures['seconds'] / 60:.0f} min", "`make pnr`",
+        f"{figures['seconds'] / 60:.0f} min", f"`make pnr/{layout}`",
     ]
     return "| " + " | ".join(cells_and_slacks) + " |"
 

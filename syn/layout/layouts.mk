@@ -16,6 +16,7 @@ LAYOUT_LISTS_nd_core = $(call SYNTH_LIST,nd_core)
 LAYOUT_NETLIST_nd_periphery = $(call synth_netlist,nd_periphery)
 LAYOUT_NETLIST_TARGET_nd_periphery = $(SYNTH_DIR)/nd_periphery/synth.done
 LAYOUT_TOP_nd_periphery := nd_periphery
+LAYOUT_CORES_nd_periphery := 4
 LAYOUT_LISTS_nd_periphery = $(call SYNTH_LIST,nd_periphery)
 
 # The 16 x 16 chip, flat, from the netlist of the netlist tests
@@ -30,5 +31,5 @@ LAYOUT_EQUIV_BUDGET_S_nd_top_16x16 := 2400
 # Files of each layout beside its settings and constraints
 LAYOUT_SCRIPTS := syn/layout/reset_timing.tcl syn/layout/corner_report.tcl
 LAYOUT_FILES_nd_core := syn/layout/nd_core_pins.tcl
-LAYOUT_FILES_nd_periphery := syn/layout/nd_periphery_pins.tcl
+LAYOUT_FILES_nd_periphery := syn/layout/nd_periphery_pins.tcl syn/layout/nd_periphery_stages.tcl
 LAYOUT_FILES_nd_top_16x16 := syn/layout/nd_top_pins.tcl

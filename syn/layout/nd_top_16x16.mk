@@ -12,7 +12,10 @@ export SDC_FILE = $(LAYOUT_HOME)nd_top_16x16.sdc
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# Each macro has its 200 pins on one side edge, so it keeps 15 um at its
+# sides for the vias up from them. The router has reached these pins neither
+# at 2 um (1,622 violations) nor at 15 um (1,521).
+export MACRO_PLACE_HALO = 15 2
 
 # Corners
 # The macro has one library, used at both corners.
