@@ -250,6 +250,8 @@ marker stands for a run of consecutive rejected triggers and gives the L1ID of
 the first and their count. Markers stand in trigger order among the events:
 the triggers of a marker are those that came after the event before it and
 before the event after it.
+The count saturates at 65,535. A longer run is still seen in full from the
+L1ID of the event after the marker, because every trigger takes an L1ID.
 
 Settling
 ~~~~~~~~
