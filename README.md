@@ -30,6 +30,49 @@ ASAP7.
                        +-----------+   +------------------+   +-------------+
 ```
 
+## Release 1.0
+
+Release 1.0 of the block holds the full-size RTL (`rtl/`, `nd_top` at 384 x
+400 pixels with the floorplan pipelines of section "Floorplan"), the register
+header `sw/include/nd_regs.h`, the specification and the design review in
+`doc/`, the testbench with its C reference model and stream decoder, and the
+lint, test, coverage, formal, mutation, protocol model, synthesis, layout,
+equivalence and netlist flows of `make help`. Every feature of the
+requirements runs in a chip test (Features, below). The `regmap` test checks
+that the register header, the register package and the specification's
+tables of registers, counters, readback sources and ports agree.
+
+The release's measured results are gathered here. The target figures come
+from the full matrix cut to 100 triggers and from a reduced stand-in, not from
+the 1,000-trigger runs that the requirements name, and the coverage, formal
+and netlist figures come from reduced matrices as the table says.
+
+| Result | Requirement | Figure | Size | Measured by |
+| --- | --- | --- | --- | --- |
+| hits lost to region overflow | below 0.5 % over 1,000 triggers | 0.135 % and 0.138 % over 100 triggers (seeds 1 and 3); 0.130 to 0.150 % on the stand-in over 300 triggers | full matrix; stand-in 384 x 48 | `make target-run/tree_100_1`, `tree_100_3`, `proxy_1` to `proxy_3` |
+| rejected triggers | none | none | same | same |
+| events fully on the lanes within 10 us of their trigger | 99 % | 99th percentile 3.73 and 2.25 us; 4.20 to 5.55 us on the stand-in | same | same |
+| tree maps against raw 16-bit maps | at most 65 % | 58.3 and 57.9 %; 58.2 to 58.6 % on the stand-in | same | same |
+| synthesis at 480 MHz, setup at WC | no negative slack | every block met, chip +393.5 ps by the timer, estimate +1 ps (core) to +351 ps (column) | full size | `make synth` |
+| layout at 480 MHz, WC and BC | routed, no DRC, no negative slack | core met (+102.0 ps setup WC, +5.2 ps hold BC, 0 DRC); periphery and 16 x 16 chip not routed (known issues) | core; full-width periphery; 16 x 16 chip | `make pnr/nd_core`, `make pnr/nd_periphery`, `make pnr/nd_top_16x16` |
+| equivalence of netlists with their RTL | proved | every `make synth` block, the 16 x 16 chip netlist and the routed core | full-size blocks; 16 x 16 chip | `make equiv` |
+| synthesized netlists from X | outputs known, scenarios pass | TMR 171 bits in three flops, 513 upsets outvoted, reset known, four chip scenarios | configuration block, periphery; 16 x 16 chip | `make netlist-test` |
+| line and branch coverage | 90 % each | COVERAGE_FIGURES | units, 16 x 16 and 32 x 32 chips | `make coverage` |
+| formal proofs | bounded proofs state their depth | 12 of 12 proved, all unbounded | two regions, two columns, 32 tags | `make formal` |
+| mutants | 30, at most two waived | MUTANT_FIGURES | unit and chip tests | `make mutants` |
+| `make ci` on two cores | under 80 minutes | CI_FIGURE | | `make ci` |
+
+Release 1.0 carries these misses, each in the known issues with its reason:
+
+- No requirement target has a run of 1,000 triggers on the full matrix. The
+  best figures are the full-matrix runs cut to 100 triggers above.
+- The periphery at its full width and the 16 x 16 chip were not routed in
+  two attempts each. The periphery's best figure is -50.0 ns of setup slack
+  at WC after its first repair, and the 16 x 16 chip's is -4.5 ps after
+  global routing with 1,622 router DRC violations at the payload buffer's
+  macros.
+- CI_MISS
+
 ## Features
 
 Every feature of the requirements runs in the chip tests named beside it
@@ -532,24 +575,26 @@ time is the sum of the flow's step times on two threads of a shared machine.
 
 | Layout | Cells | Area (um2) | Utilization | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Clock skew WC / BC (ps) | Power WC / BC (mW) | Router DRC | Unrouted nets | Run time | Measured by |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| nd_core | 58,259 | 6,534 | 4.2 % | +107.1 | +72.4 | +662.1 | +7.9 | 246.7 / 123.3 | 5.94 / 9.64 | 0 | 0 of 59,416 | 16 min | `make pnr/nd_core` |
+| nd_core | 59,639 | 6,627 | 4.2 % | +102.0 | +67.1 | +651.0 | +5.2 | 262.3 / 131.5 | 6.03 / 9.77 | 0 | 0 of 60,746 | 4 min | `make pnr/nd_core` |
 
-The core meets every target, and every port but the clock has its delay.
-Its worst setup path at WC runs from the column chain's item input
-(`in_item_i`) into the dropped-hit count of the queue, and its worst hold at
-BC is a region register's count feeding itself. It has 18,177 cells more than
-after synthesis: 3,584 tie cells, about 3,100 hold buffers, 969 clock
-buffers and the buffers of timing repair. The periphery and the 16 x 16 chip
+The core's row is of the tree with the lock-regain time base and the counted
+read drops, laid out on the quiet cores of the machine while CI ran on two
+others. The core meets every target, and every port but the clock has its
+delay. It has 19,967 cells more than after synthesis, mostly tie cells, hold
+buffers, clock buffers and the buffers of timing repair. An earlier layout
+of the tree before those two changes (58,259 cells) also met, with +107.1 ps
+of setup slack at WC and +7.9 ps of hold slack at BC in 16 minutes on a
+loaded machine. The periphery and the 16 x 16 chip
 have no row, because neither has been routed (see known issues).
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
 | triplicated registers in the configuration block and periphery netlists | 15 registers, 171 bits, three flops each | `make netlist-test` |
 | single-flop upsets in the configuration block netlist | 513 of 513 outvoted, repaired at the next edge and counted | `make netlist-test` |
-| 16 x 16 chip netlist | 199,993 cells (35,020 registers), outputs known in reset and after it, four chip scenarios pass, 233 s for the whole target | `make netlist-test` |
-| equivalence of the `make synth` netlists with their RTL, block by block with the blocks below as boxes | core, column, matrix, periphery and top all equivalent, 4 to 68 s each | `make equiv` |
-| equivalence of the whole 16 x 16 chip netlist | equivalent with the checker's control rule off, 205 s | `make equiv` |
-| equivalence of the routed core netlist with its RTL, the core as one block | equivalent, 66 s | `make equiv` |
+| 16 x 16 chip netlist | 221,559 cells (39,589 registers), outputs known in reset and after it, four chip scenarios pass; the checks of a routed 16 x 16 netlist did not run, as there is none | `make netlist-test` |
+| equivalence of the `make synth` netlists with their RTL, block by block with the blocks below as boxes | core, column, matrix, periphery and top all equivalent, 9 to 212 s each, the column and the periphery with the checker's control rule off (known issues) | `make equiv` |
+| equivalence of the whole 16 x 16 chip netlist | equivalent with the checker's control rule off, 205 s, on the tree before the lock-regain and read-drop changes (not rerun) | `make equiv` |
+| equivalence of the routed core netlist with its RTL, the core as one block | equivalent, 37 s | `make equiv` |
 | formal, 12 tasks on two jobs, every property unbounded (table below) | 12 proved, 136 s on a loaded machine | `make formal` |
 | per-tag gather proof on two regions | proved, 352 s | `make formal-long` |
 | mutants, 30 deliberate test bugs | 28 killed by a failing check that ends the run, m31 waived with its equivalence proof passing, m25 a known survivor whose proof must be rewritten for the pipelined broadcast (known issues) | `make mutants` |
@@ -923,8 +968,13 @@ reported on a line of their own, and they do not fail the run.
   floorplan links were added (it completed at 96 x 96 before), so it
   completes at 64 x 64 only. The full-size reading was not run after the
   pipelining, because the machine's lock for large jobs was held.
-- The 16 x 16 chip netlist is proved equal to its RTL only with the
-  checker's control rule off, and `nd_ram_1rw`'s macro path, which no unit
+- The 16 x 16 chip netlist, the column and the periphery are proved equal
+  to their RTL only with the checker's control rule off, because a flop that
+  drives asynchronous clears (the reset synchronizer's, or a stage of the
+  reset release pipeline) has no partner of its own in the reference, so
+  glitches on those nets go unchecked, and `nd_ram_1rw`'s macro path, which no unit
   uses, assumes the macro keeps its read data through write and idle cycles.
-- Rejection counts saturate at 65,535 per marker, and the stream packer
+- The count of a rejection marker saturates at 65,535, as the
+  specification states, so a receiver must take the length of a longer run
+  of rejected triggers from the L1ID of the next event. The stream packer
   stalls its input for a few cycles at every stream boundary.
