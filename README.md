@@ -945,8 +945,10 @@ reported on a line of their own, and they do not fail the run.
   trigger capture comes a cycle later), which was checked by reading the
   RTL, and no test looks at that cycle.
 - `top_full_matrix`, the one full-size chip test in `make test`, takes about
-  seven minutes alone and up to 15 beside the other CI jobs, and up to
-  13.5 GB, and starts from unknown values (X) rather
+  seven minutes alone and 13 to 15 beside the other CI jobs, and up to
+  14.3 GB, so a machine with 24 GB has room for little else while it runs
+  (a first two-core CI run beside a layout lost it to the out-of-memory
+  killer). It starts from unknown values (X) rather
   than a random state. Each 384 x 16 chip test takes one to five minutes.
 - The model's checks are loose in the places below, each for the reason
   given.
