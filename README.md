@@ -57,10 +57,10 @@ and netlist figures come from reduced matrices as the table says.
 | layout at 480 MHz, WC and BC | routed, no DRC, no negative slack | core met (+102.0 ps setup WC, +5.2 ps hold BC, 0 DRC); periphery and 16 x 16 chip not routed (known issues) | core; full-width periphery; 16 x 16 chip | `make pnr/nd_core`, `make pnr/nd_periphery`, `make pnr/nd_top_16x16` |
 | equivalence of netlists with their RTL | proved | every `make synth` block, the 16 x 16 chip netlist and the routed core | full-size blocks; 16 x 16 chip | `make equiv` |
 | synthesized netlists from X | outputs known, scenarios pass | TMR 171 bits in three flops, 513 upsets outvoted, reset known, four chip scenarios | configuration block, periphery; 16 x 16 chip | `make netlist-test` |
-| line and branch coverage | 90 % each | 99.7 % of lines and 99.7 % of branches, 54 of 55 cover points (`token_held_c` waived), 121 of 121 bins, 145 runs | units, 16 x 16 and 32 x 32 chips | `make coverage` |
+| line and branch coverage | 90 % each | 99.7 % of lines and 99.7 % of branches, 54 of 55 cover points (`token_held_c` waived), 121 of 121 bins, 145 runs | units, 16 x 16, 32 x 32 and 16 x 400 chips | `make coverage` |
 | formal proofs | bounded proofs state their depth | 12 of 12 proved, all unbounded | two regions, two columns, 32 tags | `make formal` |
 | mutants | 30, at most two waived | 28 killed, m25 and m31 waived on equivalence proofs | unit and chip tests | `make mutants` |
-| `make ci` on two cores | under 80 minutes | 69 minutes, 136 minutes of processor time | | `make ci` |
+| `make ci` on two cores | under 80 minutes | 69 minutes, 136 minutes of processor time (CI run time, above) | the tree before its last two fixes | `make ci` |
 
 Release 1.0 carries these misses, each in the known issues with its reason:
 
