@@ -60,7 +60,7 @@ and netlist figures come from reduced matrices as the table says.
 | line and branch coverage | 90 % each | 99.7 % of lines and 99.7 % of branches, 54 of 55 cover points (`token_held_c` waived), 121 of 121 bins, 145 runs | units, 16 x 16, 32 x 32 and 16 x 400 chips | `make coverage` |
 | formal proofs | bounded proofs state their depth | 12 of 12 proved, all unbounded | two regions, two columns, 32 tags | `make formal` |
 | mutants | 30, at most two waived | 28 killed, m25 and m31 waived on equivalence proofs | unit and chip tests | `make mutants` |
-| `make ci` on two cores | under 80 minutes | 69 minutes, 136 minutes of processor time (CI run time, above) | the tree before its last two fixes | `make ci` |
+| `make ci` on two cores | under 80 minutes | 69 minutes, 136 minutes of processor time (section "CI run time") | the tree before its last two fixes | `make ci` |
 
 Release 1.0 carries these misses, each in the known issues with its reason:
 
