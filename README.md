@@ -379,8 +379,8 @@ stimulus seed comes from the simulator's random numbers and a process had
 been added to the testbench, and on it the model refused a `HITS_LOST` read
 as unpredictable. The test now keeps its original stimulus seed (known
 issues). The matrix piece of m25's proof did not build against the read-drop
-count ports, whose wrapper now has their width. Run alone after the fix, it
-was proved in 13 s, and the other nine pieces were proved in the run. The
+count ports, whose wrapper now has their width. After the fix, the whole
+proof of m25 passed on the final tree in 745 s. The
 eight-core time of this tree was not measured. The eight-core figure above
 is of the tree as it landed before this one.
 
@@ -620,7 +620,7 @@ have no row, because neither has been routed (see known issues).
 | equivalence of the routed core netlist with its RTL, the core as one block | equivalent, 37 s | `make equiv` |
 | formal, 12 tasks on two jobs, every property unbounded (table below) | 12 proved, 136 s on a loaded machine | `make formal` |
 | per-tag gather proof on two regions | proved, 352 s | `make formal-long` |
-| mutants, 30 deliberate test bugs | 28 killed by a failing check that ends the run, m31 waived with its equivalence proof passing, m25 waived on its ten-piece proof (nine pieces proved in the two-core CI run, the matrix piece alone after its wrapper was fixed) | `make mutants` |
+| mutants, 30 deliberate test bugs | 28 killed by a failing check that ends the run, m31 waived with its equivalence proof passing, m25 waived on its ten-piece proof (all ten pieces proved on the final tree by `make mutants MUTANT_IDS=m25`, 745 s, after the matrix wrapper had failed to build in the two-core CI run) | `make mutants` |
 | line and branch coverage under Verilator, every unit and formal testbench and the 16 x 16, 32 x 32 and 16 x 400 chip tests but `top_token_upset`, the core as a block (145 runs in the two-core CI run of 2026-12-21) | 99.7 % of lines and 99.7 % of branches (target 90 % each), 54 of 55 cover points with `token_held_c` waived, 121 of 121 bins | `make coverage` |
 | least-covered files under Verilator, same runs | lines: `nd_event_builder` 98.3 %, `nd_hitmap_encoder` 98.9 %, `nd_trigger_broadcast` 99.1 %; branches: `nd_trigger_table` 95.8 %, `nd_trigger_broadcast` 96.7 %, every other file 100 % | `make coverage` |
 | Verilator builds in `make ci` beside the other stages | 16 x 16 and 32 x 32 chip blocks 321 and 333 s (247 and 246 s of processor time), 32 x 32 flat for `top_token_upset` 661 s (1,097 s), core 293 s, column block 279 s (a flat build took 46 minutes), matrix block 228 s, matrix sums block 211 s | `make coverage` |
