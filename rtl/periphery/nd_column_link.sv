@@ -25,7 +25,10 @@ module nd_column_link
     input  logic                                   readback_ready_i
 );
 
-  localparam int unsigned ItemWidth = $bits(nd_chain_item_t);
+  typedef struct packed {
+    logic valid;
+    nd_chain_item_t item;
+  } link_stage_t;
 
   // A credit is out for 2 x HOPS + 4 cycles, from the send at the foot to its
   // return there, so the buffer must hold at least that many items for one
@@ -35,17 +38,20 @@ module nd_column_link
   end
 
   // Item pipe
-  logic buffer_valid;
-  nd_chain_item_t buffer_item;
+  link_stage_t link_stage;
+  link_stage_t buffer_stage;
+
+  assign link_stage.valid = link_valid_i;
+  assign link_stage.item  = link_item_i;
 
   nd_pipe #(
-      .WIDTH(1 + ItemWidth),
+      .WIDTH($bits(link_stage_t)),
       .DEPTH(HOPS)
   ) u_item_pipe (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   ({link_valid_i, link_item_i}),
-      .q_o   ({buffer_valid, buffer_item})
+      .d_i   (link_stage),
+      .q_o   (buffer_stage)
   );
 
   // Buffer
@@ -57,8 +63,8 @@ module nd_column_link
   ) u_buffer (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .in_valid_i      (buffer_valid),
-      .in_item_i       (buffer_item),
+      .in_valid_i      (buffer_stage.valid),
+      .in_item_i       (buffer_stage.item),
       .credit_o        (credit),
       .held_o          (held),
       .flushed_o       (flushed_o),
@@ -93,9 +99,9 @@ module nd_column_link
   always_comb begin
     in_flight = (EocCountWidth + 1)'(held);
     for (int unsigned stage = 0; stage < HOPS; stage++) begin
-      logic [1+ItemWidth-1:0] stage_word;
-      stage_word = u_item_pipe.gen_stages.stage_q[stage];
-      if (stage_word[ItemWidth] && (stage_word[ItemWidth-1-:2] != ItemFlush)) begin
+      link_stage_t pipe_stage;
+      pipe_stage = u_item_pipe.gen_stages.stage_q[stage];
+      if (pipe_stage.valid && (pipe_stage.item.kind != ItemFlush)) begin
         in_flight = in_flight + 1'b1;
       end
       if (u_credit_pipe.gen_stages.stage_q[stage][0]) begin

@@ -16,7 +16,7 @@ module nd_periphery
   import nd_pkg::*;
   import nd_reg_pkg::*;
 #(
-    parameter int unsigned NumColumns = 50
+    parameter int unsigned NUM_COLUMNS = 50
 ) (
     input logic                   clk_i,
     input logic                   rst_ni,
@@ -33,24 +33,24 @@ module nd_periphery
     input  logic [NumLanes-1:0]                 lane_ready_i,
 
     // Reset release
-    output logic                  unit_rst_no,
-    output logic                  lanes_on_o,
-    output logic [NumColumns-1:0] column_rst_no,
+    output logic                   unit_rst_no,
+    output logic                   lanes_on_o,
+    output logic [NUM_COLUMNS-1:0] column_rst_no,
 
     // Matrix
-    output logic           [NumColumns-1:0]                          column_stb_o,
-    output nd_bcast_t      [NumColumns-1:0]                          column_bcast_o,
-    output logic           [NumColumns-1:0]                          column_enable_o,
-    input  logic           [NumColumns-1:0]                          link_valid_i,
-    input  nd_chain_item_t [NumColumns-1:0]                          link_item_i,
-    output logic           [NumColumns-1:0]                          link_credit_o,
-    input  logic           [NumColumns-1:0]                          sum_valid_i,
-    input  logic           [NumColumns-1:0][         StampWidth-1:0] sum_stamp_i,
-    input  logic           [NumColumns-1:0]                          sum_hitor_i,
-    input  logic           [NumColumns-1:0][     ColumnSumWidth-1:0] sum_stored_i,
-    input  logic           [NumColumns-1:0][     ColumnSumWidth-1:0] sum_lost_i,
-    input  logic           [NumColumns-1:0][ ColumnDropSumWidth-1:0] sum_hits_dropped_i,
-    input  logic           [NumColumns-1:0][ColumnReadDropWidth-1:0] sum_dropped_i
+    output logic           [NUM_COLUMNS-1:0]                          column_stb_o,
+    output nd_bcast_t      [NUM_COLUMNS-1:0]                          column_bcast_o,
+    output logic           [NUM_COLUMNS-1:0]                          column_enable_o,
+    input  logic           [NUM_COLUMNS-1:0]                          link_valid_i,
+    input  nd_chain_item_t [NUM_COLUMNS-1:0]                          link_item_i,
+    output logic           [NUM_COLUMNS-1:0]                          link_credit_o,
+    input  logic           [NUM_COLUMNS-1:0]                          sum_valid_i,
+    input  logic           [NUM_COLUMNS-1:0][         StampWidth-1:0] sum_stamp_i,
+    input  logic           [NUM_COLUMNS-1:0]                          sum_hitor_i,
+    input  logic           [NUM_COLUMNS-1:0][     ColumnSumWidth-1:0] sum_stored_i,
+    input  logic           [NUM_COLUMNS-1:0][     ColumnSumWidth-1:0] sum_lost_i,
+    input  logic           [NUM_COLUMNS-1:0][ ColumnDropSumWidth-1:0] sum_hits_dropped_i,
+    input  logic           [NUM_COLUMNS-1:0][ColumnReadDropWidth-1:0] sum_dropped_i
 );
 
   localparam int unsigned IncrementWidth =
@@ -82,7 +82,7 @@ module nd_periphery
       .q_o   (lanes_on_o)
   );
 
-  for (genvar column = 0; column < NumColumns; column++) begin : gen_column_release
+  for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_column_release
     nd_pipe #(
         .WIDTH(1),
         .DEPTH(PeripheryHops)
@@ -142,19 +142,19 @@ module nd_periphery
   );
 
   // Column links
-  logic [NumColumns-1:0] eoc_valid;
-  nd_chain_item_t [NumColumns-1:0] eoc_item;
-  logic [NumColumns-1:0] eoc_pop;
-  logic [NumColumns-1:0] column_flushed;
-  logic [NumColumns-1:0][EocDropCountWidth-1:0] column_hits_dropped;
-  logic [NumColumns-1:0][EocCountWidth-1:0] column_reads_dropped;
-  logic [NumColumns-1:0] column_readback_valid;
-  logic [NumColumns-1:0] column_readback_ready;
-  nd_chain_item_t [NumColumns-1:0] column_readback_item;
+  logic [NUM_COLUMNS-1:0] eoc_valid;
+  nd_chain_item_t [NUM_COLUMNS-1:0] eoc_item;
+  logic [NUM_COLUMNS-1:0] eoc_pop;
+  logic [NUM_COLUMNS-1:0] column_flushed;
+  logic [NUM_COLUMNS-1:0][EocDropCountWidth-1:0] column_hits_dropped;
+  logic [NUM_COLUMNS-1:0][EocCountWidth-1:0] column_reads_dropped;
+  logic [NUM_COLUMNS-1:0] column_readback_valid;
+  logic [NUM_COLUMNS-1:0] column_readback_ready;
+  nd_chain_item_t [NUM_COLUMNS-1:0] column_readback_item;
 
-  for (genvar column = 0; column < NumColumns; column++) begin : gen_link
+  for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_link
     nd_column_link #(
-        .HOPS(nd_column_hops(column, NumColumns))
+        .HOPS(nd_column_hops(column, NUM_COLUMNS))
     ) u_link (
         .clk_i           (clk_i),
         .rst_ni          (rst_n),
@@ -178,12 +178,12 @@ module nd_periphery
   // cycles, so at most one buffer discards in a cycle and an OR merges them.
   logic [EocDropCountWidth-1:0] eoc_hits_dropped_d, eoc_hits_dropped_q;
   logic [EocCountWidth-1:0] eoc_reads_dropped_d, eoc_reads_dropped_q;
-  logic [NumColumns-1:0] column_dropping;
+  logic [NUM_COLUMNS-1:0] column_dropping;
 
   always_comb begin
     eoc_hits_dropped_d  = '0;
     eoc_reads_dropped_d = '0;
-    for (int unsigned column = 0; column < NumColumns; column++) begin
+    for (int unsigned column = 0; column < NUM_COLUMNS; column++) begin
       eoc_hits_dropped_d |= column_hits_dropped[column];
       eoc_reads_dropped_d |= column_reads_dropped[column];
       column_dropping[column] = (column_hits_dropped[column] != '0)
@@ -210,7 +210,7 @@ module nd_periphery
   logic readback_ready;
 
   nd_readback_merge #(
-      .NUM_COLUMNS(NumColumns)
+      .NUM_COLUMNS(NUM_COLUMNS)
   ) u_readback_merge (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
@@ -275,9 +275,9 @@ module nd_periphery
       .read_disabled_o   (read_disabled)
   );
 
-  logic [NumColumns-1:0] column_enable;
+  logic [NUM_COLUMNS-1:0] column_enable;
 
-  assign column_enable = config_q.column_enable[NumColumns-1:0];
+  assign column_enable = config_q.column_enable[NUM_COLUMNS-1:0];
 
   // Calibration
   logic crossing_stb;
@@ -382,8 +382,8 @@ module nd_periphery
   } feed_t;
 
   logic launch_stb_q;
-  logic [NumColumns-1:0] launch_enable_q;
-  feed_t [NumColumns-1:0] column_feed;
+  logic [NUM_COLUMNS-1:0] launch_enable_q;
+  feed_t [NUM_COLUMNS-1:0] column_feed;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -399,7 +399,7 @@ module nd_periphery
 
   nd_floor_fanout #(
       .WIDTH      ($bits(feed_t)),
-      .NUM_COLUMNS(NumColumns),
+      .NUM_COLUMNS(NUM_COLUMNS),
       .DEPTH      (PeripheryHops)
   ) u_bcast_fanout (
       .clk_i (clk_i),
@@ -408,7 +408,7 @@ module nd_periphery
       .q_o   (column_feed)
   );
 
-  for (genvar column = 0; column < NumColumns; column++) begin : gen_column_feed
+  for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_column_feed
     assign column_stb_o[column]   = column_feed[column].stb;
     assign column_bcast_o[column] = column_feed[column].word;
 
@@ -431,8 +431,8 @@ module nd_periphery
   localparam int unsigned SumInWidth =
       (ColumnDropSumWidth > ColumnSumWidth) ? ColumnDropSumWidth : ColumnSumWidth;
 
-  logic [NumColumns-1:0][NumSums-1:0][SumInWidth-1:0] column_sums;
-  logic [NumColumns-1:0][NumFlags-1:0] column_flags;
+  logic [NUM_COLUMNS-1:0][NumSums-1:0][SumInWidth-1:0] column_sums;
+  logic [NUM_COLUMNS-1:0][NumFlags-1:0] column_flags;
   logic [NumSums-1:0][IncrementWidth-1:0] total_sums;
   logic [NumFlags-1:0] total_flags;
   logic hits_valid;
@@ -441,7 +441,7 @@ module nd_periphery
   logic [IncrementWidth-1:0] hits_dropped;
   logic [IncrementWidth-1:0] reads_dropped;
 
-  for (genvar column = 0; column < NumColumns; column++) begin : gen_column_sums
+  for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_column_sums
     assign column_sums[column][0] = SumInWidth'(sum_stored_i[column]);
     assign column_sums[column][1] = SumInWidth'(sum_lost_i[column]);
     assign column_sums[column][2] = sum_hits_dropped_i[column];
@@ -450,7 +450,7 @@ module nd_periphery
   end
 
   nd_floor_sum #(
-      .NUM_COLUMNS(NumColumns),
+      .NUM_COLUMNS(NUM_COLUMNS),
       .NUM_SUMS   (NumSums),
       .NUM_FLAGS  (NumFlags),
       .IN_WIDTH   (SumInWidth),
@@ -497,7 +497,7 @@ module nd_periphery
   logic [MonitorStepWidth-1:0] late_discard;
 
   nd_event_builder #(
-      .NUM_COLUMNS(NumColumns)
+      .NUM_COLUMNS(NUM_COLUMNS)
   ) u_event_builder (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),

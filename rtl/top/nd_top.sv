@@ -86,7 +86,7 @@ module nd_top
   );
 
   nd_periphery #(
-      .NumColumns(NumColumns)
+      .NUM_COLUMNS(NumColumns)
   ) u_periphery (
       .clk_i             (clk_i),
       .rst_ni            (rst_sync_n),
