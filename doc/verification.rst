@@ -1,0 +1,710 @@
+Verification
+============
+
+Every test runs under the main simulator in ``make test``, and most of them
+also under Verilator in ``make test-verilator``, which gives line, branch and
+cover-point coverage. The expected values come from a C reference model that
+knows the specification but not the RTL, and a stream decoder of our own
+reads back everything the lanes send. Formal proofs, planted bugs and
+protocol models check what random simulation finds least easily.
+
+Testbench
+---------
+
+The chip testbench (``dv/tb/tb_top.sv``) drives ``nd_top`` through models of
+the command deserializer, the pixel front ends and the serializer, and reports
+every symbol, discriminator change, lock change, injection and taken lane
+frame to the reference model over DPI. A chip test is a scenario in
+``dv/tests/cases/`` run at one of the sizes of ``dv/top/chip/`` (16 x 16,
+32 x 32, 64 x 64, 384 x 16, 16 x 400 and the full 384 x 400). The stimulus
+generator (``dv/tb/nd_stim.c``) draws hits, clusters and triggers from the
+scenario's rates. Each test registers its seeds, arguments and time limit in
+its ``test.mk``, and a run passes only when the simulator exits 0 and the
+log holds ``TEST PASSED``.
+
+The chip tests start the design from a random two-state value and let the
+reset synchronizer fill with ones before reset is asserted with a real
+falling edge, with assertions off until then. ``top_full_matrix`` starts from
+X instead. The covergroups of ``dv/tb/tb_cover.sv`` hold the test plan's
+crosses (lane count by output mode, window by latency at 16 and 1,000, table
+occupancy against BCR and ECR, builder timeout against resync, every
+prefix-table entry), sampled only after the first reset.
+
+The floorplan pipelines are padded to their full-size depth, but a column
+link's depth follows the column's distance from the middle of the periphery.
+Every column of a matrix up to ten core columns wide has a one-hop link, so
+the reduced chip tests run every link at its shortest. Deeper links run in the column test
+(five hops), the matrix test (two to five), the matrix sums test and
+``top_far_column_resync``, which runs all 50 core columns at 16 rows.
+
+The unit tests in ``dv/unit/`` each drive one block against a model of their
+own. Among them, the core test piles pixel reads of one core up behind a held
+output and releases it at each of 24 cycle offsets, so a read reaches the
+readback store in the cycle it sends an earlier one. The ``config`` test
+checks the register block against the register table, ``ram_models`` and
+``ram_models_unknown`` test the RAM macro models with write masks, separate
+clocks and (in four states only) unknown controls, and ``regmap`` compares the
+register header, the register package and the specification's tables of
+registers, monitor counters, readback sources and ``nd_top`` ports. A table or
+row of the specification that is missing or cannot be read fails it.
+
+The credit count of each column link (column credits, foot register, item
+pipe, far buffer, owed credits and credit pipe) is checked in ``nd_top`` and
+in the column and matrix tests through hierarchical names, so a block built on
+its own does not check it. The chip assertion that every unit leaves reset in
+one cycle reads one core reset per column, and each column asserts that its
+groups and its foot leave reset together.
+
+Reference model and decoder
+---------------------------
+
+The model (``dv/model/``) follows the chip crossing by crossing. Its core
+(``nd_model.c``) decodes the command symbols and follows the registers, the
+pixel configuration, the leading edges and the region slots. The decoder
+(``nd_decoder.c``) descrambles each lane frame and turns the payloads into
+streams, events and markers, and the scoreboard (``nd_scoreboard.c``)
+compares every decoded item with the model's triggers, hits and registers.
+After the high-occupancy chip tests every core's stored and lost counters are
+read, and the model checks each core: hits offered equal stored plus lost, a
+hit seen in an event is counted stored, and a hit missing from an event whose
+window holds it is counted lost. The model and decoder have C tests of their own
+(``model_reference`` and ``model_decoder``).
+
+Pixel configuration follows the specification's section "Pixel configuration
+timing". A pixel write applies from the broadcast word two crossings after
+its last symbol, or three when that word carries an injection, and a column
+enable write from two crossings after its last symbol. After reset the pixels
+first sample two crossings after the first strobe. ``top_pixel_mask_timing``
+fires a pixel of a masked pair in every crossing around a mask write and
+around the write that takes the mask off.
+
+Where a quantity is not seen at the chip's ports, the model's check is loose:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Check
+     - Where it is loose
+     - Why
+   * - core stored and lost counters
+     - compared by value only where every slot outcome of the core is known and no leading edge is near the read, elsewhere as bounds
+     - a slot that no trigger selects is never seen, so a full region is known only from the slot rule
+   * - core dropped counters
+     - 0 exactly where neither the core nor a core above it in its column missed an owed hit, elsewhere 0 to every possible miss of those cores
+     - a record counts in the core that holds it, and one on the link or in the end-of-column buffer in ``HITS_DROPPED`` only, but where each record was at the resync is not seen
+   * - ``HITS_DROPPED``
+     - exact where every missed hit is surely stored and no timeout names its column, otherwise bounded, and before the last resync only bounded above
+     - a dropped slot counts once however many tags of its run it still held, and in a column that timed out a missed hit may have been discarded late instead
+   * - ``HITS_DROPPED`` plus ``LATE_DISCARDS``
+     - bounded by the misses, exact with one tag a slot
+     - as above
+   * - ``COLUMN_RESYNCS``
+     - compared only where every column timeout comes from a forced upset, or ``RESYNC_BOUND`` was 65535 before the first timeout
+     - the owed time behind a timeout resync is not seen
+   * - pixel and core counter reads of an enabled column
+     - an unanswered read counts as dropped, but its count is required only once a later read of its core has come back, or from the crossing after which no resync can come
+     - the time of a timeout resync is not seen, and which readbacks a resync reaches depends on the cycle
+   * - unanswered matrix reads
+     - taken as dropped in the core's readback store when four earlier reads of that core were answered after it
+     - the store is not seen, and the delay to the ``READBACK_DROPPED`` count (16 cycles at most) comes from the unit tests
+   * - unanswered register reads
+     - taken as dropped only when a later register readback leaves ahead of it, so the scenarios end with answered reads
+     - a read dropped after the last register readback leaves no trace at the ports
+   * - ``READBACK_DROPPED``
+     - checked only before the first monitor clear
+     - the model does not place the clear against the counts within a crossing
+   * - slots matched while their column is off
+     - held until the enable of the column
+     - whether the cores of a disabled column gather and send is not specified
+   * - matrix read drops and crossing sums in the monitor counters
+     - counted within margins of several crossings
+     - the 18-cycle figures are finer than the crossings the model counts in
+   * - monitor counters 0, 8 and 9
+     - not predicted, only held to a scenario's floor
+     - the model does not follow the encoder's intake or the stalls cycle by cycle
+   * - ``TMR_CORRECTIONS``
+     - exact in register reads, one count per upset, but a read in the crossing of an upset is not predicted
+     - the model counts in crossings
+   * - trigger counters (received, accepted, both rejections, self triggers)
+     - exact, except that a trigger or clear in the crossing a lane chose the monitor frame may count either way, a rejection that met both a held entry and settling may go to either counter, and a trigger cut off by a reset to any of the three
+     - the testbench gives each take only its crossing, and the end of settling and the table's fill are known only to within a few crossings
+   * - service frame positions
+     - a lane that chooses a frame in the crossing of a ``SERVICE_RATIO`` write may load either value
+     - the testbench gives each take only its crossing
+
+In ``top_token_upset`` the model reads ``HITS_LOST`` exactly because it can
+show that no region of the upset core filled. A timed-out tag's slots are
+treated as held until a later event takes that column's done marker on time.
+On some stimulus seeds a random hit fills a region, and the model then
+refuses the read as unpredictable rather than mispredicting it, so the test
+keeps the stimulus seed it was written on (``+stim_seed=928145094``). The
+model takes an on-time done marker after a run of timeouts as proof that the
+timed-out slots have left their cores. Whether a core whose token state was
+cleared can keep a slot matched for a tag it has passed was not checked.
+
+Chip scenarios
+--------------
+
+The feature table of the README names the chip tests of every feature. The
+corner cases of the requirements each have a test of their own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case
+     - Chip test
+   * - A trigger at minimum latency in the crossing that frees a region's last slot
+     - ``top_min_latency_last_slot``
+   * - Timestamp wrap at 1,000-crossing latency
+     - ``top_latency_1000_wrap``
+   * - A hit still over threshold when its latency expires
+     - ``top_hit_over_latency``
+   * - Counter resets with 32 triggers outstanding
+     - ``top_counter_resets_full``, ``top_table_full_resets``
+   * - Every pixel injected, four-crossing windows, one lane
+     - ``top_every_pixel_injected``
+
+Resets and lock
+~~~~~~~~~~~~~~~
+
+Resets are released at each of the 48 cycle offsets of a
+symbol period and lock is dropped at 13 offsets with traffic running, and
+probe hits check the crossing each trigger bit selects after each one
+(``top_reset_phase_0``, ``top_reset_phase_24``, ``top_lock_phase``). The
+strobe grid stays fixed, so a strobe falls in the first cycle after the
+internal reset for one offset only. Lock changes one or two cycles before a
+strobe are not driven, and no trigger names a crossing before the first strobe
+after a reset. When a strobe returns one cycle early after a lock regain, the
+trigger unit steps its stamp and BCID back by one, so for one cycle they are
+one ahead. Nothing reads them in that cycle, which we checked by reading the
+RTL, and no test looks at it.
+
+Random traffic
+~~~~~~~~~~~~~~
+
+``top_full_height`` runs two full-height columns (384 x 16)
+with lane stalls, a reset under traffic, BCR, ECR and a latency change, and
+``top_mode_sweep`` sweeps every output mode, events per stream, latency and
+window under traffic.
+
+Resync
+~~~~~~
+
+``top_token_upset``, ``top_stuck_column``, ``top_column_toggle``,
+``top_resync_full_table``, ``top_timeout_during_resync`` and
+``top_column_disable`` drive column disables in mid-traffic, a column that
+starves the builder through timeouts, late discards and resyncs, a resync with
+a full table of closed tags, and a forced token loss in one core. After each,
+every core's stored, lost and dropped counters are read. The model counts, for
+every stored hit, the events it was owed and missed, and checks
+``HITS_DROPPED`` in every monitor frame and read, the sum of ``HITS_DROPPED``
+and ``LATE_DISCARDS`` once no further resync can come, and each core's dropped
+counter against the misses of the core and the cores above it. The tests fail
+when a counter is not seen after the last resync. ``top_column_disable`` also
+reads cores in disabled columns, which must go unanswered and count
+``READBACK_DROPPED``, and ``top_resync_readbacks`` reads cores of two columns
+while their chains are full behind held lanes and then disables and enables
+both, so every read must come back or be counted.
+
+A disabled column drops and counts its matched slots and core records at the
+first crossing edge at which its cores see the disable, which comes no later
+than the edge that applies the resync. A read in flight at a resync is
+answered if its readback leaves the far buffer before the flush marker
+arrives, and otherwise dropped and counted once, so no read is lost. The
+column test checks the drops in the cores and the far buffer only in total,
+and the latency bounds of the specification's section "Matrix reads" are not
+measured by any test. The drop counts are checked by assertions and by the
+``core``, ``column``, ``matrix_sums`` and chip tests, not by a proof.
+
+Far links
+~~~~~~~~~
+
+In ``top_far_column_resync`` the edge core column of a 16 x 400
+chip, five link stages from the middle of the periphery, times out under a
+zero build timeout and is disabled while its late records are on its link,
+then enabled again, and later events on the same pixels must be exact. With
+a window of one crossing every stored hit is owed to one event at most, so
+``LATE_DISCARDS`` plus ``HITS_DROPPED`` must equal the owed hits missing from
+their events.
+
+The event builder lets several columns wait for their flush markers at once,
+though in the chip only one waits. The ``event_builder`` unit test holds the
+markers until two, three or four columns wait, lets them in in ack order, in
+reverse order or in one cycle, and checks that the builder neither pops nor
+passes a waiting column.
+
+Register upsets
+~~~~~~~~~~~~~~~
+
+``top_tmr_upset`` flips one copy of a register at a time
+under traffic, in eight of the fifteen registers and again later on another
+copy in five of them, and the model checks the events, readbacks, register
+reads and one ``TMR_CORRECTIONS`` count per upset. No upset falls in the
+cycle of a write to its register. ``make netlist-test`` checks the voting on
+the synthesized netlists.
+
+No chip test fires an injection in the word of a pixel write, or puts a hit
+next to a column enable write.
+
+Coverage
+--------
+
+``make coverage`` runs the Verilator builds of every unit and formal
+testbench and of the 16 x 16, 32 x 32 and 16 x 400 chip tests, then reports
+line, branch, cover-point and covergroup coverage. It fails below 90 % of
+lines or branches, on a cover point or bin that no run hits and that is not
+excluded in ``dv/coverage/exclusions.tsv``, on an excluded point that is hit,
+and on a failed run. The chip, column, matrix and matrix sums builds compile
+the core once, as a hierarchical block.
+
+It leaves out the 64 x 64, 384 x 16 and full-size chip tests and
+``top_token_upset``, to keep CI short. The 64 x 64 and 384 x 16 tests pass in
+``make test-verilator`` as block builds, but that target is not in CI, and
+the full size does not fit in memory. ``top_token_upset`` needs a flat
+32 x 32 build of its own, because the testbench forces a register inside a
+core. Its run hit no point that another coverage run missed, which was
+checked once by hand, so a later change could make it the only run to hit a
+point without the report seeing it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Measured by
+   * - line and branch coverage, 145 runs
+     - 99.7 % of lines, 99.7 % of branches (target 90 % each)
+     - ``make coverage``
+   * - cover points and bins
+     - 54 of 55 cover points (``token_held_c`` excluded), 121 of 121 bins
+     - ``make coverage``
+   * - least-covered files, lines
+     - ``nd_event_builder`` 98.3 %, ``nd_hitmap_encoder`` 98.9 %, ``nd_trigger_broadcast`` 99.1 %
+     - ``make coverage``
+   * - least-covered files, branches
+     - ``nd_trigger_table`` 95.8 %, ``nd_trigger_broadcast`` 96.7 %, every other file 100 %
+     - ``make coverage``
+
+The exclusions, each with its reason in ``dv/coverage/exclusions.tsv``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Excluded
+     - Why
+   * - ``token_held_c`` in ``nd_core_chain``
+     - a core holds a token only after the end-of-tag entry before it has left its queue, so by the core's cycle timing the point cannot be hit. This is a reading, not a proof. Only runs that started from a random state and failed before their reset reached the cores have hit it
+   * - unknown-control lines of the RAM models
+     - Verilator is two-state, and ``ram_models_unknown`` checks them in the main simulator
+   * - width-0 branch of ``nd_calibration``
+     - the register block already takes a width of 0 as 1, which the ``config`` test checks
+   * - reset-frame function of ``nd_framer_lane``
+     - a constant function that only elaboration evaluates, and the framer test checks the first frame after every reset
+
+``readback_follows_send_c`` of ``nd_core_chain`` is hit only by the core unit
+test. A chip scenario with 127 queued reads of one core over three seeds did
+not hit it, and whether it can be reached from the chip's ports is not
+settled. BCR with the trigger table empty is hit only by
+``top_counter_resets_empty``, and a resync applied while another column is
+pending only by ``top_stuck_column`` seed 1.
+
+Verilator's hierarchical blocks need two workarounds. The wrapper of a block
+holds its coverage counters in a model that it deletes in a final block, so
+the builds run a simulation loop of our own (``dv/tb/verilator_main.cpp``)
+that writes the counters before the final blocks run. The wrapper also
+evaluates a block once at time 0 on its own random clock and reset, so the
+build edits it (``dv/mk/verilator_block_start.awk``) to evaluate a block
+first at its first clocked update. That edit depends on the text of
+Verilator 5.052's wrapper, a build whose wrapper differs fails, and the target
+runs' Verilator build does not have it.
+
+Verilator counts a line of a combinational block whose loop it unrolls only
+in its evaluation at time 0 (126 lines, all of ``nd_framer_scrambler`` among
+them), so these lines count as hit in any run, while their branches are
+counted every cycle. Counts inside the core are up to 69 times lower with the
+core as a block than flat, though the same points are hit. Verilator also
+ignores the scope of ``$assertoff``, so in the Verilator run of
+``top_token_upset`` every chip assertion is off from the upset until the
+upset core's assertions are on again. The chip testbench draws its stimulus
+seed from the simulator's own random numbers, so one seed runs different
+traffic in the two simulators.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal/``, and every
+property is unbounded. How to run them is described in the notes "Formal proofs"
+in ``dv/formal/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 24 20 10
+
+   * - Property
+     - Harness
+     - Engine
+     - Result
+   * - a leading edge takes only a free slot, at most one per crossing edge, only matched slots advance, and a gathered slot is matched
+     - ``core_gather``, two regions
+     - abc pdr
+     - proved
+   * - a slot is gathered at most once per tag, only for a tag of its run, and never missed at its tag's end
+     - ``core_gather``, one region (two in ``make formal-long``)
+     - smtbmc bitwuzla, k-induction
+     - proved
+   * - hand-overs leave in tag order, for held tags, each with its own records
+     - ``event_builder``, 2 columns
+     - smtbmc yices, k-induction
+     - proved
+   * - a column's timeout item comes exactly after ``BUILD_TIMEOUT`` counted cycles (the first counted cycle with room after them), never earlier
+     - ``event_builder``, any 16-bit ``BUILD_TIMEOUT``
+     - smtbmc yices, k-induction
+     - proved
+   * - a closed tag's end item leaves within 2 x (``BUILD_TIMEOUT`` + 1) + 1 cycles when its columns stay empty
+     - ``event_builder``, any 16-bit ``BUILD_TIMEOUT``
+     - smtbmc yices, k-induction
+     - proved
+   * - a column is marked for resync only after more than ``RESYNC_BOUND`` x 64 owed cycles, and once it has owed (``RESYNC_BOUND`` + 1) x 64
+     - ``builder_skip``, 2 columns, any ``RESYNC_BOUND`` but 65535
+     - smtbmc yices, k-induction
+     - proved
+   * - the trigger table's occupancy count equals its valid entries
+     - ``trigger_table``, 32 tags
+     - smtbmc bitwuzla, k-induction
+     - proved
+   * - the FIFO passes every item once and in order, and its flags match its count
+     - ``fifo``, depth 2, 3 and 4
+     - abc pdr
+     - proved
+   * - a leading edge takes the lowest free slot, and slots move only from free to waiting, waiting to matched, and either to free
+     - ``region_buffer``, 8 slots
+     - abc pdr
+     - proved
+
+A harness instantiates the unit, drives its inputs from free variables
+through small models of the neighbouring units, and states each property as
+one clocked expression. Where a property is proved by induction, the harness
+adds the invariants that make it inductive as further assertions, and every
+one of them is proved too. Most harnesses also run in the simulator with
+random stimulus (the ``formal_*`` tests), so every property and assumption is
+checked as a concurrent assertion there as well.
+
+Core gather
+~~~~~~~~~~~
+
+The harness puts live region buffers in the first one or two regions of a
+core and leaves the other fourteen empty, so the gather engine, its pending
+updates, the core queue and the chain stage are the real ones. Between
+crossing edges, which a free input marks, the regions get a broadcast word
+with no decision, close or flush. The trigger side is a model: tags are
+accepted in order while fewer than 32 are held, close in order, a decision
+names only accepted open tags, and a tag is held until the core writes its
+end-of-tag entry. One slot and one tag, picked by free inputs, are watched.
+The harness marks the slot's occupant when a decision gives it a run that
+holds the tag and when it is gathered for the tag.
+
+====================  =============================================================
+Property              Meaning
+====================  =============================================================
+allocate_only_free_a  a leading edge takes only a slot free after this edge
+one_allocation_a      at most one slot is allocated per crossing edge
+advance_legal_a       the core advances only matched slots, never past their run
+gather_matched_a      a slot is gathered only while it is matched
+queue_room_a          nothing is pushed into a full core queue
+gather_once_a         the watched slot is gathered for the watched tag at most once
+                      per occupant
+gather_decided_a      it is gathered for the tag only if its decision named the tag
+gather_none_missed_a  when the tag's end-of-tag entry is written, an occupant
+                      decided with it has been gathered for it
+====================  =============================================================
+
+The last three hold across the reuse of a tag 32 tags later, which no bounded
+run of useful depth reaches, so the tags task proves them by induction at
+k = 2. Its invariants say, among others, that a matched slot holds a run of
+1 to 4 tags, that pending updates sit only on matched slots, that every live
+run lies between the gather tag and the next tag to be accepted, that the
+core's close and gather tags agree with the trigger model, and that the
+watched slot owes the watched tag exactly while the tag is in its live run
+(we call the live run what is left of a slot's run once its pending updates
+are taken off). Two faults planted in copies of ``nd_core_ctrl``, a match that
+ignores the pending updates and a scan that never sees slot 0, fail the
+invariants at steps 9 and 6.
+
+The region buffer harness computes the leading edges, frees and decisions of
+every slot itself and assumes only the core's rule that matched slots advance
+by at most their count, which ``advance_legal_a`` proves against the real
+core.
+
+Event builder and skip unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The event builder harness models the end-of-column buffers and the trigger
+table. Each column presents the items of its tags in order, and every record
+carries its own tag in ``core_row``, so the output can be checked against the
+event it lands in. Column enables stay set and the resync bound is at its
+maximum, so resync is outside these proofs (``no_resync_a`` checks that none
+is requested). The order task proves at k = 2 that headers, end items,
+markers, records and timeout items leave in event and column order, that no
+record is lost or duplicated, and that only held tags are released. Its
+invariants read the builder's two-entry output queue item by item. Copies of
+the builder that put the wrong entry into a header, step the tag by two or
+pop a record into a full queue fail the induction.
+
+The timeout and wait tasks count, per column, the cycles in which the builder
+waits on it with nothing for it, the tag has closed and the output is not
+stalled. ``timeout_not_early_a`` and ``timeout_on_time_a`` pin the timeout
+item to the first counted cycle with room after ``BUILD_TIMEOUT`` counted
+ones, and ``end_within_bound_a`` bounds the end item. A harness with the
+bound one cycle lower fails at step 8, so the bound is reached.
+
+The skip unit harness drives ``nd_builder_skip`` alone with free timeouts,
+late items, resyncs and a fixed free ``RESYNC_BOUND``, and counts owed cycles
+in a counter two bits wider than the unit's. The unit marks in the first cycle
+after (``RESYNC_BOUND`` + 1) x 64 owed cycles, with no cycle to spare. At
+``RESYNC_BOUND`` 65535 its count saturates one cycle short of the mark, so
+that value, which the specification names as off, is left out.
+
+Trigger table
+~~~~~~~~~~~~~
+
+The occupancy count is proved with a tree of counters, because compared
+directly with a population count of 32 bits it was undecided by PDR after
+600 seconds. The harness keeps a counter for every node of a binary tree over
+the tags, each counting accepts and releases of its own tags. Every node is
+proved equal to the sum of its two children and the root to the table's
+count. For example, node 3 of the second level counts tags 12 to 15 and must
+equal nodes 6 and 7 of the first level. A copy of the table that drops a
+release in the cycle of an accept fails both root properties.
+
+Checks bound into the design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The three main properties also run inside the real design, in every
+``make test``. ``dv/formal/bind/`` binds checkers with their own counters into
+every ``nd_core``, into ``nd_periphery`` and into ``nd_event_builder`` of the
+16 x 16, 32 x 32 and 64 x 64 chip tests and the core and event builder tests.
+The full-size chip test does not include them.
+
+======================  ======================  =========================================================================
+Checker                 Bound into              Assertions
+======================  ======================  =========================================================================
+``nd_gather_check``     ``nd_core``             every record comes from a matched slot for the next tag of its run, and
+                                                at an end-of-tag entry no slot whose run holds the tag is left
+``nd_order_check``      ``nd_periphery``        each hand-over is for the oldest accepted trigger not yet handed over,
+                                                and headers carry the external tag and L1ID in accept order
+``nd_timeout_check``    ``nd_event_builder``    the column timeout bound, and the resync mark between
+                                                ``RESYNC_BOUND`` x 64 and (``RESYNC_BOUND`` + 1) x 64 owed cycles
+======================  ======================  =========================================================================
+
+Planted faults in copies of the RTL were caught by these checkers in
+simulation: a gather of a used-up run, a gather that skips the last
+quarter-core, a header with the wrong entry, and a timeout and a resync
+request that come late.
+
+Limits
+~~~~~~
+
+The gather proofs leave out resync, column disable and clock gating, and
+their trigger side releases a tag earlier than the chip does. Column disable
+cannot be added alone: induction found a slot decided while disabled, for a
+tag the core then skipped, that was still matched after the enable. In the
+chip the resync that follows every enable change drops that slot, so the two
+must be modelled together, with a trigger model that produces the resync
+word's restart tag and closed count. The event builder proofs use two columns
+with resync off, so resync, enable changes and the reject counts of entries
+are not proved, and neither is the application of a resync within three
+crossings of its mark.
+
+Mutants
+-------
+
+``make mutants`` applies each of the 30 rows of ``dv/mutants/mutants.tsv`` to
+a copy of the RTL and runs the test that row names, which must fail. A
+mutant's baseline is the run of the same test, seed and build in
+``make test``, and a baseline that failed fails its mutants. A run cut off at
+its time limit counts as a survivor. At most two survivors may be waived, and
+only on an equivalence proof that ``make mutants`` reruns each time
+(notes "Equivalence proofs of waived mutants" in
+``dv/mutants/equivalence/``).
+
+======  ========================================  ==========================================================
+Mutant  Change                                    Result
+======  ========================================  ==========================================================
+others  one-line faults in control and data       killed by a failing check that ends the run
+m31     ``in_use`` of a region inverted           waived, equivalent, since ``in_use`` drives only a cover
+                                                  point
+m25     a pixel read sent to all rows             waived on a proof in ten pieces
+======  ========================================  ==========================================================
+
+The proof of m25 follows the broadcast word through the trigger unit, the
+periphery's fanout, the matrix, the column's hop registers and pads and the
+core's word copy. It leaves out the assertions, and the connections between
+its pieces were read, not proved. The matrix piece runs at 8 x 16 pixels and
+the column piece at 6 cores (two groups, one hop register), because larger
+runs held too much memory in the solver, so the chip's 50 columns and 48 cores
+a column are not proved themselves. All ten pieces pass on this tree
+(``make mutants MUTANT_IDS=m25``, 745 s).
+
+Protocol models
+---------------
+
+``make model`` runs the Murphi models of ``dv/protocol/`` with Rumur, outside
+CI. The specification's section "Protocol models" describes what each covers.
+They treat each column link as an in-order queue with free delays, so they
+check order, room, credits and the flush marker, but no latency. The readout
+model times out and resyncs only its last column, makes at most two records a
+run, and gives only that column a link of one register. The link model
+resyncs both columns but has one core a column and no chain, enables or
+rejections. Neither carries readback items, and neither checks liveness with
+the checker's own check, which did not finish in time, so both rely on every
+run being finite.
+
+Netlist tests
+-------------
+
+``make netlist-test`` simulates synthesized netlists from X. It finds the
+three flops of every triplicated register in the configuration block and the
+periphery, flips each of them in the configuration block and checks the vote,
+repair and count, and runs four chip scenarios on a 16 x 16 chip netlist.
+
+==============================================================  ================================================  ========================
+Figure                                                          Value                                             Measured by
+==============================================================  ================================================  ========================
+triplicated registers, configuration block and periphery        15 registers, 171 bits, three flops each          ``make netlist-test``
+single-flop upsets, configuration block                         513 of 513 outvoted, repaired at the next edge    ``make netlist-test``
+                                                                and counted
+16 x 16 chip netlist                                            221,559 cells (39,589 registers), outputs known   ``make netlist-test``
+                                                                in and after reset, four chip scenarios pass
+==============================================================  ================================================  ========================
+
+The checks of a routed 16 x 16 netlist have not run, as there is none.
+
+Requirement target runs
+-----------------------
+
+``make targets`` runs the requirement scenarios on the full matrix, one at a
+time, and ``make targets-report`` gathers their figures and fails on a
+missing or unreadable one. ``make target-run/NAME`` runs one, and
+``TARGET_SIM=verilator`` builds them with Verilator with the core and column
+as hierarchical blocks. The chip counters give the losses, the model checks
+every event, and probes bound into the design record peak occupancy.
+
+No 1,000-trigger seed has been run on the full matrix. The main simulator
+runs it at 2.5 to 2.7 crossings a second on one CPU, and a seed is about
+41,400 crossings. The figures below come from the target scenario cut to 100
+triggers on the full matrix and from a stand-in of 6 of the 50 core columns
+(384 x 48) with one lane paced to the chip's load per lane and 300 triggers.
+They are indications, not target results, and they were not rerun on this
+tree. The full-size runs were also checked by an earlier model, which took a
+hit as seen in an event on looser terms, so their split between predicted and
+unobservable losses may differ now.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 44 16
+
+   * - Figure
+     - Value
+     - Measured by
+   * - 384 x 400, 100 triggers, seed 1: hits lost to region overflow
+     - 0.135 % (1,678 of 1,244,603), model 1,657 plus 70 unobservable
+     - ``make target-run/tree_100_1``
+   * - same run: trigger to last data frame
+     - median 1.25 us, 99th percentile 3.73 us over 100 events, no rejection
+     - same
+   * - same run: tree map bits against raw 16-bit maps, address bits a record
+     - 58.3 %, 9.01
+     - same
+   * - same run: peak occupancy
+     - trigger table 4 of 32, EoC buffer 28, core queue 9, payload buffer 206 of 1,024
+     - same
+   * - same run: cost
+     - 3,062 s of CPU, 9.3 GB, 72,344 model checks, every event exact
+     - same
+   * - 384 x 400, 100 triggers, seed 3
+     - 0.138 % lost (1,937 of 1,400,464, model 1,918 plus 67 unobservable), no rejection, 99th percentile 2.25 us, tree 57.9 %, 8.94 address bits a record, peaks 3 / 23 / 9 / 101 (table, EoC, core queue, payload), 12.8 GB, 74,952 model checks
+     - ``make target-run/tree_100_3``
+   * - 384 x 400, a hit over threshold at its latency's end, 47 events
+     - passes, 22,627 checks, 8.5 GB
+     - ``make target-run/hit_over_latency``
+   * - 384 x 48, 3 GHz/cm2, L = 500, seeds 1, 2, 3: hits lost
+     - 0.130, 0.150, 0.139 %, no rejection
+     - ``make target-run/proxy_1`` to ``proxy_3``
+   * - same runs: 99th percentile, tree against raw
+     - 4.42, 5.55, 4.20 us; 58.6, 58.2, 58.2 %
+     - same
+   * - same runs: peak occupancy
+     - trigger table 4 of 32, EoC buffer 21, core queue 9, payload buffer 92 of 1,024
+     - same
+   * - 384 x 48, raw maps, seed 1
+     - 99th percentile 10.47 us, no rejection
+     - ``make target-run/raw_proxy_1``
+   * - 384 x 48, vertical line clusters, seed 1
+     - tree 68.8 % of raw
+     - ``make target-run/line_proxy_1``
+   * - 384 x 48, square 2 x 2 clusters, seed 1
+     - 0.091 % lost (353 of 389,005), no rejection, 99th percentile 5.15 us, tree 57.1 %
+     - ``make target-run/square_proxy_1``
+   * - 64 x 64, square clusters, seed 1
+     - 0.102 % lost, tree 57.9 %
+     - ``make target-run/square_small``
+   * - 384 x 48 in Verilator, seed 1
+     - 0.140 % lost and 58.1 % tree, 99th percentile 5.83 us, 8.8 crossings/s, 94 MB, build 481 s
+     - ``make target-run/proxy_1 TARGET_SIM=verilator``
+   * - encoder alone, random clusters: tree against raw, address bits a record
+     - 56.9 to 58.1 %, about 9.2
+     - ``make test T=encoder_packer``
+   * - empty 48-core column on a five-hop link: close of a tag to its done marker
+     - 58 to 59 cycles (specified under 100)
+     - ``make test T=column``
+   * - event builder, 250 region records: cycles per event
+     - 252 to 260 of 480 available at 1 MHz
+     - ``make test T=event_builder``
+   * - 384 x 16, 3 GHz/cm2, three seeds: hits lost
+     - none of about 24,000
+     - ``make test T=top_full_height``
+   * - 384 x 16, 6 GHz/cm2, L = 500: hits lost
+     - 3.1 %
+     - ``make test T=top_full_height_counters``
+
+The stand-in's event headers weigh more than the full chip's, so its figures
+are indications only. The square-cluster scenario uses 2 x 2 squares clipped
+at the matrix edge (mean 3.95 pixels), and a ``cluster_size`` that is not a
+square number would draw the wrong hit rate. The Verilator target build is no
+faster than the main simulator at 384 x 48, and slower on several threads
+because its threads wait on each other. It has no full-size build (its first
+pass went past 5 GB within a minute), its 64 x 64 list is refused because the
+formal binds name signals inside the core, and its occupancy peaks were taken
+from the random state before reset (the probes now count only after a reset,
+but that run was not repeated).
+
+Simulation speed
+~~~~~~~~~~~~~~~~
+
+A full-size run is slow because of the matrix RTL, not the model, the
+stimulus or the probes. Sampled by perf, a 384 x 48 run spent 85 to 87 % of
+its time in the simulator's own code and 9 to 13 % in the code it generates,
+and the C library took 0.01 % of the samples or none. The cores cost the
+simulator the same whether they hold hits or not. ``make speed-cores`` clocks
+288 idle cores (``dv/targets/speed/tb_speed_cores.sv``) for 600 crossings with
+parts switched off, into ``dv/targets/speed/cores.md``.
+
+=========================================  ====================  ===================
+Part of an idle core's cost, one thread    Before (us/crossing)  After (us/crossing)
+=========================================  ====================  ===================
+clock, strobe and word, assertions on      125                   218
+same, assertions dropped                   84                    90
+broadcast word alone                       76                    58
+clock alone, gates closed                  29                    26
+=========================================  ====================  ===================
+
+"After" is the RTL in which a region works out its eight slots in one block
+and a core decodes operations from a copy of the operation alone. Each figure
+is the least of three runs, and one run's time varied by up to 70 %, so only
+the word's row is clearly apart. At about 100 us a core and crossing the
+2,400 cores alone take a quarter of a second a crossing, so a 1,000-trigger
+seed needs about three hours of one CPU. Dropping the RTL's assertions
+(``TARGET_ASSERTIONS=off``) saves about a quarter, and the report marks such
+runs.
