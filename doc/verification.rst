@@ -708,3 +708,37 @@ the word's row is clearly apart. At about 100 us a core and crossing the
 seed needs about three hours of one CPU. Dropping the RTL's assertions
 (``TARGET_ASSERTIONS=off``) saves about a quarter, and the report marks such
 runs.
+
+The speed probe ``probe_1`` runs the target scenario for 300 crossings of hit
+traffic at full size (``dv/tests/cases/target_tree_probe.cfg``), with the
+same settling time, triggers and drain as a seed, 2,522 crossings in all. It
+was run with the RTL's assertions off, once in the simulator's two-state
+mode from a random start state and once in four states from X, on an
+eight-core machine that was running other simulations, synthesis and
+layouts at the same time (load average 15 to 30), so the rates are lower
+bounds and the two runs are compared only roughly. Both passed with the same
+14,336 model checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Probe, assertions off
+     - Elaboration
+     - Crossings a second, wall clock (settling / traffic / drain)
+     - Peak memory, whole run
+   * - two states, random start (``make target-run/probe_1 TARGET_TWO_STATE=on TARGET_ASSERTIONS=off``)
+     - 24 minutes
+     - 1.6 / 2.8 / 2.8
+     - 11.1 GB
+   * - four states (``make target-run/probe_1 TARGET_ASSERTIONS=off``)
+     - under 2 minutes
+     - 2.9 / 2.8 / 3.6
+     - 9.6 GB
+
+The two-state mode does not make the matrix faster, and its elaboration
+costs 24 minutes, so the target seeds are run in four states with the
+assertions off. At about 3 crossings a second a seed of 41,400 crossings
+takes close to four hours on such a machine, and about three and a quarter
+at the 3.6 crossings a second of the quieter drain. The simulator used about
+1.7 CPUs during the four-state run although it was given one thread.
