@@ -30,7 +30,8 @@ chip_id_i      in    3                chip ID for register and calibration
 cmd_symbol_i   in    16               command symbol
 cmd_valid_i    in    1                symbol strobe, one cycle every 48 cycles
 cmd_lock_i     in    1                deserializer lock, asynchronous
-disc_i         in    ROWS*COLS        discriminator of pixel ``p`` at bit ``p``
+disc_i         in    ROWS*COLS        discriminator of pixel ``p`` at bit
+                                      ``p``, sampled every cycle
 trim_o         out   4*ROWS*COLS      trim of pixel ``p`` at bits ``4p+3:4p``
 inject_o       out   ROWS*COLS        analog injection pulse of pixel ``p``
 lane_frame_o   out   4 x 66           frame offered on each lane
@@ -48,11 +49,15 @@ Crossings and symbols
 The cycle in which ``cmd_valid_i`` is high is phase 0 of a crossing. The chip
 aligns its 12-cycle phase counter to every strobe, so the strobe must come
 every 48 cycles. Crossing ``n`` is the 12 cycles from one phase 0 to the next.
-The testbench drives ``disc_i`` for crossing ``n`` at the start of its phase 0
-and holds it for the 12 cycles of the crossing. Every pixel of the matrix
-samples it once per crossing, at the rising edge of ``clk_i`` that ends phase 8
-of crossing ``n``. This is the crossing edge of crossing ``n``, at which the
-matrix also applies the broadcast word of that crossing.
+``disc_i`` may change in any cycle. Every pixel of the matrix takes its
+crossing sample once per crossing, at the rising edge of ``clk_i`` that ends
+phase 8 of crossing ``n``, so the level of crossing ``n`` is the value of
+``disc_i`` in phase 8. This is the crossing edge of crossing ``n``, at which
+the matrix also applies the broadcast word of that crossing. A front end that
+sets the level of crossing ``n`` at phase 0 and holds it for 12 cycles gives
+the same hits as one that changes only at phase 0. The cycles between two
+crossing edges are used only by the fine time of arrival (see `Fine time of
+arrival`_).
 
 The matrix runs 15 cycles behind the trigger unit, because the crossing strobe
 and the broadcast word reach every core through the same pipeline (see
@@ -284,6 +289,96 @@ mode is switched off, external triggers are still ignored until every self
 trigger already made has closed, so triggers stay in crossing order.
 
 
+Fine time of arrival
+--------------------
+
+A pixel with ``fine_enable`` set in its configuration byte is timed to one
+clock cycle inside its crossing. Its hits carry a fine value, the cycle of the
+crossing in which the pixel last went high before the crossing sample that saw
+its leading edge. ``OUTPUT_MODE.fine_time`` puts the values into the data.
+With no pixel selected and ``fine_time`` off, the chip's outputs are those of
+a chip without the feature.
+
+Window and value
+~~~~~~~~~~~~~~~~
+
+The fine window of crossing ``n`` is the cycles after the crossing edge of
+``n-1`` up to and including the cycle that ends at the crossing edge of
+``n``. Its cycles are numbered from 0, so in the normal 12-cycle window
+cycle 0 is phase 9 of crossing ``n-1`` and cycle 11 is phase 8 of crossing
+``n``. The pixel's level in a cycle is ``disc_i`` ORed with the digital
+injection of that cycle, and it counts only while the pixel is not masked.
+
+A hit with its leading edge in crossing ``n`` (low at the sample of ``n-1``,
+high at the sample of ``n``) has as its fine value the number of the last
+window cycle ``w`` in which the level is high and the level of the cycle
+before is low (for ``w`` = 0, the cycle before is the one sampled at the edge
+of ``n-1``). Since the level is low before the window and high at its end,
+there is always such a cycle. A pulse that rose and fell between two samples
+sets no value, so only the rise that the crossing sample saw is reported.
+
+A hit has no fine value when its pixel does not have ``fine_enable`` in
+crossing ``n``, or when the crossing edge of ``n-1`` was not exactly 12
+cycles before that of ``n``. The configuration byte of crossing ``n`` is the
+one that its leading edge follows (see `Pixel configuration timing`_), so a
+write in the word of crossing ``x`` sets the selection of crossings from
+``x+1`` on, for the whole window. Windows that are not 12 cycles long are
+these:
+
+* After reset the first crossing edge is that of crossing ``s+1`` (the state
+  before ``s+2``), so the first window is that of ``s+2``, and it is 12
+  cycles long. Every ``fine_enable`` is 0 after reset, so no hit of the first
+  crossings is selected unless the byte is written first.
+* After lock is regained with the first strobe ``k`` cycles off the old grid
+  (``k`` of 1 to 11), the first crossing edge on the new grid comes ``12 + k``
+  cycles after the one before. That is the edge of ``s+1`` for ``k`` up to 3
+  and the edge of ``s+2`` for ``k`` of 4 to 11. The hits of that crossing carry
+  no fine value. With ``k`` = 0 every window is 12 cycles long.
+
+A fine value is a property of the hit, stored with it in its slot. Every
+event that selects the hit carries the same value, and the value of a pixel
+that fires in two crossings of one window belongs to each of its two hits.
+
+Digital injection rises in window cycle ``fine_phase`` of crossing ``f``, so
+an injected pixel with ``fine_enable`` and a quiet ``disc_i`` reports
+``fine_phase`` exactly. A front end that sets a level at phase ``q`` of
+crossing ``n`` and holds it rises in window cycle ``q + 3`` of ``n`` for
+``q`` up to 8, and in window cycle ``q - 9`` of ``n + 1`` for ``q`` of 9 to
+11.
+
+Fine time data
+~~~~~~~~~~~~~~
+
+With ``fine_time`` on, every quarter-core record is followed, after its ToT
+(or after its map with ToT off), by these fields:
+
+=============================== ==== ==============================================
+Field                           Bits Meaning
+=============================== ==== ==============================================
+crossing                        2    the record's crossing inside the window of
+                                     the event's trigger, 0 for ``t-L-W+1`` up to
+                                     ``W-1`` for ``t-L``
+per hit pixel, in map order:
+value follows                   1    1 if the hit has a fine value
+value                           4    window cycle, 0 to 11, only when it follows
+=============================== ==== ==============================================
+
+Map order is the raw map's order (pixel (0,0) first, row by row). Every
+record has one crossing, because with ``fine_time`` on the encoder starts a
+new record when a region record's crossing differs (see `Event body`_).
+
+The fields add 2 bits a record and 1 bit a hit, plus 4 bits for each hit with
+a value. At the requirements' load (3 GHz/cm2, clusters of four, about 118
+records and 288 hits an event at W = 1) an event grows by about 525 bits with
+no pixel selected (lane load about 0.84 on four lanes at 1 MHz against 0.73),
+by about 600 bits with one pixel in 16 selected, and by about 1,680 bits with
+every pixel selected. With every pixel selected the lane load at 1 MHz on four
+lanes reaches 1 at about 2.8 GHz/cm2, which is the highest hit rate four lanes
+carry. The latency target's margin is kept up to about 2 GHz/cm2 (lane load
+0.73), so a full selection is for lower rates. The requirement targets are
+measured with ``fine_time`` off.
+
+
 Calibration
 -----------
 
@@ -304,7 +399,11 @@ mask register reloads it.
   ``f`` as it arrives, one crossing before they apply that word.
 * Digital (digital bit 1): the discriminator of each injected pixel is forced
   high inside the chip for ``CAL_CONTROL.width`` crossings (0 is taken as 1)
-  from ``f``, ORed with ``disc_i``.
+  from ``f``, ORed with ``disc_i``. Cycle by cycle, the forced level rises in
+  window cycle ``CAL_CONTROL.fine_phase`` of crossing ``f`` (12 to 15 are
+  taken as 11) and falls after the crossing edge of ``f + width - 1``. The
+  crossing samples see it high in crossings ``f`` to ``f + width - 1``
+  whatever the phase, which matters only to pixels with ``fine_enable``.
 
 Either kind is carried in the broadcast word of crossing ``f`` (see
 `Pixel configuration timing`_), which leaves the trigger unit in crossing
@@ -333,7 +432,8 @@ Addr  Name               Access Reset      Fields
 0x04  OUTPUT_MODE        RW     0x0060     [0] raw_map, [1] tot_off,
                                            [4:2] prefix_table, [5] bcid_enable,
                                            [6] l1id_enable, [8:7] lanes
-                                           (0: 1, 1: 2, 2: 4, 3 taken as 4)
+                                           (0: 1, 1: 2, 2: 4, 3 taken as 4),
+                                           [9] fine_time
 0x05  STREAM_EVENTS      RW     16         [7:0] events per stream (0 taken as 1)
 0x06  SERVICE_RATIO      RW     50         [7:0] N, every N-th frame of a lane is
                                            a service frame (0: none, 1 taken as 2)
@@ -346,7 +446,8 @@ Addr  Name               Access Reset      Fields
 0x0A  COL_ENABLE_1       RW     0xFFFF     columns 31:16
 0x0B  COL_ENABLE_2       RW     0xFFFF     columns 47:32
 0x0C  COL_ENABLE_3       RW     0x0003     [1:0] columns 49:48
-0x0D  CAL_CONTROL        RW     0x0001     [3:0] digital width, [4] step
+0x0D  CAL_CONTROL        RW     0x0001     [3:0] digital width, [4] step,
+                                           [8:5] fine_phase (0 to 11)
 0x0E  INJECT_ROW_MASK    RW     0x00FF     [7:0]
 0x0F  INJECT_COL_MASK    RW     0x00FF     [7:0]
 0x10  PIX_ROW            RW     0          [8:0] pixel row
@@ -383,8 +484,8 @@ two, 2: four, never 3). The code is 0 after reset and changes when the framer
 deals the first payload of a stream with a new lane count.
 
 The pixel configuration byte (``nd_pixel_config_t``) holds trim [3:0], mask
-[4], inject_enable [5], hitor_enable [6] and a reserved bit [7] that reads 0.
-A masked pixel gives no hits and no hit-OR. Writes reach the matrix in
+[4], inject_enable [5], hitor_enable [6] and fine_enable [7]. A masked pixel
+gives no hits, no hit-OR and no fine value. Writes reach the matrix in
 command order, at the crossing given in `Pixel configuration timing`_.
 
 Pixel configuration timing
@@ -481,7 +582,12 @@ Stream
 ~~~~~~
 
 The stream header is 9 bits: lanes (2, the code of ``OUTPUT_MODE``), raw_map,
-tot_off, prefix_table (3), bcid_enable, l1id_enable. It is followed by items,
+tot_off, prefix_table (3), bcid_enable, l1id_enable. With ``fine_time`` off
+this is the whole header. With ``fine_time`` on the lanes field holds 3, which
+marks an extended header, and 3 bits follow the nine: the lane code (2) and
+fine_time (1, always 1 from this chip). A decoder that finds lanes = 3 reads
+the extension, so a stream with the fine time off is bit for bit the same as
+before the fine time existed. The header is followed by items,
 each starting with a prefix. The new-stream bits and stream numbers are not
 part of the stream's bit string, so the first payload of a stream on a lane
 other than 0 gives 59 bits to it, and every other payload 63.
@@ -524,13 +630,18 @@ half (0 for pixel columns 8c to 8c+3, 1 for 8c+4 to 8c+7). The row is given
 absolute (7 bits) after a column token, and after a ``1`` token as a code
 relative to the previous record: ``0`` same row, ``10`` next row, ``11`` then
 7 bits absolute. The half bit follows the row. Then comes the map and the ToT.
+With ``fine_time`` on, the fine fields of `Fine time data`_ follow the ToT (or
+the map, with ToT off).
 
 Records of one event come in column order, and within a column in row order
 (a row may repeat). The encoder always uses the shortest token: ``010`` for
 the next column and ``0`` or ``10`` where the row allows it. Records of one region for one event may be split over two
 records with the same address when the same pixel fired twice inside the
-window. The order of hits inside an event is free and a decoder must not
-rely on it beyond the address rules above.
+window. With ``fine_time`` on, a region record whose crossing differs from
+that of the quarter-core record being built also starts a new record with the
+same address, so every record has one crossing. The order of hits inside an
+event is free and a decoder must not rely on it beyond the address rules
+above.
 
 Maps
 ~~~~
@@ -749,7 +860,8 @@ Output modes
 ------------
 
 ``OUTPUT_MODE`` is sampled at the encoder input once per event, at the event
-header, and the event carries the sampled modes with it. A stream holds only
+header, and the event carries the sampled modes with it. ``fine_time`` is an
+output mode like the others. A stream holds only
 events of one set of modes, so a stream header always describes its events.
 ``STREAM_EVENTS`` is sampled when a stream starts. A mode change therefore
 never corrupts an event in flight.
@@ -980,6 +1092,15 @@ All 32 tags are closed and none is gathered yet     The core counts closes up to
                                                     running while any closed tag
                                                     waits, so it never sleeps
                                                     on work.
+A ``fine_enable`` or mask write while the pixel is  The new byte applies from
+high, or while a slot of its region is held         the crossing after the
+                                                    word's edge. Values already
+                                                    in slots are kept and leave
+                                                    with their slots.
+A pixel rises, falls and rises again in one window  The last rise before the
+                                                    sample sets the value.
+Two pixels of one region rise in different cycles   Each keeps its own value in
+of one window                                       the shared slot.
 A register write and a refresh in one cycle         The write wins.
 A counter count and its clear in one cycle          The clear wins.
 A CAL command before the previous injection fired   The new one replaces it.

@@ -24,6 +24,10 @@ TARGET_SIM ?= main
 # assertions and cover points, which took a quarter of its time at 384 x 48.
 # The model still checks every event, and the report marks such runs.
 TARGET_ASSERTIONS ?= on
+# TARGET_TWO_STATE=on runs the chip (nd_top) in the main simulator's two-state
+# mode from a random start state, which reset then clears. The testbench, the
+# model and the decoder stay as they are.
+TARGET_TWO_STATE ?= off
 # Crossings between two progress lines
 TARGET_PROGRESS ?= 500
 TARGET_RESULTS := $(BUILD_DIR)/targets$(if $(filter verilator,$(TARGET_SIM)),-verilator)
@@ -75,6 +79,10 @@ $(eval $(call target_run,line_proxy_1,target_line_proxy,384x48,1))
 $(eval $(call target_run,raw_proxy_1,target_raw_proxy,384x48,1))
 $(eval $(call target_run,square_proxy_1,target_square_proxy,384x48,1))
 $(eval $(call target_run,small,target_small,64x64,1))
+
+# Speed probe of the target scenario at full size: 300 crossings of hit
+# traffic after the settling time. It measures crossings a second and memory.
+$(eval $(call target_run,probe_1,target_tree_probe,384x400,1))
 $(eval $(call target_run,square_small,target_square_small,64x64,1))
 
 # Stimulus seed that the main simulator draws for run seed 1, at every size. A
@@ -108,7 +116,7 @@ target_command = stdbuf -oL $(call target_binary,$(target_$(1)_SIZE)) +verilator
   +scenario=dv/tests/cases/$(target_$(1)_SCENARIO).cfg +run_dir=$(TARGET_RESULTS)/$(1) +progress_every=$(TARGET_PROGRESS)
 target_needs = $(call target_binary,$(target_$(1)_SIZE))
 else ifeq ($(TARGET_SIM),main)
-target_command = $(call sim_command,tb_top,dv/targets/tb_$(target_$(1)_SIZE).f,$(TARGET_C),$(target_$(1)_SEED),,\
+target_command = $(call sim_command,tb_top,dv/targets/tb_$(target_$(1)_SIZE).f,$(TARGET_C),$(target_$(1)_SEED),$(if $(filter on,$(TARGET_TWO_STATE)),nd_top),\
   +scenario=dv/tests/cases/$(target_$(1)_SCENARIO).cfg +run_dir=$(TARGET_RESULTS)/$(1) \
   +progress_every=$(TARGET_PROGRESS) $(call sim_threads_option,$(TARGET_THREADS)) \
   $(if $(filter off,$(TARGET_ASSERTIONS)),$(sim_no_assert_option)))
@@ -128,6 +136,7 @@ $(TARGET_RUN_TARGETS): target-run/%:
 	@echo "$(TARGET_SIM)" > $(TARGET_RESULTS)/$*/simulator
 	@echo "$(if $(filter main,$(TARGET_SIM)),$(TARGET_ASSERTIONS),on)" > $(TARGET_RESULTS)/$*/assertions
 	@echo "$(target_$*_SEED)" > $(TARGET_RESULTS)/$*/seed
+	@echo "$(if $(filter main,$(TARGET_SIM)),$(TARGET_TWO_STATE),off)" > $(TARGET_RESULTS)/$*/two_state
 
 # Idle-core timing, written to dv/targets/speed/cores.md. It runs two
 # simulations at a time.

@@ -46,7 +46,7 @@ module nd_region_buffer
       for (int pixel = 0; pixel < RegionPixels; pixel++) begin
         if (cfg_write_i[pixel]) begin
           cfg_q[pixel] <= cfg_data_i[pixel%RegionSize];
-          cfg_q[pixel].reserved <= 1'b0;
+          cfg_q[pixel].fine_enable <= 1'b0;
         end
       end
     end

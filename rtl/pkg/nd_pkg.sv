@@ -83,7 +83,19 @@ package nd_pkg;
   localparam int unsigned InjectWidthWidth = 4;
   localparam int unsigned InjectMaskWidth = 8;
   localparam int unsigned CalDelayWidth = 9;
-  localparam int unsigned CalControlWidth = InjectWidthWidth + 1;
+  localparam int unsigned FinePhaseWidth = 4;
+  localparam int unsigned CalControlWidth = InjectWidthWidth + 1 + FinePhaseWidth;
+
+  // Fine time of arrival
+  // A fine value is the window cycle, 0 to 11, of a selected pixel's last rise
+  // before the crossing sample. Codes 12 to 15 mean none, and FineNone is the
+  // one the matrix writes. StampLowWidth bits of the slot's stamp go with its
+  // record, so that the periphery can place it inside a trigger's window.
+  localparam int unsigned FineWidth = 4;
+  localparam int unsigned FineCycles = CyclesPerCrossing;
+  localparam logic [FineWidth-1:0] FineNone = 4'hF;
+  localparam int unsigned FinePhaseMax = FineCycles - 1;
+  localparam int unsigned StampLowWidth = WindowWidth;
 
   // Output
   localparam int unsigned PayloadWidth = 64;
@@ -161,7 +173,7 @@ package nd_pkg;
 
   // Pixel configuration byte
   typedef struct packed {
-    logic reserved;
+    logic fine_enable;
     logic hitor_enable;
     logic inject_enable;
     logic mask;
@@ -176,6 +188,7 @@ package nd_pkg;
   } nd_lane_code_e;
 
   typedef struct packed {
+    logic fine_time;
     nd_lane_code_e lanes;
     logic l1id_enable;
     logic bcid_enable;
@@ -200,7 +213,7 @@ package nd_pkg;
   //   PixWrite  column (core column), row (pixel row), pair (pair in core, 0..3), all_rows, data
   //   PixRead   column, row, pair, data ignored
   //   CountRead column, row[5:0] (core row), data[1:0] as nd_count_select_e
-  //   Inject    data {column mask, row mask}, digital, width
+  //   Inject    data {column mask, row mask}, digital, width, row[3:0] fine phase
   //   Resync    column, data as nd_resync_data_t
   typedef struct packed {
     nd_bcast_op_e op;
@@ -254,6 +267,8 @@ package nd_pkg;
     logic [TagWidth-1:0] first_tag;
     logic [TagCountWidth-1:0] count;
     logic [RegionPixels-1:0][TotWidth-1:0] tot;
+    logic [StampLowWidth-1:0] stamp_low;
+    logic [RegionPixels-1:0][FineWidth-1:0] fine;
   } nd_slot_view_t;
 
   // Column chain item
@@ -272,7 +287,8 @@ package nd_pkg;
   } nd_readback_kind_e;
 
   // Field use by kind:
-  //   Record    tag, core_row, region, tot (pixel p of the region at tot[p], 0 for no hit)
+  //   Record    tag, core_row, region, tot (pixel p of the region at tot[p], 0 for no hit),
+  //             stamp_low, fine (pixel p at fine[p], FineNone for no value)
   //   Done      tag
   //   Readback  core_row, tag[1:0] readback kind, tag[2] pixel row in region,
   //             region (pixel reads), tot as 16 data bits
@@ -283,6 +299,8 @@ package nd_pkg;
     logic [CoreRowWidth-1:0] core_row;
     logic [RegionIndexWidth-1:0] region;
     logic [RegionPixels-1:0][TotWidth-1:0] tot;
+    logic [StampLowWidth-1:0] stamp_low;
+    logic [RegionPixels-1:0][FineWidth-1:0] fine;
   } nd_chain_item_t;
 
   // Readbacks a core holds while its chain stage is busy
@@ -343,6 +361,8 @@ package nd_pkg;
     logic [L1idWidth-1:0] l1id;
     logic self_trigger;
     logic [RejectCountWidth-1:0] reject_count;
+    // Low stamp bits of the first crossing of the trigger's window
+    logic [StampLowWidth-1:0] window_start;
   } nd_trig_entry_t;
 
   // Pending rejection marker
@@ -362,7 +382,7 @@ package nd_pkg;
 
   // Field use by kind:
   //   Header   entry (ext_tag, bcid, l1id, self_trigger)
-  //   Record   column, record (core_row, region, tot)
+  //   Record   column, record (core_row, region, tot, stamp_low, fine)
   //   Timeout  column
   //   End      nothing
   //   Marker   marker
@@ -373,6 +393,8 @@ package nd_pkg;
     logic [CoreRowWidth-1:0] core_row;
     logic [RegionIndexWidth-1:0] region;
     logic [RegionPixels-1:0][TotWidth-1:0] tot;
+    logic [StampLowWidth-1:0] stamp_low;
+    logic [RegionPixels-1:0][FineWidth-1:0] fine;
     nd_marker_t marker;
   } nd_build_item_t;
 

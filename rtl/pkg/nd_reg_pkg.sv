@@ -47,6 +47,7 @@ package nd_reg_pkg;
   localparam logic [InjectWidthWidth-1:0] ResetInjectWidth = 4'd1;
 
   localparam nd_out_mode_t ResetOutputMode = '{
+      fine_time: 1'b0,
       lanes: Lanes1,
       l1id_enable: 1'b1,
       bcid_enable: 1'b1,
@@ -70,6 +71,7 @@ package nd_reg_pkg;
     logic [NumColumnsMax-1:0] column_enable;
     logic [InjectWidthWidth-1:0] inject_width;
     logic inject_step;
+    logic [FinePhaseWidth-1:0] inject_fine_phase;
     logic [InjectMaskWidth-1:0] inject_row_mask;
     logic [InjectMaskWidth-1:0] inject_col_mask;
   } nd_config_t;

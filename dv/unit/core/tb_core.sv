@@ -854,9 +854,9 @@ module tb_core;
           int base;
           base = pixel_index(row / 8, row % 8, 2 * int'(word.op.pair));
           pixel_cfg[base] = word.op.data[7:0];
-          pixel_cfg[base].reserved = 1'b0;
+          pixel_cfg[base].fine_enable = 1'b0;
           pixel_cfg[base+1] = word.op.data[15:8];
-          pixel_cfg[base+1].reserved = 1'b0;
+          pixel_cfg[base+1].fine_enable = 1'b0;
         end
       end
     end
