@@ -76,6 +76,12 @@ module nd_calibration
   end
 
   // Request
+  // The digital fine phase rides in the row field, which an inject leaves free
+  logic [FinePhaseWidth-1:0] fine_phase;
+
+  assign fine_phase = (config_i.inject_fine_phase > FinePhaseWidth'(FinePhaseMax)) ?
+      FinePhaseWidth'(FinePhaseMax) : config_i.inject_fine_phase;
+
   always_comb begin
     inject_op_o = '0;
     inject_op_o.op = BcastInject;
@@ -83,6 +89,7 @@ module nd_calibration
     inject_op_o.width = (config_i.inject_width == '0) ? InjectWidthWidth'(1) :
         config_i.inject_width;
     inject_op_o.data = {col_mask_q, row_mask_q};
+    inject_op_o.row = PixelRowWidth'(fine_phase);
   end
 
   assign inject_req_o = pending_q && (count_q == SymbolDataWidth'(1));
@@ -94,6 +101,8 @@ module nd_calibration
   // Assertions
   `ND_ASSERT(count_in_range_a, pending_q |-> count_q >= SymbolDataWidth'(1), clk_i, rst_ni)
   `ND_ASSERT(fire_clears_a, fire && !cal_i |=> !pending_q, clk_i, rst_ni)
+  `ND_ASSERT(fine_phase_in_window_a,
+             inject_req_o |-> inject_op_o.row <= PixelRowWidth'(FinePhaseMax), clk_i, rst_ni)
   `ND_ASSERT_KNOWN(request_known_a, inject_req_o, clk_i, rst_ni)
 
 endmodule

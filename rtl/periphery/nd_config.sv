@@ -308,6 +308,10 @@ module nd_config
   assign tmr_corrected_o = |corrected;
 
   // Values to the units
+  logic [FinePhaseWidth-1:0] fine_phase;
+
+  assign fine_phase = cal_control_q[CalControlWidth-1-:FinePhaseWidth];
+
   always_comb begin
     config_o = '0;
     config_o.latency = latency_q;
@@ -323,7 +327,9 @@ module nd_config
     config_o.resync_bound = resync_bound_q;
     config_o.column_enable = column_enable_q;
     config_o.inject_width = (cal_control_q[InjectWidthWidth-1:0] == '0) ? InjectWidthWidth'(1) : cal_control_q[InjectWidthWidth-1:0];
-    config_o.inject_step = cal_control_q[4];
+    config_o.inject_step = cal_control_q[InjectWidthWidth];
+    config_o.inject_fine_phase = (fine_phase > FinePhaseWidth'(FinePhaseMax)) ?
+        FinePhaseWidth'(FinePhaseMax) : fine_phase;
     config_o.inject_row_mask = row_mask_q;
     config_o.inject_col_mask = col_mask_q;
   end
@@ -557,6 +563,8 @@ module nd_config
   `ND_ASSERT(ReadbackPopValid, readback_pop_i |-> readback_valid_o, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(RegWriteKnown, reg_write_i, clk_i, rst_ni)
   `ND_ASSERT(OneAccessPerCycle, !(reg_write_i && reg_read_i), clk_i, rst_ni)
+  `ND_ASSERT(FinePhaseInWindow, config_o.inject_fine_phase <= FinePhaseWidth'(FinePhaseMax), clk_i,
+             rst_ni)
   `ND_ASSERT(DisabledReadCountedOnce, read_disabled_o |=> !read_disabled_o, clk_i, rst_ni)
   `ND_COVER(DisabledReadDropped, read_disabled_o, clk_i, rst_ni)
 

@@ -66,11 +66,14 @@
 #define ND_MODE_LANES_1         (0u << ND_MODE_LANES_SHIFT)
 #define ND_MODE_LANES_2         (1u << ND_MODE_LANES_SHIFT)
 #define ND_MODE_LANES_4         (2u << ND_MODE_LANES_SHIFT)
+#define ND_MODE_FINE_TIME       (1u << 9)
 
 /* Other fields */
 #define ND_TRIG_CONTROL_SELF    (1u << 0)
 #define ND_CAL_WIDTH_MASK       0x000Fu
 #define ND_CAL_STEP             (1u << 4)
+#define ND_CAL_FINE_PHASE_SHIFT 5u
+#define ND_CAL_FINE_PHASE_MASK  (0xFu << ND_CAL_FINE_PHASE_SHIFT)
 #define ND_PIX_PAIR_ALL_ROWS    (1u << 15)
 #define ND_CORE_SELECT(col, row) (((unsigned)(row) << 6) | (unsigned)(col))
 #define ND_MON_CONTROL_CLEAR    (1u << 0)
@@ -80,6 +83,7 @@
 #define ND_PIX_MASK             (1u << 4)
 #define ND_PIX_INJECT_ENABLE    (1u << 5)
 #define ND_PIX_HITOR_ENABLE     (1u << 6)
+#define ND_PIX_FINE_ENABLE      (1u << 7)
 
 /* Monitor counters */
 enum nd_monitor_counter {

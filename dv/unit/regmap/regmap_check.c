@@ -124,9 +124,11 @@ static entry_t fields[] = {
     {"OUTPUT_MODE.bcid_enable", ND_MODE_BCID_ENABLE},
     {"OUTPUT_MODE.l1id_enable", ND_MODE_L1ID_ENABLE},
     {"OUTPUT_MODE.lanes", ND_MODE_LANES_MASK},
+    {"OUTPUT_MODE.fine_time", ND_MODE_FINE_TIME},
     {"TRIG_CONTROL.self_trigger", ND_TRIG_CONTROL_SELF, 1},
     {"CAL_CONTROL.digital width", ND_CAL_WIDTH_MASK},
     {"CAL_CONTROL.step", ND_CAL_STEP},
+    {"CAL_CONTROL.fine_phase", ND_CAL_FINE_PHASE_MASK},
     {"PIX_PAIR.all rows", ND_PIX_PAIR_ALL_ROWS, 1},
     {"CORE_SELECT.core column", ND_CORE_SELECT(0x3F, 0)},
     {"CORE_SELECT.core row", ND_CORE_SELECT(0, 0x3F)},
@@ -134,6 +136,7 @@ static entry_t fields[] = {
     {"PIXEL.mask", ND_PIX_MASK},
     {"PIXEL.inject_enable", ND_PIX_INJECT_ENABLE},
     {"PIXEL.hitor_enable", ND_PIX_HITOR_ENABLE},
+    {"PIXEL.fine_enable", ND_PIX_FINE_ENABLE},
 };
 
 /* Lane codes of OUTPUT_MODE: lanes 1, 2 and 4 */

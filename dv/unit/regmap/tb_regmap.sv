@@ -117,11 +117,17 @@ module tb_regmap;
     mode = '0;
     mode.lanes = nd_lane_code_e'('1);
     void'(regmap_field("OUTPUT_MODE.lanes", int'(mode)));
+    mode = '0;
+    mode.fine_time = 1'b1;
+    void'(regmap_field("OUTPUT_MODE.fine_time", int'(mode)));
     void'(regmap_lane_code("1", int'(Lanes1)));
     void'(regmap_lane_code("2", int'(Lanes2)));
     void'(regmap_lane_code("4", int'(Lanes4)));
     void'(regmap_field("CAL_CONTROL.digital width", (1 << InjectWidthWidth) - 1));
     void'(regmap_field("CAL_CONTROL.step", 1 << InjectWidthWidth));
+    void'(regmap_field(
+        "CAL_CONTROL.fine_phase", ((1 << FinePhaseWidth) - 1) << (InjectWidthWidth + 1)
+    ));
     void'(regmap_field("CORE_SELECT.core column", (1 << CoreColWidth) - 1));
     void'(regmap_field("CORE_SELECT.core row", ((1 << CoreRowWidth) - 1) << CoreColWidth));
     pixel = '0;
@@ -136,6 +142,9 @@ module tb_regmap;
     pixel = '0;
     pixel.hitor_enable = 1'b1;
     void'(regmap_field("PIXEL.hitor_enable", int'(pixel)));
+    pixel = '0;
+    pixel.fine_enable = 1'b1;
+    void'(regmap_field("PIXEL.fine_enable", int'(pixel)));
 
     // Every member of the counter and source enums
     monitor = monitor.first();
