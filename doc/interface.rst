@@ -363,6 +363,12 @@ value follows                   1    1 if the hit has a fine value
 value                           4    window cycle, 0 to 11, only when it follows
 =============================== ==== ==============================================
 
+The chip works the crossing out from stamps. Every record carries the two low
+bits of the stamp of its hits' crossing, and every accepted trigger keeps the
+two low bits of the stamp of ``t-L-W+1``, taken with the latency and window
+that its decision uses. The crossing is the difference of the two, modulo 4.
+Stamps wrap at 1,024, a multiple of 4, so the difference holds across the wrap.
+
 Map order is the raw map's order (pixel (0,0) first, row by row). Every
 record has one crossing, because with ``fine_time`` on the encoder starts a
 new record when a region record's crossing differs (see `Event body`_).

@@ -9,32 +9,33 @@
 module nd_trigger_table
   import nd_pkg::*;
 (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
-    input  logic                                             cand_valid_i,
-    input  logic                                             cand_self_i,
-    input  logic           [ExtTagWidth-1:0]                 cand_ext_tag_i,
-    input  logic           [  BcidWidth-1:0]                 cand_bcid_i,
-    input  logic           [ StampWidth-1:0]                 cand_target_i,
-    input  logic                                             settling_i,
-    input  logic                                             ecr_i,
-    output logic                                             accept_o,
-    output logic                                             rejected_full_o,
-    output logic                                             rejected_settling_o,
-    output logic           [    NumTags-1:0][StampWidth-1:0] targets_o,
-    input  logic                                             close_set_i,
-    input  logic           [   TagWidth-1:0]                 close_set_tag_i,
-    output logic           [    NumTags-1:0]                 entry_valid_o,
-    output logic           [    NumTags-1:0]                 tag_closed_o,
-    output nd_trig_entry_t [    NumTags-1:0]                 entries_o,
-    input  logic                                             emit_i,
-    input  logic           [   TagWidth-1:0]                 emit_tag_i,
-    input  logic                                             release_i,
-    input  logic           [   TagWidth-1:0]                 release_tag_i,
-    output logic                                             marker_pending_o,
-    output nd_marker_t                                       marker_o,
-    input  logic                                             marker_take_i,
-    output logic           [     TagWidth:0]                 occupancy_o
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               cand_valid_i,
+    input  logic                                               cand_self_i,
+    input  logic           [  ExtTagWidth-1:0]                 cand_ext_tag_i,
+    input  logic           [    BcidWidth-1:0]                 cand_bcid_i,
+    input  logic           [   StampWidth-1:0]                 cand_target_i,
+    input  logic           [StampLowWidth-1:0]                 cand_window_start_i,
+    input  logic                                               settling_i,
+    input  logic                                               ecr_i,
+    output logic                                               accept_o,
+    output logic                                               rejected_full_o,
+    output logic                                               rejected_settling_o,
+    output logic           [      NumTags-1:0][StampWidth-1:0] targets_o,
+    input  logic                                               close_set_i,
+    input  logic           [     TagWidth-1:0]                 close_set_tag_i,
+    output logic           [      NumTags-1:0]                 entry_valid_o,
+    output logic           [      NumTags-1:0]                 tag_closed_o,
+    output nd_trig_entry_t [      NumTags-1:0]                 entries_o,
+    input  logic                                               emit_i,
+    input  logic           [     TagWidth-1:0]                 emit_tag_i,
+    input  logic                                               release_i,
+    input  logic           [     TagWidth-1:0]                 release_tag_i,
+    output logic                                               marker_pending_o,
+    output nd_marker_t                                         marker_o,
+    input  logic                                               marker_take_i,
+    output logic           [       TagWidth:0]                 occupancy_o
 );
 
   localparam logic [RejectCountWidth-1:0] RejectCountMax = '1;
@@ -108,6 +109,7 @@ module nd_trigger_table
           entries_q[tag].l1id <= l1id_now;
           entries_q[tag].self_trigger <= cand_self_i;
           entries_q[tag].reject_count <= '0;
+          entries_q[tag].window_start <= cand_window_start_i;
           targets_q[tag] <= cand_target_i;
         end else if (reject && attach && (last_tag_q == TagWidth'(tag)) &&
                      (entries_q[tag].reject_count != RejectCountMax)) begin

@@ -219,6 +219,8 @@ module nd_trigger_unit
   logic [ExtTagWidth-1:0] cand_ext_tag;
   logic [BcidWidth-1:0] cand_bcid;
   logic [StampWidth-1:0] cand_target;
+  logic [StampWidth-1:0] cand_window_first;
+  logic [StampLowWidth-1:0] cand_window_start;
   logic [StampWidth-1:0] self_ahead;
   logic accept;
   logic rejected_full;
@@ -239,6 +241,16 @@ module nd_trigger_unit
       cand_target = self_target_q;
     end
   end
+
+  // Window start
+  // The decision selects the slots of stamps target - L - W + 1 to target - L,
+  // with L and W - 1 in reach, and the stamps wrap at a multiple of four, so
+  // the low bits of this difference are those of the first slot's stamp. Reach
+  // changes only at an apply, which waits for an empty table and rejects
+  // triggers until long after, so every held entry was taken with the reach
+  // that its decision uses.
+  assign cand_window_first = cand_target - reach;
+  assign cand_window_start = cand_window_first[StampLowWidth-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -263,6 +275,7 @@ module nd_trigger_unit
       .cand_ext_tag_i     (cand_ext_tag),
       .cand_bcid_i        (cand_bcid),
       .cand_target_i      (cand_target),
+      .cand_window_start_i(cand_window_start),
       .settling_i         (settling),
       .ecr_i              (ecr_i),
       .accept_o           (accept),
@@ -336,6 +349,7 @@ module nd_trigger_unit
              clk_i, rst_ni)
   `ND_ASSERT(one_crossing_stb_per_crossing_a, advance |-> !strobe_owed_q, clk_i, rst_ni)
   `ND_ASSERT(self_edge_not_lost_a, self_edge |-> !self_pending_q || self_issue, clk_i, rst_ni)
+  `ND_ASSERT(window_start_kept_a, accept || (occupancy_o != '0) |=> $stable(reach), clk_i, rst_ni)
   `ND_ASSERT(pattern_drained_a, trig_valid_i |-> !ext_valid, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(time_base_known_a, {phase_q, crossing_stb_q, stamp_q, bcid_q}, clk_i, rst_ni)
   `ND_COVER(realign_c, aligned_q && symbol_stb_i && (phase_q != PhaseWidth'(SYMBOL_DELAY)), clk_i,

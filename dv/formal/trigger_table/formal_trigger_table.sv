@@ -42,6 +42,7 @@ module formal_trigger_table
       .cand_ext_tag_i     (cand_ext_tag_i),
       .cand_bcid_i        ('0),
       .cand_target_i      ('0),
+      .cand_window_start_i('0),
       .settling_i         (settling_i),
       .ecr_i              (ecr_i),
       .accept_o           (accept),

@@ -463,7 +463,11 @@ module tb_trigger_unit;
                   bcid: offer.bcid,
                   l1id: offer.l1id,
                   self_trigger: offer.self_made,
-                  reject_count: '0
+                  reject_count: '0,
+                  window_start:
+                  2'(
+                  offer.target - longint'(model_latency) - longint'(model_window) + 1
+                  )
               };
               accepted_by_target[offer.target] = int'(model_next_tag);
               model_target[model_next_tag] = offer.target;
