@@ -252,6 +252,8 @@ module nd_event_builder
           push_item.core_row = stop_item.core_row;
           push_item.region = stop_item.region;
           push_item.tot = stop_item.tot;
+          push_item.stamp_low = stop_item.stamp_low;
+          push_item.fine = stop_item.fine;
         end else if (send_timeout) begin
           push = 1'b1;
           push_item.kind = BuildTimeout;

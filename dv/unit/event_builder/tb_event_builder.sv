@@ -276,6 +276,10 @@ module tb_event_builder;
     if (item.tot == '0) begin
       item.tot[$urandom_range(RegionPixels-1)] = TotWidth'($urandom_range(1, 15));
     end
+    item.stamp_low = StampLowWidth'($urandom);
+    for (int pixel = 0; pixel < int'(RegionPixels); pixel++) begin
+      item.fine[pixel] = FineWidth'($urandom);
+    end
     return item;
   endfunction
 
@@ -334,6 +338,7 @@ module tb_event_builder;
     table_entry[tag].bcid = BcidWidth'($urandom);
     table_entry[tag].l1id = L1idWidth'(l1id_count);
     table_entry[tag].self_trigger = 1'($urandom_range(1));
+    table_entry[tag].window_start = StampLowWidth'($urandom);
     close_at[tag] = cycle + $urandom_range(close_delay_min, close_delay_max);
     if (close_at[tag] <= last_close_at) close_at[tag] = last_close_at + 1;
     last_close_at = close_at[tag];
@@ -415,7 +420,8 @@ module tb_event_builder;
             item.entry.ext_tag == table_entry[tag].ext_tag
               && item.entry.bcid == table_entry[tag].bcid
               && item.entry.l1id == table_entry[tag].l1id
-              && item.entry.self_trigger == table_entry[tag].self_trigger,
+              && item.entry.self_trigger == table_entry[tag].self_trigger
+              && item.entry.window_start == table_entry[tag].window_start,
             $sformatf("header fields of tag %0d", tag));
         check(item.entry.l1id == L1idWidth'(next_l1id), $sformatf(
               "header l1id %0d, expected %0d", item.entry.l1id, next_l1id % 256));
@@ -456,7 +462,8 @@ module tb_event_builder;
           nd_chain_item_t sent;
           sent = expected[column][event_tag][column_count];
           check(
-              sent.core_row == item.core_row && sent.region == item.region && sent.tot == item.tot,
+              sent.core_row == item.core_row && sent.region == item.region && sent.tot == item.tot
+              && sent.stamp_low == item.stamp_low && sent.fine == item.fine,
               $sformatf("tag %0d column %0d record %0d differs", event_tag, column, column_count));
         end
         column_count++;
