@@ -235,7 +235,7 @@ module nd_config
 
   nd_tmr_reg #(
       .WIDTH      (CalControlWidth),
-      .RESET_VALUE({1'b0, ResetInjectWidth})
+      .RESET_VALUE(CalControlWidth'(ResetInjectWidth))
   ) u_cal_control (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -558,7 +558,9 @@ module nd_config
   assign readback_dropped_o = queue_push && !queue_ready;
 
   logic unused;
-  assign unused = ^{op_count, readback_count, matrix_item_i.kind};
+  assign unused = ^{
+    op_count, readback_count, matrix_item_i.kind, matrix_item_i.stamp_low, matrix_item_i.fine
+  };
 
   `ND_ASSERT(ReadbackPopValid, readback_pop_i |-> readback_valid_o, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(RegWriteKnown, reg_write_i, clk_i, rst_ni)

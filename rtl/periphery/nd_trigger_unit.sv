@@ -219,7 +219,6 @@ module nd_trigger_unit
   logic [ExtTagWidth-1:0] cand_ext_tag;
   logic [BcidWidth-1:0] cand_bcid;
   logic [StampWidth-1:0] cand_target;
-  logic [StampWidth-1:0] cand_window_first;
   logic [StampLowWidth-1:0] cand_window_start;
   logic [StampWidth-1:0] self_ahead;
   logic accept;
@@ -249,8 +248,7 @@ module nd_trigger_unit
   // changes only at an apply, which waits for an empty table and rejects
   // triggers until long after, so every held entry was taken with the reach
   // that its decision uses.
-  assign cand_window_first = cand_target - reach;
-  assign cand_window_start = cand_window_first[StampLowWidth-1:0];
+  assign cand_window_start = cand_target[StampLowWidth-1:0] - reach[StampLowWidth-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
