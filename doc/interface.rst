@@ -703,6 +703,14 @@ Bits                              Meaning
 
 The two payloads are ``0x800E4C1230760814`` and ``0x2300000000000000``.
 
+With ``fine_time`` on, the same event as stream 1 changes in three places.
+The stream header becomes the extended one, ``11 0 0 000 1 1 00 1``. The
+trigger's window starts at a crossing whose stamp ends in ``10``, and the hit
+was in that crossing with fine value 5, so ``00 1 0101`` (crossing 0, value
+follows, 5) comes after the ToT. The first payload now gives 47 bits to the
+stream, and the two payloads are ``0x8E0CC982460EC102`` and
+``0x4465400000000000``.
+
 
 Frames
 ------

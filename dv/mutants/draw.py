@@ -37,6 +37,8 @@ TEST_OF_FILE = [
     ("rtl/periphery/nd_trigger_", "trigger_unit"),
     ("rtl/periphery/nd_calibration.sv", "top_analog_injection"),
     ("rtl/periphery/nd_encoder_tree.sv", "encoder_packer"),
+    ("rtl/periphery/nd_encoder_fine.sv", "encoder_packer"),
+    ("rtl/periphery/nd_encoder_output.sv", "encoder_packer"),
     ("rtl/periphery/nd_hitmap_encoder.sv", "encoder_packer"),
     ("rtl/periphery/nd_stream_packer.sv", "encoder_packer"),
     ("rtl/periphery/nd_payload_buffer.sv", "payload_buffer"),

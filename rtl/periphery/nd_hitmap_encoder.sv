@@ -3,9 +3,12 @@
 // quarter-core into a 4x4 map and turns headers, markers, timeouts and ends
 // into tokens. Stage 1 writes the address code against the column and row of
 // the previous record, stages 1 and 2 build the map and the ToT string, and
-// stage 3 joins address, map, ToT and a trailing token into one or two fields.
-// The output queue takes two fields a cycle, so a map that needs two fields
-// (it always came from two or more records) costs no input cycle.
+// stage 3 (nd_encoder_output) joins address, map, ToT and a trailing token
+// into one or two fields. The output queue takes two fields a cycle, so a map
+// that needs two fields (it always came from two or more records) costs no
+// input cycle. In an event with the fine time, a record only merges with
+// records of its own crossing, and stages 1 and 2 build its fine fields beside
+// the tree code.
 
 `include "nd_assert.svh"
 
@@ -33,14 +36,12 @@ module nd_hitmap_encoder
   localparam int unsigned AddressLengthWidth = 5;
   localparam int unsigned TreeMaxBits = 32;
   localparam int unsigned TreeLengthWidth = 6;
-  localparam int unsigned JoinedWidth = 2 * PayloadWidth;
-  localparam int unsigned JoinedLengthWidth = 8;
-  localparam int unsigned QueueDepth = 4;
-  localparam int unsigned QueuePointerWidth = 2;
-  localparam int unsigned QueueCountWidth = 3;
+  localparam int unsigned FineMaxBits = StampLowWidth + QuarterPixels * (1 + FineWidth);
+  localparam int unsigned FineLengthWidth = $clog2(FineMaxBits + 1);
   localparam logic [CoreColWidth:0] ColumnBeforeFirst = '1;
 
   typedef logic [QuarterPixels-1:0][TotWidth-1:0] quarter_tot_t;
+  typedef logic [QuarterPixels-1:0][FineWidth-1:0] quarter_fine_t;
 
   // Quarter-core map with an optional trailing token
   typedef struct packed {
@@ -50,6 +51,8 @@ module nd_hitmap_encoder
     logic half;
     logic [QuarterPixels-1:0] map;
     quarter_tot_t tot;
+    quarter_fine_t fine;
+    logic [StampLowWidth-1:0] crossing;
     logic has_token;
     nd_build_kind_e token_kind;
     logic [CoreColWidth-1:0] token_column;
@@ -70,14 +73,20 @@ module nd_hitmap_encoder
   logic accumulator_half_q, accumulator_half_d;
   logic [QuarterPixels-1:0] accumulator_map_q, accumulator_map_d;
   quarter_tot_t accumulator_tot_q, accumulator_tot_d;
+  quarter_fine_t accumulator_fine_q, accumulator_fine_d;
+  logic [StampLowWidth-1:0] accumulator_crossing_q, accumulator_crossing_d;
   logic [QuarterRegions-1:0] accumulator_regions_q, accumulator_regions_d;
   nd_out_mode_t event_mode_q, event_mode_d;
+  logic [StampLowWidth-1:0] event_window_start_q, event_window_start_d;
 
   logic [QuarterRowWidth-1:0] record_row;
   logic record_half;
   logic [$clog2(QuarterRegions)-1:0] record_region;
   logic [QuarterPixels-1:0] record_map;
   quarter_tot_t record_tot;
+  quarter_fine_t record_fine;
+  logic [StampLowWidth-1:0] record_crossing;
+  logic crossing_matches;
   logic record_merges;
   logic is_record;
   logic is_token;
@@ -95,8 +104,9 @@ module nd_hitmap_encoder
   assign record_region = {in_item_i.region[2], in_item_i.region[0]};
 
   always_comb begin
-    record_map = '0;
-    record_tot = '0;
+    record_map  = '0;
+    record_tot  = '0;
+    record_fine = '0;
     for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
       automatic logic [$clog2(RegionPixels)-1:0] pixel_bits = $clog2(RegionPixels)'(pixel);
       automatic
@@ -106,10 +116,16 @@ QuarterPixels
       map_index = {
         in_item_i.region[2], pixel_bits[1], in_item_i.region[0], pixel_bits[0]
       };
-      record_map[map_index] = (in_item_i.tot[pixel] != '0);
-      record_tot[map_index] = in_item_i.tot[pixel];
+      record_map[map_index]  = (in_item_i.tot[pixel] != '0);
+      record_tot[map_index]  = in_item_i.tot[pixel];
+      record_fine[map_index] = in_item_i.fine[pixel];
     end
   end
+
+  // Crossing of the record inside its trigger's window. Stamps wrap at a
+  // multiple of four, so two low bits of each are enough.
+  assign record_crossing = in_item_i.stamp_low - event_window_start_q;
+  assign crossing_matches = !event_mode_q.fine_time || (accumulator_crossing_q == record_crossing);
 
   assign is_record = (in_item_i.kind == BuildRecord);
   assign is_token = !is_record;
@@ -118,7 +134,8 @@ QuarterPixels
       && (accumulator_column_q == in_item_i.column)
       && (accumulator_row_q == record_row)
       && (accumulator_half_q == record_half)
-      && !accumulator_regions_q[record_region];
+      && !accumulator_regions_q[record_region]
+      && crossing_matches;
 
   // A header or marker never meets an open map in a well-formed sequence. If
   // one does, the map leaves first and the item waits a cycle.
@@ -199,8 +216,11 @@ QuarterPixels
     accumulator_half_d = accumulator_half_q;
     accumulator_map_d = accumulator_map_q;
     accumulator_tot_d = accumulator_tot_q;
+    accumulator_fine_d = accumulator_fine_q;
+    accumulator_crossing_d = accumulator_crossing_q;
     accumulator_regions_d = accumulator_regions_q;
     event_mode_d = event_mode_q;
+    event_window_start_d = event_window_start_q;
 
     stage1_load = 1'b0;
     stage1_item_d = '0;
@@ -210,6 +230,8 @@ QuarterPixels
     stage1_item_d.half = accumulator_half_q;
     stage1_item_d.map = accumulator_map_q;
     stage1_item_d.tot = accumulator_tot_q;
+    stage1_item_d.fine = accumulator_fine_q;
+    stage1_item_d.crossing = accumulator_crossing_q;
     stage1_item_d.token_kind = in_item_i.kind;
     stage1_item_d.token_column = in_item_i.column;
     stage1_item_d.token_bits = token_bits;
@@ -223,6 +245,7 @@ QuarterPixels
       if (record_merges) begin
         accumulator_map_d = accumulator_map_q | record_map;
         accumulator_tot_d = accumulator_tot_q | record_tot;
+        accumulator_fine_d = accumulator_fine_q | record_fine;
         accumulator_regions_d[record_region] = 1'b1;
       end else begin
         stage1_load = accumulator_valid_q;
@@ -232,6 +255,8 @@ QuarterPixels
         accumulator_half_d = record_half;
         accumulator_map_d = record_map;
         accumulator_tot_d = record_tot;
+        accumulator_fine_d = record_fine;
+        accumulator_crossing_d = record_crossing;
         accumulator_regions_d = '0;
         accumulator_regions_d[record_region] = 1'b1;
       end
@@ -242,6 +267,7 @@ QuarterPixels
       accumulator_valid_d = 1'b0;
       if (in_item_i.kind == BuildHeader) begin
         event_mode_d = mode_i;
+        event_window_start_d = in_item_i.entry.window_start;
       end
     end
   end
@@ -250,9 +276,11 @@ QuarterPixels
     if (!rst_ni) begin
       accumulator_valid_q <= 1'b0;
       event_mode_q <= '0;
+      event_window_start_q <= '0;
     end else begin
       accumulator_valid_q <= accumulator_valid_d;
       event_mode_q <= event_mode_d;
+      event_window_start_q <= event_window_start_d;
     end
   end
 
@@ -262,35 +290,30 @@ QuarterPixels
     accumulator_half_q <= accumulator_half_d;
     accumulator_map_q <= accumulator_map_d;
     accumulator_tot_q <= accumulator_tot_d;
+    accumulator_fine_q <= accumulator_fine_d;
+    accumulator_crossing_q <= accumulator_crossing_d;
     accumulator_regions_q <= accumulator_regions_d;
   end
 
   // Pipeline valid bits
-  logic stage2_valid_q, stage3_valid_q;
+  logic stage2_valid_q;
   logic stage2_ready, stage3_ready;
-  logic stage2_load, stage3_load;
-  logic queue_ready;
+  logic stage2_load;
 
-  assign stage3_ready = !stage3_valid_q || queue_ready;
   assign stage2_ready = !stage2_valid_q || stage3_ready;
   assign stage1_ready = !stage1_valid_q || stage2_ready;
   assign stage2_load  = stage1_valid_q && stage2_ready;
-  assign stage3_load  = stage2_valid_q && stage3_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage1_valid_q <= 1'b0;
       stage2_valid_q <= 1'b0;
-      stage3_valid_q <= 1'b0;
     end else begin
       if (stage1_ready) begin
         stage1_valid_q <= stage1_load;
       end
       if (stage2_ready) begin
         stage2_valid_q <= stage1_valid_q;
-      end
-      if (stage3_ready) begin
-        stage3_valid_q <= stage2_valid_q;
       end
     end
   end
@@ -397,6 +420,21 @@ QuarterPixels
       .tree_length_o (tree_length)
   );
 
+  // Fine fields, first half in this stage
+  logic [FineMaxBits-1:0] fine_bits;
+  logic [FineLengthWidth-1:0] fine_length;
+
+  nd_encoder_fine u_fine (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .load_i       (stage2_load),
+      .map_i        (stage1_item_q.map),
+      .fine_i       (stage1_item_q.fine),
+      .crossing_i   (stage1_item_q.crossing),
+      .fine_o       (fine_bits),
+      .fine_length_o(fine_length)
+  );
+
   // Stage 2 registers. The address fields are spent in stage 1.
   /* verilator lint_off UNUSEDSIGNAL */
   stage_item_t stage2_item_q;
@@ -468,127 +506,54 @@ QuarterPixels
     end
   end
 
-  // Stage 3 registers
-  logic [HeadWidth-1:0] stage3_head_q;
-  logic [HeadLengthWidth-1:0] stage3_head_length_q;
-  logic [PayloadWidth-1:0] stage3_tot_q;
-  logic [FieldLengthWidth-1:0] stage3_tot_length_q;
-  logic stage3_has_token_q;
-  nd_build_kind_e stage3_token_kind_q;
-  logic [TokenWidth-1:0] stage3_token_q;
-  logic [TokenLengthWidth-1:0] stage3_token_length_q;
-  nd_out_mode_t stage3_mode_q;
+  // Stage 3: join and cut into fields, then the output queue
+  logic stage2_has_fine;
 
-  always_ff @(posedge clk_i) begin
-    if (stage3_load) begin
-      stage3_head_q <= head_bits;
-      stage3_head_length_q <= head_length;
-      stage3_tot_q <= tot_bits;
-      stage3_tot_length_q <= tot_length;
-      stage3_has_token_q <= stage2_item_q.has_token;
-      stage3_token_kind_q <= stage2_item_q.token_kind;
-      stage3_token_q <= stage2_item_q.has_token ? stage2_item_q.token_bits : '0;
-      stage3_token_length_q <= stage2_item_q.has_token ? stage2_item_q.token_length : '0;
-      stage3_mode_q <= stage2_item_q.mode;
-    end
-  end
+  assign stage2_has_fine = stage2_item_q.has_map && stage2_item_q.mode.fine_time;
 
-  // Stage 3: join and cut into fields of at most 64 bits
-  logic [JoinedWidth-1:0] joined_bits;
-  logic [JoinedLengthWidth-1:0] head_tot_length;
-  logic [JoinedLengthWidth-1:0] joined_length;
-  logic two_fields;
-  logic item_opens;
-  logic item_closes;
-  nd_field_t first_field;
-  nd_field_t second_field;
-
-  always_comb begin
-    head_tot_length = JoinedLengthWidth'(stage3_head_length_q)
-        + JoinedLengthWidth'(stage3_tot_length_q);
-    joined_length = head_tot_length + JoinedLengthWidth'(stage3_token_length_q);
-    joined_bits = {stage3_head_q, {PayloadWidth{1'b0}}};
-    joined_bits = joined_bits | ({stage3_tot_q, {PayloadWidth{1'b0}}} >> stage3_head_length_q);
-    joined_bits = joined_bits
-        | ({stage3_token_q, {(JoinedWidth - TokenWidth) {1'b0}}} >> head_tot_length);
-    two_fields = (joined_length > JoinedLengthWidth'(PayloadWidth));
-
-    item_opens = stage3_has_token_q
-        && ((stage3_token_kind_q == BuildHeader) || (stage3_token_kind_q == BuildMarker));
-    item_closes = stage3_has_token_q
-        && ((stage3_token_kind_q == BuildEnd) || (stage3_token_kind_q == BuildMarker));
-
-    first_field = '0;
-    first_field.first = item_opens;
-    first_field.last = item_closes && !two_fields;
-    first_field.is_event = !(stage3_has_token_q && (stage3_token_kind_q == BuildMarker));
-    first_field.mode = stage3_mode_q;
-    first_field.length = two_fields ? FieldLengthWidth'(PayloadWidth)
-                                    : FieldLengthWidth'(joined_length);
-    first_field.bits = joined_bits[JoinedWidth-1-:PayloadWidth];
-
-    second_field = '0;
-    second_field.first = 1'b0;
-    second_field.last = item_closes;
-    second_field.is_event = 1'b1;
-    second_field.mode = stage3_mode_q;
-    second_field.length = FieldLengthWidth'(joined_length - JoinedLengthWidth'(PayloadWidth));
-    second_field.bits = joined_bits[PayloadWidth-1:0];
-  end
-
-  // Output queue: two writes and one read a cycle
-  nd_field_t queue_q[QueueDepth];
-  logic [QueuePointerWidth-1:0] queue_write_q, queue_write_d;
-  logic [QueuePointerWidth-1:0] queue_read_q, queue_read_d;
-  logic [QueueCountWidth-1:0] queue_count_q, queue_count_d;
-  logic queue_push;
-  logic queue_pop;
-  logic [QueuePointerWidth-1:0] queue_second_slot;
-
-  assign queue_ready = (queue_count_q <= QueueCountWidth'(QueueDepth - 2));
-  assign queue_push = stage3_valid_q && queue_ready;
-  assign queue_pop = out_valid_o && out_ready_i;
-  assign queue_second_slot = queue_write_q + 1'b1;
-
-  always_comb begin
-    queue_write_d = queue_write_q;
-    queue_read_d  = queue_read_q;
-    queue_count_d = queue_count_q;
-    if (queue_push) begin
-      queue_write_d = queue_write_q + (two_fields ? 2'd2 : 2'd1);
-    end
-    if (queue_pop) begin
-      queue_read_d = queue_read_q + 1'b1;
-    end
-    queue_count_d = queue_count_q + (queue_push ? (two_fields ? 3'd2 : 3'd1) : 3'd0)
-        - (queue_pop ? 3'd1 : 3'd0);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_write_q <= '0;
-      queue_read_q  <= '0;
-      queue_count_q <= '0;
-    end else begin
-      queue_write_q <= queue_write_d;
-      queue_read_q  <= queue_read_d;
-      queue_count_q <= queue_count_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (queue_push) begin
-      queue_q[queue_write_q] <= first_field;
-      if (two_fields) begin
-        queue_q[queue_second_slot] <= second_field;
-      end
-    end
-  end
-
-  assign out_valid_o = (queue_count_q != '0);
-  assign out_field_o = queue_q[queue_read_q];
+  nd_encoder_output u_output (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .in_valid_i    (stage2_valid_q),
+      .in_ready_o    (stage3_ready),
+      .head_i        (head_bits),
+      .head_length_i (head_length),
+      .tot_i         (tot_bits),
+      .tot_length_i  (tot_length),
+      .fine_i        (fine_bits),
+      .fine_length_i (fine_length),
+      .has_fine_i    (stage2_has_fine),
+      .has_token_i   (stage2_item_q.has_token),
+      .token_kind_i  (stage2_item_q.token_kind),
+      .token_i       (stage2_item_q.token_bits),
+      .token_length_i(stage2_item_q.token_length),
+      .mode_i        (stage2_item_q.mode),
+      .out_valid_o   (out_valid_o),
+      .out_ready_i   (out_ready_i),
+      .out_field_o   (out_field_o)
+  );
 
   // Assertions
+  // Fine fields: the crossing, a presence bit a hit and four bits a value
+  function automatic logic [FineLengthWidth-1:0] fine_length_of(input logic [QuarterPixels-1:0] map,
+                                                                input quarter_fine_t fine);
+    logic [FineLengthWidth-1:0] length;
+    length = FineLengthWidth'(StampLowWidth);
+    for (int pixel = 0; pixel < QuarterPixels; pixel++) begin
+      if (map[pixel]) begin
+        length = length + ((fine[pixel] < FineWidth'(FineCycles)) ?
+            FineLengthWidth'(1 + FineWidth) : FineLengthWidth'(1));
+      end
+    end
+    return length;
+  endfunction
+
+  `ND_ASSERT(fine_length_a, stage2_valid_q && stage2_has_fine |-> (fine_length == fine_length_of(
+                            stage2_item_q.map, stage2_item_q.fine)), clk_i, rst_ni)
+  `ND_ASSERT(
+      merge_keeps_crossing_a,
+      take_input && is_record && record_merges && event_mode_q.fine_time |-> (record_crossing == accumulator_crossing_q),
+      clk_i, rst_ni)
   `ND_ASSERT_KNOWN(control_known_a, {in_valid_i, out_ready_i}, clk_i, rst_ni)
   `ND_ASSERT(item_known_a, in_valid_i |-> !$isunknown(in_item_i.kind), clk_i, rst_ni)
   `ND_ASSERT(item_kind_valid_a, in_valid_i |-> (in_item_i.kind <= BuildMarker), clk_i, rst_ni)
@@ -597,23 +562,14 @@ QuarterPixels
              rst_ni)
   `ND_ASSERT_HANDSHAKE(in_handshake_a, in_valid_i, in_ready_o, in_item_i, clk_i, rst_ni)
   `ND_ASSERT_HANDSHAKE(out_handshake_a, out_valid_o, out_ready_i, out_field_o, clk_i, rst_ni)
-  `ND_ASSERT(out_known_a, out_valid_o |-> !$isunknown(out_field_o), clk_i, rst_ni)
-  `ND_ASSERT(
-      out_length_in_range_a,
-      out_valid_o |-> ((out_field_o.length != '0) && (out_field_o.length <= FieldLengthWidth'(PayloadWidth))),
-      clk_i, rst_ni)
-  `ND_ASSERT(out_unused_bits_zero_a,
-             out_valid_o |-> ((out_field_o.bits << out_field_o.length) == '0), clk_i, rst_ni)
-  `ND_ASSERT(joined_fits_a, stage3_valid_q |-> (joined_length <= JoinedLengthWidth'(JoinedWidth)),
-             clk_i, rst_ni)
-  `ND_ASSERT(head_fits_a, stage3_valid_q |-> (stage3_head_length_q <= HeadLengthWidth'(47)), clk_i,
-             rst_ni)
-  `ND_ASSERT(queue_count_in_range_a, queue_count_q <= QueueCountWidth'(QueueDepth), clk_i, rst_ni)
   `ND_COVER(merge_c, take_input && is_record && record_merges, clk_i, rst_ni)
   `ND_COVER(
       repeat_region_c,
       take_input && is_record && accumulator_valid_q && (accumulator_column_q == in_item_i.column) && (accumulator_row_q == record_row) && (accumulator_half_q == record_half) && accumulator_regions_q[record_region],
       clk_i, rst_ni)
-  `ND_COVER(two_fields_c, queue_push && two_fields, clk_i, rst_ni)
+  `ND_COVER(
+      crossing_split_c,
+      take_input && is_record && accumulator_valid_q && event_mode_q.fine_time && (accumulator_column_q == in_item_i.column) && (accumulator_row_q == record_row) && (accumulator_half_q == record_half) && !accumulator_regions_q[record_region] && !crossing_matches,
+      clk_i, rst_ni)
 
 endmodule

@@ -2,6 +2,8 @@
 // them into streams. Field bits collect in a 128-bit window without payload
 // prefixes, and every payload takes 50, 59 or 63 bits off its top, depending
 // on whether it carries the stream header, only the stream number or neither.
+// A stream with the fine time has the extended header, which takes three bits
+// more off its first payload.
 // A stream is closed at an item boundary by its event count, by an event with
 // other modes, or when nothing waits and the payload buffer has run empty. The
 // close appends the end-of-stream bits and pads to a whole round of lanes.
@@ -27,7 +29,11 @@ module nd_stream_packer
   localparam int unsigned BitWindowWidth = 2 * PayloadWidth;
   localparam int unsigned FillWidth = 8;
   localparam int unsigned StreamHeaderWidth = 9;
+  localparam int unsigned ExtendedHeaderWidth = StreamHeaderWidth + LaneCodeWidth + 1;
   localparam int unsigned HeaderCapacity = PayloadWidth - 1 - StreamNumberWidth - StreamHeaderWidth;
+  localparam int unsigned ExtendedCapacity =
+      PayloadWidth - 1 - StreamNumberWidth - ExtendedHeaderWidth;
+  localparam logic [LaneCodeWidth-1:0] LanesExtended = '1;
   localparam int unsigned NumberCapacity = PayloadWidth - 1 - StreamNumberWidth;
   localparam int unsigned PlainCapacity = PayloadWidth - 1;
   localparam int unsigned EndBits = 2;
@@ -59,6 +65,7 @@ module nd_stream_packer
   logic emit;
   logic output_ready;
   logic [StreamHeaderWidth-1:0] stream_header;
+  logic [ExtendedHeaderWidth-1:0] extended_header;
   nd_payload_t payload;
   logic [BitWindowWidth-1:0] window_taken;
   logic [BitWindowWidth-1:0] window_after;
@@ -74,12 +81,24 @@ module nd_stream_packer
     stream_mode_q.bcid_enable,
     stream_mode_q.l1id_enable
   };
+  assign extended_header = {
+    LanesExtended,
+    stream_header[StreamHeaderWidth-LaneCodeWidth-1:0],
+    stream_mode_q.lanes,
+    stream_mode_q.fine_time
+  };
 
   always_comb begin
     payload = '0;
     payload.stream_start = (payload_index_q == '0);
     payload.lanes = stream_mode_q.lanes;
-    if (payload_index_q == '0) begin
+    if ((payload_index_q == '0) && stream_mode_q.fine_time) begin
+      capacity = FillWidth'(ExtendedCapacity);
+      payload.data = {
+        1'b1, stream_number_q, extended_header, window_q[BitWindowWidth-1-:ExtendedCapacity]
+      };
+      window_taken = window_q << ExtendedCapacity;
+    end else if (payload_index_q == '0) begin
       capacity = FillWidth'(HeaderCapacity);
       payload.data = {
         1'b1, stream_number_q, stream_header, window_q[BitWindowWidth-1-:HeaderCapacity]
@@ -250,6 +269,8 @@ module nd_stream_packer
       field_length_in_range_a,
       in_valid_i |-> ((in_field_i.length != '0) && (in_field_i.length <= FieldLengthWidth'(PayloadWidth))),
       clk_i, rst_ni)
+  `ND_ASSERT(lane_code_not_extended_a, stream_mode_q.lanes != nd_lane_code_e'(LanesExtended),
+             clk_i, rst_ni)
   `ND_ASSERT(stream_opens_at_item_a, (take_field && (state_q == PackIdle)) |-> in_field_i.first,
              clk_i, rst_ni)
   `ND_ASSERT(fill_in_range_a, fill_q <= FillWidth'(BitWindowWidth), clk_i, rst_ni)

@@ -12,9 +12,23 @@ module tb_encoder_packer;
   localparam int unsigned RowsUsed = 384;
   localparam logic [63:0] ExamplePayload0 = 64'h800E4C1230760814;
   localparam logic [63:0] ExamplePayload1 = 64'h2300000000000000;
+  // The same event with fine_time on in stream 1, the hit at fine value 5 in
+  // the window's first crossing, worked by hand from the data format
+  localparam logic [63:0] FineExamplePayload0 = 64'h8E0CC982460EC102;
+  localparam logic [63:0] FineExamplePayload1 = 64'h4465400000000000;
 
-  // Hit key: pixel row, pixel column, ToT
-  typedef logic [21:0] hit_key_t;
+  // Hit key: pixel row, pixel column, ToT, crossing in the window, value
+  // present, fine value. The last three are 0 with fine_time off.
+  typedef logic [28:0] hit_key_t;
+
+  function automatic hit_key_t hit_key(input int unsigned row, input int unsigned col,
+                                       input logic [TotWidth-1:0] tot,
+                                       input logic [StampLowWidth-1:0] crossing,
+                                       input logic [FineWidth-1:0] fine, input bit fine_time);
+    bit present;
+    present = fine_time && (fine < FineWidth'(12));
+    return {9'(row), 9'(col), tot, fine_time ? crossing : 2'd0, 1'(present), present ? fine : 4'd0};
+  endfunction
 
   class expected_item;
     bit is_event;
@@ -24,6 +38,7 @@ module tb_encoder_packer;
     logic [BcidWidth-1:0] bcid;
     logic [L1idWidth-1:0] l1id;
     hit_key_t hits[$];
+    int unsigned records;
     logic [CoreColWidth-1:0] timeouts[$];
     logic [L1idWidth-1:0] first_l1id;
     logic [RejectCountWidth-1:0] count;
@@ -143,6 +158,7 @@ module tb_encoder_packer;
     result.prefix_table = 3'($urandom_range(7));
     result.bcid_enable = 1'($urandom_range(1));
     result.l1id_enable = 1'($urandom_range(1));
+    result.fine_time = ($urandom_range(99) < 40);
     return result;
   endfunction
 
@@ -153,6 +169,22 @@ module tb_encoder_packer;
     return item;
   endfunction
 
+  // Stamp bits and fine values of a region record: its crossing is often the
+  // event's main one, so records of one quarter-core still merge. Pixels
+  // without a hit get any code, which the encoder must ignore.
+  function automatic void random_fine(inout nd_build_item_t item, input int unsigned window,
+                                      input logic [StampLowWidth-1:0] window_start,
+                                      input logic [StampLowWidth-1:0] main_crossing);
+    logic [StampLowWidth-1:0] crossing;
+    crossing = ($urandom_range(99) < 70) ? main_crossing :
+        StampLowWidth'($urandom_range(window - 1));
+    item.stamp_low = window_start + crossing;
+    for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
+      item.fine[pixel] = ($urandom_range(99) < 60) ? FineWidth'($urandom_range(11)) :
+          FineWidth'($urandom_range(15, 12));
+    end
+  endfunction
+
   // One event in builder order: columns ascending, then core rows, quarter-cores
   // TL, TR, BL, BR, regions (0,0), (0,1), (1,0), (1,1), then slots
   task automatic add_event(input nd_out_mode_t event_mode);
@@ -160,6 +192,16 @@ module tb_encoder_packer;
     nd_build_item_t item;
     int unsigned columns[$];
     int unsigned column_count;
+    int unsigned window;
+    logic [StampLowWidth-1:0] window_start;
+    logic [StampLowWidth-1:0] main_crossing;
+    logic [StampLowWidth-1:0] crossings[$];
+    bit open_record;
+    logic [CoreColWidth-1:0] open_column;
+    logic [QuarterRowWidth-1:0] open_row;
+    logic open_half;
+    logic [3:0] open_regions;
+    logic [StampLowWidth-1:0] open_crossing;
     expected = new();
     expected.is_event = 1'b1;
     expected.mode = event_mode;
@@ -174,6 +216,10 @@ module tb_encoder_packer;
     item.entry.bcid = expected.bcid;
     item.entry.l1id = expected.l1id;
     item.entry.reject_count = 16'($urandom);
+    window = $urandom_range(WindowMax, 1);
+    window_start = StampLowWidth'($urandom);
+    main_crossing = StampLowWidth'($urandom_range(window - 1));
+    item.entry.window_start = window_start;
     drive_q.push_back(item);
     drive_mode_q.push_back(event_mode);
 
@@ -256,6 +302,7 @@ module tb_encoder_packer;
               item.core_row = CoreRowWidth'(core_row);
               item.region = RegionIndexWidth'(region_row * 4 + region_col);
               item.tot = region_tot;
+              random_fine(item, window, window_start, main_crossing);
               records.push_back(item);
               if ($urandom_range(99) < 15) begin
                 for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
@@ -265,6 +312,7 @@ module tb_encoder_packer;
                 if (item.tot == '0) begin
                   item.tot[$urandom_range(3)] = TotWidth'($urandom_range(TotMax, 1));
                 end
+                random_fine(item, window, window_start, main_crossing);
                 records.push_back(item);
               end
             end
@@ -278,17 +326,50 @@ module tb_encoder_packer;
         kept = $urandom_range(records.size());
       end
       for (int unsigned record = 0; record < kept; record++) begin
+        logic [StampLowWidth-1:0] crossing;
+        logic [QuarterRowWidth-1:0] quarter_row;
+        logic half;
+        int unsigned region_in_quarter;
         drive_q.push_back(records[record]);
         drive_mode_q.push_back(event_mode);
+        crossing = records[record].stamp_low - window_start;
         for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
           if (records[record].tot[pixel] != '0) begin
             int unsigned row;
             int unsigned col;
             row = int'(records[record].core_row) * 8 + (int'(records[record].region) / 4) * 2 + pixel / 2;
             col = int'(records[record].column) * 8 + (int'(records[record].region) % 4) * 2 + pixel % 2;
-            expected.hits.push_back(
-                {9'(row), 9'(col), (event_mode.tot_off ? 4'd0 : records[record].tot[pixel])});
+            expected.hits.push_back(hit_key(
+                                    row,
+                                    col,
+                                    (event_mode.tot_off ? 4'd0 : records[record].tot[pixel]),
+                                    crossing,
+                                    records[record].fine[pixel],
+                                    event_mode.fine_time
+                                    ));
           end
+        end
+
+        // Quarter-core records: consecutive regions of one quarter-core share
+        // one until a region repeats or, with fine_time, the crossing changes
+        quarter_row = QuarterRowWidth'(int'(records[record].core_row) * 2
+                                       + int'(records[record].region) / 8);
+        half = ((int'(records[record].region) % 4) >= 2);
+        region_in_quarter = ((int'(records[record].region) / 4) % 2) * 2
+            + int'(records[record].region) % 2;
+        if (open_record && (open_column == records[record].column) && (open_row == quarter_row)
+            && (open_half == half) && !open_regions[region_in_quarter]
+            && (!event_mode.fine_time || (open_crossing == crossing))) begin
+          open_regions[region_in_quarter] = 1'b1;
+        end else begin
+          expected.records++;
+          open_record = 1'b1;
+          open_column = records[record].column;
+          open_row = quarter_row;
+          open_half = half;
+          open_regions = '0;
+          open_regions[region_in_quarter] = 1'b1;
+          open_crossing = crossing;
         end
       end
       if (kept != records.size()) begin
@@ -297,6 +378,7 @@ module tb_encoder_packer;
         drive_q.push_back(item);
         drive_mode_q.push_back(event_mode);
         expected.timeouts.push_back(CoreColWidth'(column));
+        open_record = 1'b0;
       end
     end
 
@@ -331,7 +413,8 @@ module tb_encoder_packer;
     expected.self_trigger = 1'b0;
     expected.bcid = 12'h123;
     expected.l1id = 8'd7;
-    expected.hits.push_back({9'd5, 9'd10, 4'd3});
+    expected.hits.push_back(hit_key(5, 10, 4'd3, 2'd0, 4'd0, 1'b0));
+    expected.records = 1;
     item = blank_item(BuildHeader);
     item.entry.ext_tag = expected.ext_tag;
     item.entry.bcid = expected.bcid;
@@ -347,6 +430,46 @@ module tb_encoder_packer;
     drive_mode_q.push_back(ResetOutputMode);
     drive_q.push_back(blank_item(BuildEnd));
     drive_mode_q.push_back(ResetOutputMode);
+    expected_q.push_back(expected);
+  endtask
+
+  // The worked example again with fine_time on. The window starts at stamp
+  // bits 2 and the record's stamp bits are 2, so its crossing is 0. The other
+  // pixels of the region have no hit, and their codes must not show.
+  task automatic add_fine_example();
+    expected_item   expected;
+    nd_build_item_t item;
+    nd_out_mode_t   fine_mode;
+    fine_mode = ResetOutputMode;
+    fine_mode.fine_time = 1'b1;
+    expected = new();
+    expected.is_event = 1'b1;
+    expected.mode = fine_mode;
+    expected.ext_tag = 7'b0010011;
+    expected.self_trigger = 1'b0;
+    expected.bcid = 12'h123;
+    expected.l1id = 8'd7;
+    expected.hits.push_back(hit_key(5, 10, 4'd3, 2'd0, 4'd5, 1'b1));
+    expected.records = 1;
+    item = blank_item(BuildHeader);
+    item.entry.ext_tag = expected.ext_tag;
+    item.entry.bcid = expected.bcid;
+    item.entry.l1id = expected.l1id;
+    item.entry.window_start = 2'd2;
+    drive_q.push_back(item);
+    drive_mode_q.push_back(fine_mode);
+    item = blank_item(BuildRecord);
+    item.column = 6'd1;
+    item.core_row = 6'd0;
+    item.region = region_of(5, 10);
+    item.tot[(5%2)*2+(10%2)] = 4'd3;
+    item.stamp_low = 2'd2;
+    item.fine = {4'd7, 4'd11, 4'd0, 4'd9};
+    item.fine[(5%2)*2+(10%2)] = 4'd5;
+    drive_q.push_back(item);
+    drive_mode_q.push_back(fine_mode);
+    drive_q.push_back(blank_item(BuildEnd));
+    drive_mode_q.push_back(fine_mode);
     expected_q.push_back(expected);
   endtask
 
@@ -402,7 +525,7 @@ module tb_encoder_packer;
   always @(posedge clk) begin
     if (rst_n && out_valid && out_ready) begin
       payload_q.push_back(out_payload);
-      if (first_payloads.size() < 2) begin
+      if (first_payloads.size() < 4) begin
         first_payloads.push_back(out_payload);
       end
     end
@@ -431,6 +554,9 @@ module tb_encoder_packer;
   longint unsigned tree_bits_total;
   int unsigned records_decoded;
   longint unsigned address_bits_total;
+  int unsigned extended_headers;
+  int unsigned fine_records;
+  int unsigned fine_values;
 
   task automatic next_payload(output nd_payload_t payload);
     while (payload_q.size() == 0) begin
@@ -442,22 +568,34 @@ module tb_encoder_packer;
   task automatic open_stream();
     nd_payload_t payload;
     logic [8:0] header;
+    int first_bit;
     next_payload(payload);
     check(payload.data[63] == 1'b1, "first payload of a stream without the new-stream bit");
     check(payload.stream_start == 1'b1, "stream_start low on the first payload of a stream");
     check(payload.data[62:59] == next_stream_number, $sformatf(
           "stream number %0d, expected %0d", payload.data[62:59], next_stream_number));
     header = payload.data[58:50];
-    stream_mode.lanes = nd_lane_code_e'(header[8:7]);
     stream_mode.raw_map = header[6];
     stream_mode.tot_off = header[5];
     stream_mode.prefix_table = header[4:2];
     stream_mode.bcid_enable = header[1];
     stream_mode.l1id_enable = header[0];
-    check(header[8:7] != 2'd3, "stream header with lane code 3");
+    first_bit = 49;
+    if (header[8:7] == 2'd3) begin
+      // Extended header: lane code and fine_time follow the nine bits
+      stream_mode.lanes = nd_lane_code_e'(payload.data[49:48]);
+      stream_mode.fine_time = payload.data[47];
+      check(payload.data[49:48] != 2'd3, "extended stream header with lane code 3");
+      check(payload.data[47] == 1'b1, "extended stream header without fine_time");
+      first_bit = 46;
+      extended_headers++;
+    end else begin
+      stream_mode.lanes = nd_lane_code_e'(header[8:7]);
+      stream_mode.fine_time = 1'b0;
+    end
     check(payload.lanes == stream_mode.lanes, "payload lanes differ from the stream header");
-    stream_lanes = (header[8:7] == 2'd2) ? 4 : (header[8:7] == 2'd1) ? 2 : 1;
-    for (int bit_index = 49; bit_index >= 0; bit_index--) begin
+    stream_lanes = (stream_mode.lanes == Lanes4) ? 4 : (stream_mode.lanes == Lanes2) ? 2 : 1;
+    for (int bit_index = first_bit; bit_index >= 0; bit_index--) begin
       bit_q.push_back(payload.data[bit_index]);
     end
     stream_payloads = 1;
@@ -564,7 +702,9 @@ module tb_encoder_packer;
     int previous_row;
     bit row_known;
     bit done;
+    int unsigned event_records;
 
+    event_records = 0;
     get_bits(ExtTagWidth, value);
     ext_tag = value[ExtTagWidth-1:0];
     get_bits(2, value);
@@ -590,6 +730,9 @@ module tb_encoder_packer;
       int unsigned address_bits;
       logic half;
       logic [15:0] map;
+      logic [15:0][TotWidth-1:0] tots;
+      logic [15:0][FineWidth-1:0] fines;
+      logic [StampLowWidth-1:0] crossing;
       bit is_record;
       is_record = 1'b0;
       get_bits(1, value);
@@ -665,17 +808,45 @@ module tb_encoder_packer;
         check((column >= 0) && (column < 64) && (row >= 0) && (row < 128),
               "record address out of range");
         records_decoded++;
+        event_records++;
         address_bits_total += longint'(address_bits);
+        tots = '0;
+        for (int pixel = 0; pixel < 16; pixel++) begin
+          if (map[pixel] && !stream_mode.tot_off) begin
+            get_bits(TotWidth, value);
+            tots[pixel] = value[TotWidth-1:0];
+            check(tots[pixel] != '0, "hit with ToT 0");
+          end
+        end
+        crossing = '0;
+        fines = '1;
+        if (stream_mode.fine_time) begin
+          get_bits(StampLowWidth, value);
+          crossing = value[StampLowWidth-1:0];
+          fine_records++;
+          for (int pixel = 0; pixel < 16; pixel++) begin
+            if (map[pixel]) begin
+              get_bits(1, value);
+              if (value[0]) begin
+                get_bits(FineWidth, value);
+                fines[pixel] = value[FineWidth-1:0];
+                check(fines[pixel] < FineWidth'(12), $sformatf(
+                      "fine value %0d follows its presence bit", fines[pixel]));
+                fine_values++;
+              end
+            end
+          end
+        end
         for (int pixel = 0; pixel < 16; pixel++) begin
           if (map[pixel]) begin
-            logic [TotWidth-1:0] tot;
-            tot = '0;
-            if (!stream_mode.tot_off) begin
-              get_bits(TotWidth, value);
-              tot = value[TotWidth-1:0];
-              check(tot != '0, "hit with ToT 0");
-            end
-            hits.push_back({9'(row * 4 + pixel / 4), 9'(column * 8 + half * 4 + pixel % 4), tot});
+            hits.push_back(hit_key(
+                           row * 4 + pixel / 4,
+                           column * 8 + half * 4 + pixel % 4,
+                           tots[pixel],
+                           crossing,
+                           fines[pixel],
+                           stream_mode.fine_time
+                           ));
           end
         end
         current_column = column;
@@ -701,6 +872,12 @@ module tb_encoder_packer;
       check(l1id == expected.l1id, $sformatf("L1ID %h, expected %h", l1id, expected.l1id));
     end
     check(timeouts == expected.timeouts, "timeout columns differ");
+    check(event_records == expected.records, $sformatf(
+          "%0d records decoded, %0d expected (event %0d)",
+          event_records,
+          expected.records,
+          items_decoded
+          ));
     hits.sort();
     expected.hits.sort();
     check(hits.size() == expected.hits.size(), $sformatf(
@@ -710,14 +887,18 @@ module tb_encoder_packer;
       for (int index = 0; index < hits.size(); index++) begin
         if (hits[index] != expected.hits[index]) begin
           fail($sformatf(
-               "hit %0d: row %0d col %0d tot %0d, expected row %0d col %0d tot %0d",
+               "hit %0d: row %0d col %0d tot %0d crossing %0d fine %b, expected row %0d col %0d tot %0d crossing %0d fine %b",
                index,
-               hits[index][21:13],
-               hits[index][12:4],
-               hits[index][3:0],
-               expected.hits[index][21:13],
-               expected.hits[index][12:4],
-               expected.hits[index][3:0]
+               hits[index][28:20],
+               hits[index][19:11],
+               hits[index][10:7],
+               hits[index][6:5],
+               hits[index][4:0],
+               expected.hits[index][28:20],
+               expected.hits[index][19:11],
+               expected.hits[index][10:7],
+               expected.hits[index][6:5],
+               expected.hits[index][4:0]
                ));
           break;
         end
@@ -888,7 +1069,7 @@ module tb_encoder_packer;
     items_sent++;
     wait_drained(2000);
     check(first_payloads.size() == 2, "worked example did not give two payloads");
-    if (first_payloads.size() == 2) begin
+    if (first_payloads.size() >= 2) begin
       check(first_payloads[0].data == ExamplePayload0, $sformatf(
             "worked example payload 0 is %h, expected %h", first_payloads[0].data, ExamplePayload0
             ));
@@ -897,6 +1078,26 @@ module tb_encoder_packer;
             ));
       check(first_payloads[0].stream_start && !first_payloads[1].stream_start,
             "worked example stream_start flags");
+    end
+
+    // The same with fine_time on, a stream of its own
+    add_fine_example();
+    items_sent++;
+    wait_drained(2000);
+    check(first_payloads.size() == 4, "fine time example did not give two payloads");
+    if (first_payloads.size() == 4) begin
+      check(first_payloads[2].data == FineExamplePayload0, $sformatf(
+            "fine time example payload 0 is %h, expected %h",
+            first_payloads[2].data,
+            FineExamplePayload0
+            ));
+      check(first_payloads[3].data == FineExamplePayload1, $sformatf(
+            "fine time example payload 1 is %h, expected %h",
+            first_payloads[3].data,
+            FineExamplePayload1
+            ));
+      check(first_payloads[2].stream_start && !first_payloads[3].stream_start,
+            "fine time example stream_start flags");
     end
 
     // Random traffic with gaps and backpressure
@@ -999,6 +1200,10 @@ module tb_encoder_packer;
              record_stalls);
     $display("%0d streams closed early with the buffer holding payloads, all before a mode change",
              strict_streams);
+    $display("%0d extended stream headers, %0d records with fine fields, %0d fine values",
+             extended_headers, fine_records, fine_values);
+    check(extended_headers > 0, "no stream with the fine time");
+    check(fine_values > 0, "no fine value decoded");
     $display("%0d checks, %0d errors", checks, errors);
     if ((errors == 0) && (checks > 0)) begin
       $display("TEST PASSED");
