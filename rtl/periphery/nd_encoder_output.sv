@@ -65,10 +65,11 @@ module nd_encoder_output
   logic [TokenWidth-1:0] stage3_fine_token_q;
   logic [TokenLengthWidth-1:0] stage3_fine_token_length_q;
   logic stage3_fine_closes_q;
-
-  assign in_ready_o  = !stage3_valid_q || (queue_ready && (fine_turn_q || !stage3_has_fine_q));
-  assign stage3_load = in_valid_i && in_ready_o;
   logic closes;
+
+  // An item with fine fields stays for two pushes
+  assign in_ready_o = !stage3_valid_q || (queue_ready && (fine_turn_q || !stage3_has_fine_q));
+  assign stage3_load = in_valid_i && in_ready_o;
 
   // A map with fine fields leaves its token to the second push, so the first
   // one never closes the item
@@ -93,6 +94,7 @@ module nd_encoder_output
     end
   end
 
+  // Occupancy and the turn of the fine fields
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage3_valid_q <= 1'b0;
