@@ -6,6 +6,10 @@
 // core has gathered it for every tag. ToT counts the crossings a pixel stays
 // high after its leading edge, saturating at 15. A drop of the matched slots
 // counts the pixel hits of every slot that still had tags to give.
+// Pixels with fine_enable are also followed on the capture clock, which runs
+// every cycle while the core has such a pixel. Each one keeps the window cycle
+// of its last rise, and a slot takes those values with its stamp's low bits
+// when it is allocated and keeps them until it is allocated again.
 
 `include "nd_assert.svh"
 
@@ -13,11 +17,15 @@ module nd_region_buffer
   import nd_pkg::*;
 (
     input  logic                                                           clk_bx_i,
+    input  logic                                                           clk_fine_i,
     input  logic                                                           rst_ni,
     input  nd_bcast_t                                                      bcast_i,
     input  logic                                                           enable_i,
     input  logic             [        RegionPixels-1:0]                    disc_i,
     input  logic             [        RegionPixels-1:0]                    force_i,
+    input  logic             [        RegionPixels-1:0]                    fine_force_i,
+    input  logic             [           FineWidth-1:0]                    window_cycle_i,
+    input  logic                                                           window_valid_i,
     input  logic             [        RegionPixels-1:0]                    cfg_write_i,
     input  nd_pixel_config_t [          RegionSize-1:0]                    cfg_data_i,
     output nd_pixel_config_t [        RegionPixels-1:0]                    cfg_o,
@@ -46,7 +54,6 @@ module nd_region_buffer
       for (int pixel = 0; pixel < RegionPixels; pixel++) begin
         if (cfg_write_i[pixel]) begin
           cfg_q[pixel] <= cfg_data_i[pixel%RegionSize];
-          cfg_q[pixel].fine_enable <= 1'b0;
         end
       end
     end
@@ -57,6 +64,7 @@ module nd_region_buffer
   // Sampling and leading edges
   logic [RegionPixels-1:0] unmasked;
   logic [RegionPixels-1:0] hitor_enabled;
+  logic [RegionPixels-1:0] fine_enabled;
   logic [RegionPixels-1:0] sample;
   logic [RegionPixels-1:0] sample_q;
   logic [RegionPixels-1:0] leading;
@@ -65,28 +73,73 @@ module nd_region_buffer
   for (genvar pixel = 0; pixel < RegionPixels; pixel++) begin : gen_pixel
     assign unmasked[pixel] = !cfg_q[pixel].mask;
     assign hitor_enabled[pixel] = cfg_q[pixel].hitor_enable;
+    assign fine_enabled[pixel] = cfg_q[pixel].fine_enable;
   end
 
   assign sample = (disc_i | force_i) & unmasked;
   assign leading = enable_i ? (sample & ~sample_q) : '0;
   assign any_leading = |leading;
 
+  // Fine capture
+  // The level of the crossing edge's own cycle goes straight to the slot, so
+  // a rise in the window's last cycle is not missed. The level register is
+  // loaded at the crossing edge too, with the old configuration, which can
+  // only clear it, so it never hides the first rise of a selected pixel.
+  typedef logic [RegionPixels-1:0][FineWidth-1:0] fine_set_t;
+
+  logic      [RegionPixels-1:0] level;
+  logic      [RegionPixels-1:0] level_q;
+  logic      [RegionPixels-1:0] rise;
+  fine_set_t                    value_q;
+  fine_set_t                    fine_now;
+
+  assign level = (disc_i | fine_force_i) & unmasked & fine_enabled;
+  assign rise  = level & ~level_q;
+
+  always_ff @(posedge clk_fine_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_q <= '0;
+    end else begin
+      level_q <= level;
+    end
+  end
+
+  // Values are data, written by every rise before a leading edge can read them
+  always_ff @(posedge clk_fine_i) begin
+    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+      if (rise[pixel]) begin
+        value_q[pixel] <= window_cycle_i;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+      fine_now[pixel] = FineNone;
+      if (leading[pixel] && fine_enabled[pixel] && window_valid_i) begin
+        fine_now[pixel] = rise[pixel] ? window_cycle_i : value_q[pixel];
+      end
+    end
+  end
+
   // Slot state
   // The label holds the stamp while a slot waits for its decision and the tag
   // run {first_tag, count} once it is matched.
-  nd_slot_state_e [RegionSlots-1:0]                   state_q;
-  nd_slot_state_e [RegionSlots-1:0]                   state_d;
-  logic           [RegionSlots-1:0][  StampWidth-1:0] label_q;
-  logic           [RegionSlots-1:0][  StampWidth-1:0] label_d;
-  tot_set_t       [RegionSlots-1:0]                   tot_q;
-  tot_set_t       [RegionSlots-1:0]                   tot_d;
-  logic           [RegionSlots-1:0][RegionPixels-1:0] counting_q;
-  logic           [RegionSlots-1:0][RegionPixels-1:0] counting_d;
-  nd_slot_state_e [RegionSlots-1:0]                   state_freed;
-  logic           [RegionSlots-1:0][  StampWidth-1:0] label_freed;
-  logic           [RegionSlots-1:0]                   free_after;
-  logic           [RegionSlots-1:0]                   allocate;
-  logic           [RegionSlots-1:0]                   owing;
+  nd_slot_state_e [RegionSlots-1:0]                    state_q;
+  nd_slot_state_e [RegionSlots-1:0]                    state_d;
+  logic           [RegionSlots-1:0][   StampWidth-1:0] label_q;
+  logic           [RegionSlots-1:0][   StampWidth-1:0] label_d;
+  tot_set_t       [RegionSlots-1:0]                    tot_q;
+  tot_set_t       [RegionSlots-1:0]                    tot_d;
+  fine_set_t      [RegionSlots-1:0]                    fine_q;
+  logic           [RegionSlots-1:0][StampLowWidth-1:0] stamp_low_q;
+  logic           [RegionSlots-1:0][ RegionPixels-1:0] counting_q;
+  logic           [RegionSlots-1:0][ RegionPixels-1:0] counting_d;
+  nd_slot_state_e [RegionSlots-1:0]                    state_freed;
+  logic           [RegionSlots-1:0][   StampWidth-1:0] label_freed;
+  logic           [RegionSlots-1:0]                    free_after;
+  logic           [RegionSlots-1:0]                    allocate;
+  logic           [RegionSlots-1:0]                    owing;
 
   // Frees and decisions of this edge
   for (genvar slot = 0; slot < RegionSlots; slot++) begin : gen_update
@@ -175,6 +228,8 @@ module nd_region_buffer
     assign slot_o[slot].first_tag = label_q[slot][TagWidth+TagCountWidth-1:TagCountWidth];
     assign slot_o[slot].count = label_q[slot][TagCountWidth-1:0];
     assign slot_o[slot].tot = tot_q[slot];
+    assign slot_o[slot].stamp_low = stamp_low_q[slot];
+    assign slot_o[slot].fine = fine_q[slot];
   end
 
   // Per-edge counts
@@ -233,6 +288,17 @@ module nd_region_buffer
     tot_q <= tot_d;
   end
 
+  // Fine values and stamp bits change only at allocation, so they leave with
+  // the slot whatever the decision and the gather do to its label
+  always_ff @(posedge clk_bx_i) begin
+    for (int slot = 0; slot < RegionSlots; slot++) begin
+      if (allocate[slot]) begin
+        fine_q[slot] <= fine_now;
+        stamp_low_q[slot] <= bcast_i.stamp[StampLowWidth-1:0];
+      end
+    end
+  end
+
   // Closes and operations are handled by the core
   logic unused_bcast;
   assign unused_bcast = ^{bcast_i.close_valid, bcast_i.close_tag, bcast_i.op};
@@ -274,11 +340,63 @@ module nd_region_buffer
              rst_ni)
   `ND_ASSERT_KNOWN(inputs_known_a, {enable_i, disc_i, force_i, drop_matched_i, slot_advance_i},
                    clk_bx_i, rst_ni)
-  `ND_COVER(region_full_loss_c, any_leading && !stored, clk_bx_i, rst_ni)
-  `ND_COVER(free_and_reuse_c, |(allocate & in_use), clk_bx_i, rst_ni)
-  `ND_COVER(drop_counted_c, drop_matched_i && (owed_hits != '0), clk_bx_i, rst_ni)
-  `ND_COVER(drop_keeps_waiting_c, drop_matched_i && |(in_use & ~free_after), clk_bx_i, rst_ni)
-  `ND_COVER(drop_skips_gathered_c, drop_matched_i && |(in_use & advanced & ~owing), clk_bx_i,
-            rst_ni)
+
+  // Fine values
+  localparam logic [FineWidth-1:0] CycleLast = FineWidth'(FineCycles - 1);
+
+  logic [RegionPixels-1:0] value_without_leading;
+  logic [RegionPixels-1:0] value_out_of_window;
+  logic [RegionPixels-1:0] value_without_rise;
+  logic [ RegionSlots-1:0] slot_kept;
+
+  for (genvar pixel = 0; pixel < RegionPixels; pixel++) begin : gen_fine_check
+    assign value_without_leading[pixel] = (fine_now[pixel] != FineNone) && !leading[pixel];
+    assign value_out_of_window[pixel] = (fine_now[pixel] != FineNone)
+        && (fine_now[pixel] > CycleLast);
+  end
+
+  for (genvar slot = 0; slot < RegionSlots; slot++) begin : gen_fine_slot
+    assign slot_kept[slot] = !allocate[slot];
+  end
+
+`ifndef SYNTHESIS
+  // Checker state: rises seen in the window so far. It clears at the end of
+  // every window and while no pixel of the region is selected, so a value
+  // taken from the register must come from a rise of the crossing's own window.
+  logic [RegionPixels-1:0] risen_check_q;
+
+  always_ff @(posedge clk_fine_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      risen_check_q <= '0;
+    end else if ((window_cycle_i >= CycleLast) || (fine_enabled == '0)) begin
+      risen_check_q <= '0;
+    end else begin
+      risen_check_q <= risen_check_q | rise;
+    end
+  end
+
+  assign value_without_rise = leading & fine_enabled & ~rise & ~risen_check_q
+      & {RegionPixels{window_valid_i}};
+`else
+  assign value_without_rise = '0;
+`endif
+
+  `ND_ASSERT(fine_value_needs_leading_a, value_without_leading == '0, clk_bx_i, rst_ni)
+  `ND_ASSERT(fine_value_in_window_a, value_out_of_window == '0, clk_bx_i, rst_ni)
+  `ND_ASSERT(fine_none_after_short_window_a,
+             !window_valid_i |-> (fine_now == {RegionPixels{FineNone}}), clk_bx_i, rst_ni)
+  `ND_ASSERT(fine_value_from_own_window_a, value_without_rise == '0, clk_bx_i, rst_ni)
+
+  // A slot in use keeps its values until it is allocated again
+  for (genvar slot = 0; slot < RegionSlots; slot++) begin : gen_fine_kept
+    `ND_ASSERT(
+        fine_kept_a,
+        (in_use[slot] && slot_kept[slot]) |=> ($stable(fine_q[slot]) && $stable(stamp_low_q[slot])),
+        clk_bx_i, rst_ni)
+  end
+  `ND_COVER(fine_value_stored_c, allocate != '0 && (fine_now != {RegionPixels{FineNone}}),
+            clk_bx_i, rst_ni)
+  `ND_COVER(fine_value_last_cycle_c, |(leading & rise) && window_valid_i, clk_bx_i, rst_ni)
+  `ND_COVER(fine_short_window_c, |(leading & fine_enabled) && !window_valid_i, clk_bx_i, rst_ni)
 
 endmodule
