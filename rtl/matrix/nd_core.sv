@@ -4,7 +4,8 @@
 // The broadcast word arrives with its crossing strobe and is kept in the
 // core's own copy, which the regions apply at the next crossing edge.
 // Operations for this core (pixel configuration, counter reads, injection,
-// resync) are decoded from that copy.
+// resync) are decoded from that copy. A third clock runs every cycle while a
+// pixel of the core has fine_enable, for the fine capture and its window cycle.
 
 `include "nd_assert.svh"
 
@@ -114,6 +115,58 @@ module nd_core
       .clk_o    (clk_core)
   );
 
+  // Fine capture clock
+  // It also runs at the edge that applies a write of fine_enable, so the
+  // window counter and the level registers start with the first window that
+  // the new selection covers.
+  logic clk_fine;
+  logic fine_selected;
+  logic fine_write;
+  logic fine_enable;
+  logic [CoreRegions*RegionPixels-1:0] pixel_fine_enable;
+
+  assign fine_selected = |pixel_fine_enable;
+  assign fine_write = pixel_write
+      && (word_q.op.data[PixelConfigWidth-1] || word_q.op.data[2*PixelConfigWidth-1]);
+  assign fine_enable = !rst_ni || fine_selected || (crossing_stb_i && fine_write);
+
+  nd_clock_gate u_fine_gate (
+      .clk_i    (clk_i),
+      .en_i     (fine_enable),
+      .test_en_i(1'b0),
+      .clk_o    (clk_fine)
+  );
+
+  // Window cycle
+  // The counter restarts after every strobe, so in the strobe's own cycle it
+  // holds the cycles since the edge before, less one. Only 11 there makes a
+  // 12-cycle window. It saturates and starts saturated, so a late strobe and
+  // the first strobe after reset give no valid window.
+  localparam logic [FineWidth-1:0] WindowCycleLast = FineWidth'(FineCycles - 1);
+  localparam logic [FineWidth-1:0] WindowCycleFull = '1;
+
+  logic [FineWidth-1:0] window_cycle_d, window_cycle_q;
+  logic window_valid;
+
+  always_comb begin
+    window_cycle_d = window_cycle_q;
+    if (crossing_stb_i) begin
+      window_cycle_d = '0;
+    end else if (window_cycle_q != WindowCycleFull) begin
+      window_cycle_d = window_cycle_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_fine or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_cycle_q <= WindowCycleFull;
+    end else begin
+      window_cycle_q <= window_cycle_d;
+    end
+  end
+
+  assign window_valid = (window_cycle_q == WindowCycleLast);
+
   // Digital injection
   // The broadcast forces the selected pixels at the edge of its own crossing,
   // and the masks are kept for the remaining width-1 crossings.
@@ -136,6 +189,18 @@ module nd_core
       inject_left_d = (word_q.op.width == '0) ? '0 : word_q.op.width - 1'b1;
     end
   end
+
+  // Cycle by cycle the forced level rises in the window cycle of the fine
+  // phase and stays high through the last forced crossing. It is high at the
+  // crossing edge whatever the phase, as the crossing sample sees it. A new
+  // injection ends the one before at its own window, as it does for the
+  // crossing samples.
+  logic [FinePhaseWidth-1:0] fine_phase;
+  logic force_cycle;
+
+  assign fine_phase = (word_q.op.row[FinePhaseWidth-1:0] > FinePhaseWidth'(FinePhaseMax)) ?
+      FinePhaseWidth'(FinePhaseMax) : word_q.op.row[FinePhaseWidth-1:0];
+  assign force_cycle = digital_now ? (window_cycle_q >= FineWidth'(fine_phase)) : force_held;
 
   always_ff @(posedge clk_bx or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,6 +248,9 @@ module nd_core
   logic [CoreRegions-1:0][RegionCountWidth-1:0] region_lost;
   logic [CoreRegions-1:0][RegionDropCountWidth-1:0] region_dropped;
   logic [CoreRegions-1:0] region_hitor;
+  logic [CoreRegions*RegionPixels-1:0] region_cfg_write_fine;
+  logic [CoreRegions*RegionPixels-1:0] force_all;
+  logic [CoreRegions*RegionPixels-1:0] fine_force_all;
   logic drop_matched;
 
   // A resync drops the matched slots at its own edge, and a disabled column
@@ -195,6 +263,7 @@ module nd_core
 
     logic [RegionPixels-1:0] disc;
     logic [RegionPixels-1:0] force_hit;
+    logic [RegionPixels-1:0] fine_force;
     logic [RegionPixels-1:0] cfg_write;
     logic [RegionPixels-1:0] analog_pulse;
     nd_pixel_config_t [RegionSize-1:0] cfg_data;
@@ -210,11 +279,18 @@ module nd_core
       assign disc[pixel] = disc_i[Index];
       assign force_hit[pixel] = (digital_now || force_held) && inject_enable
           && force_row_mask[Row] && force_col_mask[Col];
+      assign fine_force[pixel] = force_cycle && inject_enable && force_row_mask[Row]
+          && force_col_mask[Col];
+      assign pixel_fine_enable[region*RegionPixels+pixel] = region_cfg[region][pixel].fine_enable;
       assign analog_pulse[pixel] = analog_next && inject_enable && analog_row_mask[Row]
           && analog_col_mask[Col];
       assign cfg_write[pixel] = pixel_write && (word_q.op.pair == PairInCoreWidth'(RegionCol))
           && (word_q.op.all_rows || (op_row_in_core == PixelInCoreWidth'(Row)));
       assign trim_o[Index] = region_cfg[region][pixel].trim;
+      assign region_cfg_write_fine[region*RegionPixels+pixel] = cfg_write[pixel]
+          && cfg_data[pixel%RegionSize].fine_enable;
+      assign force_all[region*RegionPixels+pixel] = force_hit[pixel];
+      assign fine_force_all[region*RegionPixels+pixel] = fine_force[pixel];
       assign inject_d[Index] = analog_pulse[pixel];
     end
 
@@ -224,11 +300,15 @@ module nd_core
 
     nd_region_buffer u_region (
         .clk_bx_i      (clk_bx),
+        .clk_fine_i    (clk_fine),
         .rst_ni        (rst_ni),
         .bcast_i       (word_q),
         .enable_i      (enable_q),
         .disc_i        (disc),
         .force_i       (force_hit),
+        .fine_force_i  (fine_force),
+        .window_cycle_i(window_cycle_q),
+        .window_valid_i(window_valid),
         .cfg_write_i   (cfg_write),
         .cfg_data_i    (cfg_data),
         .cfg_o         (region_cfg[region]),
@@ -324,6 +404,7 @@ module nd_core
   assign readback_valid = crossing_stb_i && (pixel_read || count_read);
 
   always_comb begin
+    readback_item = '0;
     readback_item.kind = ItemReadback;
     readback_item.core_row = core_row_i;
     if (pixel_read) begin
@@ -408,5 +489,18 @@ module nd_core
   `ND_ASSERT(hits_dropped_in_range_a, dropped_sum <= CoreDropCountWidth'(CoreDropMax), clk_i,
              rst_ni)
   `ND_COVER(core_clock_idle_c, !core_enable, clk_i, rst_ni)
+
+  // The capture clock runs whenever a pixel is selected, and from the edge
+  // that applies the first selection
+  `ND_ASSERT(fine_clock_when_selected_a, fine_selected |-> fine_enable, clk_i, rst_ni)
+  `ND_ASSERT(fine_clock_at_selection_a, (crossing_stb_i && |region_cfg_write_fine) |-> fine_enable,
+             clk_i, rst_ni)
+  `ND_ASSERT(fine_window_restarts_a, (crossing_stb_i && fine_enable) |=> (window_cycle_q == '0),
+             clk_i, rst_ni)
+  `ND_ASSERT(fine_force_within_crossing_a, (fine_force_all & ~force_all) == '0, clk_i, rst_ni)
+  `ND_COVER(fine_clock_idle_c, !fine_enable, clk_i, rst_ni)
+  `ND_COVER(fine_window_long_c, crossing_stb_i && fine_selected && !window_valid, clk_i, rst_ni)
+  `ND_COVER(fine_injection_phase_c, digital_now && fine_selected && (fine_phase != '0), clk_i,
+            rst_ni)
 
 endmodule
