@@ -51,6 +51,8 @@ module nd_core_ctrl
     logic [TagWidth-1:0] tag;
     logic [RegionIndexWidth-1:0] region;
     logic [RegionPixels-1:0][TotWidth-1:0] tot;
+    logic [StampLowWidth-1:0] stamp_low;
+    logic [RegionPixels-1:0][FineWidth-1:0] fine;
   } queue_entry_t;
 
   typedef enum logic {
@@ -240,6 +242,8 @@ module nd_core_ctrl
     queue_entry.tag = stage_tag_q;
     queue_entry.region = select_q ? selected_region : '0;
     queue_entry.tot = select_q ? selected_view.tot : '0;
+    queue_entry.stamp_low = select_q ? selected_view.stamp_low : '0;
+    queue_entry.fine = select_q ? selected_view.fine : '0;
   end
 
   assign queue_push = (select_q || end_of_tag_q) && !flush;
@@ -317,6 +321,8 @@ module nd_core_ctrl
     queue_item.core_row = core_row_i;
     queue_item.region = queue_head.region;
     queue_item.tot = queue_head.tot;
+    queue_item.stamp_low = queue_head.stamp_low;
+    queue_item.fine = queue_head.fine;
   end
 
   // Chain stage
