@@ -1,5 +1,6 @@
 // Unit test of nd_core: a top core feeding a second core, checked against a
-// model of the region slots and the chain written from the specification
+// model of the region slots, the fine values and the chain written from the
+// specification
 
 `include "nd_assert.svh"
 
@@ -148,10 +149,21 @@ module tb_core;
   int readbacks_checked;
   int losses_seen;
   int ambiguous_resolved;
+  int fine_values_seen;
+  int fine_values_expected;
+  // Cycles from the strobe before to the last one, 0 when there was none since reset
+  int strobe_gap;
+  longint strobe_cycle;
+  bit strobe_seen;
+  localparam int StrobePhase = 5;
   string case_name;
 
   // Plan of the case, by crossing
   logic [AllPixels-1:0] disc_plan[int];
+  // Levels added in single cycles, by crossing and phase, and crossings made
+  // longer by a late strobe
+  logic [AllPixels-1:0] cycle_plan[longint];
+  int stretch_plan[int];
   bit trigger_plan[int];
   nd_bcast_op_t op_plan[int];
   bit flush_plan[int];
@@ -172,6 +184,7 @@ module tb_core;
     int stamp;
     bit [RegionPixels-1:0] counting;
     int tot[RegionPixels];
+    int fine[RegionPixels];
     int first_tag;
     int last_tag;
     int last_close;
@@ -210,8 +223,8 @@ module tb_core;
   int ambiguous_pixels[AllRegions];
 
   // Expected and received records per tag: key core_row, region, tot
-  int expected_records[NumTags][$];
-  int received_records[NumTags][$];
+  longint expected_records[NumTags][$];
+  longint received_records[NumTags][$];
   int last_rank[NumTags];
   int expected_done_tag;
   int expected_readback[$];
@@ -265,8 +278,23 @@ module tb_core;
     return ((row / 2) * 2 + col / 2) * 4 + (row % 2) * 2 + col % 2;
   endfunction
 
-  function automatic int record_key(int core_row, int region, logic [15:0] tot);
-    return (core_row << 20) | (region << 16) | int'(tot);
+  function automatic longint record_key(int core_row, int region, logic [15:0] tot, int stamp,
+                                        logic [15:0] fine);
+    return (longint'(core_row) << 38) | (longint'(region) << 34) | (longint'(stamp % 4) << 32)
+        | (longint'(fine) << 16) | longint'(tot);
+  endfunction
+
+  // Record key of a model slot
+  function automatic longint slot_key(int region, model_slot_t slot);
+    logic [15:0] pixel_tot;
+    logic [15:0] pixel_fine;
+    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+      pixel_tot[4*pixel+:4]  = 4'(slot.tot[pixel]);
+      pixel_fine[4*pixel+:4] = 4'(slot.fine[pixel]);
+    end
+    return record_key(
+        region / CoreRegions, region % CoreRegions, pixel_tot, slot.stamp, pixel_fine
+    );
   endfunction
 
   function automatic int readback_key(int core_row, logic [2:0] kind, int region,
@@ -348,8 +376,10 @@ module tb_core;
     int closed_left;
     int open_left;
     int run;
+    longint key;
     model_slot_t slot;
     slot = slots[region][index];
+    key  = slot_key(region, slot);
     hits = 0;
     for (int pixel = 0; pixel < RegionPixels; pixel++) hits += (slot.tot[pixel] != 0);
     closed_left = 0;
@@ -357,15 +387,8 @@ module tb_core;
     run = (slot.last_tag - slot.first_tag + NumTags) % NumTags + 1;
     for (int offset = 0; offset < run; offset++) begin
       int tag;
-      int key;
-      int pixel_tot;
       bit received;
       tag = (slot.first_tag + offset) % NumTags;
-      pixel_tot = 0;
-      for (int pixel = RegionPixels - 1; pixel >= 0; pixel--) begin
-        pixel_tot = (pixel_tot << 4) | slot.tot[pixel];
-      end
-      key = record_key(region / CoreRegions, region % CoreRegions, 16'(pixel_tot));
       received = 1'b0;
       foreach (received_records[tag][item]) begin
         if (received_records[tag][item] == key) received = 1'b1;
@@ -401,7 +424,7 @@ module tb_core;
     end
   endfunction
 
-  function automatic bit same_records(int expected[$], int received[$]);
+  function automatic bit same_records(longint expected[$], longint received[$]);
     if (expected.size() != received.size()) return 1'b0;
     foreach (expected[index]) begin
       if (expected[index] != received[index]) return 1'b0;
@@ -425,13 +448,18 @@ module tb_core;
                ));
         end
         last_rank[tag] = rank;
-        received_records[tag].push_back(record_key(int'(item.core_row), int'(item.region), item.tot
-                                        ));
+        received_records[tag].push_back(
+            record_key(
+            int'(item.core_row), int'(item.region), item.tot, int'(item.stamp_low), item.fine));
+        for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+          if (item.fine[pixel] != FineNone) fine_values_seen++;
+        end
         records_checked++;
       end
       ItemDone: begin
-        int expected[$];
-        int received[$];
+        longint expected[$];
+        longint received[$];
+        if ((item.stamp_low != '0) || (item.fine != '0)) fail("done token with fine fields set");
         if (tag != expected_done_tag) begin
           fail($sformatf("done token %0d, expected %0d", tag, expected_done_tag));
         end
@@ -467,6 +495,7 @@ module tb_core;
         int key;
         int found;
         int first;
+        if ((item.stamp_low != '0) || (item.fine != '0)) fail("readback with fine fields set");
         key   = readback_key(int'(item.core_row), item.tag[2:0], int'(item.region), item.tot);
         found = -1;
         first = -1;
@@ -506,11 +535,56 @@ module tb_core;
     endcase
   endtask
 
+  // Front-end level of every pixel in one cycle
+  function automatic logic [AllPixels-1:0] level_at(int n, int cycle_phase);
+    logic [AllPixels-1:0] bits;
+    longint key;
+    key  = longint'(n) * 64 + cycle_phase;
+    bits = disc_plan.exists(n) ? disc_plan[n] : '0;
+    if (cycle_plan.exists(key)) bits |= cycle_plan[key];
+    return bits;
+  endfunction
+
+  function automatic int crossing_length(int n);
+    return CyclesPerCrossing + (stretch_plan.exists(n) ? stretch_plan[n] : 0);
+  endfunction
+
+  // Fine value of a pixel with a leading edge in crossing n: the last window
+  // cycle whose level is high after a low one. The window is the 12 cycles
+  // after the strobe of n-1, and an injection of this crossing forces the
+  // pixel from its fine phase on.
+  function automatic int model_fine(int n, int pixel, bit forced, bit injected_now,
+                                    int inject_phase);
+    bit level_before;
+    int value;
+    value = -1;
+    level_before = previous_sample[pixel];
+    for (int w = 0; w < FineCycles; w++) begin
+      int level_crossing;
+      int level_phase;
+      bit level;
+      level_crossing = (w < FineCycles - StrobePhase - 1) ? n - 1 : n;
+      level_phase = (w < FineCycles - StrobePhase - 1) ? StrobePhase + 1 + w :
+          w - (FineCycles - StrobePhase - 1);
+      level = level_at(level_crossing, level_phase) [pixel] ||
+          (forced && (!injected_now || (w >= inject_phase)));
+      if (level && !level_before) value = w;
+      level_before = level;
+    end
+    if (value < 0) begin
+      fail($sformatf("model found no rise of pixel %0d in crossing %0d", pixel, n));
+      value = FineNone;
+    end
+    return value;
+  endfunction
+
   // Model of one crossing edge
   task automatic model_edge(int n, nd_bcast_t word);
     logic [AllPixels-1:0] sample;
     logic [AllPixels-1:0] forced;
     int decide;
+    bit injected_now;
+    int inject_phase;
 
     // Ambiguous leading edges of the last edge, settled by the region's own
     // lost count, which must be one of the two allowed values
@@ -694,19 +768,14 @@ module tb_core;
             if (count == 0) begin
               slots[region].delete(index);
             end else begin
-              int pixel_tot;
-              pixel_tot = 0;
-              for (int pixel = RegionPixels - 1; pixel >= 0; pixel--) begin
-                pixel_tot = (pixel_tot << 4) | slots[region][index].tot[pixel];
-              end
               slots[region][index].state = 2;
               slots[region][index].first_tag = first;
               slots[region][index].last_tag = (first + count - 1) % NumTags;
               slots[region][index].last_close = tag_close_crossing[(first+count-1)%NumTags];
               for (int offset = 0; offset < count; offset++) begin
                 tag_has_records[(first+offset)%NumTags] = 1'b1;
-                expected_records[(first+offset)%NumTags].push_back(
-                    record_key(region / CoreRegions, region % CoreRegions, 16'(pixel_tot)));
+                expected_records[(first+offset)%NumTags].push_back(slot_key(
+                                                                   region, slots[region][index]));
               end
             end
           end
@@ -716,7 +785,9 @@ module tb_core;
 
     // Sampling with masks and digital injection
     forced = '0;
-    if ((word.op.op == BcastInject) && word.op.digital) begin
+    injected_now = (word.op.op == BcastInject) && word.op.digital;
+    inject_phase = (int'(word.op.row[3:0]) > FinePhaseMax) ? FinePhaseMax : int'(word.op.row[3:0]);
+    if (injected_now) begin
       force_left = (word.op.width == 0) ? 1 : int'(word.op.width);
       force_row_mask = word.op.data[7:0];
       force_col_mask = word.op.data[15:8];
@@ -728,7 +799,7 @@ module tb_core;
       force_left--;
     end
     for (int pixel = 0; pixel < AllPixels; pixel++) begin
-      sample[pixel] = (disc_plan.exists(n) ? disc_plan[n][pixel] : 1'b0) | forced[pixel];
+      sample[pixel] = level_at(n, StrobePhase) [pixel] | forced[pixel];
       if (pixel_cfg[pixel].mask) sample[pixel] = 1'b0;
     end
 
@@ -783,7 +854,17 @@ module tb_core;
         slot.state = 1;
         slot.stamp = n;
         slot.counting = leading;
-        for (int pixel = 0; pixel < RegionPixels; pixel++) slot.tot[pixel] = leading[pixel] ? 1 : 0;
+        for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+          int index;
+          index = pixel_of_region(region, pixel);
+          slot.tot[pixel] = leading[pixel] ? 1 : 0;
+          slot.fine[pixel] = FineNone;
+          if (leading[pixel] && pixel_cfg[index].fine_enable && (strobe_gap == CyclesPerCrossing))
+          begin
+            slot.fine[pixel] = model_fine(n, index, forced[index], injected_now, inject_phase);
+            fine_values_expected++;
+          end
+        end
         slot.first_tag = -1;
         slot.last_tag = -1;
         slot.last_close = 0;
@@ -854,9 +935,7 @@ module tb_core;
           int base;
           base = pixel_index(row / 8, row % 8, 2 * int'(word.op.pair));
           pixel_cfg[base] = word.op.data[7:0];
-          pixel_cfg[base].fine_enable = 1'b0;
           pixel_cfg[base+1] = word.op.data[15:8];
-          pixel_cfg[base+1].fine_enable = 1'b0;
         end
       end
     end
@@ -893,6 +972,11 @@ module tb_core;
 
   always @(posedge clk) begin
     cycle++;
+    if (crossing_stb === 1'b1) begin
+      strobe_gap   = strobe_seen ? int'(cycle - strobe_cycle) : 0;
+      strobe_cycle = cycle;
+      strobe_seen  = 1'b1;
+    end
     if (running) begin
       if (out_valid && out_ready) take_item(out_item);
 
@@ -913,16 +997,16 @@ module tb_core;
         end
       end
 
-      if (phase == 11) begin
+      if (phase == crossing_length(crossing) - 1) begin
         crossing++;
         phase = 0;
-        disc <= disc_plan.exists(crossing) ? disc_plan[crossing] : '0;
         column_enable <= !disable_plan.exists(crossing);
         column_enable_next <= !disable_plan.exists(crossing + 1);
       end else begin
         phase++;
       end
-      crossing_stb <= (phase == 5);
+      disc <= level_at(crossing, phase);
+      crossing_stb <= (phase == StrobePhase);
 
       if (ready_hold > 0) begin
         ready_hold--;
@@ -936,6 +1020,8 @@ module tb_core;
   // Case control
   task automatic clear_plan();
     disc_plan.delete();
+    cycle_plan.delete();
+    stretch_plan.delete();
     trigger_plan.delete();
     op_plan.delete();
     flush_plan.delete();
@@ -953,6 +1039,8 @@ module tb_core;
     // reset always starts from high
     rst_n = 1'b1;
     #0.3 rst_n = 1'b0;
+    strobe_seen = 1'b0;
+    strobe_gap  = 0;
     trigger_tag_at.delete();
     next_tag = 0;
     for (int tag = 0; tag < NumTags; tag++) begin
@@ -999,7 +1087,7 @@ module tb_core;
     column_enable_next = !disable_plan.exists(1);
     crossing_stb = 1'b0;
     out_ready = 1'b0;
-    disc = disc_plan.exists(0) ? disc_plan[0] : '0;
+    disc = level_at(0, 0);
     word_built = '0;
     word_now = make_word(0);
     word_built = make_word(1);
@@ -1104,6 +1192,34 @@ module tb_core;
       bits[pixel] = 1'b1;
       disc_plan[n] = bits;
     end
+  endtask
+
+  // Level high for a number of cycles from a crossing and phase
+  task automatic cycle_pulse(int pixel, int first_crossing, int first_phase, int length);
+    int n;
+    int cycle_phase;
+    n = first_crossing;
+    cycle_phase = first_phase;
+    for (int index = 0; index < length; index++) begin
+      longint key;
+      logic [AllPixels-1:0] bits;
+      key = longint'(n) * 64 + cycle_phase;
+      bits = cycle_plan.exists(key) ? cycle_plan[key] : '0;
+      bits[pixel] = 1'b1;
+      cycle_plan[key] = bits;
+      cycle_phase++;
+      if (cycle_phase == crossing_length(n)) begin
+        n++;
+        cycle_phase = 0;
+      end
+    end
+  endtask
+
+  // Level high from window cycle w of crossing n, which starts after the
+  // strobe phase of crossing n-1
+  task automatic window_pulse(int pixel, int n, int w, int length);
+    if (w < FineCycles - StrobePhase - 1) cycle_pulse(pixel, n - 1, StrobePhase + 1 + w, length);
+    else cycle_pulse(pixel, n, w - (FineCycles - StrobePhase - 1), length);
   endtask
 
   function automatic nd_bcast_op_t pixel_op(nd_bcast_op_e kind, int row, int pair, bit all_rows,
@@ -1428,6 +1544,127 @@ module tb_core;
     finish_case(80);
   endtask
 
+  // Fine values
+  // Pair 0 of every row selected, pair 2 only in its left pixel, so
+  // selected and unselected pixels share regions
+  task automatic select_pixels(int n);
+    op_plan[n]   = pixel_op(BcastPixWrite, 0, 0, 1, 16'h8080);
+    op_plan[n+1] = pixel_op(BcastPixWrite, 0, 2, 1, 16'h0080);
+  endtask
+
+  task automatic case_fine_cycles();
+    int n;
+    clear_plan();
+    crossings = 200;
+    ready_percent = 100;
+    select_pixels(3);
+    // A rise in every window cycle, two pixels of a region at different cycles
+    for (int round = 0; round < 4; round++) begin
+      n = 20 + 13 * round;
+      for (int w = 0; w < FineCycles; w++) begin
+        window_pulse(pixel_index(w / 8, w % 8, 0), n, (w + round) % FineCycles,
+                     1 + 7 * w + 12 * round);
+      end
+      // Pulses that end before the rise the sample sees
+      window_pulse(pixel_index(0, 0, 1), n, 1, 3);
+      window_pulse(pixel_index(0, 0, 1), n, 9, 20);
+      window_pulse(pixel_index(0, 1, 1), n, 0, 1);
+      window_pulse(pixel_index(0, 1, 1), n, 2, 1);
+      window_pulse(pixel_index(0, 1, 1), n, 5, 13);
+      // A short pulse beside a real hit of the same region
+      window_pulse(pixel_index(1, 2, 1), n, 2 + round, 3);
+      window_pulse(pixel_index(1, 3, 1), n, 7, 30);
+      // Selected and unselected pixels of one region
+      window_pulse(pixel_index(1, 4, 4), n, 3 + round, 12);
+      window_pulse(pixel_index(1, 4, 5), n, 8, 12);
+      window_pulse(pixel_index(1, 5, 5), n, 1, 40);
+      // A pulse across the sample, seen in the window after
+      window_pulse(pixel_index(0, 6, 4), n, 11, 1);
+      window_pulse(pixel_index(0, 7, 4), n, 10, 14);
+      for (int t = n; t < n + 5; t++) trigger_plan[t+20] = 1'b1;
+    end
+    start_case("fine value in every window cycle", 20, 1);
+    finish_case(60);
+  endtask
+
+  task automatic case_fine_injection();
+    int n;
+    clear_plan();
+    crossings = 200;
+    ready_percent = 100;
+    // Selected and injected on pair 1, injected only on pair 3
+    op_plan[3] = pixel_op(BcastPixWrite, 0, 1, 1, 16'hA0A0);
+    op_plan[4] = pixel_op(BcastPixWrite, 0, 3, 1, 16'h2020);
+    n = 10;
+    for (int fine_phase = 0; fine_phase < 16; fine_phase++) begin
+      op_plan[n] =
+          pixel_op(BcastInject, fine_phase, 0, 0, 16'hFF00 | 16'(8'hFF << (fine_phase % 3)));
+      op_plan[n].digital = 1'b1;
+      op_plan[n].width = 4'(1 + fine_phase % 3);
+      trigger_plan[n+24] = 1'b1;
+      // A front-end pulse before the forced rise
+      if (fine_phase > 4) window_pulse(pixel_index(0, 2, 2), n, fine_phase - 4, 2);
+      n += 5;
+    end
+    // An injection that ends the one before while it is still forced
+    op_plan[n] = pixel_op(BcastInject, 3, 0, 0, 16'h0FFF);
+    op_plan[n].digital = 1'b1;
+    op_plan[n].width = 4'd4;
+    op_plan[n+2] = pixel_op(BcastInject, 9, 0, 0, 16'hF0F0);
+    op_plan[n+2].digital = 1'b1;
+    op_plan[n+2].width = 4'd2;
+    for (int t = n; t < n + 6; t++) trigger_plan[t+24] = 1'b1;
+    start_case("fine phase of digital injection", 24, 1);
+    finish_case(60);
+  endtask
+
+  // Random pulses of cycle length on a random selection, with selection and
+  // mask writes, injections and late strobes in the traffic
+  task automatic case_fine_random(int seed_case);
+    clear_plan();
+    crossings = 700;
+    ready_percent = 40 + $urandom_range(60);
+    for (int index = 0; index < 6; index++)
+      stretch_plan[100+$urandom_range(500)] = 1 + $urandom_range(10);
+    for (int row = 0; row < 16; row++) begin
+      for (int pair = 0; pair < 4; pair++) begin
+        op_plan[3+row*4+pair] = pixel_op(BcastPixWrite, row, pair, 0,
+                                         16'($urandom_range(65535)) & ~16'h1010 | 16'h2020);
+      end
+    end
+    for (int n = 120; n < crossings - 60; n += 7 + $urandom_range(20)) begin
+      case ($urandom_range(
+          3
+      ))
+        0:
+        op_plan[n] = pixel_op(BcastPixWrite, $urandom_range(15), $urandom_range(3), 0,
+                              16'($urandom_range(65535)));
+        1:
+        op_plan[n] = pixel_op(BcastPixWrite, 0, $urandom_range(3), 1,
+                              16'($urandom_range(65535)) & ~16'h1010);
+        default: begin
+          op_plan[n] = pixel_op(BcastInject, $urandom_range(15), 0, 0, 16'($urandom_range(65535)));
+          op_plan[n].digital = 1'b1;
+          op_plan[n].width = 4'($urandom_range(3));
+        end
+      endcase
+    end
+    for (int pixel = 0; pixel < AllPixels; pixel++) begin
+      int start;
+      start = 80 * CyclesPerCrossing + $urandom_range(30);
+      while (start < (crossings - 50) * CyclesPerCrossing) begin
+        int length;
+        length = 1 + $urandom_range(($urandom_range(3) == 0) ? 6 : 60);
+        cycle_pulse(pixel, start / CyclesPerCrossing, start % CyclesPerCrossing, length);
+        start += length + 1 + $urandom_range(400);
+      end
+    end
+    random_triggers(90, crossings, 30 + $urandom_range(40));
+    start_case($sformatf("random fine traffic %0d", seed_case), 16 + $urandom_range(60),
+               1 + $urandom_range(3));
+    finish_case(100);
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -1439,6 +1676,10 @@ module tb_core;
     reads_counted_total = 0;
     losses_seen = 0;
     ambiguous_resolved = 0;
+    fine_values_seen = 0;
+    fine_values_expected = 0;
+    strobe_seen = 1'b0;
+    strobe_gap = 0;
     running = 1'b0;
     rst_n = 1'b1;
     column_enable = 1'b1;
@@ -1466,6 +1707,10 @@ module tb_core;
     case_stamp_wrap();
     case_random(0);
     case_random(1);
+    case_fine_cycles();
+    case_fine_injection();
+    case_fine_random(0);
+    case_fine_random(1);
 
     $display(
         "records %0d, done tokens %0d, readbacks %0d, losses %0d, settled by the lost count %0d",
@@ -1475,8 +1720,10 @@ module tb_core;
     $display(
         "close to done token at the second core, empty tags, no backpressure: %0d to %0d cycles",
         empty_latency_min, empty_latency_max);
+    $display("fine values: %0d expected at leading edges, %0d seen in records",
+             fine_values_expected, fine_values_seen);
     if ((errors == 0) && (records_checked > 0) && (dones_checked > 0) && (losses_seen > 0)
-        && (readbacks_checked > 0)) begin
+        && (readbacks_checked > 0) && (fine_values_seen > 0)) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED (%0d errors)", errors);
