@@ -117,11 +117,15 @@ module formal_core_gather
 
       nd_region_buffer u_region (
           .clk_bx_i      (clk_i),
+          .clk_fine_i    (clk_i),
           .rst_ni        (rst_ni),
           .bcast_i       (bcast),
           .enable_i      (crossing_i),
           .disc_i        (disc_i[region]),
           .force_i       ('0),
+          .fine_force_i  ('0),
+          .window_cycle_i('0),
+          .window_valid_i(1'b0),
           .cfg_write_i   ('0),
           .cfg_data_i    ('0),
           .cfg_o         (cfg),

@@ -1,4 +1,5 @@
-// Formal harness of nd_region_buffer: slot allocation and the slot life cycle
+// Formal harness of nd_region_buffer: slot allocation, the slot life cycle and
+// the fine values and stamp bits a slot keeps
 
 `include "nd_assert.svh"
 
@@ -11,6 +12,9 @@ module formal_region_buffer
     input logic                                                   enable_i,
     input logic             [RegionPixels-1:0]                    disc_i,
     input logic             [RegionPixels-1:0]                    force_i,
+    input logic             [RegionPixels-1:0]                    fine_force_i,
+    input logic             [   FineWidth-1:0]                    window_cycle_i,
+    input logic                                                   window_valid_i,
     input logic             [RegionPixels-1:0]                    cfg_write_i,
     input nd_pixel_config_t [  RegionSize-1:0]                    cfg_data_i,
     input logic             [ RegionSlots-1:0][TagCountWidth-1:0] slot_advance_i,
@@ -27,11 +31,15 @@ module formal_region_buffer
 
   nd_region_buffer dut (
       .clk_bx_i      (clk_i),
+      .clk_fine_i    (clk_i),
       .rst_ni        (rst_ni),
       .bcast_i       (bcast_i),
       .enable_i      (enable_i),
       .disc_i        (disc_i),
       .force_i       (force_i),
+      .fine_force_i  (fine_force_i),
+      .window_cycle_i(window_cycle_i),
+      .window_valid_i(window_valid_i),
       .cfg_write_i   (cfg_write_i),
       .cfg_data_i    (cfg_data_i),
       .cfg_o         (cfg),
@@ -103,17 +111,27 @@ module formal_region_buffer
   // Lowest slot free after this edge
   assign expected_allocate = (leading != '0) ? (free_after & (~free_after + 1'b1)) : '0;
 
+  // Pixels that may carry a fine value: a leading edge, fine_enable and a
+  // 12-cycle window
+  logic [RegionPixels-1:0] timed;
+
+  for (genvar pixel = 0; pixel < RegionPixels; pixel++) begin : gen_timed
+    assign timed[pixel] = leading[pixel] && cfg[pixel].fine_enable && window_valid_i;
+  end
+
   // Previous edge
-  logic                                                previous_valid_q;
-  logic           [RegionSlots-1:0]                    allocated_q;
-  logic           [RegionSlots-1:0]                    freed_q;
-  logic           [RegionSlots-1:0]                    decided_q;
-  nd_slot_state_e [RegionSlots-1:0]                    state_q;
-  logic           [RegionSlots-1:0][   StampWidth-1:0] label_q;
-  nd_slot_view_t  [RegionSlots-1:0]                    view_q;
-  logic           [RegionSlots-1:0][TagCountWidth-1:0] advance_q;
-  logic           [ StampWidth-1:0]                    stamp_q;
-  run_t                                                decided_run_q;
+  logic                                                 previous_valid_q;
+  logic           [ RegionSlots-1:0]                    allocated_q;
+  logic           [ RegionSlots-1:0]                    freed_q;
+  logic           [ RegionSlots-1:0]                    decided_q;
+  nd_slot_state_e [ RegionSlots-1:0]                    state_q;
+  logic           [ RegionSlots-1:0][   StampWidth-1:0] label_q;
+  nd_slot_view_t  [ RegionSlots-1:0]                    view_q;
+  logic           [ RegionSlots-1:0][TagCountWidth-1:0] advance_q;
+  logic           [  StampWidth-1:0]                    stamp_q;
+  run_t                                                 decided_run_q;
+  logic           [RegionPixels-1:0]                    timed_q;
+  logic           [ RegionSlots-1:0]                    written_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,6 +145,8 @@ module formal_region_buffer
       advance_q <= '0;
       stamp_q <= '0;
       decided_run_q <= '0;
+      timed_q <= '0;
+      written_q <= '0;
     end else begin
       previous_valid_q <= 1'b1;
       allocated_q <= dut.allocate;
@@ -140,6 +160,8 @@ module formal_region_buffer
       advance_q <= slot_advance_i;
       stamp_q <= bcast_i.stamp;
       decided_run_q <= {bcast_i.first_tag, bcast_i.tag_count};
+      timed_q <= timed;
+      written_q <= written_q | dut.allocate;
     end
   end
 
@@ -186,6 +208,23 @@ module formal_region_buffer
     matched_advances_a :
     assert property (@(posedge clk_i) !rst_ni || !previous_valid_q || allocated || !was_matched
         || ((slot[index].state == SlotMatched) && (run == advanced_run)));
+
+    // Fine values and stamp bits are written only at allocation, with the
+    // stamp's low bits and no value for a pixel that cannot carry one. They
+    // are data without a reset, so a slot never allocated is left out.
+    fine_kept_a :
+    assert property (@(posedge clk_i) !rst_ni || !previous_valid_q || allocated
+        || !written_q[index]
+        || ((slot[index].fine == view_q[index].fine)
+            && (slot[index].stamp_low == view_q[index].stamp_low)));
+    stamp_bits_at_allocation_a :
+    assert property (@(posedge clk_i) !rst_ni || !allocated
+        || (slot[index].stamp_low == stamp_q[StampLowWidth-1:0]));
+    for (genvar pixel = 0; pixel < RegionPixels; pixel++) begin : gen_fine
+      fine_none_untimed_a :
+      assert property (@(posedge clk_i) !rst_ni || !allocated || timed_q[pixel]
+          || (slot[index].fine[pixel] == FineNone));
+    end
   end
 
 endmodule

@@ -12,6 +12,9 @@ module tb_formal_region_buffer;
   logic                                                   enable;
   logic             [RegionPixels-1:0]                    disc;
   logic             [RegionPixels-1:0]                    force_hit;
+  logic             [RegionPixels-1:0]                    fine_force;
+  logic             [   FineWidth-1:0]                    window_cycle;
+  logic                                                   window_valid;
   logic             [RegionPixels-1:0]                    cfg_write;
   nd_pixel_config_t [  RegionSize-1:0]                    cfg_data;
   logic             [ RegionSlots-1:0][TagCountWidth-1:0] slot_advance;
@@ -24,6 +27,9 @@ module tb_formal_region_buffer;
       .enable_i      (enable),
       .disc_i        (disc),
       .force_i       (force_hit),
+      .fine_force_i  (fine_force),
+      .window_cycle_i(window_cycle),
+      .window_valid_i(window_valid),
       .cfg_write_i   (cfg_write),
       .cfg_data_i    (cfg_data),
       .slot_advance_i(slot_advance),
@@ -39,8 +45,10 @@ module tb_formal_region_buffer;
   int unsigned allocations;
   int unsigned decisions;
   int unsigned advances;
+  int unsigned fine_values;
 
   initial begin
+    fine_values = 0;
     allocations = 0;
     decisions = 0;
     advances = 0;
@@ -51,6 +59,11 @@ module tb_formal_region_buffer;
       allocations += (harness.dut.allocate != '0);
       decisions += (harness.decided != '0);
       advances += (slot_advance != '0);
+      if (harness.dut.allocate != '0) begin
+        for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+          fine_values += (harness.dut.fine_now[pixel] != FineNone);
+        end
+      end
     end
   end
 
@@ -63,6 +76,9 @@ module tb_formal_region_buffer;
     enable = 1'b0;
     disc = '0;
     force_hit = '0;
+    fine_force = '0;
+    window_cycle = '0;
+    window_valid = 1'b0;
     cfg_write = '0;
     cfg_data = '0;
     slot_advance = '0;
@@ -84,6 +100,10 @@ module tb_formal_region_buffer;
       enable = ($urandom_range(19) != 0);
       disc = RegionPixels'($urandom);
       force_hit = ($urandom_range(9) == 0) ? RegionPixels'($urandom) : '0;
+      // Every cycle here is a crossing edge, so a valid window forces at once
+      window_valid = ($urandom_range(3) != 0);
+      window_cycle = window_valid ? FineWidth'(FineCycles - 1) : FineWidth'($urandom_range(15));
+      fine_force = window_valid ? force_hit : (force_hit & RegionPixels'($urandom));
       cfg_write = ($urandom_range(99) == 0) ? RegionPixels'($urandom) : '0;
       for (int index = 0; index < RegionSize; index++) begin
         cfg_data[index] = nd_pixel_config_t'($urandom);
@@ -100,8 +120,9 @@ module tb_formal_region_buffer;
       end
     end
 
-    $display("allocations %0d, decisions %0d, advances %0d", allocations, decisions, advances);
-    if ((allocations == 0) || (decisions == 0) || (advances == 0)) begin
+    $display("allocations %0d, decisions %0d, advances %0d, fine values %0d", allocations,
+             decisions, advances, fine_values);
+    if ((allocations == 0) || (decisions == 0) || (advances == 0) || (fine_values == 0)) begin
       $error("stimulus did not reach every slot transition");
     end else begin
       $display("TEST PASSED");
