@@ -47,8 +47,13 @@ set_false_path -from [get_ports rst_ni]
 # regions capture it at the next crossing edge, 12 cycles later. The hold check
 # stays at the launching edge. The arriving word at the ports, the slot
 # advances and the analog pulse reach registers that load in any cycle or at
-# this edge, so they keep one cycle.
+# this edge, so they keep one cycle. The fine capture registers of the regions
+# (level_q, value_q) load in every cycle from a level that the word forces, so
+# they are left out of the list and keep one cycle too.
 set word_copy [get_cells {word_q* enable_q*}]
-set region_state [get_cells -hierarchical *u_region*]
+set region_state [get_cells -hierarchical {*u_region*cfg_q* *u_region*sample_q*
+  *u_region*state_q* *u_region*label_q* *u_region*tot_q* *u_region*counting_q*
+  *u_region*stored_q* *u_region*lost_q* *u_region*dropped_q* *u_region*hitor_q*
+  *u_region*fine_q* *u_region*stamp_low_q*}]
 set_multicycle_path -setup 12 -from $word_copy -to $region_state
 set_multicycle_path -hold 11 -from $word_copy -to $region_state
