@@ -200,7 +200,7 @@ module nd_core
 
   assign fine_phase = (word_q.op.row[FinePhaseWidth-1:0] > FinePhaseWidth'(FinePhaseMax)) ?
       FinePhaseWidth'(FinePhaseMax) : word_q.op.row[FinePhaseWidth-1:0];
-  assign force_cycle = digital_now ? (window_cycle_q >= FineWidth'(fine_phase)) : force_held;
+  assign force_cycle = digital_now ? (window_cycle_q >= fine_phase) : force_held;
 
   always_ff @(posedge clk_bx or negedge rst_ni) begin
     if (!rst_ni) begin
