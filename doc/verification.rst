@@ -382,6 +382,10 @@ in ``dv/formal/``.
      - ``region_buffer``, 8 slots
      - abc pdr
      - proved
+   * - a slot's fine values and stamp bits change only at its allocation, and a pixel without a leading edge, without ``fine_enable`` or after a short window gets no value
+     - ``region_buffer``, 8 slots
+     - abc pdr
+     - proved
 
 A harness instantiates the unit, drives its inputs from free variables
 through small models of the neighbouring units, and states each property as
