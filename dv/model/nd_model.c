@@ -50,6 +50,10 @@ enum { DECIDE_DELAY = 7, CORE_COLUMNS = 50 };
    reset to the first crossing the pixels sample */
 enum { HIT_OR_DELAY = 2, WORD_DELAY = 2, FIRST_SAMPLED = 2 };
 
+/* Cycles of a crossing, the port phase that ends at its crossing edge, and the last window
+   cycle a fine phase can name */
+enum { CROSSING_CYCLES = 12, SAMPLE_PHASE = 8, FINE_PHASE_LAST = 11 };
+
 
 /* Crossings around a column enable write in which a leading edge may or may not be taken */
 enum { COLUMN_REACH = 16 };
@@ -57,10 +61,10 @@ enum { COLUMN_REACH = 16 };
 /* Read-write registers and the bits they define */
 static const unsigned field_mask[REG_INJECT_COL_MASK + 1] = {
     [REG_TRIG_LATENCY] = 0x03FF,  [REG_TRIG_WINDOW] = 0x0003,     [REG_TRIG_CONTROL] = 0x0001,
-    [REG_OUTPUT_MODE] = 0x01FF,   [REG_STREAM_EVENTS] = 0x00FF,   [REG_SERVICE_RATIO] = 0x00FF,
+    [REG_OUTPUT_MODE] = 0x03FF,   [REG_STREAM_EVENTS] = 0x00FF,   [REG_SERVICE_RATIO] = 0x00FF,
     [REG_BUILD_TIMEOUT] = 0xFFFF, [REG_RESYNC_BOUND] = 0xFFFF,    [REG_COL_ENABLE_0] = 0xFFFF,
     [REG_COL_ENABLE_0 + 1] = 0xFFFF, [REG_COL_ENABLE_0 + 2] = 0xFFFF, [REG_COL_ENABLE_3] = 0x0003,
-    [REG_CAL_CONTROL] = 0x001F,   [REG_INJECT_ROW_MASK] = 0x00FF, [REG_INJECT_COL_MASK] = 0x00FF,
+    [REG_CAL_CONTROL] = 0x01FF,   [REG_INJECT_ROW_MASK] = 0x00FF, [REG_INJECT_COL_MASK] = 0x00FF,
 };
 
 static nd_epoch_t epoch;
@@ -69,7 +73,7 @@ static int initialized;
 static ND_VEC(long) lock_changes; /* pairs: crossing, level */
 static ND_VEC(long) lock_actual;  /* crossing in which each change was made */
 static long lock_next;
-static ND_VEC(long) resampled;    /* crossings whose edge samples the crossing before */
+static ND_VEC(long) late_strobes; /* pairs: crossing of a late strobe, its delay in cycles */
 static unsigned char *disc_level;  /* disc_i of every pixel, across resets */
 static int lock_level = 1;
 static unsigned monitor_holding[ND_MONITORS];
@@ -189,7 +193,9 @@ static unsigned char injection_config(int pixel) {
 
 static void fire_injection(void) {
   int width = (int)(epoch.registers[REG_CAL_CONTROL] & 0xF);
+  int fine_phase = (int)((epoch.registers[REG_CAL_CONTROL] >> 5) & 0xF);
   if (width == 0) width = 1;
+  if (fine_phase > FINE_PHASE_LAST) fine_phase = FINE_PHASE_LAST;
   for (int row = 0; row < epoch.rows; row++) {
     if (!((epoch.row_mask >> (row % 8)) & 1)) continue;
     for (int col = 0; col < epoch.cols; col++) {
@@ -197,8 +203,8 @@ static void fire_injection(void) {
       if (!((epoch.col_mask >> (col % 8)) & 1)) continue;
       if (!((injection_config(pixel) >> 5) & 1)) continue;
       if (epoch.cal_digital) {
-        nd_pixel_event_t start = {epoch.cal_fire, pixel, 1, 0};
-        nd_pixel_event_t end = {epoch.cal_fire + width, pixel, 2, 0};
+        nd_pixel_event_t start = {epoch.cal_fire, pixel, 1, 0, fine_phase};
+        nd_pixel_event_t end = {epoch.cal_fire + width, pixel, 2, 0, 0};
         ND_PUSH(epoch.pixel_events, start);
         ND_PUSH(epoch.pixel_events, end);
       } else {
@@ -228,12 +234,13 @@ static void pixel_write(long crossing, unsigned data) {
   for (int r = all_rows ? 0 : row; r < (all_rows ? epoch.rows : row + 1); r++) {
     for (int j = 0; j < 2; j++) {
       int col = 2 * pair + j;
-      unsigned char value = (unsigned char)((data >> (8 * j)) & 0x7F);
+      unsigned char value = (unsigned char)((data >> (8 * j)) & 0xFF);
       int pixel;
       if (r >= epoch.rows || col >= epoch.cols) continue;
       pixel = r * epoch.cols + col;
-      if (((epoch.config[pixel] ^ value) & 0x50) != 0) {
-        nd_pixel_event_t event = {apply, pixel, 3, value};
+      /* Only the mask, hit-OR and fine enables change what the pixel sends */
+      if (((epoch.config[pixel] ^ value) & 0xD0) != 0) {
+        nd_pixel_event_t event = {apply, pixel, 3, value, 0};
         ND_PUSH(epoch.pixel_events, event);
       }
       epoch.config_before[pixel] = epoch.config[pixel];
@@ -441,7 +448,7 @@ void nd_model_init(int rows, int cols, unsigned chip_id) {
   lock_changes.size = 0;
   lock_next = 0;
   lock_level = 1;
-  resampled.size = 0;
+  late_strobes.size = 0;
   latest_crossing = 0;
   start_epoch(rows, cols, chip_id, 0, 0);
 }
@@ -467,7 +474,7 @@ void nd_model_reset(long crossing) {
   /* Pixels still high go on into the new epoch */
   for (int pixel = 0; disc_level && pixel < rows * cols; pixel++) {
     if (!disc_level[pixel]) continue;
-    nd_pixel_event_t event = {crossing, pixel, 0, 1};
+    nd_pixel_event_t event = {crossing, pixel, 0, 1, 0};
     ND_PUSH(epoch.pixel_events, event);
   }
 }
@@ -483,19 +490,14 @@ void nd_model_lock_exact(long crossing, long effect, int lock) {
   ND_PUSH(lock_actual, crossing);
 }
 
-/* The edge of crossing s, and that of s+1 from 4 cycles late on, stay on the old grid at the
-   end of its phase 8. More than 8 cycles late puts both before the start of their crossings,
-   so they sample the levels of s-1 and s, and a change in s or s+1 is seen a crossing later. */
 void nd_model_strobe_late(long crossing, int cycles) {
-  if (cycles <= 8) return;
-  ND_PUSH(resampled, crossing);
-  ND_PUSH(resampled, crossing + 1);
-}
-
-static long sampled_crossing(long crossing) {
-  for (long i = 0; i < resampled.size; i++)
-    if (resampled.data[i] == crossing) return crossing + 1;
-  return crossing;
+  seen_crossing(crossing);
+  if (cycles < 1 || cycles >= CROSSING_CYCLES) {
+    nd_error("crossing %ld: strobe %d cycles late, where 1 to 11 are defined", crossing, cycles);
+    return;
+  }
+  ND_PUSH(late_strobes, crossing);
+  ND_PUSH(late_strobes, (long)cycles);
 }
 
 void nd_model_symbol(long crossing, unsigned symbol) {
@@ -571,10 +573,20 @@ void nd_model_symbol(long crossing, unsigned symbol) {
 }
 
 void nd_model_disc(long crossing, int pixel, int value) {
-  nd_pixel_event_t event = {sampled_crossing(crossing), pixel, 0, value != 0};
+  nd_model_disc_phase(crossing, 0, pixel, value);
+}
+
+/* The crossing that a change is sampled in is worked out with the edges, once every late
+   strobe is known */
+void nd_model_disc_phase(long crossing, int phase, int pixel, int value) {
+  nd_pixel_event_t event = {crossing, pixel, 0, value != 0, phase};
   seen_crossing(crossing);
   if (pixel < 0 || pixel >= epoch.rows * epoch.cols) {
     nd_error("disc change for pixel %d outside the %d x %d matrix", pixel, epoch.rows, epoch.cols);
+    return;
+  }
+  if (phase < 0 || phase >= 2 * CROSSING_CYCLES) {
+    nd_error("crossing %ld: disc change of pixel %d at phase %d", crossing, pixel, phase);
     return;
   }
   ND_PUSH(epoch.pixel_events, event);
@@ -686,6 +698,43 @@ unsigned nd_model_make_symbol(unsigned code, unsigned data) {
   return bits << 4 | nd_symbol_crc(bits);
 }
 
+/* Cycles and crossing edges */
+
+/* Cycles count from phase 0 of crossing 0 on the testbench's grid. A late strobe makes the
+   crossing before it longer by its delay. */
+static long crossing_start(long crossing) {
+  long cycle = CROSSING_CYCLES * crossing;
+  for (long i = 0; i + 1 < late_strobes.size; i += 2) {
+    if (late_strobes.data[i] <= crossing) cycle += late_strobes.data[i + 1];
+  }
+  return cycle;
+}
+
+/* The cycle that ends at the crossing edge, the last of the crossing's fine window. The edges
+   of a late strobe's crossing s, and of s+1 from 4 cycles late on, left with strobes of the
+   old grid, so they keep its place. */
+static long edge_cycle(long crossing) {
+  long cycle = crossing_start(crossing) + SAMPLE_PHASE;
+  for (long i = 0; i + 1 < late_strobes.size; i += 2) {
+    long late = late_strobes.data[i], cycles = late_strobes.data[i + 1];
+    if (crossing == late || (crossing == late + 1 && cycles >= 4)) cycle -= cycles;
+  }
+  return cycle;
+}
+
+/* The first crossing whose edge samples a cycle */
+static long sampling_crossing(long cycle) {
+  long crossing = (cycle - SAMPLE_PHASE) / CROSSING_CYCLES;
+  while (edge_cycle(crossing) < cycle) crossing++;
+  while (edge_cycle(crossing - 1) >= cycle) crossing--;
+  return crossing;
+}
+
+static long event_cycle(const nd_pixel_event_t *event) {
+  if (event->kind == 0) return crossing_start(event->crossing) + event->phase;
+  return edge_cycle(event->crossing - 1) + 1 + event->phase;
+}
+
 /* Leading edges from the discriminator, forcing and masking */
 
 static const nd_pixel_event_t *sort_events;
@@ -693,8 +742,11 @@ static const nd_pixel_event_t *sort_events;
 static int compare_event_index(const void *a, const void *b) {
   long x = *(const long *)a, y = *(const long *)b;
   const nd_pixel_event_t *p = &sort_events[x], *q = &sort_events[y];
+  long p_cycle, q_cycle;
   if (p->pixel != q->pixel) return p->pixel < q->pixel ? -1 : 1;
-  if (p->crossing != q->crossing) return p->crossing < q->crossing ? -1 : 1;
+  p_cycle = event_cycle(p);
+  q_cycle = event_cycle(q);
+  if (p_cycle != q_cycle) return p_cycle < q_cycle ? -1 : 1;
   return x < y ? -1 : x > y;
 }
 
@@ -715,7 +767,7 @@ static int edge_uncertain(const nd_epoch_t *state, long crossing) {
   return 0;
 }
 
-static void add_edge(nd_epoch_t *state, int pixel, long start, long stop, int cut) {
+static void add_edge(nd_epoch_t *state, int pixel, long start, long stop, int cut, int fine) {
   nd_edge_t edge;
   int row = pixel / state->cols, col = pixel % state->cols;
   int column = col / 8;
@@ -725,6 +777,8 @@ static void add_edge(nd_epoch_t *state, int pixel, long start, long stop, int cu
   edge.tot = length > 15 ? 15 : (int)length;
   edge.uncertain = edge_uncertain(state, start) || (cut && length < 15);
   edge.region = (row / 2) * (state->cols / 2) + col / 2;
+  edge.fine = fine;
+  edge.fine_known = !edge_uncertain(state, start);
   /* The pixels first sample two crossings after the first strobe, and the crossing before
      only as the earlier level, so a pixel already high then gives no edge */
   if (state->aligned_from != LONG_MAX && start < state->aligned_from + FIRST_SAMPLED) return;
@@ -732,42 +786,81 @@ static void add_edge(nd_epoch_t *state, int pixel, long start, long stop, int cu
   ND_PUSH(state->edges, edge);
 }
 
+/* Fine value of a leading edge whose last rise came in this cycle */
+static int fine_value(long crossing, long rise, int config) {
+  long window_start = edge_cycle(crossing - 1) + 1;
+  long value = rise - window_start;
+  if (!((config >> 7) & 1)) return -1;
+  if (edge_cycle(crossing) - window_start != CROSSING_CYCLES - 1) return -1;
+  if (value < 0 || value >= CROSSING_CYCLES) {
+    nd_error("crossing %ld: leading edge whose last rise is window cycle %ld", crossing, value);
+    return -1;
+  }
+  return (int)value;
+}
+
 /* Hit-OR intervals, used for self triggers */
 static ND_VEC(long) hitor_intervals;
 
+/*
+ * Every pixel's events are taken in cycle order, and each crossing's are those up to its
+ * edge. The level counts at crossing level only where it stands at the edge, and between
+ * edges only for the cycle of the last rise.
+ */
 void nd_model_edges(nd_epoch_t *state) {
+  const nd_pixel_event_t *events = state->pixel_events.data;
   long count = state->pixel_events.size;
   long *order = malloc((size_t)(count + 1) * sizeof(long));
   long i = 0;
   hitor_intervals.size = 0;
-  for (long j = 0; j < count; j++) order[j] = j;
-  sort_events = state->pixel_events.data;
+  for (long j = 0; j < count; j++) {
+    order[j] = j;
+    if (events[j].kind == 0 && events[j].phase >= CROSSING_CYCLES &&
+        events[j].phase >= crossing_start(events[j].crossing + 1) -
+                               crossing_start(events[j].crossing)) {
+      nd_error("crossing %ld: disc change of pixel %d at phase %d, beyond the end of the crossing",
+               events[j].crossing, events[j].pixel, events[j].phase);
+    }
+  }
+  sort_events = events;
   if (count > 1) qsort(order, (size_t)count, sizeof(long), compare_event_index);
 
   while (i < count) {
-    int pixel = state->pixel_events.data[order[i]].pixel;
-    int disc = 0, forced = 0, config = 0, level = 0, raw = 0;
-    long high_from = 0;
-    int hitor_config = 0;
-    while (i < count && state->pixel_events.data[order[i]].pixel == pixel) {
-      long crossing = state->pixel_events.data[order[i]].crossing;
+    int pixel = events[order[i]].pixel;
+    int disc = 0, forced = 0, config = 0, level = 0, cycle_level = 0;
+    long high_from = 0, rise = LONG_MIN;
+    int hitor_config = 0, high_fine = -1;
+    while (i < count && events[order[i]].pixel == pixel) {
+      long crossing = sampling_crossing(event_cycle(&events[order[i]]));
+      long edge = edge_cycle(crossing);
       int next;
-      while (i < count && state->pixel_events.data[order[i]].pixel == pixel &&
-             state->pixel_events.data[order[i]].crossing == crossing) {
-        const nd_pixel_event_t *event = &state->pixel_events.data[order[i]];
-        if (event->kind == 0) disc = event->value;
-        if (event->kind == 1) forced++;
-        if (event->kind == 2) forced--;
-        if (event->kind == 3) config = event->value;
-        i++;
+
+      /* Cycles of this crossing's window, each with all of its events */
+      while (i < count && events[order[i]].pixel == pixel) {
+        long cycle = event_cycle(&events[order[i]]);
+        int now;
+        if (cycle > edge) break;
+        while (i < count && events[order[i]].pixel == pixel &&
+               event_cycle(&events[order[i]]) == cycle) {
+          const nd_pixel_event_t *event = &events[order[i]];
+          if (event->kind == 0) disc = event->value;
+          if (event->kind == 1) forced++;
+          if (event->kind == 2) forced--;
+          if (event->kind == 3) config = event->value;
+          i++;
+        }
+        now = (disc || forced > 0) && !((config >> 4) & 1);
+        if (now && !cycle_level) rise = cycle;
+        cycle_level = now;
       }
-      raw = disc || forced > 0;
-      next = raw && !((config >> 4) & 1);
+
+      next = cycle_level;
       if (next && !level) {
         high_from = crossing;
         hitor_config = config;
+        high_fine = fine_value(crossing, rise, config);
       } else if (!next && level) {
-        add_edge(state, pixel, high_from, crossing, 0);
+        add_edge(state, pixel, high_from, crossing, 0, high_fine);
         if ((hitor_config >> 6) & 1 && column_enabled_at(state, pixel % state->cols / 8, high_from)) {
           ND_PUSH(hitor_intervals, high_from);
           ND_PUSH(hitor_intervals, crossing);
@@ -776,7 +869,7 @@ void nd_model_edges(nd_epoch_t *state) {
       level = next;
     }
     if (level) {
-      add_edge(state, pixel, high_from, state->end, 1);
+      add_edge(state, pixel, high_from, state->end, 1, high_fine);
       if ((hitor_config >> 6) & 1 && column_enabled_at(state, pixel % state->cols / 8, high_from)) {
         ND_PUSH(hitor_intervals, high_from);
         ND_PUSH(hitor_intervals, state->end);

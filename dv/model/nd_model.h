@@ -42,6 +42,11 @@ void nd_model_symbol(long crossing, unsigned symbol);
 /* disc_i of one pixel holds this value from this crossing on */
 void nd_model_disc(long crossing, int pixel, int value);
 
+/* disc_i of one pixel holds this value from this port phase of this crossing on. Phase 0 is
+   the cycle of the crossing's strobe, and the long crossing before a late strobe has phases up
+   to 11 plus its delay. Changes of one pixel come in time order. */
+void nd_model_disc_phase(long crossing, int phase, int pixel, int value);
+
 /* inject_o of one pixel rose in this crossing */
 void nd_model_inject_seen(long crossing, int pixel);
 

@@ -54,15 +54,20 @@ typedef struct {
   unsigned prefix_table;
   unsigned bcid_enable;
   unsigned l1id_enable;
+  unsigned fine_time;  /* from the extended header, 0 without one */
 } nd_mode_t;
 
 unsigned nd_mode_lane_count(unsigned code);
 
-/* One pixel hit; tot is -1 when the event was sent without ToT */
+/* One pixel hit; tot is -1 when the event was sent without ToT. Without fine_time, fine and
+   offset are -1. With it, offset is the record's crossing in the trigger's window and fine
+   the value sent, -1 when none follows. */
 typedef struct {
   int row;
   int col;
   int tot;
+  int fine;
+  int offset;
 } nd_hit_t;
 
 enum { ND_ITEM_EVENT = 1, ND_ITEM_MARKER = 2 };
@@ -83,6 +88,7 @@ typedef struct {
   long records;
   long address_bits;
   long map_bits;
+  long fine_bits;
   long last_crossing;
 
   /* Marker */
@@ -184,11 +190,15 @@ typedef struct {
   int value;
 } nd_disc_change_t;
 
+/* A disc change takes effect at a port phase of its crossing. The others take effect at a
+   cycle of their crossing's fine window: a force start at the injection's fine phase, a force
+   end and a configuration byte at cycle 0. */
 typedef struct {
   long crossing;
   int pixel;
   int kind;  /* 0 disc, 1 force start, 2 force end, 3 config */
   int value;
+  int phase;
 } nd_pixel_event_t;
 
 typedef struct {
@@ -231,6 +241,8 @@ typedef struct {
   int tot;
   int uncertain;
   int region;
+  int fine;        /* window cycle of the last rise, -1 for none */
+  int fine_known;  /* 0 where the crossings themselves are not defined */
 } nd_edge_t;
 
 enum { ND_GROUP_STORED = 1, ND_GROUP_LOST = 2, ND_GROUP_UNKNOWN = 3 };
