@@ -237,7 +237,8 @@ static int read_record(reader_t *reader, nd_item_t *item, int column, int quarte
                        long address_start) {
   unsigned codes[4], lengths[4], pattern_of[4];
   unsigned half, map = 0;
-  long map_start;
+  long map_start, first_hit, fine_start;
+  int offset;
 
   half = read_bits(reader, 1);
   item->address_bits += reader->position - address_start;
@@ -265,14 +266,35 @@ static int read_record(reader_t *reader, nd_item_t *item, int column, int quarte
     reader->bad = 1;
     return 0;
   }
+  first_hit = item->hits.size;
   for (int pixel = 0; pixel < 16; pixel++) {
     nd_hit_t hit;
     if (!(map & (1u << pixel))) continue;
     hit.row = quarter_row * 4 + pixel / 4;
     hit.col = column * 8 + (int)half * 4 + pixel % 4;
     hit.tot = item->mode.tot_off ? -1 : (int)read_bits(reader, 4);
+    hit.fine = -1;
+    hit.offset = -1;
     ND_PUSH(item->hits, hit);
   }
+  if (!item->mode.fine_time) return READER_OK(reader);
+
+  /* Fine fields: the record's crossing, then a value for each hit in map order */
+  fine_start = reader->position;
+  offset = (int)read_bits(reader, 2);
+  for (long k = first_hit; k < item->hits.size; k++) {
+    nd_hit_t *hit = &item->hits.data[k];
+    hit->offset = offset;
+    if (read_bits(reader, 1) == 0) continue;
+    hit->fine = (int)read_bits(reader, 4);
+    nd_check();
+    if (READER_OK(reader) && hit->fine > 11) {
+      nd_error("stream %u event tag 0x%02x: hit row %d col %d with fine value %d, where 0 to 11 "
+               "are defined",
+               reader->number, item->ext_tag, hit->row, hit->col, hit->fine);
+    }
+  }
+  item->fine_bits += reader->position - fine_start;
   return READER_OK(reader);
 }
 
@@ -399,6 +421,18 @@ static int parse_stream(nd_decoder_t *decoder, int final) {
   mode.prefix_table = read_bits(&reader, 3);
   mode.bcid_enable = read_bits(&reader, 1);
   mode.l1id_enable = read_bits(&reader, 1);
+  mode.fine_time = 0;
+
+  /* Lanes field 3 marks the extended header */
+  if (mode.lanes == 3) {
+    mode.lanes = read_bits(&reader, 2);
+    mode.fine_time = read_bits(&reader, 1);
+    nd_check();
+    if (READER_OK(&reader) && !mode.fine_time) {
+      nd_error("lane 0 crossing %ld: stream %u has an extended header with fine_time 0",
+               first->crossing, reader.number);
+    }
+  }
   reader.lanes = nd_mode_lane_count(mode.lanes);
 
   while (READER_OK(&reader)) {

@@ -139,13 +139,112 @@ static void test_worked_example(void) {
   }
 }
 
+/*
+ * Worked example with fine fields, bit by bit from the data format: the event of the example
+ * above at W = 2, with a second hit at row 5 column 11 (pixel (1, 3), ToT 2). Both leading
+ * edges are in the second crossing of the window. Pixel (1, 2) has fine_enable and rose in
+ * window cycle 6, pixel (1, 3) has none.
+ */
+static void test_fine_example(void) {
+  static const char *const fields[] = {
+      "1",                                         /* new-stream bit */
+      "0000",                                      /* stream number */
+      "11 0 0 000 1 1 00 1",                       /* extended stream header */
+      "1",                                         /* event */
+      "0010011 00 000100100011 00000111",          /* extended tag, flags, BCID, L1ID */
+      "011 000001",                                /* column 1 */
+      "0000001 0",                                 /* row 1, half 0 */
+      "10 0 0 11",                                 /* root 10, top half 01, row 1 01, pair 11 */
+      "0011 0010",                                 /* ToT 3 and 2 */
+      "01",                                        /* crossing 1 of the window */
+      "1 0110 0",                                  /* (1, 2) value 6, (1, 3) none */
+      "000",                                       /* end of event */
+      "00"};                                       /* end of stream */
+  unsigned long long payloads[2] = {0, 0};
+  unsigned long long state = (1ULL << 58) - 1;
+  int position = 0;
+  long errors = nd_error_count();
+  nd_decoder_t decoder;
+
+  /* The second payload starts with its new-stream bit, 0 */
+  for (unsigned f = 0; f < sizeof(fields) / sizeof(fields[0]); f++) {
+    for (const char *bit = fields[f]; *bit; bit++) {
+      if (*bit == ' ') continue;
+      if (position == 64) position++;
+      if (*bit == '1') payloads[position / 64] |= 1ULL << (63 - position % 64);
+      position++;
+    }
+  }
+  EXPECT(position == 92, "fine example fills %d payload bits", position);
+  EXPECT(payloads[0] == 0x860CC982460EC102ULL && payloads[1] == 0x4664D80000000000ULL,
+         "fine example payloads 0x%016llx 0x%016llx", payloads[0], payloads[1]);
+
+  nd_decoder_init(&decoder);
+  nd_decoder_frame(&decoder, 0, ND_SYNC_DATA, nd_scramble(&state, payloads[0]), 20);
+  nd_decoder_frame(&decoder, 0, ND_SYNC_DATA, nd_scramble(&state, payloads[1]), 21);
+  nd_decoder_parse(&decoder, 1);
+  EXPECT(nd_error_count() == errors, "fine example reported decode errors");
+  EXPECT(decoder.items.size == 1, "fine example gave %ld items", decoder.items.size);
+  if (decoder.items.size == 1) {
+    const nd_item_t *event = &decoder.items.data[0];
+    EXPECT(event->mode.fine_time == 1 && event->mode.lanes == 0 && event->mode.bcid_enable &&
+               event->mode.l1id_enable && !event->mode.raw_map && !event->mode.tot_off,
+           "fine example stream header fields");
+    EXPECT(event->ext_tag == 0x13 && event->bcid == 0x123 && event->l1id == 7,
+           "fine example event header");
+    EXPECT(event->hits.size == 2 && event->fine_bits == 8, "fine example: %ld hits, %ld fine bits",
+           event->hits.size, event->fine_bits);
+    if (event->hits.size == 2) {
+      const nd_hit_t *first = &event->hits.data[0], *second = &event->hits.data[1];
+      EXPECT(first->row == 5 && first->col == 10 && first->tot == 3 && first->offset == 1 &&
+                 first->fine == 6,
+             "fine example first hit row %d col %d ToT %d crossing %d value %d", first->row,
+             first->col, first->tot, first->offset, first->fine);
+      EXPECT(second->row == 5 && second->col == 11 && second->tot == 2 && second->offset == 1 &&
+                 second->fine == -1,
+             "fine example second hit row %d col %d ToT %d crossing %d value %d", second->row,
+             second->col, second->tot, second->offset, second->fine);
+    }
+  }
+  nd_decoder_free(&decoder);
+
+  /* The encoder of this test builds the same payloads */
+  {
+    test_item_t item;
+    unsigned long long encoded[4];
+    long count;
+    memset(&item, 0, sizeof(item));
+    item.mode.bcid_enable = 1;
+    item.mode.l1id_enable = 1;
+    item.mode.fine_time = 1;
+    item.ext_tag = 0x13;
+    item.bcid = 0x123;
+    item.l1id = 7;
+    item.record_count = 1;
+    item.records[0].column = 1;
+    item.records[0].quarter_row = 1;
+    item.records[0].map = 3u << 6;
+    item.records[0].tot[6] = 3;
+    item.records[0].tot[7] = 2;
+    item.records[0].offset = 1;
+    item.records[0].fine_sent = 1u << 6;
+    item.records[0].fine[6] = 6;
+    count = stream_payloads(&item.mode, 0, &item, 1, encoded);
+    EXPECT(count == 2 && encoded[0] == payloads[0] && encoded[1] == payloads[1],
+           "test encoder gives %ld payloads 0x%016llx 0x%016llx for the fine example", count,
+           encoded[0], encoded[1]);
+  }
+}
+
 /* Random events through the encoder, lanes and decoder */
 
 static int compare_hits(const void *a, const void *b) {
   const nd_hit_t *x = a, *y = b;
   if (x->row != y->row) return x->row - y->row;
   if (x->col != y->col) return x->col - y->col;
-  return x->tot - y->tot;
+  if (x->tot != y->tot) return x->tot - y->tot;
+  if (x->offset != y->offset) return x->offset - y->offset;
+  return x->fine - y->fine;
 }
 
 static void random_event(test_item_t *item, const nd_mode_t *mode) {
@@ -175,6 +274,11 @@ static void random_event(test_item_t *item, const nd_mode_t *mode) {
       record->map = (unsigned)next_random() & (unsigned)next_random() & 0xFFFF;
     } while (record->map == 0);
     for (int pixel = 0; pixel < 16; pixel++) record->tot[pixel] = 1 + random_below(15);
+    if (mode->fine_time) {
+      record->offset = random_below(4);
+      record->fine_sent = record->map & (unsigned)next_random();
+      for (int pixel = 0; pixel < 16; pixel++) record->fine[pixel] = random_below(12);
+    }
   }
   if (random_below(5) == 0) {
     int after = item->record_count ? (int)random_below((unsigned)item->record_count + 1) : 0;
@@ -218,6 +322,9 @@ static void check_item(const test_item_t *sent, const nd_item_t *seen, long inde
         expected[count].row = record->quarter_row * 4 + pixel / 4;
         expected[count].col = record->column * 8 + record->half * 4 + pixel % 4;
         expected[count].tot = sent->mode.tot_off ? -1 : (int)record->tot[pixel];
+        expected[count].offset = sent->mode.fine_time ? (int)record->offset : -1;
+        expected[count].fine =
+            sent->mode.fine_time && ((record->fine_sent >> pixel) & 1u) ? (int)record->fine[pixel] : -1;
         count++;
       }
     }
@@ -248,11 +355,13 @@ static void test_random_streams(void) {
   nd_decoder_init(&decoder);
   for (int lane = 0; lane < ND_LANES; lane++) scrambler[lane] = (1ULL << 58) - 1;
 
-  /* Every mode combination, each with a stream or two of random items */
-  for (unsigned combination = 0; combination < 4 * 2 * 2 * 8 * 2 * 2; combination++) {
+  /* Every mode combination, each with a stream or two of random items. The lane code 3 of
+     OUTPUT_MODE is sent as 2, since 3 marks the extended header. */
+  for (unsigned combination = 0; combination < 3 * 2 * 2 * 2 * 8 * 2 * 2; combination++) {
     nd_mode_t mode;
     unsigned c = combination;
-    mode.lanes = c % 4, c /= 4;
+    mode.lanes = c % 3, c /= 3;
+    mode.fine_time = c % 2, c /= 2;
     mode.raw_map = c % 2, c /= 2;
     mode.tot_off = c % 2, c /= 2;
     mode.prefix_table = c % 8, c /= 8;
@@ -381,6 +490,41 @@ static void test_faults(void) {
            "event with long tokens not decoded in full (variant %d)", variant);
     nd_decoder_free(&decoder);
   }
+
+  /* Fine example with the header's fine_time bit cleared, and with a value of 13 */
+  for (int variant = 0; variant < 2; variant++) {
+    test_item_t item;
+    unsigned long long payloads[4];
+    long count;
+    memset(&item, 0, sizeof(item));
+    item.mode.fine_time = 1;
+    item.ext_tag = 0x13;
+    item.record_count = 1;
+    item.records[0].column = 1;
+    item.records[0].quarter_row = 1;
+    item.records[0].map = 3u << 6;
+    item.records[0].tot[6] = 3;
+    item.records[0].tot[7] = 2;
+    item.records[0].fine_sent = 1u << 6;
+    item.records[0].fine[6] = variant ? 13 : 6;
+    count = stream_payloads(&item.mode, 0, &item, 1, payloads);
+    if (variant == 0) payloads[0] &= ~(1ULL << (63 - 16));
+    state = (1ULL << 58) - 1;
+    nd_decoder_init(&decoder);
+    for (long i = 0; i < count; i++)
+      nd_decoder_frame(&decoder, 0, ND_SYNC_DATA, nd_scramble(&state, payloads[i]), 10 + i);
+    errors = nd_error_count();
+    nd_decoder_parse(&decoder, 1);
+    if (variant == 0) {
+      EXPECT(nd_error_count() > errors, "extended header with fine_time 0 was not reported");
+    } else {
+      EXPECT(nd_error_count() == errors + 1, "%ld reports of a fine value of 13, expected 1",
+             nd_error_count() - errors);
+      EXPECT(decoder.items.size == 1 && decoder.items.data[0].hits.size == 2,
+             "event with a fine value of 13 not decoded in full");
+    }
+    nd_decoder_free(&decoder);
+  }
 }
 
 int main(void) {
@@ -388,6 +532,7 @@ int main(void) {
   test_scrambler();
   test_symbol_check();
   test_worked_example();
+  test_fine_example();
   test_random_streams();
   expected_errors = nd_error_count();
   test_faults();

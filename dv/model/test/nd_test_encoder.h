@@ -42,6 +42,9 @@ typedef struct {
   int half;
   unsigned map;
   unsigned tot[16];
+  unsigned offset;     /* crossing in the trigger's window, sent with fine_time */
+  unsigned fine_sent;  /* pixels whose fine value follows */
+  unsigned fine[16];
 } record_t;
 
 typedef struct {
@@ -129,6 +132,14 @@ static void put_event(bit_string_t *string, const test_item_t *event) {
         if (record->map & (1u << pixel)) put_bits(string, record->tot[pixel], 4);
       }
     }
+    if (mode->fine_time) {
+      put_bits(string, record->offset, 2);
+      for (int pixel = 0; pixel < 16; pixel++) {
+        if (!(record->map & (1u << pixel))) continue;
+        put_bits(string, (record->fine_sent >> pixel) & 1u, 1);
+        if ((record->fine_sent >> pixel) & 1u) put_bits(string, record->fine[pixel], 4);
+      }
+    }
   }
   put_code(string, "000");
 }
@@ -139,12 +150,16 @@ static long stream_payloads(const nd_mode_t *mode, unsigned number, const test_i
   bit_string_t string = {0};
   unsigned lanes = nd_mode_lane_count(mode->lanes);
   long position = 0, total = 0;
-  put_bits(&string, mode->lanes, 2);
+  put_bits(&string, mode->fine_time ? 3 : mode->lanes, 2);
   put_bits(&string, mode->raw_map, 1);
   put_bits(&string, mode->tot_off, 1);
   put_bits(&string, mode->prefix_table, 3);
   put_bits(&string, mode->bcid_enable, 1);
   put_bits(&string, mode->l1id_enable, 1);
+  if (mode->fine_time) {
+    put_bits(&string, mode->lanes, 2);
+    put_bits(&string, 1, 1);
+  }
   for (int i = 0; i < count; i++) {
     if (items[i].is_marker) {
       put_code(&string, "01");
