@@ -83,10 +83,14 @@ static struct {
   long drop_core_reads;
   long drop_core_reads_exact;
   long mode_checks;
+  long fine_compared;
+  long fine_values;
+  long fine_bits;
   long trigger_counter_reads;
   long trigger_counter_frames;
   long trigger_counter_exact;
-  unsigned long modes_seen;  /* lanes 1, 2, 4; tree, raw; ToT on, off; prefix tables 0 to 7 */
+  unsigned long modes_seen;  /* lanes 1, 2, 4; tree, raw; ToT on, off; prefix tables 0 to 7;
+                               fine_time */
   ND_VEC(long) arrival_latency;
   unsigned register_value[128];
   int register_seen[128];
@@ -277,6 +281,7 @@ typedef struct {
   int optional;
   int used;
   long crossing;
+  int fine, offset, fine_known;
 } expected_hit_t;
 
 static int compare_expected(const void *a, const void *b) {
@@ -300,27 +305,51 @@ static long find_hit(const nd_item_t *item, int row, int col) {
   return low;
 }
 
+/* Whether a seen hit can stand for an expected one: position always, the ToT of a required
+   hit, and the fine fields of a hit whose crossings are defined */
+static int hit_fits(const expected_hit_t *hit, const nd_hit_t *seen, int pass, int tot_off,
+                    int fine_time) {
+  if (seen->row != hit->row || seen->col != hit->col) return 0;
+  if (pass == HIT_REQUIRED && !tot_off && seen->tot != hit->tot) return 0;
+  if (fine_time && hit->fine_known && pass <= HIT_OPTIONAL &&
+      (seen->fine != hit->fine || seen->offset != hit->offset))
+    return 0;
+  return 1;
+}
+
+static void report_fine(long event_index, const nd_item_t *item, const nd_trigger_t *trigger,
+                        const expected_hit_t *hit, const nd_hit_t *seen) {
+  nd_error("event %ld (tag 0x%02x, trigger crossing %ld): hit row %d col %d in window crossing "
+           "%d with fine value %d, expected crossing %d and value %d (-1: none)",
+           event_index, item->ext_tag, trigger->crossing, hit->row, hit->col, seen->offset,
+           seen->fine, hit->offset, hit->fine);
+}
+
 static void compare_event(const nd_epoch_t *state, long event_index, const nd_trigger_t *trigger,
                           const nd_item_t *item, expected_hit_t *expected, long count,
                           unsigned long long relaxed_columns) {
   unsigned char *used = calloc((size_t)item->hits.size + 1, 1);
   int tot_off = item->mode.tot_off;
+  int fine_time = (int)item->mode.fine_time;
   if (count > 1) qsort(expected, (size_t)count, sizeof(expected_hit_t), compare_expected);
 
-  /* Required hits with their ToT, then optional ones by position, then forbidden */
+  /* Required hits with their ToT, then optional ones by position, then forbidden. Each kind
+     first takes the hits that fit in full, then reports what is left. */
   for (int pass = HIT_REQUIRED; pass <= HIT_COLUMN_OFF; pass++) {
     for (long e = 0; e < count; e++) {
       expected_hit_t *hit = &expected[e];
-      long k;
       if (hit->optional != pass) continue;
       nd_check();
-      for (k = find_hit(item, hit->row, hit->col);
-           k < item->hits.size && item->hits.data[k].row == hit->row && item->hits.data[k].col == hit->col;
-           k++) {
-        if (used[k]) continue;
-        if (pass == 0 && !tot_off && item->hits.data[k].tot != hit->tot) continue;
+      for (long k = find_hit(item, hit->row, hit->col); k < item->hits.size; k++) {
+        const nd_hit_t *seen = &item->hits.data[k];
+        if (seen->row != hit->row || seen->col != hit->col) break;
+        if (used[k] || !hit_fits(hit, seen, pass, tot_off, fine_time)) continue;
         used[k] = 1;
         hit->used = 1;
+        if (fine_time && hit->fine_known && pass <= HIT_OPTIONAL) {
+          stats.fine_compared++;
+          if (hit->fine >= 0) stats.fine_values++;
+        }
         break;
       }
       if (hit->used && pass == HIT_FULL_REGION) {
@@ -333,32 +362,60 @@ static void compare_event(const nd_epoch_t *state, long event_index, const nd_tr
                  "column was disabled before the trigger",
                  event_index, item->ext_tag, trigger->crossing, hit->row, hit->col);
       }
-      if (!hit->used && pass == 0) {
+    }
+    if (pass > HIT_OPTIONAL) continue;
+
+    for (long e = 0; e < count; e++) {
+      expected_hit_t *hit = &expected[e];
+      long k = find_hit(item, hit->row, hit->col);
+      const nd_hit_t *seen = NULL;
+      if (hit->optional != pass || hit->used) continue;
+      for (; k < item->hits.size; k++) {
+        if (item->hits.data[k].row != hit->row || item->hits.data[k].col != hit->col) break;
+        if (used[k]) continue;
+        seen = &item->hits.data[k];
+        break;
+      }
+
+      /* An optional hit that is there must carry its fine fields */
+      if (pass == HIT_OPTIONAL) {
+        if (seen != NULL && fine_time && hit->fine_known) {
+          used[k] = 1;
+          report_fine(event_index, item, trigger, hit, seen);
+        }
+        continue;
+      }
+      {
         int column = hit->col / 8;
         int timed_out = 0;
         for (long t = 0; t < item->timeouts.size; t++) {
-          if (item->timeouts.data[t] <= column && item->timeouts.data[t] == column) timed_out = 1;
+          if (item->timeouts.data[t] == column) timed_out = 1;
         }
-        if (!timed_out && !((relaxed_columns >> column) & 1)) {
-          long k2 = find_hit(item, hit->row, hit->col);
-          if (k2 < item->hits.size && item->hits.data[k2].row == hit->row &&
-              item->hits.data[k2].col == hit->col) {
-            nd_error("event %ld (tag 0x%02x, trigger crossing %ld): hit row %d col %d expected "
-                     "ToT %d, seen ToT %d",
-                     event_index, item->ext_tag, trigger->crossing, hit->row, hit->col, hit->tot,
-                     item->hits.data[k2].tot);
-            used[k2] = 1;
-          } else {
-            nd_error("event %ld (tag 0x%02x, trigger crossing %ld): hit row %d col %d ToT %d "
-                     "missing",
-                     event_index, item->ext_tag, trigger->crossing, hit->row, hit->col, hit->tot);
-          }
-        }
+        if (timed_out || ((relaxed_columns >> column) & 1)) continue;
+      }
+      if (seen == NULL) {
+        nd_error("event %ld (tag 0x%02x, trigger crossing %ld): hit row %d col %d ToT %d missing",
+                 event_index, item->ext_tag, trigger->crossing, hit->row, hit->col, hit->tot);
+      } else if (!tot_off && seen->tot != hit->tot) {
+        nd_error("event %ld (tag 0x%02x, trigger crossing %ld): hit row %d col %d expected ToT %d, "
+                 "seen ToT %d",
+                 event_index, item->ext_tag, trigger->crossing, hit->row, hit->col, hit->tot,
+                 seen->tot);
+        used[k] = 1;
+      } else {
+        report_fine(event_index, item, trigger, hit, seen);
+        used[k] = 1;
       }
     }
   }
   for (long k = 0; k < item->hits.size; k++) {
     nd_check();
+    if (fine_time && (item->hits.data[k].offset < 0 || item->hits.data[k].offset >= trigger->window)) {
+      nd_error("event %ld (tag 0x%02x, trigger crossing %ld): hit row %d col %d in crossing %d of "
+               "a window of %d",
+               event_index, item->ext_tag, trigger->crossing, item->hits.data[k].row,
+               item->hits.data[k].col, item->hits.data[k].offset, trigger->window);
+    }
     if (used[k]) continue;
     if (item->hits.data[k].row >= state->rows || item->hits.data[k].col >= state->cols) {
       nd_error("event %ld (tag 0x%02x): hit row %d col %d outside the matrix", event_index,
@@ -435,6 +492,9 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
         hit->col = edge->pixel % state->cols;
         hit->tot = edge->tot;
         hit->crossing = edge->crossing;
+        hit->fine = edge->fine;
+        hit->offset = (int)(edge->crossing - state->triggers.data[j].window_low);
+        hit->fine_known = edge->fine_known;
         hit->optional = group->status == ND_GROUP_LOST ? (group->forced ? 2 : 1)
                         : edge->uncertain             ? 1
                                                       : 0;
@@ -482,6 +542,7 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
     }
     stats.records += item->records;
     stats.address_bits += item->address_bits;
+    stats.fine_bits += item->fine_bits;
     if (!item->mode.raw_map) {
       stats.tree_records += item->records;
       stats.tree_bits += item->map_bits;
@@ -1743,7 +1804,7 @@ static int mode_matches(const nd_mode_t *mode, unsigned value) {
   if (seen_prefix >= 6) seen_prefix = 0;
   return mode->raw_map == (value & 1) && mode->tot_off == ((value >> 1) & 1) &&
          seen_prefix == prefix && mode->bcid_enable == ((value >> 5) & 1) &&
-         mode->l1id_enable == ((value >> 6) & 1) &&
+         mode->l1id_enable == ((value >> 6) & 1) && mode->fine_time == ((value >> 9) & 1) &&
          nd_mode_lane_count(mode->lanes) == nd_mode_lane_count((value >> 7) & 3);
 }
 
@@ -1802,11 +1863,11 @@ static void check_modes(nd_epoch_t *state, nd_decoder_t *decoder) {
     nd_check();
     if (match == -2) {
       nd_error("event tag 0x%02x (trigger crossing %ld): stream header lanes %u raw %u tot_off %u "
-               "prefix %u bcid %u l1id %u, which OUTPUT_MODE did not hold from the trigger to the "
-               "event, after the modes of the event before",
+               "prefix %u bcid %u l1id %u fine_time %u, which OUTPUT_MODE did not hold from the "
+               "trigger to the event, after the modes of the event before",
                item->ext_tag, trigger->crossing, item->mode.lanes, item->mode.raw_map,
                item->mode.tot_off, item->mode.prefix_table, item->mode.bcid_enable,
-               item->mode.l1id_enable);
+               item->mode.l1id_enable, item->mode.fine_time);
     } else {
       floor = match;
       stats.mode_checks++;
@@ -1815,6 +1876,7 @@ static void check_modes(nd_epoch_t *state, nd_decoder_t *decoder) {
       stats.modes_seen |= 1UL << (3 + item->mode.raw_map);
       stats.modes_seen |= 1UL << (5 + item->mode.tot_off);
       stats.modes_seen |= 1UL << (7 + item->mode.prefix_table);
+      stats.modes_seen |= (unsigned long)item->mode.fine_time << 15;
     }
   }
 }
@@ -1888,6 +1950,10 @@ void nd_scoreboard_stats(FILE *out) {
             stats.tree_bits, stats.tree_records,
             100.0 * (double)stats.tree_bits / (16.0 * (double)stats.tree_records));
   }
+  if (stats.fine_compared > 0) {
+    fprintf(out, "fine fields compared   %ld hits, %ld of them with a value, %ld bits\n",
+            stats.fine_compared, stats.fine_values, stats.fine_bits);
+  }
   if (stats.records > 0) {
     fprintf(out, "address bits a record  %.2f\n",
             (double)stats.address_bits / (double)stats.records);
@@ -1949,6 +2015,7 @@ void nd_scoreboard_stats(FILE *out) {
     if ((stats.modes_seen >> 6) & 1) fprintf(out, " tot-off");
     for (int table = 0; table < 8; table++)
       if ((stats.modes_seen >> (7 + table)) & 1) fprintf(out, " prefix-%d", table);
+    if ((stats.modes_seen >> 15) & 1) fprintf(out, " fine-time");
     fprintf(out, "\n");
   }
   for (int k = 0; k < ND_MONITORS; k++) {
