@@ -11,3 +11,8 @@ TESTS += model_reference
 model_reference_KIND := c
 model_reference_C := dv/model/test/nd_model_test.c $(ND_MODEL_LIBRARY)
 model_reference_SEEDS := 1
+
+TESTS += model_fine
+model_fine_KIND := c
+model_fine_C := dv/model/test/nd_fine_test.c $(ND_MODEL_LIBRARY)
+model_fine_SEEDS := 1
