@@ -367,6 +367,36 @@ Map order is the raw map's order (pixel (0,0) first, row by row). Every
 record has one crossing, because with ``fine_time`` on the encoder starts a
 new record when a region record's crossing differs (see `Event body`_).
 
+For example, take the event of `Example`_ with ``fine_time`` on, W = 2 and a
+second hit at row 5, column 11 (pixel (1, 3) of the same record) with ToT 2.
+Both leading edges are in crossing ``t-L``, the second of the window. The
+pixel at row 5, column 10 has ``fine_enable`` and last rose in window cycle 6
+(phase 3 of that crossing), and the pixel at column 11 does not have it.
+
+================================= ==============================================
+Bits                              Meaning
+================================= ==============================================
+1                                 new-stream bit
+0000                              stream number
+11 0 0 000 1 1 00 1               stream header, lanes field 3, then lane code 0
+                                  and fine_time
+1                                 event
+0010011 00 000100100011 00000111  extended tag, flags, BCID, L1ID
+011 000001                        column 1
+0000001 0                         row 1, half 0
+10 0 0 11                         root 10, top half 01, row 1 01, pair 11
+0011 0010                         ToT 3 and 2
+01                                crossing 1 of the window
+1 0110                            pixel (1, 2), value 6
+0                                 pixel (1, 3), no value
+000                               end of event
+00                                end of stream
+================================= ==============================================
+
+The first payload carries the first 59 bits of the stream and the second,
+after its new-stream bit (0), the last 27. The two payloads are
+``0x860CC982460EC102`` and ``0x4664D80000000000``.
+
 The fields add 2 bits a record and 1 bit a hit, plus 4 bits for each hit with
 a value. At the requirements' load (3 GHz/cm2, clusters of four, about 118
 records and 288 hits an event at W = 1) an event grows by about 525 bits with
