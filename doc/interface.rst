@@ -611,13 +611,14 @@ follows. The stream's bit string runs through its payloads in dealing order.
 Stream
 ~~~~~~
 
-The stream header is 9 bits: lanes (2, the code of ``OUTPUT_MODE``), raw_map,
-tot_off, prefix_table (3), bcid_enable, l1id_enable. With ``fine_time`` off
-this is the whole header. With ``fine_time`` on the lanes field holds 3, which
-marks an extended header, and 3 bits follow the nine: the lane code (2) and
-fine_time (1, always 1 from this chip). A decoder that finds lanes = 3 reads
-the extension, so a stream with the fine time off is bit for bit the same as
-before the fine time existed. The header is followed by items,
+The stream header is 9 bits: lanes (2, the lane code of ``OUTPUT_MODE``, with
+3 sent as 2 like the four lanes it stands for), raw_map, tot_off, prefix_table
+(3), bcid_enable, l1id_enable. With ``fine_time`` off this is the whole
+header. With ``fine_time`` on the lanes field holds 3, which marks an extended
+header, and 3 bits follow the nine: the lane code (2, again with 3 sent as 2)
+and fine_time (1, always 1 from this chip). A decoder that finds lanes = 3
+reads the extension, so a stream with the fine time off is bit for bit the
+same as before the fine time existed. The header is followed by items,
 each starting with a prefix. The new-stream bits and stream numbers are not
 part of the stream's bit string, so the first payload of a stream on a lane
 other than 0 gives 59 bits to it, and every other payload 63.
