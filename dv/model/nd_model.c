@@ -737,17 +737,18 @@ static long event_cycle(const nd_pixel_event_t *event) {
 
 /* Leading edges from the discriminator, forcing and masking */
 
-static const nd_pixel_event_t *sort_events;
+/* Sort keys kept beside each other, which is much faster to sort than indices */
+typedef struct {
+  long cycle;
+  long index;
+  int pixel;
+} event_key_t;
 
-static int compare_event_index(const void *a, const void *b) {
-  long x = *(const long *)a, y = *(const long *)b;
-  const nd_pixel_event_t *p = &sort_events[x], *q = &sort_events[y];
-  long p_cycle, q_cycle;
-  if (p->pixel != q->pixel) return p->pixel < q->pixel ? -1 : 1;
-  p_cycle = event_cycle(p);
-  q_cycle = event_cycle(q);
-  if (p_cycle != q_cycle) return p_cycle < q_cycle ? -1 : 1;
-  return x < y ? -1 : x > y;
+static int compare_event_key(const void *a, const void *b) {
+  const event_key_t *x = a, *y = b;
+  if (x->pixel != y->pixel) return x->pixel < y->pixel ? -1 : 1;
+  if (x->cycle != y->cycle) return x->cycle < y->cycle ? -1 : 1;
+  return x->index < y->index ? -1 : x->index > y->index;
 }
 
 static int column_enabled_at(const nd_epoch_t *state, int column, long crossing) {
@@ -810,11 +811,13 @@ static ND_VEC(long) hitor_intervals;
 void nd_model_edges(nd_epoch_t *state) {
   const nd_pixel_event_t *events = state->pixel_events.data;
   long count = state->pixel_events.size;
-  long *order = malloc((size_t)(count + 1) * sizeof(long));
+  event_key_t *keys = malloc((size_t)(count + 1) * sizeof(event_key_t));
   long i = 0;
   hitor_intervals.size = 0;
   for (long j = 0; j < count; j++) {
-    order[j] = j;
+    keys[j].cycle = event_cycle(&events[j]);
+    keys[j].index = j;
+    keys[j].pixel = events[j].pixel;
     if (events[j].kind == 0 && events[j].phase >= CROSSING_CYCLES &&
         events[j].phase >= crossing_start(events[j].crossing + 1) -
                                crossing_start(events[j].crossing)) {
@@ -822,27 +825,25 @@ void nd_model_edges(nd_epoch_t *state) {
                events[j].crossing, events[j].pixel, events[j].phase);
     }
   }
-  sort_events = events;
-  if (count > 1) qsort(order, (size_t)count, sizeof(long), compare_event_index);
+  if (count > 1) qsort(keys, (size_t)count, sizeof(event_key_t), compare_event_key);
 
   while (i < count) {
-    int pixel = events[order[i]].pixel;
+    int pixel = keys[i].pixel;
     int disc = 0, forced = 0, config = 0, level = 0, cycle_level = 0;
     long high_from = 0, rise = LONG_MIN;
     int hitor_config = 0, high_fine = -1;
-    while (i < count && events[order[i]].pixel == pixel) {
-      long crossing = sampling_crossing(event_cycle(&events[order[i]]));
+    while (i < count && keys[i].pixel == pixel) {
+      long crossing = sampling_crossing(keys[i].cycle);
       long edge = edge_cycle(crossing);
       int next;
 
       /* Cycles of this crossing's window, each with all of its events */
-      while (i < count && events[order[i]].pixel == pixel) {
-        long cycle = event_cycle(&events[order[i]]);
+      while (i < count && keys[i].pixel == pixel) {
+        long cycle = keys[i].cycle;
         int now;
         if (cycle > edge) break;
-        while (i < count && events[order[i]].pixel == pixel &&
-               event_cycle(&events[order[i]]) == cycle) {
-          const nd_pixel_event_t *event = &events[order[i]];
+        while (i < count && keys[i].pixel == pixel && keys[i].cycle == cycle) {
+          const nd_pixel_event_t *event = &events[keys[i].index];
           if (event->kind == 0) disc = event->value;
           if (event->kind == 1) forced++;
           if (event->kind == 2) forced--;
@@ -876,7 +877,7 @@ void nd_model_edges(nd_epoch_t *state) {
       }
     }
   }
-  free(order);
+  free(keys);
 }
 
 static int compare_interval(const void *a, const void *b) {
