@@ -41,7 +41,10 @@ static unsigned schedule[RUN_END / 4];
 static unsigned char scheduled[RUN_END / 4];
 static long program_at;
 
+/* Triggers go into the symbol of the first strobe after their crossing, bit 3 - t mod 4, and
+   every trigger of one symbol shares its tag */
 static unsigned trigger_bits[RUN_END / 4];
+static unsigned trigger_tag[RUN_END / 4];
 
 static void start_run(void) {
   memset(scheduled, 0, sizeof(scheduled));
@@ -84,10 +87,6 @@ static void select_left_half(unsigned byte) {
   }
 }
 
-/* Triggers go into the symbol of the first strobe after their crossing, bit 3 - t mod 4, and
-   every trigger of one symbol shares its tag */
-static unsigned trigger_tag[RUN_END / 4];
-
 static int trigger_bit(long t) { return 3 - (int)(t % 4); }
 
 static void trigger(long t, unsigned tag) {
@@ -101,7 +100,7 @@ static void run_symbols(void) {
   for (long s = 4; s < RUN_END; s += 4) {
     unsigned symbol = nd_model_make_symbol(4, 0);
     if (trigger_bits[s / 4]) {
-      if (scheduled[s / 4]) printf("test setup: trigger and command in the symbol of %ld\n", s);
+      expect(!scheduled[s / 4], "a trigger and a command need the same symbol");
       symbol = nd_model_make_symbol(1, trigger_bits[s / 4] << 5 | trigger_tag[s / 4]);
     } else if (scheduled[s / 4]) {
       symbol = schedule[s / 4];
