@@ -490,8 +490,8 @@ void nd_model_lock_exact(long crossing, long effect, int lock) {
   ND_PUSH(lock_actual, crossing);
 }
 
+/* The testbench tells of a late strobe ahead of time, so its crossing does not count as seen */
 void nd_model_strobe_late(long crossing, int cycles) {
-  seen_crossing(crossing);
   if (cycles < 1 || cycles >= CROSSING_CYCLES) {
     nd_error("crossing %ld: strobe %d cycles late, where 1 to 11 are defined", crossing, cycles);
     return;
