@@ -373,6 +373,36 @@ Map order is the raw map's order (pixel (0,0) first, row by row). Every
 record has one crossing, because with ``fine_time`` on the encoder starts a
 new record when a region record's crossing differs (see `Event body`_).
 
+For example, take the event of `Example`_ with ``fine_time`` on, W = 2 and a
+second hit at row 5, column 11 (pixel (1, 3) of the same record) with ToT 2.
+Both leading edges are in crossing ``t-L``, the second of the window. The
+pixel at row 5, column 10 has ``fine_enable`` and last rose in window cycle 6
+(phase 3 of that crossing), and the pixel at column 11 does not have it.
+
+================================= ==============================================
+Bits                              Meaning
+================================= ==============================================
+1                                 new-stream bit
+0000                              stream number
+11 0 0 000 1 1 00 1               stream header, lanes field 3, then lane code 0
+                                  and fine_time
+1                                 event
+0010011 00 000100100011 00000111  extended tag, flags, BCID, L1ID
+011 000001                        column 1
+0000001 0                         row 1, half 0
+10 0 0 11                         root 10, top half 01, row 1 01, pair 11
+0011 0010                         ToT 3 and 2
+01                                crossing 1 of the window
+1 0110                            pixel (1, 2), value 6
+0                                 pixel (1, 3), no value
+000                               end of event
+00                                end of stream
+================================= ==============================================
+
+The first payload carries the first 59 bits of the stream and the second,
+after its new-stream bit (0), the last 27. The two payloads are
+``0x860CC982460EC102`` and ``0x4664D80000000000``.
+
 The fields add 2 bits a record and 1 bit a hit, plus 4 bits for each hit with
 a value. At the requirements' load (3 GHz/cm2, clusters of four, about 118
 records and 288 hits an event at W = 1) an event grows by about 525 bits with
@@ -587,13 +617,14 @@ follows. The stream's bit string runs through its payloads in dealing order.
 Stream
 ~~~~~~
 
-The stream header is 9 bits: lanes (2, the code of ``OUTPUT_MODE``), raw_map,
-tot_off, prefix_table (3), bcid_enable, l1id_enable. With ``fine_time`` off
-this is the whole header. With ``fine_time`` on the lanes field holds 3, which
-marks an extended header, and 3 bits follow the nine: the lane code (2) and
-fine_time (1, always 1 from this chip). A decoder that finds lanes = 3 reads
-the extension, so a stream with the fine time off is bit for bit the same as
-before the fine time existed. The header is followed by items,
+The stream header is 9 bits: lanes (2, the lane code of ``OUTPUT_MODE``, with
+3 sent as 2 like the four lanes it stands for), raw_map, tot_off, prefix_table
+(3), bcid_enable, l1id_enable. With ``fine_time`` off this is the whole
+header. With ``fine_time`` on the lanes field holds 3, which marks an extended
+header, and 3 bits follow the nine: the lane code (2, again with 3 sent as 2)
+and fine_time (1, always 1 from this chip). A decoder that finds lanes = 3
+reads the extension, so a stream with the fine time off is bit for bit the
+same as before the fine time existed. The header is followed by items,
 each starting with a prefix. The new-stream bits and stream numbers are not
 part of the stream's bit string, so the first payload of a stream on a lane
 other than 0 gives 59 bits to it, and every other payload 63.
