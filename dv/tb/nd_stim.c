@@ -15,13 +15,17 @@
  * Configuration, written at the start and again after a reset when given:
  *   latency, window       TRIG_LATENCY, TRIG_WINDOW (window 1 to 4)
  *   self_trigger          TRIG_CONTROL
- *   lanes, raw, tot, prefix, bcid, l1id
+ *   lanes, raw, tot, prefix, bcid, l1id, fine_time
  *                         OUTPUT_MODE fields (lanes 1, 2 or 4; tot 1 is on)
  *   stream_events, service_ratio, build_timeout, resync_bound
  *   col_enable            column enable mask, hexadecimal, column 0 at bit 0
- *   cal_width, cal_step, inject_row_mask, inject_col_mask
- *   pixel_all = BYTE      configuration byte of every pixel
+ *   cal_width, cal_step, cal_fine_phase, inject_row_mask, inject_col_mask
+ *                         cal_fine_phase is CAL_CONTROL[8:5], the window cycle in
+ *                         which a digital injection rises
+ *   pixel_all = BYTE      configuration byte of every pixel (bit 7 is fine_enable)
  *   pixel = ROW COL BYTE  configuration byte of one pixel (list)
+ *   fine_fraction         share of pixels, drawn at random, whose byte also gets
+ *                         fine_enable (default 0)
  *
  * Hits:
  *   hit_rate              pixel hits per cm2 and second, in GHz (default 0)
@@ -30,10 +34,21 @@
  *   cluster_size          mean pixels per cluster (default 4)
  *   tot_max               largest random ToT (default 15)
  *   long_fraction         share of random hits longer than 15 (default 0.05)
- *   hit = X ROW COL TOT   one hit, TOT in crossings, may exceed 15 (list)
- *   hit_all = X TOT       every pixel fires in crossing X (list)
- *   hit_box = X ROW COL HEIGHT WIDTH TOT
+ *   random_phase          1: every random hit rises and falls at a random phase of
+ *                         its crossings, the pixels of a cluster within three cycles
+ *   hit = X ROW COL TOT [PHASE]
+ *                         one hit, TOT in crossings, may exceed 15 (list). It rises
+ *                         at phase PHASE (0 to 11, default 0) of crossing X and
+ *                         falls at the same phase TOT crossings later, so a phase
+ *                         of 9 or more moves its leading edge to crossing X+1
+ *   hit_all = X TOT [PHASE]
+ *                         every pixel fires in crossing X (list)
+ *   hit_box = X ROW COL HEIGHT WIDTH TOT [PHASE]
  *                         every pixel of a rectangle fires in crossing X (list)
+ *   pulse = X PHASE ROW COL CYCLES
+ *                         one pulse high from phase PHASE of crossing X for CYCLES
+ *                         cycles, counted on the 12-cycle grid (list). It gives a
+ *                         hit only when a crossing sample (phase 8) sees it
  *   inject_tot            ToT of the answer to an analog injection (default 5)
  *
  * Triggers:
@@ -68,6 +83,7 @@
  * Output modes and trigger parameters at random, one write set every PERIOD
  * crossings from X to Y, drawn from the generator:
  *   mode_sweep = X Y PERIOD           OUTPUT_MODE and STREAM_EVENTS
+ *   sweep_fine_time = 1               the mode sweep draws fine_time too
  *   latency_sweep = X Y PERIOD        TRIG_LATENCY (16 to 1,000) and TRIG_WINDOW
  *
  * Line and reset:
@@ -99,6 +115,9 @@
  *                         the crossing before it is that much longer. A late strobe
  *                         adds probe hits in the crossings from one before it to
  *                         three after it, each triggered alone
+ *   probe_phases          1: the probe hits of reset_phase and lock_phase rise at
+ *                         phases 0 to 11 in turn, and a late strobe adds probes that
+ *                         rise in the long crossing after its phase 11
  *   quiet                 cycles without data frames that end the drain
  *   max_cycles            watchdog limit
  *
@@ -139,6 +158,12 @@
 #define RELEASE_EDGES 16
 #define BLACKOUT_MARGIN 64
 #define LONG_TOT_MAX 30
+#define PHASES 12
+#define SAMPLE_PHASE 8
+#define CLUSTER_SPREAD 3
+/* A change at a phase other than 0 is passed as phase << CHANGE_PHASE_SHIFT | pixel * 2 + level */
+#define CHANGE_PHASE_SHIFT 20
+#define PHASE_MAX 23
 
 /* Registers */
 enum {
@@ -191,11 +216,16 @@ typedef struct {
   int next;
 } reservation_t;
 
+/* A hit rises at phase of crossing and falls at fall_phase tot crossings
+   later, or cycles after its rise when cycles is above 0 */
 typedef struct {
   long crossing;
   int row;
   int col;
   int tot;
+  int phase;
+  int fall_phase;
+  int cycles;
 } hit_t;
 
 /* Growable arrays */
@@ -222,17 +252,21 @@ static struct {
   int has_latency, latency;
   int has_window, window;
   int has_self_trigger, self_trigger;
-  int has_mode, lanes, raw, tot, prefix, bcid, l1id;
+  int has_mode, lanes, raw, tot, prefix, bcid, l1id, fine_time;
   int has_stream_events, stream_events;
   int has_service_ratio, service_ratio;
   int has_build_timeout, build_timeout;
   int has_resync_bound, resync_bound;
   int has_col_enable;
   unsigned long long col_enable;
-  int has_cal, cal_width, cal_step;
+  int has_cal, cal_width, cal_step, cal_fine_phase;
   int has_row_mask, row_mask;
   int has_col_mask, col_mask;
   int has_pixel_all, pixel_all;
+  double fine_fraction;
+  int random_phase;
+  int sweep_fine_time;
+  int probe_phases;
 
   double hit_rate;
   int shape;
@@ -283,7 +317,8 @@ static hit_t *hits;
 static int hit_count, hit_size;
 static long *hit_all_at;
 static int *hit_all_tot;
-static int hit_all_count, hit_all_size, hit_all_tot_size;
+static int *hit_all_phase;
+static int hit_all_count, hit_all_size, hit_all_tot_size, hit_all_phase_size;
 static int *patterns;
 static int pattern_count, pattern_size;
 static long *trigger_at;
@@ -332,6 +367,7 @@ static int command_count, command_size, command_head;
 static long command_order;
 static unsigned char *triggered;
 static bucket_t *buckets;
+static bucket_t *cycle_buckets;
 static long horizon;
 static long traffic_start;
 static long end_crossing;
@@ -347,8 +383,11 @@ static long settle_crossings;
 /* Totals */
 static long total_pulses, total_clusters, total_triggers, total_injections, skipped_injections;
 static long skipped_pulses;
+static long total_cycle_changes;
+static int selected_pixels;
 
 static int current_change_crossing = -1;
+static int current_cycle_crossing = -1;
 
 /* Random numbers, xorshift64* */
 static uint64_t rng_state;
@@ -442,7 +481,8 @@ static int queue_config(long crossing, long order) {
   if (cfg.has_mode) {
     unsigned lane_code = cfg.lanes == 4 ? 2 : cfg.lanes == 2 ? 1 : 0;
     unsigned mode = (unsigned)cfg.raw | ((unsigned)!cfg.tot << 1) | ((unsigned)cfg.prefix << 2) |
-                    ((unsigned)cfg.bcid << 5) | ((unsigned)cfg.l1id << 6) | (lane_code << 7);
+                    ((unsigned)cfg.bcid << 5) | ((unsigned)cfg.l1id << 6) | (lane_code << 7) |
+                    ((unsigned)cfg.fine_time << 9);
     queue_write(crossing, &order, chip, 0, REG_OUTPUT_MODE, mode);
   }
   if (cfg.has_stream_events)
@@ -459,7 +499,8 @@ static int queue_config(long crossing, long order) {
                   (unsigned)(cfg.col_enable >> (16 * i)) & (i == 3 ? 0x3u : 0xFFFFu));
   if (cfg.has_cal)
     queue_write(crossing, &order, chip, 0, REG_CAL_CONTROL,
-                (unsigned)(cfg.cal_width & 0xF) | ((unsigned)cfg.cal_step << 4));
+                (unsigned)(cfg.cal_width & 0xF) | ((unsigned)cfg.cal_step << 4) |
+                    ((unsigned)(cfg.cal_fine_phase & 0xF) << 5));
   if (cfg.has_row_mask) queue_write(crossing, &order, chip, 0, REG_INJECT_ROW_MASK, cfg.row_mask);
   if (cfg.has_col_mask) queue_write(crossing, &order, chip, 0, REG_INJECT_COL_MASK, cfg.col_mask);
 
@@ -479,7 +520,36 @@ static int queue_config(long crossing, long order) {
     queue_write(crossing, &order, chip, 0, REG_PIX_PAIR, (unsigned)pair);
     queue_write(crossing, &order, chip, 0, REG_PIX_WRITE, low | (high << 8));
   }
+
+  /* Random selection, one PIX_ROW a row and one write a pair */
+  if (cfg.fine_fraction > 0.0) {
+    unsigned base = cfg.has_pixel_all ? (unsigned)cfg.pixel_all : 0;
+    for (int row = 0; row < cfg.rows; row++) {
+      int row_written = 0;
+      for (int pair = 0; pair < cfg.cols / 2; pair++) {
+        unsigned low = pixel_config[row * cfg.cols + 2 * pair];
+        unsigned high = pixel_config[row * cfg.cols + 2 * pair + 1];
+        if (low == base && high == base) continue;
+        if (!row_written) queue_write(crossing, &order, chip, 0, REG_PIX_ROW, (unsigned)row);
+        row_written = 1;
+        queue_write(crossing, &order, chip, 0, REG_PIX_PAIR, (unsigned)pair);
+        queue_write(crossing, &order, chip, 0, REG_PIX_WRITE, low | (high << 8));
+      }
+    }
+  }
   return (int)(order - start);
+}
+
+/* Random fine_enable selection from a generator of its own, so that the
+   hits and triggers of the scenario stay as they are without it */
+static void select_fine_pixels(void) {
+  uint64_t saved = rng_state;
+  if (cfg.fine_fraction <= 0.0) return;
+  rng_state ^= 0x2545F4914F6CDD1DULL;
+  if (!rng_state) rng_state = 1;
+  for (int p = 0; p < cfg.rows * cfg.cols; p++)
+    if (rng_unit() < cfg.fine_fraction) pixel_config[p] |= 0x80u;
+  rng_state = saved;
 }
 
 /* Parsing */
@@ -540,12 +610,14 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   SETTING("prefix", cfg.has_mode, cfg.prefix)
   SETTING("bcid", cfg.has_mode, cfg.bcid)
   SETTING("l1id", cfg.has_mode, cfg.l1id)
+  SETTING("fine_time", cfg.has_mode, cfg.fine_time)
   SETTING("stream_events", cfg.has_stream_events, cfg.stream_events)
   SETTING("service_ratio", cfg.has_service_ratio, cfg.service_ratio)
   SETTING("build_timeout", cfg.has_build_timeout, cfg.build_timeout)
   SETTING("resync_bound", cfg.has_resync_bound, cfg.resync_bound)
   SETTING("cal_width", cfg.has_cal, cfg.cal_width)
   SETTING("cal_step", cfg.has_cal, cfg.cal_step)
+  SETTING("cal_fine_phase", cfg.has_cal, cfg.cal_fine_phase)
   SETTING("inject_row_mask", cfg.has_row_mask, cfg.row_mask)
   SETTING("inject_col_mask", cfg.has_col_mask, cfg.col_mask)
   SETTING("pixel_all", cfg.has_pixel_all, cfg.pixel_all)
@@ -570,6 +642,9 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   NUMBER("settled_drops", cfg.settled_drops)
   SETTING("token_upset", cfg.has_token_upset, cfg.token_upset)
   NUMBER("trigger_limit", cfg.trigger_limit)
+  NUMBER("random_phase", cfg.random_phase)
+  NUMBER("sweep_fine_time", cfg.sweep_fine_time)
+  NUMBER("probe_phases", cfg.probe_phases)
 #undef NUMBER
 #undef SETTING
 
@@ -579,6 +654,10 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   }
   if (strcmp(key, "cluster_size") == 0 && numeric) {
     cfg.cluster_size = number;
+    return 0;
+  }
+  if (strcmp(key, "fine_fraction") == 0 && numeric && number >= 0.0 && number <= 1.0) {
+    cfg.fine_fraction = number;
     return 0;
   }
   if (strcmp(key, "long_fraction") == 0 && numeric) {
@@ -638,31 +717,54 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   }
   if (strcmp(key, "hit") == 0) {
     hit_t hit;
-    if (sscanf(value, "%ld %d %d %d", &hit.crossing, &hit.row, &hit.col, &hit.tot) != 4) goto bad;
+    memset(&hit, 0, sizeof(hit));
+    int fields = sscanf(value, "%ld %d %d %d %d", &hit.crossing, &hit.row, &hit.col, &hit.tot,
+                        &hit.phase);
+    if (fields < 4 || hit.phase < 0 || hit.phase >= PHASES) goto bad;
+    hit.fall_phase = hit.phase;
+    PUSH(hits, hit_count, hit_size, hit);
+    return 0;
+  }
+  if (strcmp(key, "pulse") == 0) {
+    hit_t hit;
+    memset(&hit, 0, sizeof(hit));
+    if (sscanf(value, "%ld %d %d %d %d", &hit.crossing, &hit.phase, &hit.row, &hit.col,
+               &hit.cycles) != 5 ||
+        hit.phase < 0 || hit.phase >= PHASES || hit.cycles < 1)
+      goto bad;
+    hit.tot = (hit.phase + hit.cycles) / PHASES;
+    hit.fall_phase = (hit.phase + hit.cycles) % PHASES;
     PUSH(hits, hit_count, hit_size, hit);
     return 0;
   }
   if (strcmp(key, "hit_box") == 0) {
     hit_t hit;
-    int row, col, height, width, tot;
-    if (sscanf(value, "%ld %d %d %d %d %d", &hit.crossing, &row, &col, &height, &width, &tot) != 6)
-      goto bad;
+    int row, col, height, width, tot, phase = 0;
+    memset(&hit, 0, sizeof(hit));
+    int fields = sscanf(value, "%ld %d %d %d %d %d %d", &hit.crossing, &row, &col, &height, &width,
+                        &tot, &phase);
+    if (fields < 6 || phase < 0 || phase >= PHASES) goto bad;
     for (int r = row; r < row + height; r++)
       for (int c = col; c < col + width; c++) {
         hit.row = r;
         hit.col = c;
         hit.tot = tot;
+        hit.phase = phase;
+        hit.fall_phase = phase;
         PUSH(hits, hit_count, hit_size, hit);
       }
     return 0;
   }
   if (strcmp(key, "hit_all") == 0) {
     long at;
-    int tot;
-    if (sscanf(value, "%ld %d", &at, &tot) != 2) goto bad;
+    int tot, phase = 0;
+    int fields = sscanf(value, "%ld %d %d", &at, &tot, &phase);
+    if (fields < 2 || phase < 0 || phase >= PHASES) goto bad;
     int count = hit_all_count;
+    int phase_count = hit_all_count;
     PUSH(hit_all_at, hit_all_count, hit_all_size, at);
     PUSH(hit_all_tot, count, hit_all_tot_size, tot);
+    PUSH(hit_all_phase, phase_count, hit_all_phase_size, phase);
     return 0;
   }
   if (strcmp(key, "counter_floor") == 0) {
@@ -854,21 +956,46 @@ static void add_change(long crossing, int pixel, int level) {
   PUSH(bucket->item, bucket->count, bucket->size, pixel * 2 + level);
 }
 
-/* A pulse is high from start for length crossings, then low for at least one */
-static int add_pulse(int pixel, long start, int length, int forced) {
-  long end = start + length;
+/* Changes at phase 0 keep the per-crossing path, the others go to the
+   crossing's own list, which the testbench drives cycle by cycle */
+static void add_change_at(long crossing, int phase, int pixel, int level) {
+  if (phase == 0) {
+    add_change(crossing, pixel, level);
+    return;
+  }
+  if (crossing < 0 || crossing >= horizon) return;
+  bucket_t *bucket = &cycle_buckets[crossing];
+  PUSH(bucket->item, bucket->count, bucket->size,
+       (phase << CHANGE_PHASE_SHIFT) | (pixel * 2 + level));
+  total_cycle_changes++;
+}
+
+/* The crossing whose sample first sees a change at this phase */
+static long sampled(long crossing, int phase) { return crossing + (phase > SAMPLE_PHASE); }
+
+/* A pulse rises at a phase of start and falls at a phase of end, and is low
+   for at least one crossing sample before another pulse of the pixel */
+static int add_pulse_at(int pixel, long start, int rise_phase, long end, int fall_phase,
+                        int forced) {
+  long first = sampled(start, rise_phase);
+  long last = sampled(end, fall_phase);
   if (end + 1 >= horizon) return 0;
   if (!forced) {
-    if (start < busy_until[pixel] || reserved(pixel, start, end)) {
+    if (first < busy_until[pixel] || reserved(pixel, first, last)) {
       skipped_pulses++;
       return 0;
     }
-    busy_until[pixel] = end + 1;
+    busy_until[pixel] = last + 1;
   }
-  add_change(start, pixel, 1);
-  add_change(end, pixel, 0);
+  add_change_at(start, rise_phase, pixel, 1);
+  add_change_at(end, fall_phase, pixel, 0);
   total_pulses++;
   return 1;
+}
+
+/* A pulse is high from start for length crossings, then low for at least one */
+static int add_pulse(int pixel, long start, int length, int forced) {
+  return add_pulse_at(pixel, start, 0, start + length, 0, forced);
 }
 
 static int random_tot(void) {
@@ -923,8 +1050,19 @@ static void add_cluster(long crossing) {
       pixel_col[count++] = c;
     }
   }
+  /* The random phases are drawn only when asked for, so that scenarios
+     without them keep their random sequence */
+  int cluster_phase = cfg.random_phase ? rng_below(PHASES) : 0;
   for (int i = 0; i < count; i++) {
     int tot = random_tot();
+    if (cfg.random_phase) {
+      int rise = cluster_phase + rng_below(CLUSTER_SPREAD);
+      int fall = rng_below(PHASES);
+      if (rise >= PHASES) rise = PHASES - 1;
+      if (in_blackout(crossing, crossing + tot + 1)) continue;
+      add_pulse_at(pixel_row[i] * cols + pixel_col[i], crossing, rise, crossing + tot, fall, 0);
+      continue;
+    }
     if (in_blackout(crossing, crossing + tot)) continue;
     add_pulse(pixel_row[i] * cols + pixel_col[i], crossing, tot, 0);
   }
@@ -941,14 +1079,17 @@ static void build_hits(void) {
   for (int i = 0; i < hit_count; i++) {
     int pixel = hits[i].row * cfg.cols + hits[i].col;
     long at = traffic_start + hits[i].crossing;
-    add_pulse(pixel, at, hits[i].tot, 1);
-    reserve(pixel, at, hits[i].tot);
+    long first = sampled(at, hits[i].phase);
+    long end = at + hits[i].tot;
+    add_pulse_at(pixel, at, hits[i].phase, end, hits[i].fall_phase, 1);
+    reserve(pixel, first, (int)(sampled(end, hits[i].fall_phase) - first));
   }
   for (int i = 0; i < hit_all_count; i++) {
     long at = traffic_start + hit_all_at[i];
+    int phase = hit_all_phase[i];
     for (int pixel = 0; pixel < cfg.rows * cfg.cols; pixel++) {
-      add_pulse(pixel, at, hit_all_tot[i], 1);
-      reserve(pixel, at, hit_all_tot[i]);
+      add_pulse_at(pixel, at, phase, at + hit_all_tot[i], phase, 1);
+      reserve(pixel, sampled(at, phase), hit_all_tot[i]);
     }
   }
 
@@ -1044,6 +1185,8 @@ static int plan_phases(void) {
     /* The internal reset ends at the 16th edge after the rise */
     phase->first = phase->at + 4 * ceil_periods(phase->rise + RELEASE_EDGES);
     if (phase->first + 600 > end_crossing) end_crossing = phase->first + 600;
+    if (cfg.probe_phases && phase->first + 640 + 4L * config_symbols > end_crossing)
+      end_crossing = phase->first + 640 + 4L * config_symbols;
   }
   for (int i = 0; i < lock_phase_count; i++) {
     phase_t *phase = &lock_phases[i];
@@ -1074,13 +1217,34 @@ static void queue_phases(void) {
     PUSH(trigger_gaps, trigger_gap_count, trigger_gap_size, gap);
     for (int j = 0; j < 16 && !cfg.has_latency && !cfg.has_window; j++) {
       hit_t hit;
+      memset(&hit, 0, sizeof(hit));
       int pixel = (j * 37 + i * 11) % (cfg.rows * cfg.cols);
       hit.crossing = phase->first + 8 + j - traffic_start;
       hit.row = pixel / cfg.cols;
       hit.col = pixel % cfg.cols;
       hit.tot = 1 + j % 4;
+      if (cfg.probe_phases) hit.phase = hit.fall_phase = (j * 5 + i) % PHASES;
       PUSH(hits, hit_count, hit_size, hit);
       long at = hit.crossing + 500;
+      PUSH(trigger_at, trigger_count, trigger_size, at);
+    }
+    if (!cfg.probe_phases || cfg.has_latency || cfg.has_window) continue;
+
+    /* Probes that rise across the first crossings the chip samples, and
+       probes once the configuration is written again, so that their pixels
+       are selected once more */
+    long configured = phase->first + 4L * (config_symbols + 2) + 16;
+    for (int j = 0; j < 20; j++) {
+      hit_t hit;
+      memset(&hit, 0, sizeof(hit));
+      int pixel = (j * 41 + i * 17 + 5) % (cfg.rows * cfg.cols);
+      hit.crossing = (j < 4 ? phase->first + j : configured + j) - traffic_start;
+      hit.row = pixel / cfg.cols;
+      hit.col = pixel % cfg.cols;
+      hit.tot = 1 + j % 3;
+      hit.phase = hit.fall_phase = (j * 7 + i * 3) % PHASES;
+      PUSH(hits, hit_count, hit_size, hit);
+      long at = hit.crossing + 500 + (hit.phase > SAMPLE_PHASE);
       PUSH(trigger_at, trigger_count, trigger_size, at);
     }
   }
@@ -1092,24 +1256,36 @@ static void queue_phases(void) {
       PUSH(trigger_at, trigger_count, trigger_size, at);
       if (t - latency < traffic_start) continue;
       hit_t hit;
+      memset(&hit, 0, sizeof(hit));
       int pixel = (j * 53 + i * 7 + 3) % (cfg.rows * cfg.cols);
       hit.crossing = t - latency - traffic_start;
       hit.row = pixel / cfg.cols;
       hit.col = pixel % cfg.cols;
       hit.tot = 2 + j;
+      if (cfg.probe_phases) hit.phase = hit.fall_phase = (j * 3 + i) % (SAMPLE_PHASE + 1);
       PUSH(hits, hit_count, hit_size, hit);
     }
     /* A late strobe also gets probe hits from the crossing before it to the
-       third after it, each alone in the window of its own trigger */
-    for (int j = -1; j <= 3 && phase->late > 0; j++) {
+       third after it, each alone in the window of its own trigger. With
+       probe_phases they come for every strobe, and the first rises in one of
+       the cycles that the late strobe adds to the crossing before it */
+    for (int j = -1; j <= 3 && (phase->late > 0 || cfg.probe_phases); j++) {
       hit_t hit;
+      memset(&hit, 0, sizeof(hit));
       int pixel = (j * 29 + i * 13 + 40) % (cfg.rows * cfg.cols);
       hit.crossing = phase->first + j - traffic_start;
       hit.row = pixel / cfg.cols;
       hit.col = pixel % cfg.cols;
       hit.tot = 1 + (j + 1) % 3;
+      if (cfg.probe_phases) {
+        hit.phase = hit.fall_phase = (j * 5 + i * 7 + 12) % PHASES;
+        if (j < 0 && phase->late > 0) hit.phase = PHASES + i % phase->late;
+      }
       PUSH(hits, hit_count, hit_size, hit);
       long at = hit.crossing + latency;
+      PUSH(trigger_at, trigger_count, trigger_size, at);
+      if (hit.phase <= SAMPLE_PHASE) continue;
+      at++;
       PUSH(trigger_at, trigger_count, trigger_size, at);
     }
   }
@@ -1132,6 +1308,7 @@ static void queue_sweeps(void) {
       unsigned mode = (unsigned)rng_below(2) | (unsigned)rng_below(2) << 1 | prefix << 2 |
                       (unsigned)rng_below(2) << 5 | (unsigned)rng_below(2) << 6 | lanes << 7;
       int count = rng_below(2) ? events[rng_below(9)] : 1 + rng_below(255);
+      if (cfg.sweep_fine_time) mode |= (unsigned)rng_below(2) << 9;
       queue_write(traffic_start + at, &order, cfg.chip_id, 0, REG_OUTPUT_MODE, mode);
       queue_write(traffic_start + at, &order, cfg.chip_id, 0, REG_STREAM_EVENTS, (unsigned)count);
     }
@@ -1225,7 +1402,7 @@ int nd_stim_open(const char *path, int rows, int cols, int run_seed) {
   }
   for (int i = 0; i < hit_count; i++)
     if (hits[i].row < 0 || hits[i].row >= rows || hits[i].col < 0 || hits[i].col >= cols ||
-        hits[i].tot < 1) {
+        (hits[i].tot < 1 && hits[i].cycles < 1)) {
       fprintf(stderr, "nd_stim: hit %d outside the matrix\n", i);
       return -1;
     }
@@ -1250,6 +1427,7 @@ int nd_stim_open(const char *path, int rows, int cols, int run_seed) {
     }
     pixel_config[row * cols + col] = (unsigned char)pixel_entries[i + 2];
   }
+  select_fine_pixels();
 
   if (cfg.trigger_limit > 0) {
     if (cfg.trigger_mode != TRIG_POISSON || cfg.trigger_rate <= 0.0) {
@@ -1313,6 +1491,7 @@ int nd_stim_open(const char *path, int rows, int cols, int run_seed) {
   qsort(commands, (size_t)command_count, sizeof(command_t), compare_commands);
 
   buckets = (bucket_t *)calloc((size_t)horizon, sizeof(bucket_t));
+  cycle_buckets = (bucket_t *)calloc((size_t)horizon, sizeof(bucket_t));
   triggered = (unsigned char *)calloc((size_t)horizon, 1);
   build_hits();
   build_triggers();
@@ -1341,6 +1520,10 @@ int nd_stim_open(const char *path, int rows, int cols, int run_seed) {
          cols, cfg.seed, traffic_start, end_crossing);
   printf("nd_stim: %d configuration symbols, %d queued symbols, %ld pulses, %ld triggers\n",
          config_symbols, command_count, total_pulses, total_triggers);
+  for (int p = 0; p < rows * cols; p++) selected_pixels += (pixel_config[p] & 0x80u) != 0;
+  if (selected_pixels || total_cycle_changes)
+    printf("nd_stim: %d pixels with fine_enable, %ld changes off phase 0\n", selected_pixels,
+           total_cycle_changes);
   return 0;
 }
 
@@ -1465,6 +1648,33 @@ int nd_stim_change(int index) {
   return index < bucket->count ? bucket->item[index] : -1;
 }
 
+/* Insertion sort by phase keeps the order of changes within one phase */
+static void sort_by_phase(bucket_t *bucket) {
+  for (int i = 1; i < bucket->count; i++) {
+    int item = bucket->item[i];
+    int j = i;
+    for (; j > 0 && (bucket->item[j - 1] >> CHANGE_PHASE_SHIFT) > (item >> CHANGE_PHASE_SHIFT); j--)
+      bucket->item[j] = bucket->item[j - 1];
+    bucket->item[j] = item;
+  }
+}
+
+int nd_stim_cycle_changes(int64_t crossing) {
+  if (crossing < 0 || crossing >= horizon) {
+    current_cycle_crossing = -1;
+    return 0;
+  }
+  current_cycle_crossing = (int)crossing;
+  sort_by_phase(&cycle_buckets[crossing]);
+  return cycle_buckets[crossing].count;
+}
+
+int nd_stim_cycle_change(int index) {
+  if (current_cycle_crossing < 0) return -1;
+  bucket_t *bucket = &cycle_buckets[current_cycle_crossing];
+  return index < bucket->count ? bucket->item[index] : -1;
+}
+
 void nd_stim_inject(int64_t crossing, int pixel) {
   long start = (long)crossing + 2;
   int tot = cfg.inject_tot;
@@ -1483,4 +1693,7 @@ void nd_stim_summary(void) {
          "%d tags used, %d of %d commands sent, %ld injections answered of %ld\n",
          total_pulses, total_clusters, skipped_pulses, total_triggers, trigger_tag, command_head,
          command_count, total_injections - skipped_injections, total_injections);
+  if (selected_pixels || total_cycle_changes)
+    printf("nd_stim: %d pixels with fine_enable at the start, %ld changes off phase 0\n",
+           selected_pixels, total_cycle_changes);
 }

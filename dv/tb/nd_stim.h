@@ -38,6 +38,11 @@ int nd_stim_hold(int64_t crossing);
 int nd_stim_changes(int64_t crossing);
 int nd_stim_change(int index);
 
+/* Changes at phases 1 and later of a crossing, in phase order: count, then
+   phase << 20 | pixel * 2 + level */
+int nd_stim_cycle_changes(int64_t crossing);
+int nd_stim_cycle_change(int index);
+
 /* inject_o of a pixel rose in this crossing, so answer with a hit */
 void nd_stim_inject(int64_t crossing, int pixel);
 

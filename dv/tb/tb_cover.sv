@@ -172,6 +172,48 @@ module tb_cover
     kind_cp: coverpoint injection_digital {bins analog_pulse = {1'b0}; bins digital_force = {1'b1};}
   endgroup
 
+  // Fine time data, from the items that enter the encoder. An event's records
+  // follow the modes and the window start of its header, so both are kept from
+  // the header on. The offset is the record's crossing inside the trigger's
+  // window, worked out here from the record's stamp bits.
+  nd_build_item_t build_item;
+  logic record_taken;
+  logic event_fine_time;
+  logic [StampLowWidth-1:0] event_window_start;
+  logic [StampLowWidth-1:0] record_offset;
+  logic [FineWidth-1:0] pixel_fine;
+  logic record_repeated;
+  logic [CoreColWidth+CoreRowWidth+RegionIndexWidth-1:0] record_address;
+  logic [CoreColWidth+CoreRowWidth+RegionIndexWidth-1:0] last_address;
+  logic last_address_valid;
+
+  assign build_item = tb_top.u_dut.u_periphery.u_hitmap_encoder.in_item_i;
+  assign record_taken = tb_top.u_dut.u_periphery.u_hitmap_encoder.in_valid_i
+      && tb_top.u_dut.u_periphery.u_hitmap_encoder.in_ready_o && (build_item.kind == BuildRecord);
+  assign record_offset = build_item.stamp_low - event_window_start;
+  assign record_address = {build_item.column, build_item.core_row, build_item.region};
+  assign record_repeated = last_address_valid && (record_address == last_address);
+
+  covergroup fine_mode_cg;
+    lanes_cp: coverpoint header_mode.lanes {
+      bins one = {Lanes1}; bins two = {Lanes2}; bins four = {Lanes4, 2'd3};
+    }
+    map_cp: coverpoint header_mode.raw_map {bins tree = {1'b0}; bins raw = {1'b1};}
+    tot_cp: coverpoint header_mode.tot_off {bins tot_on = {1'b0}; bins tot_off = {1'b1};}
+    fine_lanes_map_tot_x: cross lanes_cp, map_cp, tot_cp;
+  endgroup
+
+  covergroup fine_value_cg;
+    value_cp: coverpoint pixel_fine {
+      bins cycle[] = {[0 : FinePhaseMax]}; bins none = {[FineCycles : 15]};
+    }
+  endgroup
+
+  covergroup fine_record_cg;
+    offset_cp: coverpoint record_offset {bins offset[] = {[0 : 3]};}
+    repeated_cp: coverpoint record_repeated {bins repeated = {1'b1};}
+  endgroup
+
   output_mode_cg output_mode = new();
   prefix_table_cg prefix_table = new();
   latency_window_cg latency_window = new();
@@ -182,6 +224,9 @@ module tb_cover
   command_error_cg command_errors = new();
   readback_cg readbacks = new();
   injection_cg injections = new();
+  fine_mode_cg fine_modes = new();
+  fine_value_cg fine_values = new();
+  fine_record_cg fine_records = new();
 
   // Sampling
   // Every group is sampled at its own event only, so a bin counts events and
@@ -199,6 +244,25 @@ module tb_cover
       if (command_error) command_errors.sample();
       if (readback_sent) readbacks.sample();
       if (injection) injections.sample();
+      if (header_taken) begin
+        event_fine_time = header_mode.fine_time;
+        event_window_start = build_item.entry.window_start;
+        last_address_valid = 1'b0;
+        if (header_mode.fine_time) fine_modes.sample();
+      end
+      if (record_taken && event_fine_time) begin
+        fine_records.sample();
+        for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+          if (build_item.tot[pixel] != '0) begin
+            pixel_fine = build_item.fine[pixel];
+            fine_values.sample();
+          end
+        end
+      end
+      if (record_taken) begin
+        last_address = record_address;
+        last_address_valid = 1'b1;
+      end
     end
   end
 
@@ -231,6 +295,14 @@ module tb_cover
     report_bins("readbacks.source_cp", covered, total);
     void'(injections.kind_cp.get_inst_coverage(covered, total));
     report_bins("injections.kind_cp", covered, total);
+    void'(fine_modes.fine_lanes_map_tot_x.get_inst_coverage(covered, total));
+    report_bins("fine_modes.fine_lanes_map_tot_x", covered, total);
+    void'(fine_values.value_cp.get_inst_coverage(covered, total));
+    report_bins("fine_values.value_cp", covered, total);
+    void'(fine_records.offset_cp.get_inst_coverage(covered, total));
+    report_bins("fine_records.offset_cp", covered, total);
+    void'(fine_records.repeated_cp.get_inst_coverage(covered, total));
+    report_bins("fine_records.repeated_cp", covered, total);
   end
 `endif
 

@@ -28,6 +28,16 @@ void tb_model_disc(int64_t crossing, int pixel, int value) {
   nd_model_disc((long)crossing, pixel, value);
 }
 
+/* A model without the per-cycle entry links too, and a run that needs it fails */
+extern void nd_model_disc_phase(long crossing, int phase, int pixel, int value)
+    __attribute__((weak));
+
+int tb_model_disc_phase(int64_t crossing, int phase, int pixel, int value) {
+  if (!nd_model_disc_phase) return -1;
+  nd_model_disc_phase((long)crossing, phase, pixel, value);
+  return 0;
+}
+
 void tb_model_inject_seen(int64_t crossing, int pixel) {
   nd_model_inject_seen((long)crossing, pixel);
 }

@@ -36,6 +36,7 @@ module tb_top;
   localparam int unsigned ReleaseEdges = 16;
   localparam int unsigned TakeLimit = 2000;
   localparam longint SymbolCrossings = longint'(CrossingsPerSymbol);
+  localparam int unsigned ChangePhaseShift = 20;
 
   // Generator
   import "DPI-C" function int nd_stim_open(
@@ -55,6 +56,8 @@ module tb_top;
   );
   import "DPI-C" function int nd_stim_changes(input longint crossing);
   import "DPI-C" function int nd_stim_change(input int index);
+  import "DPI-C" function int nd_stim_cycle_changes(input longint crossing);
+  import "DPI-C" function int nd_stim_cycle_change(input int index);
   import "DPI-C" function void nd_stim_inject(
     input longint crossing,
     input int pixel
@@ -88,6 +91,12 @@ module tb_top;
   );
   import "DPI-C" function void tb_model_disc(
     input longint crossing,
+    input int pixel,
+    input int value
+  );
+  import "DPI-C" function int tb_model_disc_phase(
+    input longint crossing,
+    input int phase,
     input int pixel,
     input int value
   );
@@ -447,6 +456,7 @@ module tb_top;
     int count;
     int change;
     int lock;
+    int cycle_count;
     logic [Pixels-1:0] disc_next;
 
     if (number % SymbolCrossings == 0 && number > 0 && nd_stim_reset(number) != 0) begin
@@ -484,6 +494,7 @@ module tb_top;
       tb_model_disc(number, change / 2, change % 2);
     end
     disc <= disc_next;
+    cycle_count = nd_stim_cycle_changes(number);
 
     if (number % SymbolCrossings == 2 && !lock_forced) begin
       lock = nd_stim_lock(number);
@@ -496,9 +507,53 @@ module tb_top;
 
     @(posedge clk);
     cmd_valid <= 1'b0;
-    repeat (CyclesPerCrossing - 1) @(posedge clk);
-    if (number == late_crossing) repeat (late_cycles) @(posedge clk);
+    if (cycle_count == 0) begin
+      repeat (CyclesPerCrossing - 1) @(posedge clk);
+      if (number == late_crossing) repeat (late_cycles) @(posedge clk);
+    end else begin
+      drive_cycle_changes(number, cycle_count);
+    end
     if (check_trim != 0) compare_trim(number);
+  endtask
+
+  // Discriminator changes after phase 0, one nonblocking write for each
+  // phase that has any, for the same reason as above
+  task automatic drive_cycle_changes(input longint number, input int count);
+    int length;
+    int index;
+    int change;
+    int pixel;
+    int level;
+    logic [Pixels-1:0] disc_next;
+
+    length = CyclesPerCrossing + (number == late_crossing ? late_cycles : 0);
+    index  = 0;
+    for (int phase = 1; phase < length; phase++) begin
+      if (index < count && (nd_stim_cycle_change(index) >> ChangePhaseShift) == phase) begin
+        disc_next = disc;
+        while (index < count) begin
+          change = nd_stim_cycle_change(index);
+          if ((change >> ChangePhaseShift) != phase) break;
+          pixel = (change & ((1 << ChangePhaseShift) - 1)) / 2;
+          level = change % 2;
+          disc_next[pixel] = level[0];
+          if (tb_model_disc_phase(number, phase, pixel, level) != 0) begin
+            $error(
+                "tb: the model has no per-cycle discriminator input for phase %0d of crossing %0d",
+                phase, number);
+            errors++;
+          end
+          index++;
+        end
+        disc <= disc_next;
+      end
+      @(posedge clk);
+    end
+    if (index < count) begin
+      $error("tb: %0d discriminator changes fall after the %0d cycles of crossing %0d",
+             count - index, length, number);
+      errors++;
+    end
   endtask
 
   // A reset made at a clock edge goes to the model after the frames taken at
