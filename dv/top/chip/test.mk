@@ -117,3 +117,24 @@ $(eval $(call top_test,calibration_commands,16x16,1,300))
 $(eval $(call top_test,service_ratio_changes,16x16,1,300))
 $(eval $(call top_test,readback_store_full,32x32,1,300))
 $(eval $(call top_test,tmr_upset,16x16,1 2,300))
+
+# Fine time of arrival: window cycles and injection phases, pulses between
+# samples, several selected pixels of one region, windows of 2 to 4, resets
+# and lock regains, fine_time under mode changes, selection and mask writes,
+# resyncs, and random traffic with a sparse and a full selection
+$(eval $(call top_test,fine_window_cycles,16x16,1,300))
+$(eval $(call top_test,fine_injection_phases,16x16,1,300))
+$(eval $(call top_test,fine_short_pulses,16x16,1,300))
+$(eval $(call top_test,fine_region_pixels,16x16,1,300))
+$(eval $(call top_test,fine_window_2,16x16,1 2,300))
+$(eval $(call top_test,fine_window_3,16x16,1 2,300))
+$(eval $(call top_test,fine_window_4,16x16,1 2,300))
+$(eval $(call top_test,fine_reset_phase,16x16,1,300))
+$(eval $(call top_test,fine_lock_phase,16x16,1 2,300))
+$(eval $(call top_test,fine_mode_sweep,32x32,1 2 3 4,300))
+$(eval $(call top_test,fine_mode_change,32x32,1,300))
+$(eval $(call top_test,fine_enable_writes,16x16,1,300))
+$(eval $(call top_test,fine_stuck_column,32x32,1,300))
+$(eval $(call top_test,fine_column_toggle,32x32,1 2,300))
+$(eval $(call top_test,fine_random_64_sparse,64x64,1,600))
+$(eval $(call top_test,fine_random_64_all,64x64,1,900))
