@@ -163,7 +163,6 @@
 #define CLUSTER_SPREAD 3
 /* A change at a phase other than 0 is passed as phase << CHANGE_PHASE_SHIFT | pixel * 2 + level */
 #define CHANGE_PHASE_SHIFT 20
-#define PHASE_MAX 23
 
 /* Registers */
 enum {
@@ -217,7 +216,8 @@ typedef struct {
 } reservation_t;
 
 /* A hit rises at phase of crossing and falls at fall_phase tot crossings
-   later, or cycles after its rise when cycles is above 0 */
+   later. A pulse line keeps its length in cycles and sets tot and fall_phase
+   from it */
 typedef struct {
   long crossing;
   int row;
