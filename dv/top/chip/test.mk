@@ -124,6 +124,7 @@ $(eval $(call top_test,tmr_upset,16x16,1 2,300))
 # resyncs, and random traffic with a sparse and a full selection
 $(eval $(call top_test,fine_window_cycles,16x16,1,300))
 $(eval $(call top_test,fine_injection_phases,16x16,1,300))
+$(eval $(call top_test,fine_every_pixel_injected,16x16,1,300))
 $(eval $(call top_test,fine_short_pulses,16x16,1,300))
 $(eval $(call top_test,fine_region_pixels,16x16,1,300))
 $(eval $(call top_test,fine_window_2,16x16,1 2,300))
