@@ -139,6 +139,7 @@ module tb_encoder_packer;
   expected_item expected_q[$];
   int unsigned input_gap_percent;
   bit line_shapes;
+  bit dense_quarters;
   int unsigned ready_percent;
   bit hold_output;
 
@@ -176,12 +177,12 @@ module tb_encoder_packer;
                                       input logic [StampLowWidth-1:0] window_start,
                                       input logic [StampLowWidth-1:0] main_crossing);
     logic [StampLowWidth-1:0] crossing;
-    crossing = ($urandom_range(99) < 70) ? main_crossing :
+    crossing = (dense_quarters || ($urandom_range(99) < 70)) ? main_crossing :
         StampLowWidth'($urandom_range(window - 1));
     item.stamp_low = window_start + crossing;
     for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
-      item.fine[pixel] = ($urandom_range(99) < 60) ? FineWidth'($urandom_range(11)) :
-          FineWidth'($urandom_range(15, 12));
+      item.fine[pixel] = ($urandom_range(99) < (dense_quarters ? 95 : 60)) ?
+          FineWidth'($urandom_range(11)) : FineWidth'($urandom_range(15, 12));
     end
   endfunction
 
@@ -260,6 +261,14 @@ module tb_encoder_packer;
         col  = column * 8 + $urandom_range(7);
         size = line_shapes ? $urandom_range(24, 8) : $urandom_range(6, 1);
         line = line_shapes || ($urandom_range(99) < 15);
+        if (dense_quarters) begin
+          row = $urandom_range(RowsUsed / 4 - 1) * 4;
+          col = column * 8 + $urandom_range(1) * 4;
+          for (int unsigned pixel = 0; pixel < 16; pixel++) begin
+            tots[(row+pixel/4)*1024+col+pixel%4] = TotWidth'($urandom_range(TotMax, 1));
+          end
+          size = 0;
+        end
         for (int unsigned step = 0; step < size; step++) begin
           tots[row*1024+col] = TotWidth'($urandom_range(TotMax, 1));
           if (line) begin
@@ -1059,6 +1068,7 @@ module tb_encoder_packer;
     ready_percent = 100;
     stall_record_count = 1'b0;
     line_shapes = 1'b0;
+    dense_quarters = 1'b0;
     stream_events = 8'd16;
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -1154,6 +1164,13 @@ module tb_encoder_packer;
     line_shapes = 1'b0;
     line_tree_records = tree_records - random_tree_records;
     line_tree_bits = tree_bits_total - random_tree_bits;
+
+    // Full quarter-cores in one crossing, so that a record and its fine
+    // fields each need two fields
+    dense_quarters = 1'b1;
+    add_traffic(NumEvents / 8);
+    wait_drained(100000);
+    dense_quarters = 1'b0;
 
     // Reset again, then a marker alone: stream 0 with the reset modes
     @(negedge clk);
