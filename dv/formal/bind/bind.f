@@ -6,3 +6,5 @@ dv/formal/bind/nd_order_check.sv
 dv/formal/bind/nd_order_bind.sv
 dv/formal/bind/nd_timeout_check.sv
 dv/formal/bind/nd_timeout_bind.sv
+dv/formal/bind/nd_crossing_check.sv
+dv/formal/bind/nd_crossing_bind.sv
