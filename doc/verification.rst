@@ -486,7 +486,9 @@ Checks bound into the design
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The three main properties also run inside the real design, in every
-``make test``. ``dv/formal/bind/`` binds checkers with their own counters into
+``make test``, with one more checker that has no proof of its own. It ties
+the matrix's stamps to the trigger table's, which the data shows only with
+``fine_time`` on. ``dv/formal/bind/`` binds checkers with their own counters into
 every ``nd_core``, into ``nd_periphery`` and into ``nd_event_builder`` of the
 16 x 16, 32 x 32 and 64 x 64 chip tests and the core and event builder tests.
 The full-size chip test does not include them.
@@ -500,6 +502,8 @@ Checker                 Bound into              Assertions
                                                 and headers carry the external tag and L1ID in accept order
 ``nd_timeout_check``    ``nd_event_builder``    the column timeout bound, and the resync mark between
                                                 ``RESYNC_BOUND`` x 64 and (``RESYNC_BOUND`` + 1) x 64 owed cycles
+``nd_crossing_check``   ``nd_event_builder``    every record's two stamp bits, taken from its trigger's window start, give
+                                                a crossing below ``W``, whatever the output mode
 ======================  ======================  =========================================================================
 
 Planted faults in copies of the RTL were caught by these checkers in
