@@ -502,7 +502,7 @@ Checker                 Bound into              Assertions
                                                 and headers carry the external tag and L1ID in accept order
 ``nd_timeout_check``    ``nd_event_builder``    the column timeout bound, and the resync mark between
                                                 ``RESYNC_BOUND`` x 64 and (``RESYNC_BOUND`` + 1) x 64 owed cycles
-``nd_crossing_check``   ``nd_event_builder``    every record's two stamp bits, taken from its trigger's window start, give
+``nd_crossing_check``   ``nd_periphery``        every record's two stamp bits, taken from its trigger's window start, give
                                                 a crossing below ``W``, whatever the output mode
 ======================  ======================  =========================================================================
 
