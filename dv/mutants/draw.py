@@ -4,7 +4,10 @@
 Run from the repository root. Lines are read from the committed RTL (HEAD),
 drawn with shuf from a random stream made from a fixed seed, and each drawn
 line gets one fault from the operator list below. A first draw writes the
-table; a later draw needs a new --draw number and only appends rows.
+table; a later draw needs a new --draw number and only appends rows. With
+--since REV a draw takes only the lines that changed after REV, so that a new
+feature gets mutants of its own, and --test-map PREFIX=TEST sends the lines of
+the files under PREFIX to another test than the table below names.
 """
 
 import argparse
@@ -203,6 +206,18 @@ def git(*arguments):
     return subprocess.run(["git", *arguments], check=True, capture_output=True, text=True).stdout
 
 
+def changed_lines(since, commit, path):
+    """Line numbers of path at commit that were added or changed after since."""
+    numbers = set()
+    for line in git("diff", "-U0", since, commit, "--", path).splitlines():
+        match = re.match(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if match:
+            start = int(match.group(1))
+            count = 1 if match.group(2) is None else int(match.group(2))
+            numbers.update(range(start, start + count))
+    return numbers
+
+
 def candidates(path, text):
     """Statement lines of one file with the operators that apply to each."""
     result = []
@@ -319,7 +334,13 @@ def main():
     parser.add_argument("--control", type=int, default=15, help="lines of control logic")
     parser.add_argument("--data", type=int, default=15, help="lines of datapath")
     parser.add_argument("--ci", default="", help="tests that pass today, space separated")
+    parser.add_argument("--since", default="", help="draw only from lines changed after this revision")
+    parser.add_argument("--test-map", action="append", default=[], metavar="PREFIX=TEST",
+                        help="test for the files under PREFIX, ahead of the built-in map")
     arguments = parser.parse_args()
+    test_map = [tuple(item.split("=", 1)) for item in arguments.test_map]
+    if any(len(item) != 2 for item in test_map):
+        sys.exit("--test-map takes PREFIX=TEST")
 
     comments, rows = read_table()
     seed = f"naiad-mutants-draw-{arguments.draw}"
@@ -333,11 +354,12 @@ def main():
     taken = {(row["file"], row["old"]) for row in rows}
     pool = {"control": {}, "data": {}}
     for path in files:
-        test = test_of(path)
+        test = next((unit for prefix, unit in test_map if path.startswith(prefix)), None) or test_of(path)
         if test is None:
             sys.exit(f"no test is mapped for {path}")
+        changed = changed_lines(arguments.since, commit, path) if arguments.since else None
         for number, line, kind, operators in candidates(path, git("show", f"{commit}:{path}")):
-            if (path, line) in taken:
+            if (path, line) in taken or (changed is not None and number not in changed):
                 continue
             pool[kind].setdefault(test, []).append((path, number, line, operators))
 
@@ -383,7 +405,8 @@ def main():
 
     if not comments:
         comments = list(HEADER)
-    comments.append(f"# draw {arguments.draw}: seed {seed}, RTL at {commit[:12]}, {len(new_rows)} row{'' if len(new_rows) == 1 else 's'}")
+    since = f", lines changed since {git('rev-parse', arguments.since).strip()[:12]}" if arguments.since else ""
+    comments.append(f"# draw {arguments.draw}: seed {seed}, RTL at {commit[:12]}{since}, {len(new_rows)} row{'' if len(new_rows) == 1 else 's'}")
     with open(TABLE, "w", encoding="utf-8") as handle:
         for comment in comments:
             handle.write(comment + "\n")
