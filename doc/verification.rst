@@ -738,11 +738,11 @@ bounds and the two runs are compared only roughly. Both passed with the same
    * - two states, random start (``make target-run/probe_1 TARGET_TWO_STATE=on TARGET_ASSERTIONS=off``)
      - 24 minutes
      - 1.6 / 2.8 / 2.8
-     - 11.1 GB
+     - 10.5 GB
    * - four states (``make target-run/probe_1 TARGET_ASSERTIONS=off``)
      - under 2 minutes
      - 2.9 / 2.8 / 3.6
-     - 9.6 GB
+     - 9.2 GB
 
 The two-state mode does not make the matrix faster, and its elaboration
 costs 24 minutes, so the target seeds are run in four states with the

@@ -58,6 +58,14 @@ COUNTER_LINE = (r"counter \d", r"counter (\d+)\s+read (\d+)$")
 HISTOGRAM_LINE = (r"arrival latency\s", r"arrival latency\s+(\d+) us(\+?)\s+(\d+)$")
 PROGRESS_LINE = (r"progress:", r"progress: (\d+) crossings after ([\d.]+) s(?:, [\d.]+ s of CPU)?$")
 PEAK_LINE = r"peak "
+LANE_LINE = (r"tb: lane \d", r"tb: lane (\d) took (\d+) frames, (\d+) data$")
+
+# Lane load: the data frames of an event against the data frames that the
+# active lanes can take in one mean trigger spacing, at the scenario's pace
+# and less the lanes' service frames
+CYCLES_PER_US = 480.0
+DEFAULT_SERVICE_RATIO = 50
+DEFAULT_PACE = 24.75
 
 # Figures every run gives, and those of the scenarios that read the chip's counters
 COMMON = ["run_seed", "offered", "model_stored", "model_lost", "unknown", "events", "markers", "timeouts",
@@ -73,7 +81,8 @@ MEASURED = ["latency", "address"]
 # triggers.
 LOSS_TARGET = ("target_tree", "target_square", "target_line")
 ALL_TARGETS = ("target_tree",)
-PROXIES = ("target_tree_proxy", "target_square_proxy", "target_line_proxy", "target_raw_proxy")
+PROXIES = ("target_tree_proxy", "target_square_proxy", "target_line_proxy", "target_raw_proxy",
+           "target_tree_proxy_fine_sparse", "target_tree_proxy_fine_all")
 SMALL = ("target_small", "target_square_small")
 SHORT = ("target_tree_100",)
 TARGET_SCENARIOS = (("target_tree", "target_square", "target_raw", "target_window_4", "target_line") + PROXIES
@@ -145,6 +154,7 @@ def parse_run(directory):
     counters = {}
     histogram = {}
     progress = []
+    lanes = {}
     with open(log_path, errors="replace") as log:
         for number, line in enumerate(log, 1):
             line = line.rstrip("\n")
@@ -160,6 +170,9 @@ def parse_run(directory):
             match = read_line(line, *COUNTER_LINE, where)
             if match:
                 counters[int(match.group(1))] = int(match.group(2))
+            match = read_line(line, *LANE_LINE, where)
+            if match:
+                lanes[int(match.group(1))] = int(match.group(3))
             match = read_line(line, *HISTOGRAM_LINE, where)
             if match:
                 histogram[int(match.group(1))] = int(match.group(3))
@@ -193,7 +206,24 @@ def parse_run(directory):
 
     figures["counters"] = counters
     figures["histogram"] = histogram
+    figures["data_frames"] = lanes
     return figures
+
+
+def lane_load(figures, settings, run):
+    """Mean lane load at the scenario's trigger rate, from the data frames taken."""
+    if not figures["data_frames"]:
+        raise Missing(f"{run}: no lane frame counts in its log")
+    events = int(figures["events"])
+    if events == 0:
+        raise Missing(f"{run}: no events, no lane load")
+    active = int(settings.get("lanes", "1"))
+    pace = float(settings.get("pace", DEFAULT_PACE))
+    ratio = int(settings.get("service_ratio", DEFAULT_SERVICE_RATIO))
+    rate = float(settings.get("trigger_rate", "1"))
+    data_share = 1.0 - (1.0 / ratio if ratio > 1 else 0.0)
+    capacity = active * CYCLES_PER_US / pace * data_share / rate
+    return sum(figures["data_frames"].values()) / events / capacity
 
 
 def need(figures, names, run):
@@ -241,12 +271,14 @@ def judge(run, figures, scenario, failures):
 
     loss_pct = 100.0 * lost / (lost + stored) if lost + stored else 0.0
     p99_us = us(int(figures["latency"][1]))
+    load = lane_load(figures, parse_scenario(figures["run_seed"][0]), run)
     checks = [("hits lost to region-buffer overflow", f"{loss_pct:.3f} %", f"below {LOSS_TARGET_PCT} %",
                loss_pct < LOSS_TARGET_PCT, scenario in LOSS_TARGET)]
     checks.append(("rejected triggers", str(chip_rejected), "none", chip_rejected == 0 and rejected == 0,
                    scenario in ALL_TARGETS))
     checks.append(("arrival to last data frame, 99 %", f"{p99_us:.2f} us", f"within {LATENCY_TARGET_US:g} us",
                    p99_us <= LATENCY_TARGET_US, scenario in ALL_TARGETS))
+    checks.append(("lane load at the trigger rate", f"{load:.2f}", "information", True, False))
     if "tree" in figures:
         tree_pct = float(figures["tree"][2])
         checks.append(("tree map bits against raw", f"{tree_pct:.1f} %", f"at most {TREE_TARGET_PCT:g} %",
@@ -353,6 +385,8 @@ def main():
                   ", ".join(f"{b}{'+' if b == 20 else ''}: {histogram[b]}" for b in sorted(histogram)))
             if "tree" in figures:
                 print(f"   tree map bits: {figures['tree'][2]} % of raw maps ({figures['tree'][1]} records)")
+            print(f"   lane load {lane_load(figures, settings, run):.2f} "
+                  f"({sum(figures['data_frames'].values())} data frames for {figures['events']} events)")
             print(f"   address bits a record {figures['address']}, builder stalls {counters[BUILDER_STALLS]} "
                   f"cycles, lane stalls {counters[LANE_STALLS]} cycles, hits out {counters[HITS_OUT]}")
             for name, value, target, outcome in judge(run, figures, scenario, failures):

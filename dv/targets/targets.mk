@@ -78,6 +78,12 @@ $(eval $(call target_run,proxy_3,target_tree_proxy,384x48,3))
 $(eval $(call target_run,line_proxy_1,target_line_proxy,384x48,1))
 $(eval $(call target_run,raw_proxy_1,target_raw_proxy,384x48,1))
 $(eval $(call target_run,square_proxy_1,target_square_proxy,384x48,1))
+
+# The stand-in with the fine time on, one pixel in 16 selected and every pixel
+# selected. They give the lane load and latency of the fine fields as
+# information; the requirement targets are measured with the fine time off.
+$(eval $(call target_run,proxy_fine_sparse_1,target_tree_proxy_fine_sparse,384x48,1))
+$(eval $(call target_run,proxy_fine_all_1,target_tree_proxy_fine_all,384x48,1))
 $(eval $(call target_run,small,target_small,64x64,1))
 
 # Speed probe of the target scenario at full size: 300 crossings of hit
