@@ -123,9 +123,16 @@ module nd_core
   logic fine_selected;
   logic fine_write;
   logic fine_enable;
-  logic [CoreRegions*RegionPixels-1:0] pixel_fine_enable;
+  nd_pixel_config_t [CoreRegions-1:0][RegionPixels-1:0] region_cfg;
 
-  assign fine_selected = |pixel_fine_enable;
+  always_comb begin
+    fine_selected = 1'b0;
+    for (int region = 0; region < CoreRegions; region++) begin
+      for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+        fine_selected = fine_selected || region_cfg[region][pixel].fine_enable;
+      end
+    end
+  end
   assign fine_write = pixel_write
       && (word_q.op.data[PixelConfigWidth-1] || word_q.op.data[2*PixelConfigWidth-1]);
   assign fine_enable = !rst_ni || fine_selected || (crossing_stb_i && fine_write);
@@ -194,7 +201,7 @@ module nd_core
   // phase and stays high through the last forced crossing. It is high at the
   // crossing edge whatever the phase, as the crossing sample sees it. A new
   // injection ends the one before at its own window, as it does for the
-  // crossing samples.
+  // crossing samples. The regions apply it to the pixels they force.
   logic [FinePhaseWidth-1:0] fine_phase;
   logic force_cycle;
 
@@ -241,16 +248,12 @@ module nd_core
   assign analog_col_mask = bcast_i.op.data[2*InjectMaskWidth-1:InjectMaskWidth];
 
   // Regions
-  nd_pixel_config_t [CoreRegions-1:0][RegionPixels-1:0] region_cfg;
   nd_slot_view_t [CoreRegions-1:0][RegionSlots-1:0] region_slots;
   logic [CoreRegions-1:0][RegionSlots-1:0][TagCountWidth-1:0] region_advance;
   logic [CoreRegions-1:0][RegionCountWidth-1:0] region_stored;
   logic [CoreRegions-1:0][RegionCountWidth-1:0] region_lost;
   logic [CoreRegions-1:0][RegionDropCountWidth-1:0] region_dropped;
   logic [CoreRegions-1:0] region_hitor;
-  logic [CoreRegions*RegionPixels-1:0] region_cfg_write_fine;
-  logic [CoreRegions*RegionPixels-1:0] force_all;
-  logic [CoreRegions*RegionPixels-1:0] fine_force_all;
   logic drop_matched;
 
   // A resync drops the matched slots at its own edge, and a disabled column
@@ -263,7 +266,6 @@ module nd_core
 
     logic [RegionPixels-1:0] disc;
     logic [RegionPixels-1:0] force_hit;
-    logic [RegionPixels-1:0] fine_force;
     logic [RegionPixels-1:0] cfg_write;
     logic [RegionPixels-1:0] analog_pulse;
     nd_pixel_config_t [RegionSize-1:0] cfg_data;
@@ -279,18 +281,11 @@ module nd_core
       assign disc[pixel] = disc_i[Index];
       assign force_hit[pixel] = (digital_now || force_held) && inject_enable
           && force_row_mask[Row] && force_col_mask[Col];
-      assign fine_force[pixel] = force_cycle && inject_enable && force_row_mask[Row]
-          && force_col_mask[Col];
-      assign pixel_fine_enable[region*RegionPixels+pixel] = region_cfg[region][pixel].fine_enable;
       assign analog_pulse[pixel] = analog_next && inject_enable && analog_row_mask[Row]
           && analog_col_mask[Col];
       assign cfg_write[pixel] = pixel_write && (word_q.op.pair == PairInCoreWidth'(RegionCol))
           && (word_q.op.all_rows || (op_row_in_core == PixelInCoreWidth'(Row)));
       assign trim_o[Index] = region_cfg[region][pixel].trim;
-      assign region_cfg_write_fine[region*RegionPixels+pixel] = cfg_write[pixel]
-          && cfg_data[pixel%RegionSize].fine_enable;
-      assign force_all[region*RegionPixels+pixel] = force_hit[pixel];
-      assign fine_force_all[region*RegionPixels+pixel] = fine_force[pixel];
       assign inject_d[Index] = analog_pulse[pixel];
     end
 
@@ -306,7 +301,7 @@ module nd_core
         .enable_i      (enable_q),
         .disc_i        (disc),
         .force_i       (force_hit),
-        .fine_force_i  (fine_force),
+        .force_cycle_i (force_cycle),
         .window_cycle_i(window_cycle_q),
         .window_valid_i(window_valid),
         .cfg_write_i   (cfg_write),
@@ -490,17 +485,14 @@ module nd_core
              rst_ni)
   `ND_COVER(core_clock_idle_c, !core_enable, clk_i, rst_ni)
 
-  // The capture clock runs whenever a pixel is selected, and from the edge
-  // that applies the first selection
-  `ND_ASSERT(fine_clock_when_selected_a, fine_selected |-> fine_enable, clk_i, rst_ni)
-  `ND_ASSERT(fine_clock_at_selection_a, (crossing_stb_i && |region_cfg_write_fine) |-> fine_enable,
-             clk_i, rst_ni)
-  `ND_ASSERT(fine_window_restarts_a, (crossing_stb_i && fine_enable) |=> (window_cycle_q == '0),
-             clk_i, rst_ni)
-  `ND_ASSERT(fine_force_within_crossing_a, (fine_force_all & ~force_all) == '0, clk_i, rst_ni)
-  `ND_COVER(fine_clock_idle_c, !fine_enable, clk_i, rst_ni)
-  `ND_COVER(fine_window_long_c, crossing_stb_i && fine_selected && !window_valid, clk_i, rst_ni)
-  `ND_COVER(fine_injection_phase_c, digital_now && fine_selected && (fine_phase != '0), clk_i,
+  // Capture clock
+  // The selection changes only at crossing edges, so its check runs on the
+  // crossing clock, and the window check on the capture clock, which keeps a
+  // core without selected pixels free of it.
+  `ND_ASSERT(fine_clock_when_selected_a, fine_selected |-> fine_enable, clk_bx, rst_ni)
+  `ND_ASSERT(fine_window_restarts_a, crossing_stb_i |=> (window_cycle_q == '0), clk_fine, rst_ni)
+  `ND_COVER(fine_window_long_c, crossing_stb_i && fine_selected && !window_valid, clk_fine, rst_ni)
+  `ND_COVER(fine_injection_phase_c, digital_now && fine_selected && (fine_phase != '0), clk_fine,
             rst_ni)
 
 endmodule

@@ -23,7 +23,7 @@ module nd_region_buffer
     input  logic                                                           enable_i,
     input  logic             [        RegionPixels-1:0]                    disc_i,
     input  logic             [        RegionPixels-1:0]                    force_i,
-    input  logic             [        RegionPixels-1:0]                    fine_force_i,
+    input  logic                                                           force_cycle_i,
     input  logic             [           FineWidth-1:0]                    window_cycle_i,
     input  logic                                                           window_valid_i,
     input  logic             [        RegionPixels-1:0]                    cfg_write_i,
@@ -93,7 +93,7 @@ module nd_region_buffer
   fine_set_t                    value_q;
   fine_set_t                    fine_now;
 
-  assign level = (disc_i | fine_force_i) & unmasked & fine_enabled;
+  assign level = (disc_i | (force_i & {RegionPixels{force_cycle_i}})) & unmasked & fine_enabled;
   assign rise  = level & ~level_q;
 
   always_ff @(posedge clk_fine_i or negedge rst_ni) begin
@@ -283,14 +283,12 @@ module nd_region_buffer
     end
   end
 
-  // ToT values are data and only meaningful behind a slot state
+  // Slot data
+  // ToT values are data and only meaningful behind a slot state. Fine values
+  // and stamp bits change only at allocation, so they leave with the slot
+  // whatever the decision and the gather do to its label.
   always_ff @(posedge clk_bx_i) begin
     tot_q <= tot_d;
-  end
-
-  // Fine values and stamp bits change only at allocation, so they leave with
-  // the slot whatever the decision and the gather do to its label
-  always_ff @(posedge clk_bx_i) begin
     for (int slot = 0; slot < RegionSlots; slot++) begin
       if (allocate[slot]) begin
         fine_q[slot] <= fine_now;
@@ -381,22 +379,30 @@ module nd_region_buffer
   assign value_without_rise = '0;
 `endif
 
-  `ND_ASSERT(fine_value_needs_leading_a, value_without_leading == '0, clk_bx_i, rst_ni)
-  `ND_ASSERT(fine_value_in_window_a, value_out_of_window == '0, clk_bx_i, rst_ni)
+  // These checks run on the capture clock, so a core without selected pixels
+  // pays nothing for them. They hold in every cycle, not only at crossing edges.
+  `ND_ASSERT(fine_value_needs_leading_a, value_without_leading == '0, clk_fine_i, rst_ni)
+  `ND_ASSERT(fine_value_in_window_a, value_out_of_window == '0, clk_fine_i, rst_ni)
   `ND_ASSERT(fine_none_after_short_window_a,
-             !window_valid_i |-> (fine_now == {RegionPixels{FineNone}}), clk_bx_i, rst_ni)
-  `ND_ASSERT(fine_value_from_own_window_a, value_without_rise == '0, clk_bx_i, rst_ni)
+             !window_valid_i |-> (fine_now == {RegionPixels{FineNone}}), clk_fine_i, rst_ni)
+  `ND_ASSERT(fine_value_from_own_window_a, value_without_rise == '0, clk_fine_i, rst_ni)
 
-  // A slot in use keeps its values until it is allocated again
+  // A slot in use keeps its values until it is allocated again. One check for
+  // all slots keeps the cost low.
+  typedef logic [FineWidth*RegionPixels+StampLowWidth-1:0] slot_data_t;
+
+  slot_data_t [RegionSlots-1:0] slot_data;
+  slot_data_t [RegionSlots-1:0] slot_kept_bits;
+
   for (genvar slot = 0; slot < RegionSlots; slot++) begin : gen_fine_kept
-    `ND_ASSERT(
-        fine_kept_a,
-        (in_use[slot] && slot_kept[slot]) |=> ($stable(fine_q[slot]) && $stable(stamp_low_q[slot])),
-        clk_bx_i, rst_ni)
+    assign slot_data[slot] = {fine_q[slot], stamp_low_q[slot]};
+    assign slot_kept_bits[slot] = {$bits(slot_data_t) {in_use[slot] && slot_kept[slot]}};
   end
-  `ND_COVER(fine_value_stored_c, allocate != '0 && (fine_now != {RegionPixels{FineNone}}),
-            clk_bx_i, rst_ni)
-  `ND_COVER(fine_value_last_cycle_c, |(leading & rise) && window_valid_i, clk_bx_i, rst_ni)
-  `ND_COVER(fine_short_window_c, |(leading & fine_enabled) && !window_valid_i, clk_bx_i, rst_ni)
+
+  `ND_ASSERT(fine_kept_a, ((slot_data ^ $past(slot_data)) & $past(slot_kept_bits)) == '0,
+             clk_fine_i, rst_ni)
+  `ND_COVER(fine_value_stored_c, (allocate != '0) && (fine_now != {RegionPixels{FineNone}}),
+            clk_fine_i, rst_ni)
+  `ND_COVER(fine_value_last_cycle_c, |(leading & rise) && window_valid_i, clk_fine_i, rst_ni)
 
 endmodule

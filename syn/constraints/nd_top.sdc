@@ -52,9 +52,13 @@ set_false_path -to [all_registers -async_pins]
 # edge and is captured by its regions at the next one, 12 cycles later. The
 # hold check stays at the launching edge. Where the cores are read as timing
 # models, the core's own constraints hold this exception and no region
-# register is seen here.
+# register is seen here. The regions' fine capture registers load in every
+# cycle, so they are left out of the list, as in the core's constraints.
 set word_copies [get_cells -hierarchical {*u_core*word_q* *u_core*enable_q*}]
-set region_state [get_cells -hierarchical *u_region*]
+set region_state [get_cells -hierarchical {*u_region*cfg_q* *u_region*sample_q*
+  *u_region*state_q* *u_region*label_q* *u_region*tot_q* *u_region*counting_q*
+  *u_region*stored_q* *u_region*lost_q* *u_region*dropped_q* *u_region*hitor_q*
+  *u_region*fine_q* *u_region*stamp_low_q*}]
 if {[llength $region_state] > 0} {
   set_multicycle_path -setup 12 -from $word_copies -to $region_state
   set_multicycle_path -hold 11 -from $word_copies -to $region_state

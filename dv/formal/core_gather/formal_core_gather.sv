@@ -123,7 +123,7 @@ module formal_core_gather
           .enable_i      (crossing_i),
           .disc_i        (disc_i[region]),
           .force_i       ('0),
-          .fine_force_i  ('0),
+          .force_cycle_i (1'b0),
           .window_cycle_i('0),
           .window_valid_i(1'b0),
           .cfg_write_i   ('0),

@@ -12,7 +12,7 @@ module tb_formal_region_buffer;
   logic                                                   enable;
   logic             [RegionPixels-1:0]                    disc;
   logic             [RegionPixels-1:0]                    force_hit;
-  logic             [RegionPixels-1:0]                    fine_force;
+  logic                                                   force_cycle;
   logic             [   FineWidth-1:0]                    window_cycle;
   logic                                                   window_valid;
   logic             [RegionPixels-1:0]                    cfg_write;
@@ -27,7 +27,7 @@ module tb_formal_region_buffer;
       .enable_i      (enable),
       .disc_i        (disc),
       .force_i       (force_hit),
-      .fine_force_i  (fine_force),
+      .force_cycle_i (force_cycle),
       .window_cycle_i(window_cycle),
       .window_valid_i(window_valid),
       .cfg_write_i   (cfg_write),
@@ -76,7 +76,7 @@ module tb_formal_region_buffer;
     enable = 1'b0;
     disc = '0;
     force_hit = '0;
-    fine_force = '0;
+    force_cycle = 1'b0;
     window_cycle = '0;
     window_valid = 1'b0;
     cfg_write = '0;
@@ -103,7 +103,7 @@ module tb_formal_region_buffer;
       // Every cycle here is a crossing edge, so a valid window forces at once
       window_valid = ($urandom_range(3) != 0);
       window_cycle = window_valid ? FineWidth'(FineCycles - 1) : FineWidth'($urandom_range(15));
-      fine_force = window_valid ? force_hit : (force_hit & RegionPixels'($urandom));
+      force_cycle = window_valid || ($urandom_range(1) == 0);
       cfg_write = ($urandom_range(99) == 0) ? RegionPixels'($urandom) : '0;
       for (int index = 0; index < RegionSize; index++) begin
         cfg_data[index] = nd_pixel_config_t'($urandom);
