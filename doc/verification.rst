@@ -405,9 +405,22 @@ crossing edges, which a free input marks, the regions get a broadcast word
 with no decision, close or flush. The trigger side is a model: tags are
 accepted in order while fewer than 32 are held, close in order, a decision
 names only accepted open tags, and a tag is held until the core writes its
-end-of-tag entry. One slot and one tag, picked by free inputs, are watched.
-The harness marks the slot's occupant when a decision gives it a run that
-holds the tag and when it is gathered for the tag.
+end-of-tag entry. No pixel is selected, so the regions' fine inputs are tied
+off and the records carry no value. One slot and one tag, picked by free
+inputs, are watched. The harness marks the slot's occupant when a decision
+gives it a run that holds the tag and when it is gathered for the tag.
+
+The region buffer's harness checks the fine values on their own. Its fine
+capture clock is the harness clock, and the cycle's forcing, the window cycle
+and its valid flag are free inputs, so every cycle is both a crossing edge and
+a one-cycle window. It proves that a slot's fine values and stamp bits change
+only at its allocation, that an allocated slot holds the low stamp bits of its
+edge, and that a pixel without a leading edge, without ``fine_enable`` or with
+no valid window gets ``FineNone``. The values themselves (the window cycle of
+each pixel's last rise) are checked in simulation by the core test, whose
+model follows every pixel cycle by cycle. Fine values and stamp bits have no
+reset, like the ToT values, so the first property holds from a slot's first
+allocation on.
 
 ====================  =============================================================
 Property              Meaning
