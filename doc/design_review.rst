@@ -4,8 +4,10 @@ Design review
 The architecture plan was reviewed against the requirements before any RTL
 was written, by working concrete cases through it: operations that meet on
 the same state, full queues, errors and resets in mid-operation, and the
-budgets recomputed. A second pass over the plan added cases 15 to 19, and a
-review of the floorplan and its long wires added the cases from 20 on. Each
+budgets recomputed. A second pass over the plan added cases 15 to 19, a
+review of the floorplan and its long wires added cases 20 to 25, and the
+review of the fine time of arrival, the first feature after release 1.0,
+added the cases from 26 on. Each
 row gives the failing case as found, its severity, the fix now in the design
 and the test or run that covers it. A covering test marked "not yet run" is
 in the test plan but has not run on the design yet. Test names are those of
@@ -253,3 +255,50 @@ in the test plan but has not run on the design yet. Test names are those of
        asserts the spacing of its strobes.
      - ``top_lock_late_strobe`` (a regain late by each of 0 to 11 cycles),
        ``trigger_unit``, ``top_lock_phase``
+   * - 26
+     - A selected pixel is high in window cycles 1 to 3, low in 4 and rises
+       again in 9, high at the sample. A value from its first high cycle
+       gives 1, the time of a pulse that left no hit.
+     - wrong data
+     - The value is the window cycle of the pixel's last rise before the
+       sample, so only the pulse that the sample saw sets it.
+     - ``top_fine_short_pulses``, ``top_fine_window_cycles``, ``model_fine``
+   * - 27
+     - Two selected pixels of one region rise in cycles 2 and 7 of one
+       crossing. One value per slot gives 2 for both, and beside an
+       unselected pixel the decoder cannot tell whose value it is.
+     - wrong data
+     - Every slot keeps a 4-bit value per pixel (12 to 15 mean none), and
+       the data has one presence bit and value per hit pixel.
+     - ``top_fine_region_pixels``, ``top_fine_random_64_sparse``
+   * - 28
+     - W = 4. A hit selected by four triggers carries one value in four
+       events, and the decoder cannot tell which crossing of the window it
+       was in. A pixel firing twice in the window gives two records of one
+       address in free order.
+     - resolution lost for W above 1
+     - The slot keeps its two low stamp bits through the decision, the
+       trigger table keeps each window's start, and every record gives its
+       crossing inside the window. A region record of another crossing
+       starts a new record.
+     - ``top_fine_window_2``, ``top_fine_window_3``, ``top_fine_window_4``,
+       and the record crossing check bound into every chip test
+   * - 29
+     - After a reset or a lock regain the gap between two crossing samples
+       is not 12 cycles. A pixel rising in the gap gets a value as if timed,
+       and a shortened gap mixes two windows.
+     - wrong data at a mode change
+     - The window is the cycles since the previous sample, and the hits of
+       a crossing whose previous sample was not exactly 12 cycles earlier
+       carry no value.
+     - ``top_fine_lock_phase`` (late strobes of 0 to 11 cycles),
+       ``top_fine_reset_phase``, ``model_fine``
+   * - 30
+     - The sample sat at the end of phase 8 while the matrix runs 15 cycles
+       behind the trigger unit, so the model and the RTL could put a rise in
+       phases 9 to 11 into different crossings.
+     - model and RTL disagree
+     - Window cycles are numbered on the specification's port phases, cycle
+       0 being phase 9 of the crossing before, and the window ends at the
+       crossing edge that the specification already gives.
+     - ``top_fine_window_cycles``, ``top_fine_injection_phases``
