@@ -71,6 +71,7 @@ event, readback and monitor frame.
 | Reset under traffic, with a symbol in the first cycle after it | `top_reset_traffic`, `top_reset_phase_0`, `top_reset_phase_24`, `top_full_height` |
 | Occupancy from empty events to every pixel firing | `top_calibration_commands`, `top_every_pixel`, `top_every_pixel_injected`, `top_high_occupancy` |
 | Full-size matrix | `top_full_matrix`, and the target runs of `make targets` |
+| Fine time of arrival: selected pixels (`fine_enable`) timed to the 480 MHz cycle of their last rise, the record's crossing in its window, the `fine_time` output mode with its extended stream header, and digital injection at a fine phase | `top_fine_window_cycles`, `top_fine_injection_phases`, `top_fine_every_pixel_injected`, `top_fine_short_pulses`, `top_fine_region_pixels`, `top_fine_window_2` to `top_fine_window_4`, `top_fine_reset_phase`, `top_fine_lock_phase`, `top_fine_mode_sweep`, `top_fine_mode_change`, `top_fine_enable_writes`, `top_fine_stuck_column`, `top_fine_column_toggle`, `top_fine_random_64_sparse`, `top_fine_random_64_all` |
 | Payload buffer in sixteen 128 x 64 register file macros behind `nd_ram_1r1w` (models in `rtl/macros/`) | every chip test, and the `ram_models` unit test |
 
 ## Measured results
@@ -169,7 +170,7 @@ Verilator runs, formal tasks and surviving mutants.
 
 ### Missed targets
 
-- No requirement target has a 1,000-trigger run on the full matrix. The simulator runs it at 2.5 to 2.7 crossings a second and a seed is about 41,400 crossings, so none of `tree_1` to `tree_3`, `tree_100_2`, `square_1`, `window_4`, `raw_1`, `line_1`, the every-pixel runs and `latency_1000_wrap` has completed at full size.
+- No requirement target has a 1,000-trigger run on the full matrix. A seed is about 41,400 crossings, and the full-size speed probe (`make target-run/probe_1 TARGET_ASSERTIONS=off`) ran at about 3 crossings a second with the assertions off and 2.8 in the simulator's two-state mode, whose elaboration alone took 24 minutes, so a seed needs close to four hours and did not fit in the time left. None of `tree_1` to `tree_3`, `tree_100_2`, `square_1`, `window_4`, `raw_1`, `line_1`, the every-pixel runs and `latency_1000_wrap` has completed at full size.
 - The periphery layout (`make pnr/nd_periphery`) is not routed. It has run through placement and its first timing repair only, after which setup at WC missed by 50.0 ns on the unit reset output and 19.0 ns on the sum tree, whose 2 mm hop wires were left unbuffered.
 - The 16 x 16 chip layout (`make pnr/nd_top_16x16`) is not routed, because the router left 1,521 to 1,622 DRC violations at the 16 payload buffer macros, whose 200 pins sit on one edge beside the supply straps.
 - The routed 16 x 16 checks (`netlist-routed-reset`, `netlist-routed-scenario` and `equiv/routed/nd_top_16x16`) have not run, because there is no routed 16 x 16 netlist.
