@@ -485,12 +485,27 @@ module nd_core
              rst_ni)
   `ND_COVER(core_clock_idle_c, !core_enable, clk_i, rst_ni)
 
-  // Capture clock
+  // Capture clock and fine values
   // The selection changes only at crossing edges, so its check runs on the
-  // crossing clock, and the window check on the capture clock, which keeps a
-  // core without selected pixels free of it.
+  // crossing clock. The others run on the capture clock, once for all regions,
+  // which keeps a core without selected pixels free of them.
+`ifndef SYNTHESIS
+  logic [CoreRegions-1:0] fine_value_fault;
+  logic [CoreRegions-1:0] fine_short_fault;
+  logic [CoreRegions-1:0] fine_kept_fault;
+
+  for (genvar region = 0; region < CoreRegions; region++) begin : gen_fine_check
+    assign fine_value_fault[region] = |gen_region[region].u_region.fine_value_fault;
+    assign fine_short_fault[region] = gen_region[region].u_region.fine_short_fault;
+    assign fine_kept_fault[region]  = |gen_region[region].u_region.fine_kept_fault;
+  end
+`endif
+
   `ND_ASSERT(fine_clock_when_selected_a, fine_selected |-> fine_enable, clk_bx, rst_ni)
   `ND_ASSERT(fine_window_restarts_a, crossing_stb_i |=> (window_cycle_q == '0), clk_fine, rst_ni)
+  `ND_ASSERT(fine_value_needs_leading_a, fine_value_fault == '0, clk_fine, rst_ni)
+  `ND_ASSERT(fine_none_after_short_window_a, fine_short_fault == '0, clk_fine, rst_ni)
+  `ND_ASSERT(fine_kept_with_slot_a, fine_kept_fault == '0, clk_fine, rst_ni)
   `ND_COVER(fine_window_long_c, crossing_stb_i && fine_selected && !window_valid, clk_fine, rst_ni)
   `ND_COVER(fine_injection_phase_c, digital_now && fine_selected && (fine_phase != '0), clk_fine,
             rst_ni)

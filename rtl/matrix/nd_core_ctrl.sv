@@ -476,5 +476,8 @@ module nd_core_ctrl
   `ND_COVER(drop_takes_from_above_c, flush && taken_from_above, clk_core_i, rst_ni)
   `ND_COVER(gather_at_edge_c, select_q && crossing_stb_i, clk_core_i, rst_ni)
   `ND_COVER(tags_beyond_queue_c, outstanding > TotalWidth'(QueueDepth), clk_core_i, rst_ni)
+  `ND_COVER(fine_record_queued_c,
+            queue_push && select_q && (selected_view.fine != {RegionPixels{FineNone}}), clk_core_i,
+            rst_ni)
 
 endmodule

@@ -340,69 +340,58 @@ module nd_region_buffer
                    clk_bx_i, rst_ni)
 
   // Fine values
+  // The checks of the fine values are asserted by the core, once for all its
+  // regions, on the capture clock, so that a core without selected pixels
+  // evaluates none of them. Here they are only worked out.
+`ifndef SYNTHESIS
   localparam logic [FineWidth-1:0] CycleLast = FineWidth'(FineCycles - 1);
 
-  logic [RegionPixels-1:0] value_without_leading;
-  logic [RegionPixels-1:0] value_out_of_window;
-  logic [RegionPixels-1:0] value_without_rise;
-  logic [ RegionSlots-1:0] slot_kept;
+  typedef logic [FineWidth*RegionPixels+StampLowWidth-1:0] slot_data_t;
 
-  for (genvar pixel = 0; pixel < RegionPixels; pixel++) begin : gen_fine_check
-    assign value_without_leading[pixel] = (fine_now[pixel] != FineNone) && !leading[pixel];
-    assign value_out_of_window[pixel] = (fine_now[pixel] != FineNone)
-        && (fine_now[pixel] > CycleLast);
+  // Checker state: rises seen in the window so far, cleared at the end of
+  // every window and while no pixel of the region is selected, and the slot
+  // data of the last capture cycle with the slots that kept it
+  logic       [RegionPixels-1:0] risen_check_q;
+  slot_data_t [ RegionSlots-1:0] slot_data;
+  slot_data_t [ RegionSlots-1:0] slot_data_check_q;
+  logic       [ RegionSlots-1:0] slot_kept_check_q;
+  logic       [RegionPixels-1:0] fine_value_fault;
+  logic                          fine_short_fault;
+  logic       [ RegionSlots-1:0] fine_kept_fault;
+
+  for (genvar slot = 0; slot < RegionSlots; slot++) begin : gen_slot_data
+    assign slot_data[slot] = {fine_q[slot], stamp_low_q[slot]};
+    assign fine_kept_fault[slot] = slot_kept_check_q[slot]
+        && (slot_data[slot] != slot_data_check_q[slot]);
   end
-
-  for (genvar slot = 0; slot < RegionSlots; slot++) begin : gen_fine_slot
-    assign slot_kept[slot] = !allocate[slot];
-  end
-
-`ifndef SYNTHESIS
-  // Checker state: rises seen in the window so far. It clears at the end of
-  // every window and while no pixel of the region is selected, so a value
-  // taken from the register must come from a rise of the crossing's own window.
-  logic [RegionPixels-1:0] risen_check_q;
 
   always_ff @(posedge clk_fine_i or negedge rst_ni) begin
     if (!rst_ni) begin
       risen_check_q <= '0;
-    end else if ((window_cycle_i >= CycleLast) || (fine_enabled == '0)) begin
-      risen_check_q <= '0;
+      slot_kept_check_q <= '0;
     end else begin
-      risen_check_q <= risen_check_q | rise;
+      if ((window_cycle_i >= CycleLast) || (fine_enabled == '0)) begin
+        risen_check_q <= '0;
+      end else begin
+        risen_check_q <= risen_check_q | rise;
+      end
+      slot_kept_check_q <= in_use & ~allocate;
     end
   end
 
-  assign value_without_rise = leading & fine_enabled & ~rise & ~risen_check_q
-      & {RegionPixels{window_valid_i}};
-`else
-  assign value_without_rise = '0;
-`endif
-
-  // These checks run on the capture clock, so a core without selected pixels
-  // pays nothing for them. They hold in every cycle, not only at crossing edges.
-  `ND_ASSERT(fine_value_needs_leading_a, value_without_leading == '0, clk_fine_i, rst_ni)
-  `ND_ASSERT(fine_value_in_window_a, value_out_of_window == '0, clk_fine_i, rst_ni)
-  `ND_ASSERT(fine_none_after_short_window_a,
-             !window_valid_i |-> (fine_now == {RegionPixels{FineNone}}), clk_fine_i, rst_ni)
-  `ND_ASSERT(fine_value_from_own_window_a, value_without_rise == '0, clk_fine_i, rst_ni)
-
-  // A slot in use keeps its values until it is allocated again. One check for
-  // all slots keeps the cost low.
-  typedef logic [FineWidth*RegionPixels+StampLowWidth-1:0] slot_data_t;
-
-  slot_data_t [RegionSlots-1:0] slot_data;
-  slot_data_t [RegionSlots-1:0] slot_kept_bits;
-
-  for (genvar slot = 0; slot < RegionSlots; slot++) begin : gen_fine_kept
-    assign slot_data[slot] = {fine_q[slot], stamp_low_q[slot]};
-    assign slot_kept_bits[slot] = {$bits(slot_data_t) {in_use[slot] && slot_kept[slot]}};
+  always_ff @(posedge clk_fine_i) begin
+    slot_data_check_q <= slot_data;
   end
 
-  `ND_ASSERT(fine_kept_a, ((slot_data ^ $past(slot_data)) & $past(slot_kept_bits)) == '0,
-             clk_fine_i, rst_ni)
-  `ND_COVER(fine_value_stored_c, (allocate != '0) && (fine_now != {RegionPixels{FineNone}}),
-            clk_fine_i, rst_ni)
-  `ND_COVER(fine_value_last_cycle_c, |(leading & rise) && window_valid_i, clk_fine_i, rst_ni)
+  // A value needs a leading edge, a window cycle and a rise of its own window
+  for (genvar pixel = 0; pixel < RegionPixels; pixel++) begin : gen_fine_check
+    assign fine_value_fault[pixel] = ((fine_now[pixel] != FineNone)
+        && (!leading[pixel] || (fine_now[pixel] > CycleLast)))
+        || (leading[pixel] && fine_enabled[pixel] && window_valid_i && !rise[pixel]
+        && !risen_check_q[pixel]);
+  end
+
+  assign fine_short_fault = !window_valid_i && (fine_now != {RegionPixels{FineNone}});
+`endif
 
 endmodule
