@@ -4,7 +4,7 @@
 // The broadcast word arrives with its crossing strobe and is kept in the
 // core's own copy, which the regions apply at the next crossing edge.
 // Operations for this core (pixel configuration, counter reads, injection,
-// resync) are decoded from that copy. A capture clock runs every cycle while a
+// resync) are decoded from that copy. A third clock runs every cycle while a
 // pixel of the core has fine_enable, for the fine capture and its window cycle.
 
 `include "nd_assert.svh"
@@ -86,7 +86,7 @@ module nd_core
   assign op_col_mask = word_q.op.data[2*InjectMaskWidth-1:InjectMaskWidth];
 
   // Clocks
-  // Every gate stays open while reset is asserted. Verilator disables a check
+  // Both gates stay open while reset is asserted. Verilator disables a check
   // only at a tick of its own clock, so without edges in reset a check begun
   // on a gated clock before reset would outlive it.
   logic clk_core;
@@ -105,18 +105,25 @@ module nd_core
 
   // The core clock runs for anything held in registers, and in the cycle an
   // item or an operation for this core arrives, so that it is taken at once.
-  // The capture clock runs while a pixel of the core has fine_enable, and at
-  // the edge that applies a write of fine_enable, so the window counter and
-  // the level registers start with the first window that the new selection
-  // covers.
+  assign core_enable = !rst_ni || core_busy || in_valid_i
+      || (crossing_stb_i && (pixel_read || count_read || resync));
+
+  nd_clock_gate u_core_gate (
+      .clk_i    (clk_i),
+      .en_i     (core_enable),
+      .test_en_i(1'b0),
+      .clk_o    (clk_core)
+  );
+
+  // Fine capture clock
+  // It also runs at the edge that applies a write of fine_enable, so the
+  // window counter and the level registers start with the first window that
+  // the new selection covers.
   logic clk_fine;
   logic fine_selected;
   logic fine_write;
   logic fine_enable;
   nd_pixel_config_t [CoreRegions-1:0][RegionPixels-1:0] region_cfg;
-
-  assign core_enable = !rst_ni || core_busy || in_valid_i
-      || (crossing_stb_i && (pixel_read || count_read || resync));
 
   always_comb begin
     fine_selected = 1'b0;
@@ -126,35 +133,12 @@ module nd_core
       end
     end
   end
-
   assign fine_write = pixel_write
       && (word_q.op.data[PixelConfigWidth-1] || word_q.op.data[2*PixelConfigWidth-1]);
   assign fine_enable = !rst_ni || fine_selected || (crossing_stb_i && fine_write);
 
-  // Both come from one work clock, which runs while either is enabled. A core
-  // with neither then has a single gate on the full clock, which keeps idle
-  // cores as cheap to simulate as before the capture clock was added.
-  logic clk_work;
-  logic work_enable;
-
-  assign work_enable = core_enable || fine_enable;
-
-  nd_clock_gate u_work_gate (
-      .clk_i    (clk_i),
-      .en_i     (work_enable),
-      .test_en_i(1'b0),
-      .clk_o    (clk_work)
-  );
-
-  nd_clock_gate u_core_gate (
-      .clk_i    (clk_work),
-      .en_i     (core_enable),
-      .test_en_i(1'b0),
-      .clk_o    (clk_core)
-  );
-
   nd_clock_gate u_fine_gate (
-      .clk_i    (clk_work),
+      .clk_i    (clk_i),
       .en_i     (fine_enable),
       .test_en_i(1'b0),
       .clk_o    (clk_fine)
