@@ -5,6 +5,10 @@
 # PARAMS is a list of NAME=VALUE overrides of the top (may be empty). SDC names
 # a constraint file, or is empty for a plain 480 MHz period on every clock.
 # OUT_DIR gets net.v, stages/ (for eqcheck), cells.txt and synth.log.
+# NETLIST_SYNTH_KEEP lists the modules kept whole (default nd_tmr_copy); set it
+# empty for a top that holds none of them, which gatesyn refuses otherwise.
+# NETLIST_SYNTH_BOXES lists modules left as instances of black boxes, and
+# NETLIST_SYNTH_MODELS the Liberty timing models of those boxes.
 set -u -o pipefail
 
 out=$1
@@ -29,12 +33,19 @@ libs=(
   "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
   # Macros last, because the first Liberty file sets the time unit
   "$lib_dir/fakeregfile_128x64.lib"
+  ${NETLIST_SYNTH_MODELS:-}
 )
 for lib in "${libs[@]}"; do
   [[ -f $lib ]] || { echo "netlist synth: missing $lib" >&2; exit 1; }
 done
 
-args=(--top "$top" --threads 2 --same-polarity --keep nd_tmr_copy)
+args=(--top "$top" --threads 2 --same-polarity)
+for module in ${NETLIST_SYNTH_KEEP-nd_tmr_copy}; do
+  args+=(--keep "$module")
+done
+for module in ${NETLIST_SYNTH_BOXES:-}; do
+  args+=(--blackbox "$module")
+done
 for lib in "${libs[@]}"; do
   args+=(--lib "$lib")
 done
