@@ -87,9 +87,14 @@ equiv:
 	if [[ -n $$failed ]]; then echo "equiv: FAILED:$$failed"; exit 1; fi; \
 	echo "equiv: $(words $(EQUIV_TARGETS) $(ROUTED_EQUIV_TARGETS)) netlists equivalent"
 
-# Synthesis of one block
-$(NETLIST_DIR)/%/net.v: $(NETLIST_SOURCES)
-	@$(NETLIST_SYNTH) $(NETLIST_DIR)/$* $($*_TOP) "$($*_PARAMS)" "$($*_SDC)" $($*_LISTS)
+# Synthesis of one block. NAME_KEEP, where given (empty or not), replaces the
+# modules kept whole, NAME_BOXES are left as black boxes and NAME_MODELS
+# are their timing models, which the block's netlist then also waits for.
+.SECONDEXPANSION:
+$(NETLIST_DIR)/%/net.v: $(NETLIST_SOURCES) $$($$*_MODELS)
+	@$(if $(filter-out undefined,$(origin $*_KEEP)),NETLIST_SYNTH_KEEP="$($*_KEEP)") \
+	  NETLIST_SYNTH_BOXES="$($*_BOXES)" NETLIST_SYNTH_MODELS="$(abspath $($*_MODELS))" \
+	  $(NETLIST_SYNTH) $(NETLIST_DIR)/$* $($*_TOP) "$($*_PARAMS)" "$($*_SDC)" $($*_LISTS)
 
 # The chip netlist stands in for nd_top under another name, behind
 # dv/netlist/nd_top.sv, which takes the RTL top's parameters
