@@ -8,9 +8,10 @@ PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CORES ?= 2
 PNR_EXE ?= $(shell command -v $(PNR))
 # A command (a lock, say) that goes before the flow of a large layout
-PNR_HEAVY_LAYOUTS := nd_periphery nd_top_16x16
+PNR_HEAVY_LAYOUTS := nd_periphery_10 nd_top_16x16
 PNR_HEAVY_PREFIX ?=
-# Flow variables of one run on top of the layout's settings (NAME=VALUE ...)
+# Flow variables of one run on top of the layout's settings (NAME=VALUE ...).
+# A layout's LAYOUT_FLOW_ARGS_NAME in syn/layout/layouts.mk adds its own.
 PNR_FLOW_ARGS ?=
 
 layout_work = $(abspath $(PNR_DIR)/$(1))
@@ -52,7 +53,7 @@ $(PNR_DIR)/$(1)/layout.done: $(LAYOUT_NETLIST_TARGET_$(1)) syn/layout/$(1).mk sy
 	  make -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/layout/$(1).mk) WORK_HOME=$(call layout_work,$(1)) \
 	  FLOW_VARIANT=base NUM_CORES=$(or $(LAYOUT_CORES_$(1)),$(PNR_CORES)) OPENROAD_EXE=$(PNR_EXE) \
-	  SYNTH_NETLIST_FILES=$(abspath $(LAYOUT_NETLIST_$(1))) $(PNR_FLOW_ARGS) \
+	  SYNTH_NETLIST_FILES=$(abspath $(LAYOUT_NETLIST_$(1))) $(LAYOUT_FLOW_ARGS_$(1)) $(PNR_FLOW_ARGS) \
 	  -o $(call layout_results,$(1))/1_2_yosys.v -o $(call layout_results,$(1))/1_2_yosys.sdc \
 	  finish > $(PNR_DIR)/$(1)/flow.log 2>&1; \
 	status=$$$$?; \
@@ -72,12 +73,14 @@ EXTRA_ROUTED_EQUIV_TARGETS := $(addprefix equiv/routed/,$(LAYOUTS_EXTRA))
 $(ROUTED_EQUIV_TARGETS) $(EXTRA_ROUTED_EQUIV_TARGETS): equiv/routed/%: $(PNR_DIR)/%/layout.done
 	@EQUIV_JOB_LINES="$(LAYOUT_EQUIV_LINES_$*)" EQUIV_BUDGET_S=$(or $(LAYOUT_EQUIV_BUDGET_S_$*),1200) \
 	  $(EQUIV_CHECK) $(NETLIST_DIR)/equiv/routed_$* $(LAYOUT_TOP_$*) $(call routed_netlist,$*) \
-	  "$(LAYOUT_PARAMS_$*)" "" $(LAYOUT_LISTS_$*)
+	  "$(LAYOUT_PARAMS_$*)" "$(LAYOUT_EQUIV_BOXES_$*)" $(LAYOUT_LISTS_$*)
 
 # The routed 16 x 16 chip from X through reset and in one chip scenario, part
 # of make netlist-test. It stands in for nd_top under another name, as the
-# synthesized chip netlist does.
+# synthesized chip netlist does, and the routed netlist of its core block
+# follows it.
 ROUTED_CHIP_NETLIST := $(NETLIST_DIR)/routed_16x16/nd_top_netlist.v
+ROUTED_CORE_NETLIST = $(call layout_work,nd_top_16x16)/results/asap7/nd_top_16x16_nd_core/base/6_final.v
 ROUTED_SCENARIO := single_hit
 NETLIST_CHECKS += netlist-routed-reset netlist-routed-scenario
 .PHONY: netlist-routed-reset netlist-routed-scenario
@@ -86,6 +89,9 @@ $(ROUTED_CHIP_NETLIST): $(PNR_DIR)/nd_top_16x16/layout.done
 	@mkdir -p $(dir $@)
 	@sed -E 's/^module nd_top ?\(/module nd_top_netlist (/' $(call routed_netlist,nd_top_16x16) > $@
 	@grep -q '^module nd_top_netlist (' $@ || { echo "no module nd_top in the routed netlist"; rm -f $@; exit 1; }
+	@grep -q -E '^module nd_core ?\(' $(ROUTED_CORE_NETLIST) 2> /dev/null \
+	  || { echo "no routed core block netlist $(ROUTED_CORE_NETLIST)"; rm -f $@; exit 1; }
+	@cat $(ROUTED_CORE_NETLIST) >> $@
 
 netlist-routed-reset: $(ROUTED_CHIP_NETLIST)
 	@$(NETLIST_SIM) $(NETLIST_DIR)/routed_reset_known tb_reset_known $(NETLIST_SEED) \
