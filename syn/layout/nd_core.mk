@@ -4,7 +4,9 @@ export PLATFORM = asap7
 export DESIGN_NAME = nd_core
 export DESIGN_NICKNAME = nd_core
 
-LAYOUT_HOME := $(dir $(DESIGN_CONFIG))
+# The chip layout reads these settings for its core block, so paths count
+# from this file rather than from the flow's DESIGN_CONFIG
+LAYOUT_HOME := $(dir $(lastword $(MAKEFILE_LIST)))
 export SDC_FILE = $(LAYOUT_HOME)nd_core.sdc
 
 # Corners
@@ -12,6 +14,14 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Supply and routing layers of a block
+# The chip layout places the core as a block from this layout, so the core
+# has the platform's block supply grid, whose M5 straps are its supply pins,
+# and routes up to M5, leaving M6 and M7 to the chip's straps and wires, as
+# in the platform's own block designs.
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
 
 # Floorplan
 # The die is the core's own footprint in the matrix, of which the logic

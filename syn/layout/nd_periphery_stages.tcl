@@ -30,9 +30,10 @@ proc element_width {bits elements what} {
   return [expr {$total / $elements}]
 }
 
+# A hop that lies past the end of a reduced die is placed at that end
 proc target {inst x structure} {
-  upvar 1 targets targets found found
-  set targets($inst) $x
+  upvar 1 targets targets found found low low high high
+  set targets($inst) [expr {min(max($x, $low), $high)}]
   dict incr found $structure
 }
 
@@ -57,7 +58,8 @@ proc place_periphery_stages {} {
   set columns [expr {int(round($die_width / $column_pitch))}]
   set middle [expr {$die_width / 2}]
   set hop_length [expr {$hop_columns * $column_pitch}]
-
+  set low [expr {double([[$block getCoreArea] xMin]) / $microns + 10}]
+  set high [expr {double([[$block getCoreArea] xMax]) / $microns - 10}]
 
   # Registers by name, with the index of their flattened vector
   array set targets {}
@@ -116,12 +118,17 @@ proc place_periphery_stages {} {
     }
   }
 
+  # The fanout has chain stages only where a column lies more than one hop out
   set far_hops [column_hops 0 $columns $hop_columns]
-  set chain_width [element_width [dict values $fanout_chain] [expr {2 * $far_hops}] fanout]
-  foreach {inst bit} $fanout_chain {
-    set side [expr {$bit / ($far_hops * $chain_width)}]
-    set stage [expr {($bit / $chain_width) % $far_hops}]
-    target $inst [expr {$middle + ($side ? 1 : -1) * $stage * $hop_length}] chain
+  if {$far_hops > 1} {
+    set chain_width [element_width [dict values $fanout_chain] [expr {2 * $far_hops}] fanout]
+    foreach {inst bit} $fanout_chain {
+      set side [expr {$bit / ($far_hops * $chain_width)}]
+      set stage [expr {($bit / $chain_width) % $far_hops}]
+      target $inst [expr {$middle + ($side ? 1 : -1) * $stage * $hop_length}] chain
+    }
+  } else {
+    dict set found chain 0
   }
 
   set sum_hops $periphery_hops
@@ -183,10 +190,9 @@ proc place_periphery_stages {} {
 
   array set taken {}
 
-  # Taken: every placed cell, and the macros with their halo. The flow drops
-  # the floorplan's halo setting before placement, so the 15 um and 2 um of
-  # the layout settings are repeated here.
-  set halo_x [expr {15 * $microns}]
+  # Taken: every placed cell, and the macros with the 2 um by which the
+  # platform cuts the rows around them
+  set halo_x [expr {2 * $microns}]
   set halo_y [expr {2 * $microns}]
   set boxes [list]
   foreach inst [$block getInsts] {

@@ -1,5 +1,5 @@
-# Chip layout at 16 x 16 pixels, flat: 2 x 2 cores over a periphery of two
-# columns
+# Chip layout at 16 x 16 pixels: two columns of two cores, placed as blocks
+# from the core's own layout, over a periphery of two columns
 
 export PLATFORM = asap7
 export DESIGN_NAME = nd_top
@@ -8,26 +8,36 @@ export DESIGN_NICKNAME = nd_top_16x16
 LAYOUT_HOME := $(dir $(DESIGN_CONFIG))
 export SDC_FILE = $(LAYOUT_HOME)nd_top_16x16.sdc
 
+# Core blocks
+# The flow lays out the core from syn/layout/nd_core/config.mk and places its
+# abstract. With blocks, the platform's supply grid is its grid for blocks,
+# whose M6 straps run over the cores and join their M5 supply pins.
+export BLOCKS = nd_core
+CORE_RESULTS = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_nd_core/$(FLOW_VARIANT)
+
 # Payload buffer macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
-# Each macro has its 200 pins on one side edge, so it keeps 15 um at its
-# sides for the vias up from them. The router has reached these pins neither
-# at 2 um (1,622 violations) nor at 15 um (1,521).
-export MACRO_PLACE_HALO = 15 2
+export MACRO_PLACEMENT_TCL = $(LAYOUT_HOME)nd_top_macros.tcl
+export PAYLOAD_X = 432
+export PAYLOAD_Y = 21.6
+export PAYLOAD_CHANNEL = 10
 
 # Corners
-# The macro has one library, used at both corners.
+# The macro has one library, used at both corners, and the core block has a
+# timing model of each corner from its own layout.
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(LIB_DIR)/fakeregfile_128x64.lib $(CORE_RESULTS)/nd_core_WC.lib
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(LIB_DIR)/fakeregfile_128x64.lib $(CORE_RESULTS)/nd_core_BC.lib
 
 # Floorplan
-# Two core columns of 400 um over a periphery strip of 100 um
-export DIE_AREA = 0 0 800 900
-export CORE_AREA = 2.16 2.16 797.84 897.84
+# Two core columns of 400 um with a channel of 43 um between them, over a
+# periphery strip of 138 um, and 22 um between the two cores of a column
+# (see the placement script)
+export DIE_AREA = 0 0 866 976
+export CORE_AREA = 2.16 2.16 863.84 973.84
 export PLACE_DENSITY = 0.60
 export PRE_IO_PLACEMENT_TCL = $(LAYOUT_HOME)nd_top_pins.tcl
 

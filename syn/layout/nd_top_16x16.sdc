@@ -32,9 +32,12 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2 [all_outputs]
 
 # Design rules
+# The load limit is 32 fF, about 180 um of wire, where synthesis has 8 fF. At
+# 8 fF the repairs cut long wires into stages of about 10 um, some 130 ps per
+# 100 um, and the floorplan hop of 2 mm missed the clock by 530 ps.
 set_max_transition 320 [current_design]
 set_max_fanout 24 [current_design]
-set_max_capacitance 8 [current_design]
+set_max_capacitance 32 [current_design]
 
 # Reset and asynchronous inputs
 # The reset is asserted asynchronously and released through the reset
@@ -52,8 +55,12 @@ set_false_path -to [all_registers -async_pins]
 # crossing edge and is captured at the next one, 12 cycles later. The hold
 # check stays at the launching edge, where the regions capture the old word.
 # Slot advances and column enables reach the regions from registers that can
-# change in any cycle, so they keep one cycle.
+# change in any cycle, so they keep one cycle. With the core as a block the
+# regions are inside it, and the core's timing model, made under the core's
+# own constraints, carries the relaxed check at its broadcast pins.
 set bcast_copies [get_cells -hierarchical *group_bcast_q*]
-set region_state [get_cells -hierarchical *u_region*]
-set_multicycle_path -setup 12 -from $bcast_copies -to $region_state
-set_multicycle_path -hold 11 -from $bcast_copies -to $region_state
+set region_state [get_cells -quiet -hierarchical *u_region*]
+if {[llength $region_state] > 0} {
+  set_multicycle_path -setup 12 -from $bcast_copies -to $region_state
+  set_multicycle_path -hold 11 -from $bcast_copies -to $region_state
+}

@@ -1,4 +1,4 @@
-# Periphery layout constraints, times in ps
+# Periphery layout constraints at 10 columns, times in ps
 
 # Clock
 set clock_period 2083
@@ -35,9 +35,12 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2 [all_outputs]
 
 # Design rules
+# The load limit is 32 fF, about 180 um of wire, where synthesis has 8 fF. At
+# 8 fF the repairs cut long wires into stages of about 10 um, some 130 ps per
+# 100 um, and the floorplan hop of 2 mm missed the clock by 530 ps.
 set_max_transition 320 [current_design]
 set_max_fanout 24 [current_design]
-set_max_capacitance 8 [current_design]
+set_max_capacitance 32 [current_design]
 
 # Reset and asynchronous inputs
 # The clears are left out until the reset nets are buffered after placement,
