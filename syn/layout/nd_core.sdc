@@ -40,9 +40,13 @@ set_input_delay -max 0 -clock clk -reference_pin $reference \
   [get_ports {core_row_i* core_col_i* is_top_i}]
 
 # Design rules
+# The load limit is 32 fF, about 180 um of wire, where synthesis has 8 fF. At
+# 8 fF the repairs cut long wires into stages of about 10 um, some 130 ps per
+# 100 um, and with routing up to M5 for the chip's block, the sums missed the
+# clock by 272 ps at their output ports.
 set_max_transition 320 [current_design]
 set_max_fanout 24 [current_design]
-set_max_capacitance 8 [current_design]
+set_max_capacitance 32 [current_design]
 
 # Reset
 # The clears are left out until the reset nets are buffered after placement,
