@@ -77,10 +77,8 @@ $(ROUTED_EQUIV_TARGETS) $(EXTRA_ROUTED_EQUIV_TARGETS): equiv/routed/%: $(PNR_DIR
 
 # The routed 16 x 16 chip from X through reset and in one chip scenario, part
 # of make netlist-test. It stands in for nd_top under another name, as the
-# synthesized chip netlist does, and the routed netlist of its core block
-# follows it.
+# synthesized chip netlist does.
 ROUTED_CHIP_NETLIST := $(NETLIST_DIR)/routed_16x16/nd_top_netlist.v
-ROUTED_CORE_NETLIST = $(call layout_work,nd_top_16x16)/results/asap7/nd_top_16x16_nd_core/base/6_final.v
 ROUTED_SCENARIO := single_hit
 NETLIST_CHECKS += netlist-routed-reset netlist-routed-scenario
 .PHONY: netlist-routed-reset netlist-routed-scenario
@@ -89,9 +87,6 @@ $(ROUTED_CHIP_NETLIST): $(PNR_DIR)/nd_top_16x16/layout.done
 	@mkdir -p $(dir $@)
 	@sed -E 's/^module nd_top ?\(/module nd_top_netlist (/' $(call routed_netlist,nd_top_16x16) > $@
 	@grep -q '^module nd_top_netlist (' $@ || { echo "no module nd_top in the routed netlist"; rm -f $@; exit 1; }
-	@grep -q -E '^module nd_core ?\(' $(ROUTED_CORE_NETLIST) 2> /dev/null \
-	  || { echo "no routed core block netlist $(ROUTED_CORE_NETLIST)"; rm -f $@; exit 1; }
-	@cat $(ROUTED_CORE_NETLIST) >> $@
 
 netlist-routed-reset: $(ROUTED_CHIP_NETLIST)
 	@$(NETLIST_SIM) $(NETLIST_DIR)/routed_reset_known tb_reset_known $(NETLIST_SEED) \
