@@ -5,14 +5,14 @@
 # A block of over 40,000 cells is laid out at a reduced size. The periphery
 # is laid out at 10 columns (two hop groups), which hold every unit, the 16
 # macros of the payload buffer and a column link hop for each column. The
-# chip is laid out at 16 x 16 pixels, two columns of two cores, with the
-# core as a block from its own layout. The full-width wires are covered by
-# the floorplan hop, one register-to-register hop of 2 mm, and by the
-# synthesis and timing of the assembled chip (make synth).
+# chip is laid out at 16 x 16 pixels, two columns of two cores, flat, and
+# also with the core as a block from its own layout. The full-width wires are
+# covered by the floorplan hop, one register-to-register hop of 2 mm, and by
+# the synthesis and timing of the assembled chip (make synth).
 
 LAYOUTS := nd_core nd_periphery_10 nd_hop nd_top_16x16
 # Layouts built only by their own target (make pnr/NAME)
-LAYOUTS_EXTRA :=
+LAYOUTS_EXTRA := nd_top_16x16_blocks
 
 # Netlist of each layout, the target that writes it, and the RTL it is
 # proved against (top, parameters and file lists)
@@ -49,6 +49,16 @@ LAYOUT_PARAMS_nd_hop := $(nd_hop_PARAMS)
 LAYOUT_LISTS_nd_hop := $(nd_hop_LISTS)
 LAYOUT_CORES_nd_hop := 3
 
+# The 16 x 16 chip, flat, from the netlist of the netlist tests
+LAYOUT_NETLIST_nd_top_16x16 = $(NETLIST_DIR)/nd_top_16x16/net.v
+LAYOUT_NETLIST_TARGET_nd_top_16x16 = $(NETLIST_DIR)/nd_top_16x16/net.v
+LAYOUT_TOP_nd_top_16x16 := nd_top
+LAYOUT_PARAMS_nd_top_16x16 := ROWS=16 COLS=16
+LAYOUT_LISTS_nd_top_16x16 := rtl/nd_top.f
+LAYOUT_CORES_nd_top_16x16 := 3
+LAYOUT_EQUIV_LINES_nd_top_16x16 := control_rule: off
+LAYOUT_EQUIV_BUDGET_S_nd_top_16x16 := 2400
+
 # The 16 x 16 chip with the core as a block. The chip is synthesized with
 # the core as a black box, timed by the core's model from make synth, and
 # the flow lays out the core block from its own settings and constraints
@@ -59,16 +69,16 @@ nd_top_16x16_boxed_SDC := syn/constraints/nd_top.sdc
 nd_top_16x16_boxed_LISTS := rtl/nd_top.f
 nd_top_16x16_boxed_BOXES := nd_core
 nd_top_16x16_boxed_MODELS = $(call synth_model,WC,nd_core)
-LAYOUT_NETLIST_nd_top_16x16 = $(NETLIST_DIR)/nd_top_16x16_boxed/net.v
-LAYOUT_NETLIST_TARGET_nd_top_16x16 = $(NETLIST_DIR)/nd_top_16x16_boxed/net.v $(SYNTH_DIR)/nd_core/synth.done
-LAYOUT_FLOW_ARGS_nd_top_16x16 = CORE_NETLIST=$(abspath $(call synth_netlist,nd_core))
-LAYOUT_TOP_nd_top_16x16 := nd_top
-LAYOUT_PARAMS_nd_top_16x16 := ROWS=16 COLS=16
-LAYOUT_LISTS_nd_top_16x16 := rtl/nd_top.f
-LAYOUT_CORES_nd_top_16x16 := 3
-LAYOUT_EQUIV_BOXES_nd_top_16x16 := nd_core
-LAYOUT_EQUIV_LINES_nd_top_16x16 := control_rule: off
-LAYOUT_EQUIV_BUDGET_S_nd_top_16x16 := 2400
+LAYOUT_NETLIST_nd_top_16x16_blocks = $(NETLIST_DIR)/nd_top_16x16_boxed/net.v
+LAYOUT_NETLIST_TARGET_nd_top_16x16_blocks = $(NETLIST_DIR)/nd_top_16x16_boxed/net.v $(SYNTH_DIR)/nd_core/synth.done
+LAYOUT_FLOW_ARGS_nd_top_16x16_blocks = CORE_NETLIST=$(abspath $(call synth_netlist,nd_core))
+LAYOUT_TOP_nd_top_16x16_blocks := nd_top
+LAYOUT_PARAMS_nd_top_16x16_blocks := ROWS=16 COLS=16
+LAYOUT_LISTS_nd_top_16x16_blocks := rtl/nd_top.f
+LAYOUT_CORES_nd_top_16x16_blocks := 3
+LAYOUT_EQUIV_BOXES_nd_top_16x16_blocks := nd_core
+LAYOUT_EQUIV_LINES_nd_top_16x16_blocks := control_rule: off
+LAYOUT_EQUIV_BUDGET_S_nd_top_16x16_blocks := 2400
 
 # Files of each layout beside its settings and constraints
 LAYOUT_SCRIPTS := syn/layout/reset_timing.tcl syn/layout/corner_report.tcl
@@ -76,6 +86,7 @@ LAYOUT_FILES_nd_core := syn/layout/nd_core_pins.tcl
 LAYOUT_FILES_nd_periphery_10 := syn/layout/nd_periphery_pins.tcl syn/layout/nd_periphery_stages.tcl \
   syn/layout/payload_macros.tcl
 LAYOUT_FILES_nd_hop := syn/layout/nd_hop_pins.tcl syn/layout/nd_hop_stages.tcl
-LAYOUT_FILES_nd_top_16x16 := syn/layout/nd_top_pins.tcl syn/layout/nd_top_macros.tcl \
+LAYOUT_FILES_nd_top_16x16 := syn/layout/nd_top_pins.tcl syn/layout/payload_macros.tcl
+LAYOUT_FILES_nd_top_16x16_blocks := syn/layout/nd_top_pins.tcl syn/layout/nd_top_macros.tcl \
   syn/layout/payload_macros.tcl syn/layout/nd_core/config.mk syn/layout/nd_core.mk syn/layout/nd_core.sdc \
   syn/layout/nd_core_pins.tcl

@@ -1,17 +1,20 @@
 # Chip layout at 16 x 16 pixels: two columns of two cores, placed as blocks
-# from the core's own layout, over a periphery of two columns
+# from the core's own layout, over a periphery of two columns (built only by
+# its own target, see the known issues)
 
 export PLATFORM = asap7
 export DESIGN_NAME = nd_top
-export DESIGN_NICKNAME = nd_top_16x16
+export DESIGN_NICKNAME = nd_top_16x16_blocks
 
 LAYOUT_HOME := $(dir $(DESIGN_CONFIG))
-export SDC_FILE = $(LAYOUT_HOME)nd_top_16x16.sdc
+export SDC_FILE = $(LAYOUT_HOME)nd_top_16x16_blocks.sdc
 
 # Core blocks
 # The flow lays out the core from syn/layout/nd_core/config.mk and places its
 # abstract. With blocks, the platform's supply grid is its grid for blocks,
-# whose M6 straps run over the cores and join their M5 supply pins.
+# whose M6 straps run over the cores and join their M5 supply pins. That grid
+# joins no M4 supply pins, so the payload buffer macros are left without
+# supply and the flow's final report stops at its supply check (PSM-0069).
 export BLOCKS = nd_core
 CORE_RESULTS = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_nd_core/$(FLOW_VARIANT)
 
