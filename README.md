@@ -596,9 +596,12 @@ utilization is that area over the core area. The skew is the flow's
 estimate with its default switching activity, not a simulated one. The run
 time is the sum of the flow's step times on two threads of a shared machine.
 
-| Layout | Cells | Area (um2) | Utilization | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Clock skew WC / BC (ps) | Power WC / BC (mW) | Router DRC | Unrouted nets | Run time | Measured by |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| nd_core | 59,639 | 6,627 | 4.2 % | +102.0 | +67.1 | +651.0 | +5.2 | 262.3 / 131.5 | 6.03 / 9.77 | 0 | 0 of 60,746 | 4 min | `make pnr/nd_core` |
+| Layout | Size | Cells | Area (um2) | Utilization | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Clock skew WC / BC (ps) | Power WC / BC (mW) | Router DRC | Unrouted nets | Run time | Measured by |
+| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| nd_core | one core, whole, 400 x 400 um | 44,267 | 5,771 | 3.7 % | +145.4 | +66.0 | +662.8 | +4.7 | 224.7 / 120.4 | 5.48 / 8.88 | 0 | 0 of 45,430 | 3 min | `make pnr/nd_core` |
+| nd_periphery_10 | periphery at 10 columns, every unit and the 16 payload buffer macros, 4,000 x 200 um | 173,742 (16 macros) | 26,518 | 3.4 % | -880.6 | -24.3 | +46.0 | -32.3 | 91.1 / 64.1 | 85.90 / 112.00 | 0 | 0 of 176,814 | 17 min | `make pnr/nd_periphery_10` |
+| nd_hop | one hop of 2 mm, 113 bits, 2,000 x 40 um | 5,132 | 550 | 0.8 % | +490.4 | +104.0 | +782.9 | +9.6 | 43.6 / 30.4 | 0.62 / 0.98 | 0 | 0 of 5,247 | 2 min | `make pnr/nd_hop` |
+| nd_top_16x16 | chip at 16 x 16 pixels (2 x 2 cores), flat, 800 x 900 um | 253,381 (16 macros) | 37,768 | 5.3 % | +281.9 | +36.8 | +759.0 | +1.3 | 241.1 / 136.7 | 79.40 / 102.00 | 0 | 0 of 258,347 | 18 min | `make pnr/nd_top_16x16` |
 
 The core's row is of the tree with the lock-regain time base and the counted
 read drops, laid out on the quiet cores of the machine while CI ran on two
