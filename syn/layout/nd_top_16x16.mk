@@ -9,13 +9,18 @@ LAYOUT_HOME := $(dir $(DESIGN_CONFIG))
 export SDC_FILE = $(LAYOUT_HOME)nd_top_16x16.sdc
 
 # Payload buffer macros
+# The placement script puts them in a row at the middle of the periphery
+# strip, and the platform's supply grid joins their M4 supply bars to its M5
+# straps. The cores are laid out flat here, because with the core as a block
+# (nd_top_16x16_blocks) the platform's grid for blocks leaves these macros
+# without supply.
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
-# Each macro has its 200 pins on one side edge, so it keeps 15 um at its
-# sides for the vias up from them. The router has reached these pins neither
-# at 2 um (1,622 violations) nor at 15 um (1,521).
-export MACRO_PLACE_HALO = 15 2
+export MACRO_PLACEMENT_TCL = $(LAYOUT_HOME)payload_macros.tcl
+export PAYLOAD_X = 400
+export PAYLOAD_Y = 21.6
+export PAYLOAD_CHANNEL = 10
 
 # Corners
 # The macro has one library, used at both corners.

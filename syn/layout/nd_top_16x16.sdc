@@ -32,9 +32,12 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2 [all_outputs]
 
 # Design rules
+# The load limit is 32 fF, about 180 um of wire, where synthesis has 8 fF. At
+# 8 fF the repairs cut long wires into stages of about 10 um, some 130 ps per
+# 100 um, and the floorplan hop of 2 mm missed the clock by 530 ps.
 set_max_transition 320 [current_design]
 set_max_fanout 24 [current_design]
-set_max_capacitance 8 [current_design]
+set_max_capacitance 32 [current_design]
 
 # Reset and asynchronous inputs
 # The reset is asserted asynchronously and released through the reset
