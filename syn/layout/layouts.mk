@@ -35,10 +35,10 @@ LAYOUT_LISTS_nd_periphery_10 := $(nd_periphery_10_LISTS)
 LAYOUT_CORES_nd_periphery_10 := 3
 LAYOUT_EQUIV_LINES_nd_periphery_10 := control_rule: off
 
-# One hop of the widest link: the column link's valid and item (34 bits)
+# One hop of the widest link: the column link's valid and item (52 bits)
 # beside the broadcast strobe and word (79 bits), two registers 2 mm apart
 nd_hop_TOP := nd_pipe
-nd_hop_PARAMS := WIDTH=113 DEPTH=2
+nd_hop_PARAMS := WIDTH=131 DEPTH=2
 nd_hop_SDC := syn/layout/nd_hop.sdc
 nd_hop_LISTS := rtl/pkg.f rtl/common.f
 nd_hop_KEEP :=
