@@ -208,23 +208,44 @@ enters at the top edge and leaves at the bottom, where the broadcast,
 enables, sums, clock and reset also are, and the pixel ports are on the two
 sides.
 
-The periphery is laid out at its full width of 50 columns in a die of
-20,000 x 300 um at a placement density of 0.5, so the flow times its long
-wires. Its chip side (clock, reset, chip ID, command and lanes) is on the
-bottom edge and its matrix side on the top edge. Each column's slice of a
-per-column port lies within 100 um of that column's foot at
-x = (c + 0.5) x 400 um, and the broadcast, readback and sum ports lie in the
-200 um gap at the middle of the edge. ``syn/layout/nd_periphery_pins.tcl``
-finds these groups from the port names (a matrix port whose width is a
-multiple of the column count is split by column), so the placement follows
-the ports when they change. The 16 register file macros of the payload
-buffer are placed with 15 um kept free at their sides, because each macro has
-its 200 pins on one edge. Before global placement
-``syn/layout/nd_periphery_stages.tcl`` fixes the registers of the column
-links, the fanout, enable and release pipes and the sum tree at their hops
-along the die, because a chain of registers between two far points has the
-same wire length wherever its stages sit and the placer otherwise bunches
-them.
+Every block of over 40,000 cells is laid out at a reduced size. The
+periphery is laid out at 10 columns (``make pnr/nd_periphery_10``), which
+hold every periphery unit, the 16 payload buffer macros and one column link
+hop for each column, in a die of 4,000 x 200 um. Its chip side (clock, reset,
+chip ID, command and lanes) is on the bottom edge and its matrix side on the
+top edge, each column's slice of a per-column port within 100 um of that
+column's foot. ``syn/layout/nd_periphery_pins.tcl`` finds these groups from
+the port names, so the placement follows the ports when they change. Before
+global placement ``syn/layout/nd_periphery_stages.tcl`` fixes the registers of
+the column links, the fanout, enable and release pipes and the sum tree at
+their hops, because the placer otherwise bunches a chain of registers between
+two far points.
+
+The payload buffer's macros (``fakeregfile_128x64``) have their 200 pins on
+one edge as 0.024 um squares on M4, with the macro's own M4 supply bars
+0.024 um inside the same edge. A router that comes down onto such a pin from
+M5 adds M4 around the via for the layer's minimum area, and that metal
+shorts the supply bars, so no halo helps. ``syn/layout/payload_macros.tcl``
+therefore places the macros in back-to-back pairs with every pin edge facing
+a 10 um channel, their corners on the M4 and M5 tracks and the rows, and puts
+a V4 keep-out over each pin edge, so the router reaches every pin on M4 from
+the channel. The supply grid is the platform's default, which joins the
+macros' M4 supply to the M5 straps, as the platform's own designs with RAM
+macros do.
+
+No layout of the full-width periphery is made. Its long wires are covered by
+the floorplan hop (``make pnr/nd_hop``): one register-to-register hop of
+2 mm at the widest link, the column link's valid and item beside the
+broadcast strobe and word, with the two stages fixed 1,976 um apart in a die
+of 2,000 x 40 um. They are also covered by the synthesis and timing of the
+assembled full-size chip (``make synth``). The chip is laid out flat at
+16 x 16 pixels (``make pnr/nd_top_16x16``, 2 x 2 cores). A layout of the
+same chip with the core as a hard block built from its own layout
+(``make pnr/nd_top_16x16_blocks``, outside ``make pnr``) places four core
+abstracts and routes clean, but the platform's supply grid for a chip of
+blocks joins only M5 block pins, so the macros' M4 supply is left open and
+the flow stops at its supply check. The core itself is laid out as a block
+(the platform's block grid, routing up to M5) in its own 400 um footprint.
 
 Every port has a maximum delay of 833 ps (40 % of the period) and a minimum
 of 0 ps (the 16 x 16 chip's inputs 100 ps), and the core's position ports,
@@ -254,6 +275,7 @@ the sum of the flow's step times on two threads.
    :header-rows: 1
 
    * - Layout
+     - Size
      - Cells
      - Area (um2)
      - Utilization
@@ -268,48 +290,84 @@ the sum of the flow's step times on two threads.
      - Run time
      - Measured by
    * - ``nd_core``
-     - 59,639
-     - 6,627
-     - 4.2 %
-     - +102.0
-     - +67.1
-     - +651.0
-     - +5.2
-     - 262.3 / 131.5
-     - 6.03 / 9.77
+     - one core, whole, 400 x 400 um
+     - 44,267
+     - 5,771
+     - 3.7 %
+     - +145.4
+     - +66.0
+     - +662.8
+     - +4.7
+     - 224.7 / 120.4
+     - 5.48 / 8.88
      - 0
-     - 0 of 60,746
-     - 4 min
+     - 0 of 45,430
+     - 3 min
      - ``make pnr/nd_core``
+   * - ``nd_periphery_10``
+     - 10 columns, every unit, 16 macros, 4,000 x 200 um
+     - 173,742
+     - 26,518
+     - 3.4 %
+     - -880.6
+     - -24.3
+     - +46.0
+     - -32.3
+     - 91.1 / 64.1
+     - 85.90 / 112.00
+     - 0
+     - 0 of 176,814
+     - 17 min
+     - ``make pnr/nd_periphery_10``
+   * - ``nd_hop``
+     - one 2 mm hop, 113 bits, 2,000 x 40 um
+     - 5,132
+     - 550
+     - 0.8 %
+     - +490.4
+     - +104.0
+     - +782.9
+     - +9.6
+     - 43.6 / 30.4
+     - 0.62 / 0.98
+     - 0
+     - 0 of 5,247
+     - 2 min
+     - ``make pnr/nd_hop``
+   * - ``nd_top_16x16``
+     - 16 x 16 pixels, flat, 800 x 900 um
+     - 253,381
+     - 37,768
+     - 5.3 %
+     - +281.9
+     - +36.8
+     - +759.0
+     - +1.3
+     - 241.1 / 136.7
+     - 79.40 / 102.00
+     - 0
+     - 0 of 258,347
+     - 18 min
+     - ``make pnr/nd_top_16x16``
 
-The core meets every target, and every port but the clock has its delay. It
-has 19,967 cells more than after synthesis, mostly tie cells, hold buffers,
-clock buffers and the buffers of timing repair.
+These figures are of the RTL before the fine time of arrival, on three
+threads. The core meets every target, and so do the hop and the 16 x 16
+chip. On the hop the 2 mm register-to-register path has +727.9 ps at WC, and
+the table's +490.4 ps is a reset path from the port. Every port of every
+layout has its delays. The limit on a net's load is 32 fF in the layouts and
+8 fF in synthesis, because at 8 fF the repair cut long wires into stages of
+about 10 um, which cost about 130 ps per 100 um.
 
-The periphery (``make pnr/nd_periphery``) has not been routed. After its
-placement and first repair its worst setup slack at WC was -50.0 ns, on the
-unit reset output (``unit_rst_no``), which is driven straight from the reset
-net of every periphery register, and -19.0 ns on the sum tree's chain. There
-the chain stages sit 2 mm apart as planned, but each hop wire was left as one
-segment with a single buffer at its driver, about 11 ns at WC. The repair
-after the clock tree may mend such wires, and whether a 2 mm hop fits in one
-cycle once routed is not known. Those later steps pass 6 GB and have not run.
-Without the fixed stage registers the placer bunched them and one cycle of
-the sum tree's chain ran about 10 mm.
-
-The 16 x 16 chip (``make pnr/nd_top_16x16``, flat) has not been routed. The
-router stops with DRC violations and unrouted nets at the 16 payload buffer
-macros, most of them against the supply straps there. Each macro
-(``fakeregfile_128x64``) has its 200 pins on one side edge, each 0.1 um from
-its M4 blockage. With a 2 um halo 1,622 violations were left, and setup after
-global routing missed by 4.5 ps at one macro pin. With 15 um beside each
-macro 1,521 were left, and setup missed by 409 ps at the lane frame outputs.
-Trials outside the settings, with the platform's supply strategy for macros
-and the macros placed by hand on the M4 track grid, still left 1,412
-violations, 1,021 of them between fixed shapes near the macros. A macro
-whose pins the router can reach, or a placement of the macros that lets it,
-is still to be found, and the periphery, which holds the same macros, can be
-expected to meet the same problem.
+The periphery at 10 columns routes clean but misses timing after two
+attempts (the first, at 8 fF, missed setup by 5,278 ps). Three kinds of
+single-cycle path are too long for the RTL as it is: the synchronized reset
+to the clears of the column release pipes (-880.6 ps), the column sum ports
+to the sum tree's group registers, each of which adds up to five columns
+whose feet are up to 800 um away (-783.8 ps), and the unit release to the
+clears of registers up to 1.8 mm away (-739.5 ps). Hold misses by 24.3 ps at
+WC and 32.3 ps at BC from ``link_item_i`` into a link pipe. These need the
+reset release carried along the hops like the broadcast, and a register at
+each column foot before the sum tree's adders.
 
 What layout does not cover:
 
@@ -318,6 +376,8 @@ What layout does not cover:
   periphery and the column bottoms, is not covered.
 - The periphery die has no fill cells, so its GDS is not complete for a DRC
   of the wells.
+- The layout with the core as a block leaves the macros' M4 supply open,
+  because the platform's grid for a chip of blocks joins only M5 block pins.
 - The router's DRC is the only layout check. Neither a DRC nor an LVS has
   been run on the GDS.
 - The routed netlists come from the netlists of ``make synth``, which were
@@ -344,12 +404,14 @@ runs any layout that is not built.
    * - whole 16 x 16 chip netlist
      - equivalent with the control rule off, 205 s, not rerun on this tree
      - ``make equiv``
-   * - routed core netlist
-     - equivalent, 37 s
+   * - routed netlists of the core, the hop, the periphery at 10 columns and the 16 x 16 chip
+     - all equivalent, 94, 3, 67 and 508 s, the periphery and the chip with the control rule off, on the RTL before the fine time of arrival
      - ``make equiv``
-   * - routed 16 x 16 chip netlist (``equiv/routed/nd_top_16x16``)
-     - not run, as there is no routed netlist
-     - ``make equiv``
+
+The routed 16 x 16 chip also runs as a netlist (``make netlist-routed-reset``
+and ``make netlist-routed-scenario``): started from X it leaves reset with
+every control output known (1,319 checks over 192 cycles), and it passes the
+``single_hit`` scenario (7,016 checks).
 
 The control rule is off where a flop that drives asynchronous clears (the
 reset synchronizer's, or a stage of the reset release pipeline) has no

@@ -96,11 +96,14 @@ indications, not target results. The supporting figures are in
 | tree map bits against raw 16-bit maps | at most 65 % | 58.3 and 57.9 %, not rerun on this tree | 384 x 400 | `make target-run/tree_100_1`, `make target-run/tree_100_3` |
 | tree map bits against raw 16-bit maps, stand-in | at most 65 % | 58.6, 58.2 and 58.2 %, not rerun on this tree | 384 x 48 | `make target-run/proxy_1` to `proxy_3` |
 | synthesis, setup at WC | no negative slack at 480 MHz | every block met, chip +393.5 ps by the timer, estimate +1 ps (core) to +351 ps (column) | 384 x 400 | `make synth` |
-| core layout | routed, no DRC, no negative slack at WC and BC | +102.0 ps setup at WC, +5.2 ps hold at BC, 0 DRC | core | `make pnr/nd_core` |
-| periphery layout | routed, no DRC, no negative slack at WC and BC | not routed (known issues) | full width | `make pnr/nd_periphery` |
-| chip layout | routed, no DRC, no negative slack at WC and BC | not routed (known issues) | 16 x 16 | `make pnr/nd_top_16x16` |
+| core layout | routed, no DRC, no negative slack at WC and BC | +145.4 ps setup at WC, +4.7 ps hold at BC, 0 DRC | core | `make pnr/nd_core` |
+| periphery layout | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, setup -880.6 ps at WC, hold -32.3 ps at BC (known issues) | 10 columns | `make pnr/nd_periphery_10` |
+| floorplan hop, 2 mm | routed, no DRC, no negative slack at WC and BC | +727.9 ps on the 2 mm path at WC, +9.6 ps hold at BC, 0 DRC | 2,000 um die | `make pnr/nd_hop` |
+| chip layout | routed, no DRC, no negative slack at WC and BC | +281.9 ps setup at WC, +1.3 ps hold at BC, 0 DRC | 16 x 16, flat | `make pnr/nd_top_16x16` |
 | equivalence of netlists with their RTL | proved | every `make synth` block and the routed core proved | 384 x 400 blocks, core | `make equiv` |
 | equivalence of the whole chip netlist | proved | proved, not rerun on this tree | 16 x 16 | `make equiv` |
+| equivalence of the routed netlists | proved | core, hop, periphery and chip proved, on the RTL before the fine time | core, hop, 10 columns, 16 x 16 | `make equiv` |
+| routed chip netlist from X | outputs known, one scenario passes | 1,319 checks over reset, `single_hit` passes | 16 x 16 | `make netlist-routed-reset`, `make netlist-routed-scenario` |
 | synthesized netlists from X | outputs known, scenarios pass | 171 TMR bits in three flops each, 513 of 513 upsets outvoted, reset known, four chip scenarios pass | configuration block, periphery, 16 x 16 | `make netlist-test` |
 | line and branch coverage | 90 % each | 99.7 % of lines, 99.7 % of branches, 54 of 55 cover points (`token_held_c` waived), 121 of 121 bins, 145 runs, in the two-core CI run below | units, 16 x 16, 32 x 32, 16 x 400 | `make coverage` |
 | formal proofs | a bounded proof states its depth | 12 of 12 proved, all unbounded | two regions, two columns, 32 tags | `make formal` |
@@ -145,7 +148,7 @@ two testbench fixes, gave:
 | `make mutants` | the 30 planted bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make coverage` | the Verilator runs but the 64 x 64, 384 x 16 and full-size chip tests and `top_token_upset`, then the coverage report |
 | `make synth` | hierarchical synthesis and timing of the full-size chip (outside CI) |
-| `make pnr` | layout of the core and the periphery (outside CI) |
+| `make pnr` | layout of the core, the periphery at 10 columns, the 2 mm floorplan hop and the 16 x 16 chip (outside CI) |
 | `make netlist-test` | TMR checks and chip scenarios on synthesized netlists (outside CI) |
 | `make equiv` | equivalence of each synthesized and routed netlist with its RTL (outside CI) |
 | `make targets` | the requirement target runs on the full matrix, then `make targets-report` (outside CI) |
@@ -171,9 +174,9 @@ Verilator runs, formal tasks and surviving mutants.
 ### Missed targets
 
 - No requirement target has a 1,000-trigger run on the full matrix. A seed is about 41,400 crossings, and the full-size speed probe (`make target-run/probe_1 TARGET_ASSERTIONS=off`) ran at about 3 crossings a second with the assertions off and 2.8 in the simulator's two-state mode, whose elaboration alone took 24 minutes, so a seed needs close to four hours and did not fit in the time left. None of `tree_1` to `tree_3`, `tree_100_2`, `square_1`, `window_4`, `raw_1`, `line_1`, the every-pixel runs and `latency_1000_wrap` has completed at full size.
-- The periphery layout (`make pnr/nd_periphery`) is not routed. It has run through placement and its first timing repair only, after which setup at WC missed by 50.0 ns on the unit reset output and 19.0 ns on the sum tree, whose 2 mm hop wires were left unbuffered.
-- The 16 x 16 chip layout (`make pnr/nd_top_16x16`) is not routed, because the router left 1,521 to 1,622 DRC violations at the 16 payload buffer macros, whose 200 pins sit on one edge beside the supply straps.
-- The routed 16 x 16 checks (`netlist-routed-reset`, `netlist-routed-scenario` and `equiv/routed/nd_top_16x16`) have not run, because there is no routed 16 x 16 netlist.
+- The periphery layout at 10 columns (`make pnr/nd_periphery_10`, so `make pnr`) misses timing after two attempts: it routes with no DRC violation, but setup at WC misses by 880.6 ps on the synchronized reset to the column release pipes, 783.8 ps on the sum tree's group adders and 739.5 ps on the unit release, and hold by 32.3 ps at BC on a link pipe. The reset release must be carried along the hops and the column sums registered at each foot, in the RTL.
+- The chip layout with the core as a hard block (`make pnr/nd_top_16x16_blocks`, one attempt) routes clean but stops at the flow's supply check, because the platform's grid for a chip of blocks leaves the macros' M4 supply open, so `make pnr` lays out the 16 x 16 chip flat.
+- No layout of the full-width periphery is made; its long wires are covered by the 2 mm hop layout and the synthesis of the assembled chip.
 
 ### Waived and excluded checks
 
