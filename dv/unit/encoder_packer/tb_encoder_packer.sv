@@ -1030,10 +1030,11 @@ module tb_encoder_packer;
   endtask
 
   nd_out_mode_t traffic_mode;
+  bit steady_mode;
 
   task automatic add_events(input int unsigned events);
     for (int unsigned index = 0; index < events; index++) begin
-      if ($urandom_range(99) < 30) begin
+      if (!steady_mode && ($urandom_range(99) < 30)) begin
         traffic_mode = random_mode();
       end
       if ($urandom_range(99) < 15) begin
@@ -1170,6 +1171,37 @@ module tb_encoder_packer;
     dense_quarters = 1'b1;
     add_traffic(NumEvents / 8);
     wait_drained(100000);
+
+    // The same with the fine time on, one set of modes and the output held
+    // until the buffer is full. A record's second fine field does not open an
+    // event, so every stream closed in the window must hold STREAM_EVENTS
+    // events.
+    steady_mode = 1'b1;
+    stream_events = 8'(2 + $urandom_range(6));
+    traffic_mode = random_mode();
+    traffic_mode.fine_time = 1'b1;
+    saw_full = 1'b0;
+    hold_output = 1'b1;
+    add_events(NumEvents / 16);
+    while (buffer_empty) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    strict_first = packer_streams;
+    for (int unsigned waited = 0; (waited < StallPhaseCycles) && !saw_full; waited++) begin
+      if (drive_q.size() < 100) begin
+        add_events(4);
+      end
+      @(posedge clk);
+    end
+    check(saw_full, "payload buffer never filled in the dense phase with the output held");
+    strict_end = (packer_streams > 0) ? packer_streams - 1 : 0;
+    hold_output = 1'b0;
+    ready_percent = 30;
+    wait_drained(200000);
+    check(strict_end > strict_first, "no stream closed in the dense phase with the output held");
+    ready_percent = 100;
+    steady_mode = 1'b0;
     dense_quarters = 1'b0;
 
     // Reset again, then a marker alone: stream 0 with the reset modes
