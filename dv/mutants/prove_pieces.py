@@ -227,7 +227,10 @@ def run_piece(proof_id, piece, files, mutated, work):
     else:
         fail(f"piece {piece['piece']}: gate is mutant or unchanged")
 
+    # A proof that needs no views of its own has no package
     package = os.path.join(ROOT, PACKAGE.format(id=proof_id))
+    if not os.path.exists(package):
+        package = ""
     if piece.get("method") == "equiv":
         return run_equiv(piece, files, package, gold_text, gate_text, work)
     lines = []
@@ -277,7 +280,9 @@ def read_command(sources, package, top, params=""):
     packages = [path for path in sources if "/rtl/pkg/" in path]
     others = [path for path in sources if path not in packages]
     overrides = "".join(f" -G {param}" for param in params.split(",") if param)
-    return (f"read_slang -DSYNTHESIS -I {ROOT}/rtl/pkg {' '.join(packages)} {package} "
+    if package:
+        packages.append(package)
+    return (f"read_slang -DSYNTHESIS -I {ROOT}/rtl/pkg {' '.join(packages)} "
             f"{' '.join(others)} --empty-blackboxes --unroll-limit 1000000{overrides} --top {top}")
 
 
