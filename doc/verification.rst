@@ -541,7 +541,7 @@ crossings of its mark.
 Mutants
 -------
 
-``make mutants`` applies each of the 30 rows of ``dv/mutants/mutants.tsv`` to
+``make mutants`` applies each of the 40 rows of ``dv/mutants/mutants.tsv`` to
 a copy of the RTL and runs the test that row names, which must fail. A
 mutant's baseline is the run of the same test, seed and build in
 ``make test``, and a baseline that failed fails its mutants. A run cut off at
@@ -557,7 +557,29 @@ others  one-line faults in control and data       killed by a failing check that
 m31     ``in_use`` of a region inverted           waived, equivalent, since ``in_use`` drives only a cover
                                                   point
 m25     a pixel read sent to all rows             waived on a proof in ten pieces
+m34     ``>`` turned into ``>=`` in the fine      waived, equivalent, since the clamp gives 11 for a phase
+        phase clamp of nd_config                  of 11 either way
+m35     the same in nd_core                       waived, as m34, proved with the region buffers and core
+                                                  control as black boxes
+m38     the same in nd_calibration                waived, as m34
 ======  ========================================  ==========================================================
+
+Five waivers are more than the two the requirements allow, so the table does
+not meet that requirement. The runner keeps the rule and counts the waived
+rows before it runs anything, so ``make mutants`` stops at its setup with
+"5 rows are waived, and at most two may be" and fails, whatever rows are
+named. The clamp mutants of draw 5 were run once with that count skipped in a
+copy of the runner: m34, m35 and m38 survive their tests and their proofs
+pass, and m43 is killed (``make mutants MUTANT_IDS="m34 m35 m38 m43"``, 250 s
+on two jobs, 4 passed, 0 failed). The other rows were not rerun with the five
+waivers in place.
+
+m43 sets ``first`` on the second field of a record's fine fields, so the
+packer counts one event more for such a record and closes the stream before
+``STREAM_EVENTS``. The encoder test catches it in a phase of full quarter-cores
+with the fine time on, one set of modes and the output held, in which every
+stream that closes while the buffer holds payloads must have reached its event
+limit.
 
 The proof of m25 follows the broadcast word through the trigger unit, the
 periphery's fanout, the matrix, the column's hop registers and pads and the
