@@ -286,7 +286,9 @@ def judge(run, figures, scenario, failures):
 
     rows = []
     for name, value, target, met, measures in checks:
-        if measures:
+        if target == "information":
+            outcome = "information"
+        elif measures:
             outcome = "met" if met else "MISSED"
             if not met:
                 failures.append(f"{run}: {name} {value}, target {target}")
