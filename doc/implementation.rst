@@ -291,18 +291,18 @@ the sum of the flow's step times on two threads.
      - Measured by
    * - ``nd_core``
      - one core, whole, 400 x 400 um
-     - 44,267
-     - 5,771
-     - 3.7 %
-     - +145.4
-     - +66.0
-     - +662.8
-     - +4.7
-     - 224.7 / 120.4
-     - 5.48 / 8.88
+     - 62,314
+     - 7,961
+     - 5.1 %
+     - +149.8
+     - +35.0
+     - +672.4
+     - +0.7
+     - 212.6 / 116.9
+     - 7.85 / 12.70
      - 0
-     - 0 of 45,430
-     - 3 min
+     - 0 of 63,513
+     - 7 min
      - ``make pnr/nd_core``
    * - ``nd_periphery_10``
      - 10 columns, every unit, 16 macros, 4,000 x 200 um
@@ -320,18 +320,18 @@ the sum of the flow's step times on two threads.
      - 17 min
      - ``make pnr/nd_periphery_10``
    * - ``nd_hop``
-     - one 2 mm hop, 113 bits, 2,000 x 40 um
-     - 5,132
-     - 550
-     - 0.8 %
-     - +490.4
-     - +104.0
-     - +782.9
-     - +9.6
-     - 43.6 / 30.4
-     - 0.62 / 0.98
+     - one 2 mm hop, 131 bits, 2,000 x 40 um
+     - 6,683
+     - 648
+     - 0.9 %
+     - +289.4
+     - +111.7
+     - +698.8
+     - +13.1
+     - 49.7 / 33.9
+     - 0.69 / 1.10
      - 0
-     - 0 of 5,247
+     - 0 of 6,816
      - 2 min
      - ``make pnr/nd_hop``
    * - ``nd_top_16x16``
@@ -350,10 +350,15 @@ the sum of the flow's step times on two threads.
      - 18 min
      - ``make pnr/nd_top_16x16``
 
-These figures are of the RTL before the fine time of arrival, on three
+The core and the hop are laid out on the RTL with the fine time of arrival,
+the periphery and the 16 x 16 chip on the RTL before it, all on three
 threads. The core meets every target, and so do the hop and the 16 x 16
-chip. On the hop the 2 mm register-to-register path has +727.9 ps at WC, and
-the table's +490.4 ps is a reset path from the port. Every port of every
+chip. The hop carries the column link's valid and item with its fine fields
+(52 bits) beside the broadcast strobe and word (79 bits). Its 2 mm
+register-to-register paths have at least +607.5 ps at WC, and the table's
++289.4 ps is a reset path from the port. The fine time made the core's
+layout 16 % larger in area, and its setup slack at WC went from +145.4 to
++149.8 ps. Every port of every
 layout has its delays. The limit on a net's load is 32 fF in the layouts and
 8 fF in synthesis, because at 8 fF the repair cut long wires into stages of
 about 10 um, which cost about 130 ps per 100 um.

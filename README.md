@@ -95,14 +95,19 @@ indications, not target results. The supporting figures are in
 | trigger to last data frame, 99th percentile, stand-in | 99 % within 10 us | 4.42, 5.55 and 4.20 us, not rerun on this tree | 384 x 48 | `make target-run/proxy_1` to `proxy_3` |
 | tree map bits against raw 16-bit maps | at most 65 % | 58.3 and 57.9 %, not rerun on this tree | 384 x 400 | `make target-run/tree_100_1`, `make target-run/tree_100_3` |
 | tree map bits against raw 16-bit maps, stand-in | at most 65 % | 58.6, 58.2 and 58.2 %, not rerun on this tree | 384 x 48 | `make target-run/proxy_1` to `proxy_3` |
-| synthesis, setup at WC | no negative slack at 480 MHz | every block met, chip +393.5 ps by the timer, estimate +1 ps (core) to +351 ps (column) | 384 x 400 | `make synth` |
-| core layout | routed, no DRC, no negative slack at WC and BC | +145.4 ps setup at WC, +4.7 ps hold at BC, 0 DRC | core | `make pnr/nd_core` |
+| synthesis, setup at WC | no negative slack at 480 MHz | every block met, chip +393.5 ps by the timer, estimate +1 ps (core) to +351 ps (column), on the RTL before the fine time | 384 x 400 | `make synth` |
+| core synthesis with the fine time, setup at WC | no negative slack at 480 MHz | +193.2 ps by the timer, -3 ps by the synthesis estimate on the dropped-hit counter output (known issues); 54,027 cells, 9,376 registers (+3,052), 7,371 um2 | core | `make build/synth/nd_core/timing.done` |
+| periphery synthesis with the fine time, setup at WC | no negative slack at 480 MHz | +133.8 ps by the timer, +33 ps by the estimate; 507,660 cells, 124,810 registers (+32,912) | full width | `make build/synth/nd_periphery/timing.done` |
+| flops added by the fine time | information | 164 a region (128 values, 16 stamp bits, 20 in the capture), 3,052 a core, about 7.36 M in the chip (2,400 cores and 32,912 in the periphery) | region, core, chip | `make build/synth/nd_core/timing.done`, `make build/synth/nd_periphery/timing.done` |
+| fine time on, one pixel column in 16 selected, 3 GHz/cm2, 1 MHz | information | lane load 0.95, 99th percentile 10.55 us, no rejection, on the RTL before its last matrix changes | 384 x 48 stand-in, one lane | `make target-run/proxy_fine_sparse_1` |
+| fine time on, every pixel selected, same load | information | not measured (known issues) | 384 x 48 stand-in | `make target-run/proxy_fine_all_1` |
+| core layout | routed, no DRC, no negative slack at WC and BC | +149.8 ps setup at WC, +0.7 ps hold at BC, 0 DRC | core | `make pnr/nd_core` |
 | periphery layout | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, setup -880.6 ps at WC, hold -32.3 ps at BC (known issues) | 10 columns | `make pnr/nd_periphery_10` |
-| floorplan hop, 2 mm | routed, no DRC, no negative slack at WC and BC | +727.9 ps on the 2 mm path at WC, +9.6 ps hold at BC, 0 DRC | 2,000 um die | `make pnr/nd_hop` |
+| floorplan hop, 2 mm, 131 bits | routed, no DRC, no negative slack at WC and BC | +607.5 ps on the 2 mm paths at WC, +13.1 ps hold at BC, 0 DRC | 2,000 um die | `make pnr/nd_hop` |
 | chip layout | routed, no DRC, no negative slack at WC and BC | +281.9 ps setup at WC, +1.3 ps hold at BC, 0 DRC | 16 x 16, flat | `make pnr/nd_top_16x16` |
 | equivalence of netlists with their RTL | proved | every `make synth` block and the routed core proved | 384 x 400 blocks, core | `make equiv` |
 | equivalence of the whole chip netlist | proved | proved, not rerun on this tree | 16 x 16 | `make equiv` |
-| equivalence of the routed netlists | proved | core, hop, periphery and chip proved, on the RTL before the fine time | core, hop, 10 columns, 16 x 16 | `make equiv` |
+| equivalence of the routed netlists | proved | core, hop, periphery and chip proved, the periphery and chip on the RTL before the fine time | core, hop, 10 columns, 16 x 16 | `make equiv` |
 | routed chip netlist from X | outputs known, one scenario passes | 1,319 checks over reset, `single_hit` passes | 16 x 16 | `make netlist-routed-reset`, `make netlist-routed-scenario` |
 | synthesized netlists from X | outputs known, scenarios pass | 171 TMR bits in three flops each, 513 of 513 upsets outvoted, reset known, four chip scenarios pass | configuration block, periphery, 16 x 16 | `make netlist-test` |
 | line and branch coverage | 90 % each | 99.7 % of lines, 99.7 % of branches, 54 of 55 cover points (`token_held_c` waived), 121 of 121 bins, 145 runs, in the two-core CI run below | units, 16 x 16, 32 x 32, 16 x 400 | `make coverage` |
