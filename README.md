@@ -173,8 +173,9 @@ settings) and `sw/include/nd_regs.h`.
 
 Tests that fail on the design as it stands are listed in
 `dv/known_failing.mk`. They run in every `make test` and are reported apart
-without failing it. The list is empty, and so are the lists of known failing
-Verilator runs, formal tasks and surviving mutants.
+without failing it. The lists of known failing tests, Verilator runs and
+formal tasks are empty, and the list of surviving mutants holds m34, m35 and
+m38 (below).
 
 ### Missed targets
 
@@ -182,8 +183,12 @@ Verilator runs, formal tasks and surviving mutants.
 - The periphery layout at 10 columns (`make pnr/nd_periphery_10`, so `make pnr`) misses timing after two attempts: it routes with no DRC violation, but setup at WC misses by 880.6 ps on the synchronized reset to the column release pipes, 783.8 ps on the sum tree's group adders and 739.5 ps on the unit release, and hold by 32.3 ps at BC on a link pipe. The reset release must be carried along the hops and the column sums registered at each foot, in the RTL.
 - The chip layout with the core as a hard block (`make pnr/nd_top_16x16_blocks`, one attempt) routes clean but stops at the flow's supply check, because the platform's grid for a chip of blocks leaves the macros' M4 supply open, so `make pnr` lays out the 16 x 16 chip flat.
 - No layout of the full-width periphery is made; its long wires are covered by the 2 mm hop layout and the synthesis of the assembled chip.
+- The core with the fine time misses 480 MHz by 3 ps in synthesis's own estimate, on the existing path from the dropped-hit counter to its output, after two attempts; the timer gives +193.2 ps and the core's layout +149.8 ps.
+- The full-matrix figures, `make synth` of the column, matrix and chip, and the periphery and 16 x 16 layouts are of the RTL before the fine time of arrival and were not rerun.
 
 ### Waived and excluded checks
+
+- Mutants m34, m35 and m38 (the fine phase clamp's `>` turned into `>=`, in the configuration, the core and the calibration unit) are equivalent and proved so once, but the two waivers the requirements allow are taken by m25 and m31, so they stand as known survivors. The clamp is held three times, and two of the copies can never act.
 
 - Mutant m25 (a pixel read sent to all rows) survives its test and is waived on a ten-piece equivalence proof, whose matrix and column pieces run at reduced size without the assertions and whose connections between pieces were read, not proved.
 - Mutant m31 survives and is waived, because the line it changes drives only a cover point (equivalence proof `dv/mutants/equivalence/m31.eqy`).
@@ -200,6 +205,10 @@ Verilator runs, formal tasks and surviving mutants.
 - The model's checks are loose in the places listed in doc/verification.rst, each because the quantity is not seen at the chip's ports.
 
 ### Not proved or not tested
+
+- The stand-in with every pixel selected and the fine time on (`make target-run/proxy_fine_all_1`) was stopped by the machine's memory limit at crossing 4,000 of about 15,900, so the lane load and latency of a full selection are not measured; the specification's figures for it are estimates.
+- The idle-core cost of the third clock gate was not measured on a quiet machine (`make speed-cores` not rerun), and no full-size run has been made on the RTL with the fine time.
+- The fine stand-in runs draw random rise phases, so some pixels of a cluster lead a crossing later than the rest, and their loss (0.284 %) is not comparable with the other stand-in runs.
 
 - The gather proofs leave out resync, column disable and clock gating, and the event builder proofs have two columns with resync off, because column disable cannot be modelled without the resync that follows it.
 - The resync being applied within three crossings of its mark is not proved, and at `RESYNC_BOUND` 65535 (off) the mark is not proved at all.
