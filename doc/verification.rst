@@ -37,6 +37,16 @@ the reduced chip tests run every link at its shortest. Deeper links run in the c
 (five hops), the matrix test (two to five), the matrix sums test and
 ``top_far_column_resync``, which runs all 50 core columns at 16 rows.
 
+The front ends drive ``disc_i`` cycle by cycle. A hit without a phase rises
+and falls at phase 0, as before the fine time existed, and costs one write of
+the discriminator vector a crossing. A hit or pulse with a phase (``hit``,
+``hit_box`` and ``hit_all`` take one, ``pulse`` gives a pulse of so many
+cycles, and ``random_phase`` draws one for every random hit) is driven in its
+own cycle and reported to the model with ``nd_model_disc_phase``. The
+selection comes from bit 7 of the pixel bytes (``pixel_all``, ``pixel``, or
+``fine_fraction`` at random), and ``fine_time``, ``cal_fine_phase`` and
+``sweep_fine_time`` set the output mode and the injection phase.
+
 The unit tests in ``dv/unit/`` each drive one block against a model of their
 own. Among them, the core test piles pixel reads of one core up behind a held
 output and releases it at each of 24 cycle offsets, so a read reaches the
@@ -164,6 +174,39 @@ corner cases of the requirements each have a test of their own:
      - ``top_counter_resets_full``, ``top_table_full_resets``
    * - Every pixel injected, four-crossing windows, one lane
      - ``top_every_pixel_injected``
+
+The fine time of arrival has tests of its own, each checked event by event by
+the model, which follows every selected pixel cycle by cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Chip test
+   * - A selected pixel rising in every window cycle 0 to 11, and digital injection at every fine phase 0 to 15
+     - ``top_fine_window_cycles``, ``top_fine_injection_phases``, ``top_fine_every_pixel_injected``
+   * - Pulses that rise and fall before the real rise, and a short pulse beside a real hit in one region
+     - ``top_fine_short_pulses``
+   * - Two to four selected pixels of one region at different cycles, selected beside unselected pixels
+     - ``top_fine_region_pixels``
+   * - W = 2 to 4 with hits in every crossing of the window and a pixel firing twice in it
+     - ``top_fine_window_2``, ``top_fine_window_3``, ``top_fine_window_4``
+   * - Resets at 16 offsets and lock regains with late strobes of 0 to 11 cycles, with selected probes
+     - ``top_fine_reset_phase``, ``top_fine_lock_phase``
+   * - ``fine_time`` switched under traffic in tree and raw mode, ToT on and off, on 1, 2 and 4 lanes
+     - ``top_fine_mode_sweep``, ``top_fine_mode_change``
+   * - ``fine_enable`` and mask written while a pixel is high or its slot is held, and resyncs with fine records on the link
+     - ``top_fine_enable_writes``, ``top_fine_stuck_column``, ``top_fine_column_toggle``
+   * - Random traffic on 64 x 64 with one pixel in 16 selected, and with every pixel selected at 2 GHz/cm2
+     - ``top_fine_random_64_sparse``, ``top_fine_random_64_all``
+
+The model's own C test ``model_fine`` works the rule through by hand (a rise
+in every window cycle, rises and falls inside a window, late strobes of 2, 6
+and 10 cycles, injection at every phase, the timing of a ``fine_enable``
+write), and ``model_decoder`` decodes a hand-worked stream with the extended
+header. After a reset every ``fine_enable`` is 0, so the probes that rise
+across the first sampled crossings after a reset are unselected, and selected
+probes follow once the bytes are written again.
 
 Resets and lock
 ~~~~~~~~~~~~~~~
