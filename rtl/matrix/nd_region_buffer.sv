@@ -338,6 +338,12 @@ module nd_region_buffer
              rst_ni)
   `ND_ASSERT_KNOWN(inputs_known_a, {enable_i, disc_i, force_i, drop_matched_i, slot_advance_i},
                    clk_bx_i, rst_ni)
+  `ND_COVER(region_full_loss_c, any_leading && !stored, clk_bx_i, rst_ni)
+  `ND_COVER(free_and_reuse_c, |(allocate & in_use), clk_bx_i, rst_ni)
+  `ND_COVER(drop_counted_c, drop_matched_i && (owed_hits != '0), clk_bx_i, rst_ni)
+  `ND_COVER(drop_keeps_waiting_c, drop_matched_i && |(in_use & ~free_after), clk_bx_i, rst_ni)
+  `ND_COVER(drop_skips_gathered_c, drop_matched_i && |(in_use & advanced & ~owing), clk_bx_i,
+            rst_ni)
 
   // Fine values
   // The checks of the fine values are asserted by the core, once for all its
