@@ -206,6 +206,7 @@ m38 (below).
 
 ### Not proved or not tested
 
+- On the tree with the fine time, a long stand-in run's memory grows from about crossing 12,000 (near its 256th trigger) by about 1 GB every 200 to 400 crossings: `make target-run/proxy_1` reached 7.4 GB where release 1.0 peaked at 1.8 GB, and was stopped by the machine's memory limit. The growth needs the new RTL together with the new testbench or C code (either one swapped back for release 1.0's stops it), the cover groups and the RTL's assertions are cleared, and the cause is not found. A full-size 1,000-trigger seed would meet it.
 - The stand-in with every pixel selected and the fine time on (`make target-run/proxy_fine_all_1`) was stopped by the machine's memory limit at crossing 4,000 of about 15,900, so the lane load and latency of a full selection are not measured; the specification's figures for it are estimates.
 - The idle-core cost of the third clock gate was not measured on a quiet machine (`make speed-cores` not rerun), and no full-size run has been made on the RTL with the fine time.
 - The fine stand-in runs draw random rise phases, so some pixels of a cluster lead a crossing later than the rest, and their loss (0.284 %) is not comparable with the other stand-in runs.
