@@ -113,7 +113,8 @@ indications, not target results. The supporting figures are in
 | line and branch coverage | 90 % each | 99.7 % of lines, 99.7 % of branches, 54 of 55 cover points (`token_held_c` waived), 121 of 121 bins, 145 runs, in the two-core CI run below | units, 16 x 16, 32 x 32, 16 x 400 | `make coverage` |
 | formal proofs | a bounded proof states its depth | 12 of 12 proved, all unbounded | two regions, two columns, 32 tags | `make formal` |
 | mutants | 30, at most two waived | 28 killed, m25 and m31 waived on equivalence proofs | unit and chip tests | `make mutants` |
-| `make ci` on two cores | under 80 minutes | 69 minutes, 136 minutes of processor time, on the tree before its last two testbench fixes | every CI stage | `make ci` |
+| `make ci` on two cores | under 80 minutes | 69 minutes, 136 minutes of processor time, on release 1.0 before its last two testbench fixes; not rerun with the fine time | every CI stage | `make ci` |
+| `make ci` on eight cores, with the fine time | information | 36 minutes; lint 739 s, elab 377 s, formal 542 s, test 2,118 s (182 runs passed), coverage 2,086 s, mutants 2,117 s on shared job slots | every CI stage | `make ci` |
 
 ## Building and testing
 
@@ -208,6 +209,7 @@ m38 (below).
 
 - On the tree with the fine time, a long stand-in run's memory grows from about crossing 12,000 (near its 256th trigger) by about 1 GB every 200 to 400 crossings: `make target-run/proxy_1` reached 7.4 GB where release 1.0 peaked at 1.8 GB, and was stopped by the machine's memory limit. The growth needs the new RTL together with the new testbench or C code (either one swapped back for release 1.0's stops it), the cover groups and the RTL's assertions are cleared, and the cause is not found. A full-size 1,000-trigger seed would meet it.
 - The stand-in with every pixel selected and the fine time on (`make target-run/proxy_fine_all_1`) was stopped by the machine's memory limit at crossing 4,000 of about 15,900, so the lane load and latency of a full selection are not measured; the specification's figures for it are estimates.
+- `make ci` has not been timed on two cores since the fine time added 26 chip runs and ten mutants, so its 80-minute aim is not shown to hold.
 - The idle-core cost of the third clock gate was not measured on a quiet machine (`make speed-cores` not rerun), and no full-size run has been made on the RTL with the fine time.
 - The fine stand-in runs draw random rise phases, so some pixels of a cluster lead a crossing later than the rest, and their loss (0.284 %) is not comparable with the other stand-in runs.
 
