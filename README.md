@@ -114,7 +114,7 @@ indications, not target results. The supporting figures are in
 | formal proofs | a bounded proof states its depth | 12 of 12 proved, all unbounded | two regions, two columns, 32 tags | `make formal` |
 | mutants | 30, at most two waived | 28 killed, m25 and m31 waived on equivalence proofs | unit and chip tests | `make mutants` |
 | `make ci` on two cores | under 80 minutes | 69 minutes, 136 minutes of processor time, on release 1.0 before its last two testbench fixes; not rerun with the fine time | every CI stage | `make ci` |
-| `make ci` on eight cores, with the fine time | information | 36 minutes; lint 739 s, elab 377 s, formal 542 s, test 2,118 s (182 runs passed), coverage 2,086 s, mutants 2,117 s on shared job slots | every CI stage | `make ci` |
+| `make ci` on eight cores, with the fine time | information | 36 minutes; lint 739 s, elab 377 s, formal 542 s, test 2,118 s (182 runs passed), coverage 2,086 s, mutants 311 s (two rows then failed to find their moved lines, fixed since) | every CI stage | `make ci` |
 
 ## Building and testing
 
