@@ -1,5 +1,6 @@
 /* Error reports and small helpers shared by the model, decoder and scoreboard */
 
+#include <malloc.h>
 #include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -8,15 +9,26 @@
 
 static long error_total;
 static long check_total;
+static long long held_bytes;
 
 void *nd_realloc(void *pointer, size_t bytes) {
+  size_t before = pointer ? malloc_usable_size(pointer) : 0;
   void *result = realloc(pointer, bytes);
   if (result == NULL) {
     fprintf(stderr, "nd_model: out of memory\n");
     exit(2);
   }
+  held_bytes += (long long)malloc_usable_size(result) - (long long)before;
   return result;
 }
+
+void nd_free(void *pointer) {
+  if (pointer) held_bytes -= (long long)malloc_usable_size(pointer);
+  free(pointer);
+}
+
+/* Bytes held in the model's growing tables */
+long long nd_model_held_bytes(void) { return held_bytes; }
 
 /* Only the first reports are printed, so a broken run stays readable */
 void nd_error(const char *format, ...) {

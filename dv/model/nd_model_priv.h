@@ -26,13 +26,15 @@
 
 #define ND_FREE(vec)     \
   do {                   \
-    free((vec).data);    \
+    nd_free((vec).data); \
     (vec).data = NULL;   \
     (vec).size = 0;      \
     (vec).capacity = 0;  \
   } while (0)
 
 void *nd_realloc(void *pointer, size_t bytes);
+void nd_free(void *pointer);
+long long nd_model_held_bytes(void);
 
 /* Format constants */
 enum {

@@ -56,7 +56,7 @@ FIGURES = {
 }
 COUNTER_LINE = (r"counter \d", r"counter (\d+)\s+read (\d+)$")
 HISTOGRAM_LINE = (r"arrival latency\s", r"arrival latency\s+(\d+) us(\+?)\s+(\d+)$")
-PROGRESS_LINE = (r"progress:", r"progress: (\d+) crossings after ([\d.]+) s(?:, [\d.]+ s of CPU)?$")
+PROGRESS_LINE = (r"progress:", r"progress: (\d+) crossings after ([\d.]+) s(?:, [\d.]+ s of CPU)?(?:, resident [\d.-]+ MB, heap [\d.-]+ MB, model tables [\d.-]+ MB)?$")
 PEAK_LINE = r"peak "
 LANE_LINE = (r"tb: lane \d", r"tb: lane (\d) took (\d+) frames, (\d+) data$")
 

@@ -37,7 +37,7 @@ TARGET_THREADS ?= 1
 TARGET_VERILATOR_THREADS ?= 1
 TARGET_TIMEOUT ?= 14400
 TARGET_LOCK ?=
-TARGET_C = dv/tb/nd_stim.c dv/tb/tb_dpi.c dv/targets/tb_wall.c dv/targets/tb_peak.c $(sort $(wildcard dv/model/*.c))
+TARGET_C = dv/tb/nd_stim.c dv/tb/tb_dpi.c dv/tb/tb_memory.c dv/targets/tb_wall.c dv/targets/tb_peak.c $(sort $(wildcard dv/model/*.c))
 
 # $(call target_run,NAME,SCENARIO,SIZE,SEED)
 TARGET_ALL :=

@@ -7,6 +7,9 @@ module tb_progress
 
   import "DPI-C" function real tb_wall_seconds();
   import "DPI-C" function real tb_cpu_seconds();
+  import "DPI-C" function real tb_resident_mb();
+  import "DPI-C" function real tb_heap_mb();
+  import "DPI-C" function real tb_model_mb();
 
   // Crossings between two lines, +progress_every=N to change
   longint unsigned every = 24000;
@@ -23,8 +26,10 @@ module tb_progress
   always @(posedge clk_i) begin
     cycles++;
     if (cycles % every == 0) begin
-      $display("progress: %0d crossings after %0.1f s, %0.1f s of CPU", cycles / CyclesPerCrossing,
-               tb_wall_seconds(), tb_cpu_seconds());
+      $display(
+          "progress: %0d crossings after %0.1f s, %0.1f s of CPU, resident %0.0f MB, heap %0.0f MB, model tables %0.1f MB",
+          cycles / CyclesPerCrossing, tb_wall_seconds(), tb_cpu_seconds(), tb_resident_mb(),
+          tb_heap_mb(), tb_model_mb());
       $fflush();
     end
   end

@@ -120,6 +120,8 @@
  *                         rise in the long crossing after its phase 11
  *   quiet                 cycles without data frames that end the drain
  *   max_cycles            watchdog limit
+ *   memory_watch          crossings between two checks of the model's table
+ *                         size against the items handed to it (0: none)
  *
  * Checks beyond the events:
  *   check_trim            1: compare trim_o of every pixel with the model
@@ -290,6 +292,7 @@ static struct {
   int stall;
   int stall_max;
   long quiet;
+  int memory_watch;
   long max_cycles;
   int check_trim;
   int no_timeouts;
@@ -632,6 +635,7 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   NUMBER("stall", cfg.stall)
   NUMBER("stall_max", cfg.stall_max)
   NUMBER("quiet", cfg.quiet)
+  NUMBER("memory_watch", cfg.memory_watch)
   NUMBER("max_cycles", cfg.max_cycles)
   NUMBER("check_trim", cfg.check_trim)
   NUMBER("no_timeouts", cfg.no_timeouts)
@@ -1537,6 +1541,7 @@ int nd_stim_value(const char *name) {
   if (strcmp(name, "end_crossing") == 0) return (int)end_crossing;
   if (strcmp(name, "traffic_start") == 0) return (int)traffic_start;
   if (strcmp(name, "quiet") == 0) return (int)cfg.quiet;
+  if (strcmp(name, "memory_watch") == 0) return cfg.memory_watch;
   if (strcmp(name, "max_cycles") == 0) return (int)cfg.max_cycles;
   if (strcmp(name, "inject_tot") == 0) return cfg.inject_tot;
   if (strcmp(name, "check_trim") == 0) return cfg.check_trim;

@@ -10,6 +10,15 @@
 extern "C" {
 #endif
 
+/* Items handed to the model, which bound the size of its tables */
+static long long handed_symbols;
+static long long handed_changes;
+static long long handed_frames;
+
+int64_t tb_model_symbols(void) { return (int64_t)handed_symbols; }
+int64_t tb_model_changes(void) { return (int64_t)handed_changes; }
+int64_t tb_model_frames(void) { return (int64_t)handed_frames; }
+
 void tb_model_init(int rows, int cols, int chip_id) { nd_model_init(rows, cols, (unsigned)chip_id); }
 
 void tb_model_reset(int64_t crossing) { nd_model_reset((long)crossing); }
@@ -21,10 +30,12 @@ void tb_model_strobe_late(int64_t crossing, int cycles) {
 }
 
 void tb_model_symbol(int64_t crossing, int symbol) {
+  handed_symbols++;
   nd_model_symbol((long)crossing, (unsigned)symbol & 0xFFFFu);
 }
 
 void tb_model_disc(int64_t crossing, int pixel, int value) {
+  handed_changes++;
   nd_model_disc((long)crossing, pixel, value);
 }
 
@@ -33,16 +44,19 @@ extern void nd_model_disc_phase(long crossing, int phase, int pixel, int value)
     __attribute__((weak));
 
 int tb_model_disc_phase(int64_t crossing, int phase, int pixel, int value) {
+  handed_changes++;
   if (!nd_model_disc_phase) return -1;
   nd_model_disc_phase((long)crossing, phase, pixel, value);
   return 0;
 }
 
 void tb_model_inject_seen(int64_t crossing, int pixel) {
+  handed_changes++;
   nd_model_inject_seen((long)crossing, pixel);
 }
 
 void tb_model_frame(int lane, int sync, uint64_t payload, int64_t crossing) {
+  handed_frames++;
   nd_model_frame(lane, (unsigned)sync & 3u, (unsigned long long)payload, (long)crossing);
 }
 
@@ -58,6 +72,7 @@ void tb_model_stats(void) {
 void tb_model_reset_release(int64_t crossing) { nd_model_reset_release((long)crossing); }
 
 void tb_model_trim(int64_t crossing, int pixel, int value) {
+  handed_changes++;
   nd_model_trim((long)crossing, pixel, (unsigned)value & 0xFu);
 }
 

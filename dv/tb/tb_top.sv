@@ -94,6 +94,7 @@ module tb_top;
     input int pixel,
     input int value
   );
+  import "DPI-C" function int tb_memory_check(input longint crossing);
   import "DPI-C" function int tb_model_disc_phase(
     input longint crossing,
     input int phase,
@@ -381,6 +382,24 @@ module tb_top;
     end
   end
 `endif
+
+  // Memory watch
+  // A table of the model that grows faster than the items handed to it fails
+  // the run at the next sample, rather than filling the machine's memory.
+  initial begin : memory_watch
+    int every;
+    wait (started);
+    every = nd_stim_value("memory_watch");
+    if (every > 0) begin
+      forever begin
+        repeat (every * CyclesPerCrossing) @(posedge clk);
+        if (tb_memory_check(crossing) != 0) begin
+          $error("tb: the model's tables outgrew their bound in crossing %0d", crossing);
+          errors++;
+        end
+      end
+    end
+  end
 
   // Register upsets
   // Each line flips one bit of one copy of a triplicated register between two

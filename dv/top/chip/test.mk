@@ -1,5 +1,5 @@
 # Chip-level tests: one scenario of dv/tests/cases each, run on tb_top
-TOP_TEST_C = dv/tb/nd_stim.c dv/tb/tb_dpi.c $(sort $(wildcard dv/model/*.c))
+TOP_TEST_C = dv/tb/nd_stim.c dv/tb/tb_dpi.c dv/tb/tb_memory.c $(sort $(wildcard dv/model/*.c))
 
 # $(call top_test,NAME,SIZE,SEEDS,TIMEOUT)
 define top_test
@@ -139,3 +139,4 @@ $(eval $(call top_test,fine_stuck_column,32x32,1,300))
 $(eval $(call top_test,fine_column_toggle,32x32,1 2,300))
 $(eval $(call top_test,fine_random_64_sparse,64x64,1,600))
 $(eval $(call top_test,fine_random_64_all,64x64,1,900))
+$(eval $(call top_test,long_run_memory,16x16,1,900))
