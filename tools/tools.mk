@@ -36,5 +36,8 @@ EQUIV_CHECK := tools/equiv.sh
 sim_threads_option = --threads $(1)
 # Concurrent assertions and cover points dropped from the build
 sim_no_assert_option = --no-assert
+# Threads that compile the design while it runs, appended to the plusargs of
+# sim_command. Each one holds its own memory while it works (tools/README.rst).
+sim_build_threads_option = --build-threads $(1)
 # Idle-core timing bench, part by part: $(SPEED_CORES) OUT_DIR [REPEATS]
 SPEED_CORES := tools/speed_cores.sh
