@@ -32,6 +32,11 @@ TARGET_TWO_STATE ?= off
 TARGET_PROGRESS ?= 500
 TARGET_RESULTS := $(BUILD_DIR)/targets$(if $(filter verilator,$(TARGET_SIM)),-verilator)
 TARGET_THREADS ?= 1
+# The main simulator compiles the design in worker threads while it runs, and
+# each worker holds memory of its own while it works. With the default count
+# a 384 x 48 run went from 1.6 to 4.8 GB and back in steps that differed from
+# run to run, and one worker keeps the whole run near its start.
+TARGET_BUILD_THREADS ?= 1
 # Verilator's threads spin while they wait on each other, and on a loaded
 # machine a four-thread build ran slower than one thread
 TARGET_VERILATOR_THREADS ?= 1
@@ -125,6 +130,7 @@ else ifeq ($(TARGET_SIM),main)
 target_command = $(call sim_command,tb_top,dv/targets/tb_$(target_$(1)_SIZE).f,$(TARGET_C),$(target_$(1)_SEED),$(if $(filter on,$(TARGET_TWO_STATE)),nd_top),\
   +scenario=dv/tests/cases/$(target_$(1)_SCENARIO).cfg +run_dir=$(TARGET_RESULTS)/$(1) \
   +progress_every=$(TARGET_PROGRESS) $(call sim_threads_option,$(TARGET_THREADS)) \
+  $(call sim_build_threads_option,$(TARGET_BUILD_THREADS)) \
   $(if $(filter off,$(TARGET_ASSERTIONS)),$(sim_no_assert_option)))
 target_needs =
 else
