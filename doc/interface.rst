@@ -37,6 +37,10 @@ inject_o       out   ROWS*COLS        analog injection pulse of pixel ``p``
 lane_frame_o   out   4 x 66           frame offered on each lane
 lane_valid_o   out   4                a frame is offered on the lane
 lane_ready_i   in    4                the serializer takes the frame
+merge_frame_i  in    3 x 66           frame of each input lane, block-aligned
+merge_valid_i  in    3                a frame is present on the input
+merge_lock_i   in    3                deserializer lock of each input,
+                                      asynchronous
 ============== ===== ================ ==========================================
 
 Every input except ``rst_ni`` and ``cmd_lock_i`` is sampled on the rising
@@ -469,7 +473,7 @@ Addr  Name               Access Reset      Fields
                                            [4:2] prefix_table, [5] bcid_enable,
                                            [6] l1id_enable, [8:7] lanes
                                            (0: 1, 1: 2, 2: 4, 3 taken as 4),
-                                           [9] fine_time
+                                           [9] fine_time, [10] source_field
 0x05  STREAM_EVENTS      RW     16         [7:0] events per stream (0 taken as 1)
 0x06  SERVICE_RATIO      RW     50         [7:0] N, every N-th frame of a lane is
                                            a service frame (0: none, 1 taken as 2)
@@ -500,7 +504,16 @@ Addr  Name               Access Reset      Fields
                                            monitor counter
 0x17  STATUS             RO     \-         [5:0] table entries held, [6]
                                            settling, [7] aligned, [9:8] active
-                                           lane code
+                                           lane code, [12:10] input lock,
+                                           [15:13] forwarding
+0x18  MERGE_CONTROL      RW     0          [0] input 0 enable, [2:1] input 0
+                                           lane, [3] input 1 enable, [5:4]
+                                           input 1 lane, [6] input 2 enable,
+                                           [8:7] input 2 lane
+0x19  DATA_PACE          RW     0          [3:0] pace P, one own data frame
+                                           in P frames of a lane (0 and 1: off)
+0x3E  MONITOR_32         RO     0          counter 32: low half at 0x3E, high
+                                           half at 0x3F
 0x40+ monitor counters   RO     0          32-bit counter k: low half at
                                            0x40+2k, high half at 0x41+2k
 ===== ================== ====== ========== ======================================
@@ -586,6 +599,20 @@ k     Name                   Counts
                              (`Matrix reads`_)
 20    HITS_DROPPED           pixel hits dropped by a column resync, all columns
                              (`Dropped hits`_)
+21    FORWARDED_0            payloads of input 0 forwarded onto a lane
+22    FORWARDED_1            the same for input 1
+23    FORWARDED_2            the same for input 2
+24    FORWARD_DISCARDS_0     data payloads of input 0 received while locked
+                             and enabled and not forwarded
+25    FORWARD_DISCARDS_1     the same for input 1
+26    FORWARD_DISCARDS_2     the same for input 2
+27    INPUT_ERRORS_0         frames of input 0 received while locked with a
+                             bad sync header or an unknown block type
+28    INPUT_ERRORS_1         the same for input 1
+29    INPUT_ERRORS_2         the same for input 2
+30    INPUT_LOCK_LOSS_0      falls of the synchronized lock of input 0
+31    INPUT_LOCK_LOSS_1      the same for input 1
+32    INPUT_LOCK_LOSS_2      the same for input 2
 ===== ====================== ==================================================
 
 Per-core counters

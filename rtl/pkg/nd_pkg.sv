@@ -118,6 +118,46 @@ package nd_pkg;
   localparam logic [BlockTypeWidth-1:0] BlockIdle = 8'h1E;
   localparam logic [BlockTypeWidth-1:0] BlockReadback = 8'h4B;
   localparam logic [BlockTypeWidth-1:0] BlockMonitor = 8'h2D;
+  localparam logic [BlockTypeWidth-1:0] BlockCut = 8'h55;
+
+  // Merging of neighbor chips' streams
+  // Input k is forwarded with source k+1, and source 0 is the chip's own data.
+  localparam int unsigned NumInputs = 3;
+  localparam int unsigned InputIndexWidth = $clog2(NumInputs);
+  localparam int unsigned SourceWidth = 2;
+  localparam int unsigned ForwardDepth = 16;
+  localparam int unsigned DataPaceWidth = 4;
+
+  // Payload bits with the source field on
+  localparam int unsigned NewStreamBit = PayloadWidth - 1;
+  localparam int unsigned SourceLowBit = PayloadWidth - 1 - SourceWidth;
+  localparam int unsigned SourcedStreamBits = PayloadWidth - 1 - SourceWidth;
+
+  // Control frame fields of the merging feature, as payload bit positions
+  // before scrambling. Each layout bit is the active source_field and sits in
+  // bits that are zero with the field off, so those frames are unchanged.
+  localparam int unsigned IdleLayoutBit = 0;
+  localparam int unsigned ReadbackLayoutBit = 18;
+  localparam int unsigned ReadbackOriginLowBit = 16;
+  localparam int unsigned MonitorIndexLowBit = 51;
+  localparam int unsigned MonitorIndexTopBit = 50;
+  localparam int unsigned MonitorLayoutBit = 32;
+  localparam int unsigned CutSourceLowBit = 0;
+
+  // Stream header extension with the source field on: lane code, fine_time
+  // and source_field
+  localparam int unsigned HeaderExtensionWidth = LaneCodeWidth + 1;
+  localparam int unsigned HeaderExtensionWidthMerge = LaneCodeWidth + 2;
+
+  // Enable and output lane of each input, as in MERGE_CONTROL
+  typedef struct packed {
+    logic [LaneSelectWidth-1:0] lane;
+    logic enable;
+  } nd_merge_input_t;
+
+  typedef struct packed {nd_merge_input_t [NumInputs-1:0] inputs;} nd_merge_control_t;
+
+  localparam int unsigned MergeControlWidth = $bits(nd_merge_control_t);
 
   // Registers
   localparam int unsigned RegAddrWidth = 7;
@@ -132,6 +172,10 @@ package nd_pkg;
   localparam int unsigned ResyncBoundWidth = 16;
   localparam int unsigned CoreSelectWidth = CoreColWidth + CoreRowWidth;
   localparam int unsigned MonitorSelectWidth = $clog2(NumMonitorCounters);
+  // Counters 21 to 32 belong to the inputs. They need a sixth index bit, so
+  // they have an enum of their own beside the chip's 21.
+  localparam int unsigned NumMonitorCountersMerge = NumMonitorCounters + 4 * NumInputs;
+  localparam int unsigned MonitorSelectWidthMerge = $clog2(NumMonitorCountersMerge);
   localparam int unsigned MonitorStepWidth = 3;
   localparam int unsigned ReadbackSourceWidth = 4;
 
@@ -188,6 +232,7 @@ package nd_pkg;
   } nd_lane_code_e;
 
   typedef struct packed {
+    logic source_field;
     logic fine_time;
     nd_lane_code_e lanes;
     logic l1id_enable;
@@ -430,6 +475,12 @@ package nd_pkg;
     logic [RegDataWidth-1:0] data;
   } nd_readback_t;
 
+  // Readback entry with its origin (0 own, k+1 from input k)
+  typedef struct packed {
+    logic [SourceWidth-1:0] origin;
+    nd_readback_t entry;
+  } nd_origin_readback_t;
+
   // Monitor counter indices
   typedef enum logic [MonitorSelectWidth-1:0] {
     MonHitsOut          = 5'd0,
@@ -454,6 +505,22 @@ package nd_pkg;
     MonReadbackDropped  = 5'd19,
     MonHitsDropped      = 5'd20
   } nd_monitor_index_e;
+
+  // Monitor counter indices of the inputs, input k at the first of each kind plus k
+  typedef enum logic [MonitorSelectWidthMerge-1:0] {
+    MonForwarded0       = 6'd21,
+    MonForwarded1       = 6'd22,
+    MonForwarded2       = 6'd23,
+    MonForwardDiscards0 = 6'd24,
+    MonForwardDiscards1 = 6'd25,
+    MonForwardDiscards2 = 6'd26,
+    MonInputErrors0     = 6'd27,
+    MonInputErrors1     = 6'd28,
+    MonInputErrors2     = 6'd29,
+    MonInputLockLoss0   = 6'd30,
+    MonInputLockLoss1   = 6'd31,
+    MonInputLockLoss2   = 6'd32
+  } nd_input_monitor_e;
 
   // Hops from the middle of the periphery to the foot of core column COLUMN of
   // NUM_COLUMNS, counted in whole hops of HopColumns

@@ -31,9 +31,21 @@ package nd_reg_pkg;
   localparam nd_reg_addr_t RegCoreRead = 7'h15;
   localparam nd_reg_addr_t RegMonControl = 7'h16;
   localparam nd_reg_addr_t RegStatus = 7'h17;
+  localparam nd_reg_addr_t RegMergeControl = 7'h18;
+  localparam nd_reg_addr_t RegDataPace = 7'h19;
 
   // Monitor counters: low half at RegMonitorBase + 2k, high half at + 2k + 1
   localparam nd_reg_addr_t RegMonitorBase = 7'h40;
+  // Counter 32 would need address 0x80, past the 7-bit address of a command,
+  // so its halves sit just below the base instead
+  localparam nd_reg_addr_t RegMonitor32 = 7'h3E;
+
+  // STATUS bits
+  localparam int unsigned StatusSettlingBit = 6;
+  localparam int unsigned StatusAlignedBit = 7;
+  localparam int unsigned StatusLaneCodeLowBit = 8;
+  localparam int unsigned StatusInputLockLowBit = 10;
+  localparam int unsigned StatusForwardingLowBit = 13;
 
   // Reset values
   localparam logic [RegDataWidth-1:0] ChipRevision = 16'h0100;
@@ -45,8 +57,11 @@ package nd_reg_pkg;
   localparam logic [ResyncBoundWidth-1:0] ResetResyncBound = 16'd1024;
   localparam logic [InjectMaskWidth-1:0] ResetInjectMask = 8'hFF;
   localparam logic [InjectWidthWidth-1:0] ResetInjectWidth = 4'd1;
+  localparam nd_merge_control_t ResetMergeControl = '0;
+  localparam logic [DataPaceWidth-1:0] ResetDataPace = 4'd0;
 
   localparam nd_out_mode_t ResetOutputMode = '{
+      source_field: 1'b0,
       fine_time: 1'b0,
       lanes: Lanes1,
       l1id_enable: 1'b1,
@@ -74,6 +89,8 @@ package nd_reg_pkg;
     logic [FinePhaseWidth-1:0] inject_fine_phase;
     logic [InjectMaskWidth-1:0] inject_row_mask;
     logic [InjectMaskWidth-1:0] inject_col_mask;
+    nd_merge_control_t merge_control;
+    logic [DataPaceWidth-1:0] data_pace;
   } nd_config_t;
 
 endpackage

@@ -28,11 +28,15 @@
 #define ND_REG_CORE_READ        0x15u
 #define ND_REG_MON_CONTROL      0x16u
 #define ND_REG_STATUS           0x17u
+#define ND_REG_MERGE_CONTROL    0x18u
+#define ND_REG_DATA_PACE        0x19u
 
-/* Monitor counter k: low half, then high half */
+/* Monitor counter k: low half, then high half. Counter 32 has no room above
+   0x7F and sits at 0x3E and 0x3F. */
 #define ND_REG_MONITOR_BASE     0x40u
-#define ND_REG_MONITOR_LOW(k)   (ND_REG_MONITOR_BASE + 2u * (k))
-#define ND_REG_MONITOR_HIGH(k)  (ND_REG_MONITOR_BASE + 2u * (k) + 1u)
+#define ND_REG_MONITOR_32       0x3Eu
+#define ND_REG_MONITOR_LOW(k)   ((k) < 32u ? ND_REG_MONITOR_BASE + 2u * (k) : ND_REG_MONITOR_32)
+#define ND_REG_MONITOR_HIGH(k)  (ND_REG_MONITOR_LOW(k) + 1u)
 
 /* Reset values */
 #define ND_RESET_TRIG_LATENCY   500u
@@ -52,6 +56,8 @@
 #define ND_RESET_PIX_ROW        0u
 #define ND_RESET_PIX_PAIR       0u
 #define ND_RESET_CORE_SELECT    0u
+#define ND_RESET_MERGE_CONTROL  0u
+#define ND_RESET_DATA_PACE      0u
 #define ND_CHIP_REVISION        0x01u
 
 /* OUTPUT_MODE fields */
@@ -67,6 +73,26 @@
 #define ND_MODE_LANES_2         (1u << ND_MODE_LANES_SHIFT)
 #define ND_MODE_LANES_4         (2u << ND_MODE_LANES_SHIFT)
 #define ND_MODE_FINE_TIME       (1u << 9)
+#define ND_MODE_SOURCE_FIELD    (1u << 10)
+
+/* MERGE_CONTROL: enable and output lane of input k (0 to 2) */
+#define ND_MERGE_ENABLE(k)      (1u << (3u * (k)))
+#define ND_MERGE_LANE_SHIFT(k)  (3u * (k) + 1u)
+#define ND_MERGE_LANE_MASK(k)   (3u << ND_MERGE_LANE_SHIFT(k))
+#define ND_MERGE_INPUT(k, lane) (ND_MERGE_ENABLE(k) | ((unsigned)(lane) << ND_MERGE_LANE_SHIFT(k)))
+#define ND_NUM_INPUTS           3u
+
+/* DATA_PACE: one own data frame in P frames of a lane, 0 and 1 off */
+#define ND_DATA_PACE_MASK       0x000Fu
+
+/* STATUS fields */
+#define ND_STATUS_ENTRIES_MASK  0x003Fu
+#define ND_STATUS_SETTLING      (1u << 6)
+#define ND_STATUS_ALIGNED       (1u << 7)
+#define ND_STATUS_LANE_SHIFT    8u
+#define ND_STATUS_LANE_MASK     (3u << ND_STATUS_LANE_SHIFT)
+#define ND_STATUS_INPUT_LOCK(k) (1u << (10u + (k)))
+#define ND_STATUS_FORWARDING(k) (1u << (13u + (k)))
 
 /* Other fields */
 #define ND_TRIG_CONTROL_SELF    (1u << 0)
@@ -108,7 +134,20 @@ enum nd_monitor_counter {
   ND_MON_HITS_STORED = 18,
   ND_MON_READBACK_DROPPED = 19,
   ND_MON_HITS_DROPPED = 20,
-  ND_MON_COUNT = 21
+  ND_MON_COUNT = 21,
+  ND_MON_FORWARDED_0 = 21,
+  ND_MON_FORWARDED_1 = 22,
+  ND_MON_FORWARDED_2 = 23,
+  ND_MON_FORWARD_DISCARDS_0 = 24,
+  ND_MON_FORWARD_DISCARDS_1 = 25,
+  ND_MON_FORWARD_DISCARDS_2 = 26,
+  ND_MON_INPUT_ERRORS_0 = 27,
+  ND_MON_INPUT_ERRORS_1 = 28,
+  ND_MON_INPUT_ERRORS_2 = 29,
+  ND_MON_INPUT_LOCK_LOSS_0 = 30,
+  ND_MON_INPUT_LOCK_LOSS_1 = 31,
+  ND_MON_INPUT_LOCK_LOSS_2 = 32,
+  ND_MON_COUNT_MERGE = 33
 };
 
 /* Readback sources in service frames */

@@ -48,7 +48,10 @@ static entry_t registers[] = {
     {"CORE_READ", ND_REG_CORE_READ},
     {"MON_CONTROL", ND_REG_MON_CONTROL},
     {"STATUS", ND_REG_STATUS},
+    {"MERGE_CONTROL", ND_REG_MERGE_CONTROL},
+    {"DATA_PACE", ND_REG_DATA_PACE},
     {"MONITOR_BASE", ND_REG_MONITOR_BASE},
+    {"MONITOR_32", ND_REG_MONITOR_32},
 };
 
 /* Reset values, by register name */
@@ -64,6 +67,8 @@ static entry_t resets[] = {
     {"CAL_CONTROL", ND_RESET_CAL_CONTROL},
     {"INJECT_ROW_MASK", ND_RESET_INJECT_MASK},
     {"INJECT_COL_MASK", ND_RESET_INJECT_MASK},
+    {"MERGE_CONTROL", ND_RESET_MERGE_CONTROL},
+    {"DATA_PACE", ND_RESET_DATA_PACE},
     {"TRIG_CONTROL", ND_RESET_TRIG_CONTROL, 1},
     {"PIX_ROW", ND_RESET_PIX_ROW, 1},
     {"PIX_PAIR", ND_RESET_PIX_PAIR, 1},
@@ -100,6 +105,18 @@ static entry_t monitors[] = {
     {"HITS_STORED", ND_MON_HITS_STORED},
     {"READBACK_DROPPED", ND_MON_READBACK_DROPPED},
     {"HITS_DROPPED", ND_MON_HITS_DROPPED},
+    {"FORWARDED_0", ND_MON_FORWARDED_0},
+    {"FORWARDED_1", ND_MON_FORWARDED_1},
+    {"FORWARDED_2", ND_MON_FORWARDED_2},
+    {"FORWARD_DISCARDS_0", ND_MON_FORWARD_DISCARDS_0},
+    {"FORWARD_DISCARDS_1", ND_MON_FORWARD_DISCARDS_1},
+    {"FORWARD_DISCARDS_2", ND_MON_FORWARD_DISCARDS_2},
+    {"INPUT_ERRORS_0", ND_MON_INPUT_ERRORS_0},
+    {"INPUT_ERRORS_1", ND_MON_INPUT_ERRORS_1},
+    {"INPUT_ERRORS_2", ND_MON_INPUT_ERRORS_2},
+    {"INPUT_LOCK_LOSS_0", ND_MON_INPUT_LOCK_LOSS_0},
+    {"INPUT_LOCK_LOSS_1", ND_MON_INPUT_LOCK_LOSS_1},
+    {"INPUT_LOCK_LOSS_2", ND_MON_INPUT_LOCK_LOSS_2},
 };
 
 static entry_t sources[] = {
@@ -125,6 +142,20 @@ static entry_t fields[] = {
     {"OUTPUT_MODE.l1id_enable", ND_MODE_L1ID_ENABLE},
     {"OUTPUT_MODE.lanes", ND_MODE_LANES_MASK},
     {"OUTPUT_MODE.fine_time", ND_MODE_FINE_TIME},
+    {"OUTPUT_MODE.source_field", ND_MODE_SOURCE_FIELD},
+    {"MERGE_CONTROL.input 0 enable", ND_MERGE_ENABLE(0)},
+    {"MERGE_CONTROL.input 0 lane", ND_MERGE_LANE_MASK(0)},
+    {"MERGE_CONTROL.input 1 enable", ND_MERGE_ENABLE(1)},
+    {"MERGE_CONTROL.input 1 lane", ND_MERGE_LANE_MASK(1)},
+    {"MERGE_CONTROL.input 2 enable", ND_MERGE_ENABLE(2)},
+    {"MERGE_CONTROL.input 2 lane", ND_MERGE_LANE_MASK(2)},
+    {"DATA_PACE.pace", ND_DATA_PACE_MASK},
+    {"STATUS.table entries held", ND_STATUS_ENTRIES_MASK},
+    {"STATUS.settling", ND_STATUS_SETTLING},
+    {"STATUS.aligned", ND_STATUS_ALIGNED},
+    {"STATUS.active lane code", ND_STATUS_LANE_MASK},
+    {"STATUS.input lock", ND_STATUS_INPUT_LOCK(0) | ND_STATUS_INPUT_LOCK(1) | ND_STATUS_INPUT_LOCK(2)},
+    {"STATUS.forwarding", ND_STATUS_FORWARDING(0) | ND_STATUS_FORWARDING(1) | ND_STATUS_FORWARDING(2)},
     {"TRIG_CONTROL.self_trigger", ND_TRIG_CONTROL_SELF, 1},
     {"CAL_CONTROL.digital width", ND_CAL_WIDTH_MASK},
     {"CAL_CONTROL.step", ND_CAL_STEP},
@@ -260,12 +291,15 @@ static int read_spec(void) {
   return 0;
 }
 
-/* Package names: a prefix, then CamelCase, as HEADER_STYLE */
+/* Package names: a prefix, then CamelCase, as HEADER_STYLE; a digit after a
+   letter also starts a word (MonForwarded0 as FORWARDED_0) */
 static void header_style(const char *name, const char *prefix, char *out, size_t size) {
   size_t skip = strlen(prefix), n = 0;
   if (strncmp(name, prefix, skip) != 0) skip = 0;
   for (const char *p = name + skip; *p && n + 2 < size; p++) {
-    if (isupper((unsigned char)*p) && p != name + skip) out[n++] = '_';
+    int word = isupper((unsigned char)*p) ||
+               (isdigit((unsigned char)*p) && isalpha((unsigned char)p[-1]));
+    if (word && p != name + skip) out[n++] = '_';
     out[n++] = (char)toupper((unsigned char)*p);
   }
   out[n] = '\0';
@@ -423,8 +457,8 @@ static void check_monitors(void) {
     FAIL("monitor counter table of the specification not found or not parsed");
     return;
   }
-  if (count != ND_MON_COUNT || count != COUNT(monitors))
-    FAIL("the specification lists %d monitor counters, the header %d", count, ND_MON_COUNT);
+  if (count != ND_MON_COUNT_MERGE || count != COUNT(monitors))
+    FAIL("the specification lists %d monitor counters, the header %d", count, ND_MON_COUNT_MERGE);
   for (int r = 0; r < count; r++) {
     int ok;
     long k = parse_number(rows[r].cell[0], &ok);
@@ -588,7 +622,7 @@ int regmap_port(const char *name, const char *direction, int width_small, int wi
 
 /* Every header entry must have a package value, and the specification must agree;
    returns the number of disagreements */
-int regmap_finish(int monitor_count) {
+int regmap_finish(int monitor_count, int monitor_count_merge) {
   all_seen("register", registers, COUNT(registers));
   all_seen("reset of", resets, COUNT(resets));
   all_seen("reset of", package_resets, COUNT(package_resets));
@@ -599,6 +633,14 @@ int regmap_finish(int monitor_count) {
   all_seen("core counter", core_counters, COUNT(core_counters));
   if (monitor_count != ND_MON_COUNT)
     FAIL("the package has %d monitor counters and the header %d", monitor_count, ND_MON_COUNT);
+  if (monitor_count_merge != ND_MON_COUNT_MERGE)
+    FAIL("the package has %d monitor counters with the inputs' and the header %d",
+         monitor_count_merge, ND_MON_COUNT_MERGE);
+  /* Every counter's halves within the 7-bit command address */
+  for (unsigned k = 0; k < ND_MON_COUNT_MERGE; k++)
+    if (ND_REG_MONITOR_HIGH(k) > 0x7Fu || ND_REG_MONITOR_HIGH(k) != ND_REG_MONITOR_LOW(k) + 1u)
+      FAIL("monitor counter %u is at 0x%x and 0x%x", k, ND_REG_MONITOR_LOW(k),
+           ND_REG_MONITOR_HIGH(k));
   if (read_spec() == 0) {
     check_registers();
     check_monitors();

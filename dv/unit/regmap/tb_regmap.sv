@@ -35,7 +35,10 @@ module tb_regmap;
     input int width_small,
     input int width_large
   );
-  import "DPI-C" function int regmap_finish(input int monitor_count);
+  import "DPI-C" function int regmap_finish(
+    input int monitor_count,
+    input int monitor_count_merge
+  );
 
   localparam int unsigned SizeSmall = 16;
   localparam int unsigned SizeLarge = 384;
@@ -46,6 +49,8 @@ module tb_regmap;
     nd_out_mode_t mode;
     nd_pixel_config_t pixel;
     nd_monitor_index_e monitor;
+    nd_input_monitor_e input_monitor;
+    nd_merge_control_t merge;
     nd_readback_source_e source;
     nd_count_select_e counter;
 
@@ -74,7 +79,10 @@ module tb_regmap;
     void'(regmap_register("CORE_READ", int'(RegCoreRead)));
     void'(regmap_register("MON_CONTROL", int'(RegMonControl)));
     void'(regmap_register("STATUS", int'(RegStatus)));
+    void'(regmap_register("MERGE_CONTROL", int'(RegMergeControl)));
+    void'(regmap_register("DATA_PACE", int'(RegDataPace)));
     void'(regmap_register("MONITOR_BASE", int'(RegMonitorBase)));
+    void'(regmap_register("MONITOR_32", int'(RegMonitor32)));
 
     // Reset values
     void'(regmap_reset("CHIP_INFO", int'(ChipRevision)));
@@ -88,6 +96,8 @@ module tb_regmap;
     void'(regmap_reset("CAL_CONTROL", int'(ResetInjectWidth)));
     void'(regmap_reset("INJECT_ROW_MASK", int'(ResetInjectMask)));
     void'(regmap_reset("INJECT_COL_MASK", int'(ResetInjectMask)));
+    void'(regmap_reset("MERGE_CONTROL", int'(ResetMergeControl)));
+    void'(regmap_reset("DATA_PACE", int'(ResetDataPace)));
     // Every column is enabled after reset
     for (int index = 0; index < 4; index++) begin
       void'(regmap_package_reset(
@@ -120,6 +130,26 @@ module tb_regmap;
     mode = '0;
     mode.fine_time = 1'b1;
     void'(regmap_field("OUTPUT_MODE.fine_time", int'(mode)));
+    mode = '0;
+    mode.source_field = 1'b1;
+    void'(regmap_field("OUTPUT_MODE.source_field", int'(mode)));
+    for (int index = 0; index < NumInputs; index++) begin
+      merge = '0;
+      merge.inputs[index].enable = 1'b1;
+      void'(regmap_field($sformatf("MERGE_CONTROL.input %0d enable", index), int'(merge)));
+      merge = '0;
+      merge.inputs[index].lane = '1;
+      void'(regmap_field($sformatf("MERGE_CONTROL.input %0d lane", index), int'(merge)));
+    end
+    void'(regmap_field("DATA_PACE.pace", (1 << DataPaceWidth) - 1));
+    void'(regmap_field("STATUS.table entries held", (1 << (TagWidth + 1)) - 1));
+    void'(regmap_field("STATUS.settling", 1 << StatusSettlingBit));
+    void'(regmap_field("STATUS.aligned", 1 << StatusAlignedBit));
+    void'(regmap_field(
+        "STATUS.active lane code", ((1 << LaneCodeWidth) - 1) << StatusLaneCodeLowBit
+    ));
+    void'(regmap_field("STATUS.input lock", ((1 << NumInputs) - 1) << StatusInputLockLowBit));
+    void'(regmap_field("STATUS.forwarding", ((1 << NumInputs) - 1) << StatusForwardingLowBit));
     void'(regmap_lane_code("1", int'(Lanes1)));
     void'(regmap_lane_code("2", int'(Lanes2)));
     void'(regmap_lane_code("4", int'(Lanes4)));
@@ -152,6 +182,11 @@ module tb_regmap;
       void'(regmap_enum("monitor", monitor.name(), int'(monitor)));
       monitor = monitor.next();
     end while (monitor != monitor.first());
+    input_monitor = input_monitor.first();
+    do begin
+      void'(regmap_enum("monitor", input_monitor.name(), int'(input_monitor)));
+      input_monitor = input_monitor.next();
+    end while (input_monitor != input_monitor.first());
     source = source.first();
     do begin
       void'(regmap_enum("source", source.name(), int'(source)));
@@ -178,8 +213,11 @@ module tb_regmap;
     void'(regmap_port("lane_frame_o", "out", NumLanes * FrameWidth, NumLanes * FrameWidth));
     void'(regmap_port("lane_valid_o", "out", NumLanes, NumLanes));
     void'(regmap_port("lane_ready_i", "in", NumLanes, NumLanes));
+    void'(regmap_port("merge_frame_i", "in", NumInputs * FrameWidth, NumInputs * FrameWidth));
+    void'(regmap_port("merge_valid_i", "in", NumInputs, NumInputs));
+    void'(regmap_port("merge_lock_i", "in", NumInputs, NumInputs));
 
-    errors = regmap_finish(NumMonitorCounters);
+    errors = regmap_finish(NumMonitorCounters, NumMonitorCountersMerge);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
