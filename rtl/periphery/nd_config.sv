@@ -6,8 +6,9 @@
 // read-write register sits in a triplicated cell, so the units always see the
 // voted value. Pixel and core accesses become broadcast operations, queued
 // here until the trigger unit has a free broadcast word. A pixel or core read
-// of a disabled column is dropped here and counted instead. Reads of every kind
-// end up in one readback queue that the lane framer drains into service frames.
+// of a disabled column is dropped here and counted instead. Reads of every kind,
+// and the readbacks that the input lanes forward from other chips, end up in one
+// readback queue that the lane framer drains into service frames.
 
 module nd_config
   import nd_pkg::*;
@@ -41,16 +42,22 @@ module nd_config
     output logic                              matrix_ready_o,
 
     // Status
-    input logic          [            TagWidth:0]                   occupancy_i,
-    input logic                                                     settling_i,
-    input logic                                                     aligned_i,
-    input nd_lane_code_e                                            active_lanes_i,
-    input logic          [NumMonitorCounters-1:0][MonitorWidth-1:0] monitor_i,
+    input logic          [                 TagWidth:0]                   occupancy_i,
+    input logic                                                          settling_i,
+    input logic                                                          aligned_i,
+    input nd_lane_code_e                                                 active_lanes_i,
+    input logic          [NumMonitorCountersMerge-1:0][MonitorWidth-1:0] monitor_i,
+    input logic          [              NumInputs-1:0]                   input_lock_i,
+    input logic          [              NumInputs-1:0]                   input_forwarding_i,
 
     // Readback queue
-    output logic         readback_valid_o,
-    output nd_readback_t readback_o,
-    input  logic         readback_pop_i,
+    input  logic         [  NumInputs-1:0] forward_valid_i,
+    input  nd_readback_t [  NumInputs-1:0] forward_entry_i,
+    output logic         [  NumInputs-1:0] forward_ready_o,
+    output logic                           readback_valid_o,
+    output nd_readback_t                   readback_o,
+    output logic         [SourceWidth-1:0] readback_origin_o,
+    input  logic                           readback_pop_i,
 
     // Monitor events
     output logic tmr_corrected_o,
@@ -60,7 +67,9 @@ module nd_config
 
   localparam int unsigned OpQueueDepth = 4;
   localparam int unsigned ReadbackDepth = 16;
-  localparam int unsigned NumTmr = 15;
+  localparam int unsigned NumTmr = 17;
+  localparam int unsigned MonitorWindowCounters = (2 ** RegAddrWidth - int'(RegMonitorBase)) / 2;
+  localparam int unsigned MonitorWindowWidth = $clog2(MonitorWindowCounters);
 
   // Triplicated registers
   logic [LatencyWidth-1:0] latency_q;
@@ -78,6 +87,8 @@ module nd_config
   logic [PixelRowWidth-1:0] pix_row_q;
   logic [PairColWidth:0] pix_pair_q;
   logic [CoreSelectWidth-1:0] core_select_q;
+  logic [MergeControlWidth-1:0] merge_control_q;
+  logic [DataPaceWidth-1:0] data_pace_q;
   logic [NumTmr-1:0] corrected;
 
   logic write_latency;
@@ -95,6 +106,8 @@ module nd_config
   logic write_pix_row;
   logic write_pix_pair;
   logic write_core_select;
+  logic write_merge_control;
+  logic write_data_pace;
   logic [NumColumnsMax-1:0] column_wdata;
 
   assign write_latency = reg_write_i && (reg_addr_i == RegTrigLatency);
@@ -111,6 +124,8 @@ module nd_config
   assign write_pix_row = reg_write_i && (reg_addr_i == RegPixRow);
   assign write_pix_pair = reg_write_i && (reg_addr_i == RegPixPair);
   assign write_core_select = reg_write_i && (reg_addr_i == RegCoreSelect);
+  assign write_merge_control = reg_write_i && (reg_addr_i == RegMergeControl);
+  assign write_data_pace = reg_write_i && (reg_addr_i == RegDataPace);
   assign write_column = reg_write_i && (reg_addr_i >= RegColEnable0)
                         && (reg_addr_i <= RegColEnable3);
 
@@ -305,6 +320,30 @@ module nd_config
       .corrected_o(corrected[14])
   );
 
+  nd_tmr_reg #(
+      .WIDTH      (MergeControlWidth),
+      .RESET_VALUE(ResetMergeControl)
+  ) u_merge_control (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .write_i    (write_merge_control),
+      .wdata_i    (reg_wdata_i[MergeControlWidth-1:0]),
+      .q_o        (merge_control_q),
+      .corrected_o(corrected[15])
+  );
+
+  nd_tmr_reg #(
+      .WIDTH      (DataPaceWidth),
+      .RESET_VALUE(ResetDataPace)
+  ) u_data_pace (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .write_i    (write_data_pace),
+      .wdata_i    (reg_wdata_i[DataPaceWidth-1:0]),
+      .q_o        (data_pace_q),
+      .corrected_o(corrected[16])
+  );
+
   assign tmr_corrected_o = |corrected;
 
   // Values to the units
@@ -332,6 +371,8 @@ module nd_config
         FinePhaseWidth'(FinePhaseMax) : fine_phase;
     config_o.inject_row_mask = row_mask_q;
     config_o.inject_col_mask = col_mask_q;
+    config_o.merge_control = nd_merge_control_t'(merge_control_q);
+    config_o.data_pace = data_pace_q;
   end
 
   assign timing_write_o  = write_latency || write_window;
@@ -424,19 +465,29 @@ module nd_config
   logic [RegDataWidth-1:0] read_value;
   logic [RegDataWidth-1:0] monitor_high_d;
   logic [RegDataWidth-1:0] monitor_high_q;
-  logic [MonitorSelectWidth-1:0] monitor_index;
+  logic [MonitorWindowWidth-1:0] monitor_index;
   logic monitor_address;
-  logic [2**MonitorSelectWidth-1:0][MonitorWidth-1:0] monitor_padded;
+  logic monitor_last;
+  logic [2**MonitorWindowWidth-1:0][MonitorWidth-1:0] monitor_padded;
+  logic [MonitorWidth-1:0] monitor_value;
+
+  // Counters from the base up to the top of the address space, and the last
+  // counter below the base, as no address above 0x7F exists
+  if (NumMonitorCountersMerge != MonitorWindowCounters + 1) begin : gen_monitor_check
+    $error("nd_config: monitor counters do not fit the register window");
+  end
 
   // Pad to a power of two, so no index reads past the end
   always_comb begin
     monitor_padded = '0;
-    monitor_padded[NumMonitorCounters-1:0] = monitor_i;
+    monitor_padded[MonitorWindowCounters-1:0] = monitor_i[MonitorWindowCounters-1:0];
   end
 
-  assign monitor_address = (reg_addr_i >= RegMonitorBase)
-                           && (reg_addr_i < RegMonitorBase + RegAddrWidth'(2 * NumMonitorCounters));
-  assign monitor_index = MonitorSelectWidth'((reg_addr_i - RegMonitorBase) >> 1);
+  assign monitor_last = {reg_addr_i[RegAddrWidth-1:1], 1'b0} == RegMonitor32;
+  assign monitor_address = (reg_addr_i >= RegMonitorBase) || monitor_last;
+  assign monitor_index = MonitorWindowWidth'((reg_addr_i - RegMonitorBase) >> 1);
+  assign monitor_value = monitor_last ? monitor_i[NumMonitorCountersMerge-1] :
+      monitor_padded[monitor_index];
 
   always_comb begin
     read_value = '0;
@@ -461,12 +512,17 @@ module nd_config
       RegPixRow: read_value = RegDataWidth'(pix_row_q);
       RegPixPair: read_value = {pix_pair_q[PairColWidth], 7'd0, pix_pair_q[PairColWidth-1:0]};
       RegCoreSelect: read_value = RegDataWidth'(core_select_q);
-      RegStatus: read_value = {6'd0, active_lanes_i, aligned_i, settling_i, occupancy_i};
+      RegMergeControl: read_value = RegDataWidth'(merge_control_q);
+      RegDataPace: read_value = RegDataWidth'(data_pace_q);
+      RegStatus:
+      read_value = {
+        input_forwarding_i, input_lock_i, active_lanes_i, aligned_i, settling_i, occupancy_i
+      };
       default: begin
         if (monitor_address) begin
           if (!reg_addr_i[0]) begin
-            read_value = monitor_padded[monitor_index][15:0];
-            monitor_high_d = monitor_padded[monitor_index][31:16];
+            read_value = monitor_value[15:0];
+            monitor_high_d = monitor_value[31:16];
           end else begin
             read_value = monitor_high_q;
           end
@@ -517,52 +573,39 @@ module nd_config
     endcase
   end
 
-  // Readback queue, register reads first
-  nd_readback_t queue_entry;
-  logic queue_push;
-  logic queue_ready;
-  logic register_entry;
-  logic [$clog2(ReadbackDepth+1)-1:0] readback_count;
-
-  assign register_entry = reg_read_i;
-  assign matrix_ready_o = !register_entry;
-  assign queue_push = register_entry || matrix_valid_i;
+  // Readback queue
+  nd_readback_t register_entry;
 
   always_comb begin
-    if (register_entry) begin
-      queue_entry.source = SourceRegister;
-      queue_entry.address = ReadbackAddrWidth'(reg_addr_i);
-      queue_entry.data = read_value;
-    end else begin
-      queue_entry = matrix_entry;
-    end
+    register_entry = '0;
+    register_entry.source = SourceRegister;
+    register_entry.address = ReadbackAddrWidth'(reg_addr_i);
+    register_entry.data = read_value;
   end
 
-  // A full queue drops the entry and counts it, so the matrix never stalls
-  nd_fifo #(
-      .WIDTH($bits(nd_readback_t)),
+  nd_readback_queue #(
       .DEPTH(ReadbackDepth)
   ) u_readback_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (queue_push),
-      .in_ready_o (queue_ready),
-      .in_data_i  (queue_entry),
-      .out_valid_o(readback_valid_o),
-      .out_ready_i(readback_pop_i),
-      .out_data_o (readback_o),
-      .count_o    (readback_count)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .register_valid_i(reg_read_i),
+      .register_entry_i(register_entry),
+      .matrix_valid_i  (matrix_valid_i),
+      .matrix_entry_i  (matrix_entry),
+      .matrix_ready_o  (matrix_ready_o),
+      .forward_valid_i (forward_valid_i),
+      .forward_entry_i (forward_entry_i),
+      .forward_ready_o (forward_ready_o),
+      .out_valid_o     (readback_valid_o),
+      .out_entry_o     (readback_o),
+      .out_origin_o    (readback_origin_o),
+      .out_pop_i       (readback_pop_i),
+      .dropped_o       (readback_dropped_o)
   );
 
-  assign readback_dropped_o = queue_push && !queue_ready;
-
   logic unused;
-  assign unused = ^{
-    op_count, readback_count, matrix_item_i.kind, matrix_item_i.stamp_low, matrix_item_i.fine
-  };
+  assign unused = ^{op_count, matrix_item_i.kind, matrix_item_i.stamp_low, matrix_item_i.fine};
 
-  `ND_ASSERT(ReadbackPopValid, readback_pop_i |-> readback_valid_o, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(RegWriteKnown, reg_write_i, clk_i, rst_ni)
   `ND_ASSERT(OneAccessPerCycle, !(reg_write_i && reg_read_i), clk_i, rst_ni)
   `ND_ASSERT(FinePhaseInWindow, config_o.inject_fine_phase <= FinePhaseWidth'(FinePhaseMax), clk_i,
