@@ -8,21 +8,22 @@
 module nd_monitor
   import nd_pkg::*;
 #(
-    parameter int unsigned IncrementWidth = HitSumWidth
+    parameter int unsigned IncrementWidth = HitSumWidth,
+    parameter int unsigned NumCounters = NumMonitorCounters
 ) (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  logic                                              clear_i,
-    input  logic [NumMonitorCounters-1:0][IncrementWidth-1:0] increment_i,
-    output logic [NumMonitorCounters-1:0][  MonitorWidth-1:0] value_o
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       clear_i,
+    input  logic [NumCounters-1:0][IncrementWidth-1:0] increment_i,
+    output logic [NumCounters-1:0][  MonitorWidth-1:0] value_o
 );
 
-  logic [NumMonitorCounters-1:0][MonitorWidth-1:0] count_d;
-  logic [NumMonitorCounters-1:0][MonitorWidth-1:0] count_q;
+  logic [NumCounters-1:0][MonitorWidth-1:0] count_d;
+  logic [NumCounters-1:0][MonitorWidth-1:0] count_q;
 
   // Counters
   always_comb begin
-    for (int k = 0; k < NumMonitorCounters; k++) begin
+    for (int k = 0; k < NumCounters; k++) begin
       if (clear_i) begin
         count_d[k] = '0;
       end else begin
