@@ -5,8 +5,9 @@ module tb_config;
   import nd_reg_pkg::*;
 
   localparam int unsigned Accesses = 6000;
-  localparam int unsigned MonitorAddresses = 2 * NumMonitorCounters;
+  localparam int unsigned MonitorCounters = 33;
   localparam int unsigned ReadbackEntries = 16;
+  localparam int unsigned Inputs = 3;
 
   logic clk;
   logic rst_n;
@@ -34,9 +35,15 @@ module tb_config;
   logic settling;
   logic aligned;
   nd_lane_code_e active_lanes;
-  logic [NumMonitorCounters-1:0][MonitorWidth-1:0] monitor;
+  logic [MonitorCounters-1:0][MonitorWidth-1:0] monitor;
+  logic [Inputs-1:0] input_lock;
+  logic [Inputs-1:0] input_forwarding;
+  logic [Inputs-1:0] forward_valid;
+  nd_readback_t [Inputs-1:0] forward_entry;
+  logic [Inputs-1:0] forward_ready;
   logic readback_valid;
   nd_readback_t readback;
+  logic [1:0] readback_origin;
   logic readback_pop;
   logic tmr_corrected;
   logic readback_dropped;
@@ -66,8 +73,14 @@ module tb_config;
       .aligned_i         (aligned),
       .active_lanes_i    (active_lanes),
       .monitor_i         (monitor),
+      .input_lock_i      (input_lock),
+      .input_forwarding_i(input_forwarding),
+      .forward_valid_i   (forward_valid),
+      .forward_entry_i   (forward_entry),
+      .forward_ready_o   (forward_ready),
       .readback_valid_o  (readback_valid),
       .readback_o        (readback),
+      .readback_origin_o (readback_origin),
       .readback_pop_i    (readback_pop),
       .tmr_corrected_o   (tmr_corrected),
       .readback_dropped_o(readback_dropped),
@@ -96,7 +109,7 @@ module tb_config;
     define_register('h01, 16'h03FF, 16'd500);
     define_register('h02, 16'h0003, 16'd0);
     define_register('h03, 16'h0001, 16'd0);
-    define_register('h04, 16'h03FF, 16'h0060);
+    define_register('h04, 16'h07FF, 16'h0060);
     define_register('h05, 16'h00FF, 16'd16);
     define_register('h06, 16'h00FF, 16'd50);
     define_register('h07, 16'hFFFF, 16'd4095);
@@ -111,6 +124,8 @@ module tb_config;
     define_register('h10, 16'h01FF, 16'd0);
     define_register('h11, 16'h80FF, 16'd0);
     define_register('h14, 16'h0FFF, 16'd0);
+    define_register('h18, 16'h01FF, 16'd0);
+    define_register('h19, 16'h000F, 16'd0);
   endfunction
 
   // Values the units must see, with the register table's substitutions
@@ -129,6 +144,7 @@ module tb_config;
     lane_code = shadow['h04][8:7];
     value.out_mode.lanes = nd_lane_code_e'((lane_code == 2'd3) ? 2'd2 : lane_code);
     value.out_mode.fine_time = shadow['h04][9];
+    value.out_mode.source_field = shadow['h04][10];
     value.stream_events = (shadow['h05][7:0] == 8'd0) ? 8'd1 : shadow['h05][7:0];
     value.service_ratio = (shadow['h06][7:0] == 8'd1) ? 8'd2 : shadow['h06][7:0];
     value.build_timeout = shadow['h07];
@@ -139,16 +155,31 @@ module tb_config;
     value.inject_fine_phase = (shadow['h0D][8:5] > 4'd11) ? 4'd11 : shadow['h0D][8:5];
     value.inject_row_mask = shadow['h0E][7:0];
     value.inject_col_mask = shadow['h0F][7:0];
+    for (int index = 0; index < Inputs; index++) begin
+      value.merge_control.inputs[index].enable = shadow['h18][3*index];
+      value.merge_control.inputs[index].lane   = shadow['h18][3*index+1+:2];
+    end
+    value.data_pace = shadow['h19][3:0];
     return value;
+  endfunction
+
+  // Monitor counter at an address, or -1: counter k at 0x40+2k and 0x41+2k,
+  // and counter 32 at 0x3E and 0x3F below them
+  function automatic int monitor_counter(input int address);
+    if (address == 'h3E || address == 'h3F) return 32;
+    if (address >= 'h40 && address < 'h80) return (address - 'h40) / 2;
+    return -1;
   endfunction
 
   // Read value of one address, taken before the read's clock edge
   function automatic logic [15:0] expected_read(input int address);
     int counter;
     if (address == 'h00) return 16'h0100 | 16'(chip_id);
-    if (address == 'h17) return {6'd0, 2'(active_lanes), aligned, settling, 6'(occupancy)};
-    if (address >= 'h40 && address < 'h40 + MonitorAddresses) begin
-      counter = (address - 'h40) / 2;
+    if (address == 'h17) begin
+      return {input_forwarding, input_lock, 2'(active_lanes), aligned, settling, 6'(occupancy)};
+    end
+    counter = monitor_counter(address);
+    if (counter >= 0) begin
       if (address % 2 == 0) begin
         monitor_hold = monitor[counter][31:16];
         return monitor[counter][15:0];
@@ -207,13 +238,19 @@ module tb_config;
     pick = int'($urandom_range(9));
     if (pick == 0) return ($urandom_range(1) == 0) ? 'h00 : 'h17;
     if (pick == 1) return int'($urandom_range('h16, 'h12));
-    if (pick == 2) return 'h40 + int'($urandom_range(MonitorAddresses - 1));
-    if (pick == 3) begin
-      address = int'($urandom_range('h7F - MonitorAddresses, 'h18));
-      return (address >= 'h40) ? address + MonitorAddresses : address;
-    end
-    address = int'($urandom_range('h12, 'h01));
-    return (address == 'h12) ? 'h14 : address;
+    if (pick == 2)
+      return ($urandom_range(
+          15
+      ) == 0) ? 'h3E + int'($urandom_range(
+          1
+      )) : 'h40 + int'($urandom_range(
+          'h3F
+      ));
+    if (pick == 3) return int'($urandom_range('h3D, 'h1A));
+    address = int'($urandom_range('h14, 'h01));
+    if (address == 'h12) return 'h18;
+    if (address == 'h13) return 'h19;
+    return address;
   endfunction
 
   // Data: the values the register table substitutes come up often
@@ -245,10 +282,17 @@ module tb_config;
   endfunction
 
   // Outputs
-  nd_readback_t readbacks[$];
+  // Readbacks are expected per origin, since the queue keeps their order
+  // within one origin only
+  nd_readback_t readbacks[Inputs+1][$];
   nd_bcast_op_t ops[$];
   int unsigned substitutions[4];
   int unsigned readback_checks;
+  int unsigned forward_checks;
+  int unsigned forward_drops;
+  bit forward_traffic;
+  bit forward_into_full;
+  bit [Inputs-1:0] forward_taken;
   int unsigned op_checks;
   bit overflow;
   longint cycle;
@@ -293,12 +337,19 @@ module tb_config;
 
   always @(posedge clk) begin
     if (rst_n && readback_valid && readback_pop) begin
-      if (readbacks.size() == 0) begin
-        check(0, $sformatf("readback %h with none expected", readback));
+      if (readbacks[readback_origin].size() == 0) begin
+        check(0, $sformatf("readback %h of origin %0d with none expected", readback, readback_origin
+              ));
       end else begin
-        check(readback == readbacks[0], $sformatf("readback %h, not %h", readback, readbacks[0]));
-        void'(readbacks.pop_front());
+        check(readback == readbacks[readback_origin][0], $sformatf(
+              "readback %h of origin %0d, not %h",
+              readback,
+              readback_origin,
+              readbacks[readback_origin][0]
+              ));
+        void'(readbacks[readback_origin].pop_front());
         readback_checks++;
+        forward_checks += int'(readback_origin != 0);
       end
     end
     if (rst_n && op_valid && op_ready) begin
@@ -308,6 +359,45 @@ module tb_config;
         check(op == ops[0], $sformatf("operation %h, expected %h", op, ops[0]));
         void'(ops.pop_front());
         op_checks++;
+      end
+    end
+  end
+
+  // Forwarded readbacks
+  // Each input offers an entry now and then and holds it until it is taken,
+  // as a receiver does. An entry taken while the queue is full is dropped
+  // and counted.
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check($onehot0(forward_valid & forward_ready), $sformatf(
+            "inputs %b taken in one cycle", forward_valid & forward_ready));
+      check((forward_ready & ~forward_valid) == '0, "input ready without an entry");
+      check(!(reg_read && (forward_ready != '0)), "input taken beside a register read");
+      for (int index = 0; index < Inputs; index++) begin
+        if (forward_valid[index] && forward_ready[index]) begin
+          forward_taken[index] = 1'b1;
+          if (forward_into_full) begin
+            check(readback_dropped, $sformatf(
+                  "entry of input %0d taken into a full queue and not counted", index));
+            forward_drops++;
+          end else begin
+            readbacks[index+1].push_back(forward_entry[index]);
+          end
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int index = 0; index < Inputs; index++) begin
+      if (forward_taken[index]) begin
+        forward_valid[index] = 1'b0;
+        forward_taken[index] = 1'b0;
+      end
+      if (!forward_valid[index] && forward_traffic && ($urandom_range(15) == 0)) begin
+        forward_valid[index] = 1'b1;
+        forward_entry[index] = nd_readback_t'({$urandom, $urandom});
       end
     end
   end
@@ -322,6 +412,15 @@ module tb_config;
     errors = 0;
     checks = 0;
     readback_checks = 0;
+    forward_checks = 0;
+    forward_drops = 0;
+    forward_traffic = 1'b0;
+    forward_into_full = 1'b0;
+    forward_taken = '0;
+    forward_valid = '0;
+    forward_entry = '0;
+    input_lock = '0;
+    input_forwarding = '0;
     op_checks = 0;
     overflow = 1'b0;
     cycle = 0;
@@ -349,7 +448,8 @@ module tb_config;
     rst_n = 1'b1;
 
     // Reset values first, then random traffic
-    for (int unsigned access = 0; access < Accesses + 'h18; access += 1) begin
+    forward_traffic = 1'b1;
+    for (int unsigned access = 0; access < Accesses + 'h1A; access += 1) begin
       @(negedge clk);
       reg_write = 1'b0;
       reg_read = 1'b0;
@@ -357,10 +457,12 @@ module tb_config;
       settling = 1'($urandom);
       aligned = 1'($urandom);
       active_lanes = nd_lane_code_e'($urandom_range(2));
+      input_lock = Inputs'($urandom);
+      input_forwarding = Inputs'($urandom);
       foreach (monitor[counter]) monitor[counter] = $urandom;
       op_ready = ($urandom_range(3) != 0);
       readback_pop = readback_valid && ($urandom_range(3) != 0);
-      if (access < 'h18) begin
+      if (access < 'h1A) begin
         address  = int'(access);
         reg_read = 1'b1;
       end else begin
@@ -386,7 +488,7 @@ module tb_config;
         entry.source = SourceRegister;
         entry.address = ReadbackAddrWidth'(address);
         entry.data = expected_read(address);
-        readbacks.push_back(entry);
+        readbacks[0].push_back(entry);
       end else begin
         if (expected_op(address, data, new_op, read_dropped)) ops.push_back(new_op);
         if (read_dropped) begin
@@ -408,17 +510,22 @@ module tb_config;
     end
 
     // Drain
+    forward_traffic = 1'b0;
     reg_write = 1'b0;
-    reg_read  = 1'b0;
-    op_ready  = 1'b1;
+    reg_read = 1'b0;
+    op_ready = 1'b1;
     repeat (40) begin
       @(negedge clk);
       readback_pop = readback_valid;
     end
     readback_pop = 1'b0;
 
-    check(readbacks.size() == 0 && ops.size() == 0, $sformatf(
-          "%0d readbacks and %0d operations never came", readbacks.size(), ops.size()));
+    check(forward_valid == '0, "entries of the inputs never taken");
+    foreach (readbacks[origin]) begin
+      check(readbacks[origin].size() == 0, $sformatf(
+            "%0d readbacks of origin %0d never came", readbacks[origin].size(), origin));
+    end
+    check(ops.size() == 0, $sformatf("%0d operations never came", ops.size()));
     check(disabled_read_cycles.size() == 0 && disabled_counts == disabled_reads, $sformatf(
           "%0d reads of disabled columns, %0d counted", disabled_reads, disabled_counts));
     check(disabled_reads > 0, "no read of a disabled column");
@@ -442,20 +549,37 @@ module tb_config;
         entry.source = SourceRegister;
         entry.address = ReadbackAddrWidth'(address);
         entry.data = expected_read(address);
-        readbacks.push_back(entry);
+        readbacks[0].push_back(entry);
       end
       @(negedge clk);
       reg_read = 1'b0;
     end
+
+    // An entry of every input, taken into the full queue and dropped
+    forward_into_full = 1'b1;
+    @(negedge clk);
+    for (int index = 0; index < Inputs; index++) begin
+      forward_valid[index] = 1'b1;
+      forward_entry[index] = nd_readback_t'({$urandom, $urandom});
+    end
+    repeat (2 * Inputs) @(negedge clk);
+    check(forward_valid == '0 && forward_drops == Inputs, $sformatf(
+          "full queue: inputs %b still waiting, %0d of %0d entries dropped",
+          forward_valid,
+          forward_drops,
+          Inputs
+          ));
+    forward_into_full = 1'b0;
     overflow = 1'b0;
     repeat (2 * ReadbackEntries + 4) begin
       @(negedge clk);
       readback_pop = readback_valid;
     end
     readback_pop = 1'b0;
-    check(readbacks.size() == 0 && !readback_valid, $sformatf(
-          "after the overflow %0d readbacks never came, valid %b", readbacks.size(), readback_valid
-          ));
+    check(
+        readbacks[0].size() == 0 && !readback_valid, $sformatf(
+        "after the overflow %0d readbacks never came, valid %b", readbacks[0].size(), readback_valid
+        ));
     foreach (substitutions[index]) begin
       check(substitutions[index] > 0, $sformatf("substituted value %0d never held", index));
     end
@@ -463,8 +587,11 @@ module tb_config;
         readback_checks > Accesses / 4 && op_checks + disabled_reads > Accesses / 40, $sformatf(
         "only %0d readbacks and %0d operations checked", readback_checks, op_checks + disabled_reads
         ));
-    $display("%0d checks, %0d readbacks, %0d operations, %0d disabled-column reads, %0d errors",
-             checks, readback_checks, op_checks, disabled_reads, errors);
+    check(forward_checks > Accesses / 4, $sformatf(
+          "only %0d forwarded readbacks checked", forward_checks));
+    $display(
+        "%0d checks, %0d readbacks (%0d forwarded), %0d operations, %0d disabled-column reads, %0d errors",
+        checks, readback_checks, forward_checks, op_checks, disabled_reads, errors);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED, %0d errors", errors);
     $finish;
