@@ -10,7 +10,9 @@
 // through an equal-depth tree. Selected hits come up the column links into the
 // end-of-column buffers beside the event builder, and pass through the
 // builder, the hit-map encoder, the stream packer and the payload buffer to
-// the lane framer.
+// the lane framer. The frames of other chips come in on the input lanes, and
+// each input's receiver hands their payloads to the lane framer and their
+// readbacks to the readback queue.
 
 module nd_periphery
   import nd_pkg::*;
@@ -31,6 +33,11 @@ module nd_periphery
     output logic [NumLanes-1:0][FrameWidth-1:0] lane_frame_o,
     output logic [NumLanes-1:0]                 lane_valid_o,
     input  logic [NumLanes-1:0]                 lane_ready_i,
+
+    // Input lanes
+    input logic [NumInputs-1:0][FrameWidth-1:0] merge_frame_i,
+    input logic [NumInputs-1:0]                 merge_valid_i,
+    input logic [NumInputs-1:0]                 merge_lock_i,
 
     // Reset release
     output logic                   unit_rst_no,
@@ -55,6 +62,8 @@ module nd_periphery
 
   localparam int unsigned IncrementWidth =
       (HitDropSumWidth > HitSumWidth) ? HitDropSumWidth : HitSumWidth;
+  // A receiver discards up to its held payloads and the arriving one at once
+  localparam int unsigned ForwardDiscardWidth = $clog2(ForwardDepth + 2);
 
   // Reset release
   // Every periphery unit leaves reset after ResetDepth cycles, as the cores do
@@ -235,9 +244,15 @@ module nd_periphery
   logic settling;
   logic aligned;
   nd_lane_code_e active_lanes;
-  logic [NumMonitorCounters-1:0][MonitorWidth-1:0] monitor_values;
+  logic [NumMonitorCountersMerge-1:0][MonitorWidth-1:0] monitor_values;
+  logic [NumInputs-1:0] input_lock;
+  logic [NumInputs-1:0] input_forwarding;
+  logic [NumInputs-1:0] input_readback_valid;
+  nd_readback_t [NumInputs-1:0] input_readback;
+  logic [NumInputs-1:0] input_readback_ready;
   logic service_valid;
   nd_readback_t service_entry;
+  logic [SourceWidth-1:0] service_origin;
   logic service_pop;
   logic tmr_corrected;
   logic queue_dropped;
@@ -267,8 +282,14 @@ module nd_periphery
       .aligned_i         (aligned),
       .active_lanes_i    (active_lanes),
       .monitor_i         (monitor_values),
+      .input_lock_i      (input_lock),
+      .input_forwarding_i(input_forwarding),
+      .forward_valid_i   (input_readback_valid),
+      .forward_entry_i   (input_readback),
+      .forward_ready_o   (input_readback_ready),
       .readback_valid_o  (service_valid),
       .readback_o        (service_entry),
+      .readback_origin_o (service_origin),
       .readback_pop_i    (service_pop),
       .tmr_corrected_o   (tmr_corrected),
       .readback_dropped_o(queue_dropped),
@@ -585,26 +606,108 @@ module nd_periphery
       .full_o       (buffer_full)
   );
 
+  // Input lanes
+  // The receivers leave reset with the other units, so no frame is taken
+  // while the logic behind an input is in reset.
+  logic active_source_field;
+  logic [NumInputs-1:0] merge_enable;
+  logic [NumInputs-1:0][LaneSelectWidth-1:0] merge_lane;
+  logic [NumInputs-1:0] forward_valid;
+  logic [NumInputs-1:0][PayloadWidth-1:0] forward_payload;
+  logic [NumInputs-1:0][LaneSelectWidth-1:0] forward_lane;
+  logic [NumInputs-1:0] forward_pop;
+  logic [NumInputs-1:0] cut_valid;
+  logic [NumInputs-1:0][LaneSelectWidth-1:0] cut_lane;
+  logic [NumInputs-1:0] cut_take;
+  logic [NumInputs-1:0] input_readback_dropped;
+  logic [NumInputs-1:0] forwarded;
+  logic [NumInputs-1:0][ForwardDiscardWidth-1:0] forward_discards;
+  logic [NumInputs-1:0] input_error;
+  logic [NumInputs-1:0] input_lock_loss;
+
+  for (genvar index = 0; index < NumInputs; index++) begin : gen_input
+    logic [SourceWidth-1:0] readback_origin;
+
+    nd_merge_rx #(
+        .INPUT_INDEX(index)
+    ) u_receiver (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_n),
+        .frame_i           (merge_frame_i[index]),
+        .valid_i           (merge_valid_i[index]),
+        .lock_i            (merge_lock_i[index]),
+        .control_enable_i  (config_q.merge_control.inputs[index].enable),
+        .control_lane_i    (config_q.merge_control.inputs[index].lane),
+        .source_field_i    (active_source_field),
+        .active_enable_o   (merge_enable[index]),
+        .active_lane_o     (merge_lane[index]),
+        .forward_valid_o   (forward_valid[index]),
+        .forward_payload_o (forward_payload[index]),
+        .forward_lane_o    (forward_lane[index]),
+        .forward_pop_i     (forward_pop[index]),
+        .cut_valid_o       (cut_valid[index]),
+        .cut_lane_o        (cut_lane[index]),
+        .cut_take_i        (cut_take[index]),
+        .readback_valid_o  (input_readback_valid[index]),
+        .readback_o        (input_readback[index]),
+        .readback_origin_o (readback_origin),
+        .readback_ready_i  (input_readback_ready[index]),
+        .readback_dropped_o(input_readback_dropped[index]),
+        .forwarded_o       (forwarded[index]),
+        .discards_o        (forward_discards[index]),
+        .input_error_o     (input_error[index]),
+        .lock_loss_o       (input_lock_loss[index]),
+        .lock_o            (input_lock[index]),
+        .forwarding_o      (input_forwarding[index])
+    );
+
+    // The queue writes the origin from the input's index
+    `ND_ASSERT(readback_origin_a,
+               input_readback_valid[index] |-> (readback_origin == SourceWidth'(index + 1)), clk_i,
+               rst_n)
+  end
+
   // Lanes
   nd_lane_framer u_lane_framer (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .in_valid_i      (payload_valid),
-      .in_ready_o      (payload_ready),
-      .in_payload_i    (payload),
-      .service_ratio_i (config_q.service_ratio),
-      .readback_valid_i(service_valid),
-      .readback_i      (service_entry),
-      .readback_pop_o  (service_pop),
-      .monitor_values_i(monitor_values),
-      .lane_frame_o    (lane_frame_o),
-      .lane_valid_o    (lane_valid_o),
-      .lane_ready_i    (lane_ready_i),
-      .active_lanes_o  (active_lanes)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .in_valid_i           (payload_valid),
+      .in_ready_o           (payload_ready),
+      .in_payload_i         (payload),
+      .service_ratio_i      (config_q.service_ratio),
+      .data_pace_i          (config_q.data_pace),
+      .readback_valid_i     (service_valid),
+      .readback_i           (service_entry),
+      .readback_origin_i    (service_origin),
+      .readback_pop_o       (service_pop),
+      .monitor_values_i     (monitor_values),
+      .forward_valid_i      (forward_valid),
+      .forward_payload_i    (forward_payload),
+      .forward_lane_i       (forward_lane),
+      .forward_pop_o        (forward_pop),
+      .cut_valid_i          (cut_valid),
+      .cut_lane_i           (cut_lane),
+      .cut_take_o           (cut_take),
+      .merge_enable_i       (merge_enable),
+      .merge_lane_i         (merge_lane),
+      .lane_frame_o         (lane_frame_o),
+      .lane_valid_o         (lane_valid_o),
+      .lane_ready_i         (lane_ready_i),
+      .active_lanes_o       (active_lanes),
+      .active_source_field_o(active_source_field)
   );
 
   // Monitor
-  logic [NumMonitorCounters-1:0][IncrementWidth-1:0] increments;
+  logic [NumMonitorCountersMerge-1:0][IncrementWidth-1:0] increments;
+  logic [MonitorStepWidth-1:0] readbacks_dropped_here;
+
+  // Every input may drop a readback in the same cycle as the queue
+  always_comb begin
+    readbacks_dropped_here = MonitorStepWidth'(queue_dropped);
+    for (int unsigned index = 0; index < NumInputs; index++) begin
+      readbacks_dropped_here += MonitorStepWidth'(input_readback_dropped[index]);
+    end
+  end
 
   always_comb begin
     increments = '0;
@@ -627,14 +730,21 @@ module nd_periphery
     increments[MonIgnoredTriggers] = IncrementWidth'(ignored_triggers);
     increments[MonLateDiscards] = IncrementWidth'(late_discard);
     increments[MonHitsStored] = hits_valid ? hits_stored : '0;
-    increments[MonReadbackDropped] = IncrementWidth'(queue_dropped) + reads_dropped
+    increments[MonReadbackDropped] = IncrementWidth'(readbacks_dropped_here) + reads_dropped
         + IncrementWidth'(read_disabled) + IncrementWidth'(eoc_reads_dropped_q);
     increments[MonHitsDropped] = (hits_valid ? hits_dropped : '0)
         + IncrementWidth'(eoc_hits_dropped_q);
+    for (int unsigned index = 0; index < NumInputs; index++) begin
+      increments[MonForwarded0+index] = IncrementWidth'(forwarded[index]);
+      increments[MonForwardDiscards0+index] = IncrementWidth'(forward_discards[index]);
+      increments[MonInputErrors0+index] = IncrementWidth'(input_error[index]);
+      increments[MonInputLockLoss0+index] = IncrementWidth'(input_lock_loss[index]);
+    end
   end
 
   nd_monitor #(
-      .IncrementWidth(IncrementWidth)
+      .IncrementWidth(IncrementWidth),
+      .NumCounters   (NumMonitorCountersMerge)
   ) u_monitor (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),

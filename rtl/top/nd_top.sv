@@ -24,7 +24,10 @@ module nd_top
     output logic [          ROWS*COLS-1:0]                 inject_o,
     output logic [           NumLanes-1:0][FrameWidth-1:0] lane_frame_o,
     output logic [           NumLanes-1:0]                 lane_valid_o,
-    input  logic [           NumLanes-1:0]                 lane_ready_i
+    input  logic [           NumLanes-1:0]                 lane_ready_i,
+    input  logic [          NumInputs-1:0][FrameWidth-1:0] merge_frame_i,
+    input  logic [          NumInputs-1:0]                 merge_valid_i,
+    input  logic [          NumInputs-1:0]                 merge_lock_i
 );
 
   localparam int unsigned NumColumns = COLS / CoreSize;
@@ -97,6 +100,9 @@ module nd_top
       .lane_frame_o      (lane_frame_o),
       .lane_valid_o      (framer_valid),
       .lane_ready_i      (lane_ready_i),
+      .merge_frame_i     (merge_frame_i),
+      .merge_valid_i     (merge_valid_i),
+      .merge_lock_i      (merge_lock_i),
       .unit_rst_no       (unit_rst_n),
       .lanes_on_o        (lanes_on),
       .column_rst_no     (column_rst_n),
