@@ -18,7 +18,10 @@ module nd_top
     output logic [          ROWS*COLS-1:0]                 inject_o,
     output logic [           NumLanes-1:0][FrameWidth-1:0] lane_frame_o,
     output logic [           NumLanes-1:0]                 lane_valid_o,
-    input  logic [           NumLanes-1:0]                 lane_ready_i
+    input  logic [           NumLanes-1:0]                 lane_ready_i,
+    input  logic [          NumInputs-1:0][FrameWidth-1:0] merge_frame_i,
+    input  logic [          NumInputs-1:0]                 merge_valid_i,
+    input  logic [          NumInputs-1:0]                 merge_lock_i
 );
 
   // The netlist was built for one size only
@@ -29,18 +32,21 @@ module nd_top
   end
 
   nd_top_netlist u_netlist (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .chip_id_i   (chip_id_i),
-      .cmd_symbol_i(cmd_symbol_i),
-      .cmd_valid_i (cmd_valid_i),
-      .cmd_lock_i  (cmd_lock_i),
-      .disc_i      (disc_i),
-      .trim_o      (trim_o),
-      .inject_o    (inject_o),
-      .lane_frame_o(lane_frame_o),
-      .lane_valid_o(lane_valid_o),
-      .lane_ready_i(lane_ready_i)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .chip_id_i    (chip_id_i),
+      .cmd_symbol_i (cmd_symbol_i),
+      .cmd_valid_i  (cmd_valid_i),
+      .cmd_lock_i   (cmd_lock_i),
+      .disc_i       (disc_i),
+      .trim_o       (trim_o),
+      .inject_o     (inject_o),
+      .lane_frame_o (lane_frame_o),
+      .lane_valid_o (lane_valid_o),
+      .lane_ready_i (lane_ready_i),
+      .merge_frame_i(merge_frame_i),
+      .merge_valid_i(merge_valid_i),
+      .merge_lock_i (merge_lock_i)
   );
 
 endmodule

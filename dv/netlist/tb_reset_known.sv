@@ -24,18 +24,21 @@ module tb_reset_known;
       .ROWS(Rows),
       .COLS(Cols)
   ) u_dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .chip_id_i   (3'd2),
-      .cmd_symbol_i('0),
-      .cmd_valid_i (1'b0),
-      .cmd_lock_i  (1'b1),
-      .disc_i      ('0),
-      .trim_o      (trim),
-      .inject_o    (inject),
-      .lane_frame_o(lane_frame),
-      .lane_valid_o(lane_valid),
-      .lane_ready_i('1)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .chip_id_i    (3'd2),
+      .cmd_symbol_i ('0),
+      .cmd_valid_i  (1'b0),
+      .cmd_lock_i   (1'b1),
+      .disc_i       ('0),
+      .trim_o       (trim),
+      .inject_o     (inject),
+      .lane_frame_o (lane_frame),
+      .lane_valid_o (lane_valid),
+      .lane_ready_i ('1),
+      .merge_frame_i('0),
+      .merge_valid_i('0),
+      .merge_lock_i ('0)
   );
 
   initial begin

@@ -165,18 +165,21 @@ module tb_top;
       .ROWS(Rows),
       .COLS(Cols)
   ) u_dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .chip_id_i   (chip_id),
-      .cmd_symbol_i(cmd_symbol),
-      .cmd_valid_i (cmd_valid),
-      .cmd_lock_i  (cmd_lock),
-      .disc_i      (disc),
-      .trim_o      (trim),
-      .inject_o    (inject),
-      .lane_frame_o(lane_frame),
-      .lane_valid_o(lane_valid),
-      .lane_ready_i(lane_ready)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .chip_id_i    (chip_id),
+      .cmd_symbol_i (cmd_symbol),
+      .cmd_valid_i  (cmd_valid),
+      .cmd_lock_i   (cmd_lock),
+      .disc_i       (disc),
+      .trim_o       (trim),
+      .inject_o     (inject),
+      .lane_frame_o (lane_frame),
+      .lane_valid_o (lane_valid),
+      .lane_ready_i (lane_ready),
+      .merge_frame_i('0),
+      .merge_valid_i('0),
+      .merge_lock_i ('0)
   );
 `endif
 
