@@ -13,7 +13,8 @@ set output_delay_max [expr {0.4 * $clock_period}]
 
 set data_inputs [list]
 foreach port [all_inputs] {
-  if {[get_name $port] ni {clk_i rst_ni cmd_lock_i}} {
+  set name [get_name $port]
+  if {$name ni {clk_i rst_ni cmd_lock_i} && ![string match merge_lock_i* $name]} {
     lappend data_inputs $port
   }
 }
@@ -34,9 +35,10 @@ set_max_capacitance 8 [current_design]
 
 # Asynchronous inputs
 # The reset net is not buffered before placement, so only data pins are
-# timed. The deserializer lock passes through a two-flop synchronizer.
+# timed. The deserializer locks pass through two-flop synchronizers.
 set_false_path -from [get_ports rst_ni]
 set_false_path -from [get_ports cmd_lock_i]
+set_false_path -from [get_ports merge_lock_i*]
 
 # Floorplan hops
 # The broadcast, enable and reset registers along the periphery, and the sum

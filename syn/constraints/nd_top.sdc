@@ -37,10 +37,11 @@ set_max_capacitance 8 [current_design]
 
 # Asynchronous inputs
 # The reset is asserted asynchronously and released through the reset
-# synchronizer, and the deserializer lock passes through a two-flop
-# synchronizer, so neither has a timed path from its port.
+# synchronizer, and the deserializer locks pass through two-flop
+# synchronizers, so none of them has a timed path from its port.
 set_false_path -from [get_ports rst_ni]
 set_false_path -from [get_ports cmd_lock_i]
+set_false_path -from [get_ports merge_lock_i*]
 
 # Reset pins
 # The internal reset net is not buffered before placement, so only data pins
