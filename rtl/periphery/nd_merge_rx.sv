@@ -11,9 +11,9 @@ module nd_merge_rx
   import nd_pkg::*;
 #(
     parameter int unsigned INPUT_INDEX = 0,
-    localparam int unsigned ForwardDepth = 16,
-    localparam int unsigned FlushCountWidth = $clog2(ForwardDepth + 1),
-    localparam int unsigned DiscardCountWidth = $clog2(ForwardDepth + 2),
+    parameter int unsigned FORWARD_DEPTH = 16,
+    localparam int unsigned FlushCountWidth = $clog2(FORWARD_DEPTH + 1),
+    localparam int unsigned DiscardCountWidth = $clog2(FORWARD_DEPTH + 2),
     localparam int unsigned OriginWidth = 2
 ) (
     input  logic                                 clk_i,
@@ -208,7 +208,7 @@ module nd_merge_rx
   logic [FlushCountWidth-1:0] flushed;
 
   nd_merge_forward #(
-      .DEPTH(ForwardDepth)
+      .DEPTH(FORWARD_DEPTH)
   ) u_forward (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),

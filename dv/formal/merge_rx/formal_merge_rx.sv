@@ -1,0 +1,236 @@
+// Formal harness of nd_merge_rx: forwarded payloads leave in arrival order, each once or counted
+
+module formal_merge_rx
+  import nd_pkg::*;
+#(
+    parameter int unsigned FORWARD_DEPTH = 4
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic [     FrameWidth-1:0] frame_i,
+    input logic                       valid_i,
+    input logic                       lock_i,
+    input logic                       control_enable_i,
+    input logic [LaneSelectWidth-1:0] control_lane_i,
+    input logic                       source_field_i,
+    input logic                       forward_pop_i,
+    input logic                       cut_take_i,
+    input logic                       readback_ready_i,
+    input logic                       watch_i
+);
+
+  localparam int unsigned CountWidth = $clog2(FORWARD_DEPTH + 1);
+  localparam int unsigned DiscardCountWidth = $clog2(FORWARD_DEPTH + 2);
+
+  // Line bits of a plain payload bit whose two taps fall inside the same
+  // frame, so the harness needs no descrambler of its own for it
+  localparam int unsigned NewStreamBit = 63;
+  localparam int unsigned MarkBit = 60;
+
+  function automatic logic plain_bit(input logic [FrameWidth-1:0] frame, input int unsigned index);
+    return frame[index] ^ frame[index-39] ^ frame[index-58];
+  endfunction
+
+  logic                                 active_enable;
+  logic         [  LaneSelectWidth-1:0] active_lane;
+  logic                                 forward_valid;
+  logic         [     PayloadWidth-1:0] forward_payload;
+  logic         [  LaneSelectWidth-1:0] forward_lane;
+  logic                                 cut_valid;
+  logic         [  LaneSelectWidth-1:0] cut_lane;
+  logic                                 readback_valid;
+  nd_readback_t                         readback;
+  logic         [                  1:0] readback_origin;
+  logic                                 readback_dropped;
+  logic                                 forwarded;
+  logic         [DiscardCountWidth-1:0] discards;
+  logic                                 input_error;
+  logic                                 lock_loss;
+  logic                                 lock_sync;
+  logic                                 forwarding;
+
+  nd_merge_rx #(
+      .INPUT_INDEX  (0),
+      .FORWARD_DEPTH(FORWARD_DEPTH)
+  ) dut (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .frame_i           (frame_i),
+      .valid_i           (valid_i),
+      .lock_i            (lock_i),
+      .control_enable_i  (control_enable_i),
+      .control_lane_i    (control_lane_i),
+      .source_field_i    (source_field_i),
+      .active_enable_o   (active_enable),
+      .active_lane_o     (active_lane),
+      .forward_valid_o   (forward_valid),
+      .forward_payload_o (forward_payload),
+      .forward_lane_o    (forward_lane),
+      .forward_pop_i     (forward_pop_i),
+      .cut_valid_o       (cut_valid),
+      .cut_lane_o        (cut_lane),
+      .cut_take_i        (cut_take_i),
+      .readback_valid_o  (readback_valid),
+      .readback_o        (readback),
+      .readback_origin_o (readback_origin),
+      .readback_ready_i  (readback_ready_i),
+      .readback_dropped_o(readback_dropped),
+      .forwarded_o       (forwarded),
+      .discards_o        (discards),
+      .input_error_o     (input_error),
+      .lock_loss_o       (lock_loss),
+      .lock_o            (lock_sync),
+      .forwarding_o      (forwarding)
+  );
+
+  // Reset in the first cycle
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  start_in_reset_m :
+  assume property (@(posedge clk_i) started_q || !rst_ni);
+
+  // The lane framer pops and takes only what is offered
+  pop_offered_m :
+  assume property (@(posedge clk_i) !rst_ni || !forward_pop_i || forward_valid);
+  take_offered_m :
+  assume property (@(posedge clk_i) !rst_ni || !cut_take_i || cut_valid);
+
+  // Data payloads as the specification defines them
+  // A data frame is used when the synchronized lock is high and it is not the
+  // first frame since reset or the last lock rise. The enable in force is the
+  // register value taken at each new-stream payload.
+  logic first_pending_q;
+  logic arrival;
+  logic arrival_q;
+  logic new_stream_q;
+  logic marked_q;
+  logic enable_q;
+  logic enable_now;
+  logic enabled_arrival;
+
+  assign arrival = valid_i && lock_sync && !first_pending_q && (frame_i[65:64] == SyncData);
+  assign enable_now = new_stream_q ? control_enable_i : enable_q;
+  assign enabled_arrival = arrival_q && enable_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_pending_q <= 1'b1;
+      arrival_q <= 1'b0;
+      new_stream_q <= 1'b0;
+      marked_q <= 1'b0;
+      enable_q <= 1'b0;
+    end else begin
+      if (!lock_sync) begin
+        first_pending_q <= 1'b1;
+      end else if (valid_i) begin
+        first_pending_q <= 1'b0;
+      end
+      arrival_q <= arrival;
+      new_stream_q <= plain_bit(frame_i, NewStreamBit);
+      marked_q <= plain_bit(frame_i, MarkBit);
+      if (arrival_q) begin
+        enable_q <= enable_now;
+      end
+    end
+  end
+
+  // One watched payload
+  // Only the payload picked by watch_i carries the mark bit, so every popped
+  // payload with the mark is the watched one.
+  logic watch_used_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_used_q <= 1'b0;
+    end else if (arrival && watch_i) begin
+      watch_used_q <= 1'b1;
+    end
+  end
+
+  mark_only_watched_m :
+  assume property (@(posedge clk_i) !rst_ni || !arrival || (plain_bit(
+      frame_i, MarkBit
+  ) == (watch_i && !watch_used_q)));
+
+  // Payloads held
+  // A decision shows in discards_o one cycle later. With the source field on,
+  // only that arrival can be discarded. With it off, the arrival and every
+  // payload held are discarded. An enabled arrival that is not discarded is
+  // held until it is popped or discarded.
+  logic decided_q;
+  logic decided_marked_q;
+  logic source_field_q;
+  logic popped_q;
+  logic accepted;
+  logic [CountWidth-1:0] held_q;
+  logic [CountWidth-1:0] held_now;
+
+  assign accepted = decided_q && source_field_q && (discards == '0);
+  assign held_now = !source_field_q ? '0 : held_q + CountWidth'(accepted) - CountWidth'(popped_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decided_q <= 1'b0;
+      decided_marked_q <= 1'b0;
+      source_field_q <= 1'b1;
+      popped_q <= 1'b0;
+      held_q <= '0;
+    end else begin
+      decided_q <= enabled_arrival;
+      decided_marked_q <= enabled_arrival && marked_q;
+      source_field_q <= source_field_i;
+      popped_q <= forward_pop_i;
+      held_q <= held_now;
+    end
+  end
+
+  // Watched payload position: the payloads held ahead of it
+  logic watched_q;
+  logic [CountWidth-1:0] ahead_q;
+  logic watch_start;
+  logic watched_now;
+  logic [CountWidth-1:0] ahead_now;
+  logic watched_leaves;
+
+  assign watch_start = decided_marked_q && accepted;
+  assign watched_now = watch_start || watched_q;
+  assign ahead_now = watch_start ? held_q - CountWidth'(popped_q) : ahead_q;
+  assign watched_leaves = watched_now && forward_pop_i && (ahead_now == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watched_q <= 1'b0;
+      ahead_q   <= '0;
+    end else if (!source_field_i || watched_leaves) begin
+      watched_q <= 1'b0;
+    end else begin
+      watched_q <= watched_now;
+      ahead_q   <= ahead_now - CountWidth'(forward_pop_i);
+    end
+  end
+
+  // Properties
+  held_in_range_a :
+  assert property (@(posedge clk_i) !rst_ni || (held_now <= CountWidth'(FORWARD_DEPTH)));
+  discard_single_a :
+  assert property (@(posedge clk_i) !rst_ni || !source_field_q ||
+                   (discards <= DiscardCountWidth'(decided_q)));
+  discard_flushed_a :
+  assert property (@(posedge clk_i) !rst_ni || source_field_q ||
+                   (discards == DiscardCountWidth'(held_q) + DiscardCountWidth'(decided_q)));
+  offer_while_held_a :
+  assert property (@(posedge clk_i) !rst_ni || !source_field_i || (held_now == '0) ||
+                   forward_valid || cut_valid);
+  no_offer_when_empty_a :
+  assert property (@(posedge clk_i) !rst_ni || (held_now != '0) || !forward_valid);
+  watched_held_a :
+  assert property (@(posedge clk_i) !rst_ni || !watched_now || (ahead_now < held_now));
+  watched_in_order_a :
+  assert property (@(posedge clk_i) !rst_ni || !forward_pop_i ||
+                   (forward_payload[MarkBit] == (watched_now && (ahead_now == '0))));
+
+endmodule
