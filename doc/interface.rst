@@ -111,6 +111,21 @@ taken. The choice of the next frame is made when a frame is taken (see
 `Frames`_), so a payload that arrives after a pull waits for the next pull.
 ``lane_ready_i`` may be high in any pattern, including every cycle.
 
+Input lanes
+~~~~~~~~~~~
+
+Input ``k`` (0 to 2) brings the frames of one lane of a neighbor chip,
+deserialized and block-aligned, with the sync header in
+``merge_frame_i[k][65:64]`` and the scrambled payload in bits 63:0. A frame is
+taken in every cycle in which ``merge_valid_i[k]`` is high and cannot be held
+back. Frames may come in any pattern, every cycle included. At the nominal
+line rate one comes every 24.75 cycles. ``merge_lock_i[k]`` passes a two-flop
+synchronizer like ``cmd_lock_i``, so a frame is received while locked when
+``merge_lock_i[k]`` was high two cycles before it and stayed high. A frame
+received while the input is not locked is ignored. What the chip does with
+the frames is given in `Merging neighbor chips`_. A chip that does not merge
+has ``merge_valid_i`` and ``merge_lock_i`` tied low.
+
 Reset
 ~~~~~
 
@@ -130,6 +145,17 @@ scrambler holds all ones. The stamp counter and BCID hold at 0 until the
 first symbol strobe, and the crossing of that strobe has stamp 0 and BCID 0.
 The lock synchronizer leaves reset in the locked state, so a lock that is low
 when reset ends counts one ``LOCK_LOSS``.
+
+The merging inputs ignore every frame until the internal release. Reset
+empties their forward FIFOs, drops every owed cut frame, sets each input's
+layout to off and disables every input, and their lock synchronizers leave
+reset unlocked, so an input that is not connected counts no lock loss. In
+the first cycle after reset no input is locked yet, and a frame in that cycle
+is ignored. The first frame received after the synchronized lock rises is
+not used either (`Receiving`_). Payloads lost from the forward FIFOs are not
+counted, since the counters are cleared too. Every lane's first frame after
+reset is an idle frame with layout bit 0, and a lane chooses only idle frames
+for a while after it (`Frames after reset`_).
 
 
 Command symbols
@@ -514,8 +540,9 @@ Addr  Name               Access Reset      Fields
                                            in P frames of a lane (0 and 1: off)
 0x3E  MONITOR_32         RO     0          counter 32: low half at 0x3E, high
                                            half at 0x3F
-0x40+ monitor counters   RO     0          32-bit counter k: low half at
-                                           0x40+2k, high half at 0x41+2k
+0x40+ monitor counters   RO     0          32-bit counter k (0 to 31): low
+                                           half at 0x40+2k, high half at
+                                           0x41+2k
 ===== ================== ====== ========== ======================================
 
 Reading the low half of a monitor counter also copies its high half into a
@@ -523,6 +550,8 @@ holding register, and reading the high half returns that copy, so the two
 reads form one value. A counter that counts in the same cycle as it is read
 returns the value before the count. A clear in the same cycle as a count
 wins. Monitor counters wrap.
+Counter 32 would need addresses 0x80 and 0x81, beyond the 7-bit address of
+a command, so its halves are at 0x3E and 0x3F.
 
 ``STATUS`` shows the chip's state in the cycle of the read. Bits [5:0] count
 the trigger table entries held, and bit 6 is high while settling is in
@@ -531,6 +560,10 @@ which the stamp counter and BCID run, and falls only at reset. Bits [9:8] hold
 the lane code of the stream that the lane framer is sending (0: one lane, 1:
 two, 2: four, never 3). The code is 0 after reset and changes when the framer
 deals the first payload of a stream with a new lane count.
+Bits [12:10] hold the synchronized lock of inputs 0 to 2. Bits [15:13] show
+which inputs are forwarding, from the new-stream payload at which forwarding
+starts until it stops (`Forwarding`_). ``MERGE_CONTROL`` and ``DATA_PACE``
+are described in `Merging neighbor chips`_ and `Data pace`_.
 
 The pixel configuration byte (``nd_pixel_config_t``) holds trim [3:0], mask
 [4], inject_enable [5], hitor_enable [6] and fine_enable [7]. A masked pixel
@@ -641,6 +674,11 @@ lane has the new-stream bit set and starts with the 4-bit stream number, which
 counts streams from 0 after reset and wraps. On lane 0 the stream header
 follows. The stream's bit string runs through its payloads in dealing order.
 
+With ``OUTPUT_MODE.source_field`` on, bits 62:61 of every data payload hold
+its source, 0 for the chip's own data and ``k+1`` for a payload forwarded
+from input ``k`` (`Merging neighbor chips`_). The stream then starts at bit
+60, so a payload carries 61 of its bits.
+
 Stream
 ~~~~~~
 
@@ -651,10 +689,18 @@ header. With ``fine_time`` on the lanes field holds 3, which marks an extended
 header, and 3 bits follow the nine: the lane code (2, again with 3 sent as 2)
 and fine_time (1, always 1 from this chip). A decoder that finds lanes = 3
 reads the extension, so a stream with the fine time off is bit for bit the
-same as before the fine time existed. The header is followed by items,
-each starting with a prefix. The new-stream bits and stream numbers are not
-part of the stream's bit string, so the first payload of a stream on a lane
-other than 0 gives 59 bits to it, and every other payload 63.
+same as before the fine time existed.
+
+With ``source_field`` on the header always takes the extended form, whatever
+``fine_time``, and the extension has a fourth bit, source_field (always 1).
+The header alone cannot show whether that bit is there, so a decoder takes
+it from the lane's layout (`Frames`_). With ``source_field`` off the header
+is as above.
+
+The header is followed by items, each starting with a prefix. The new-stream
+bits, the sources and the stream numbers are not part of the stream's bit
+string, so the first payload of a stream on a lane other than 0 gives 59 bits
+to it and every other payload 63, or 57 and 61 with ``source_field`` on.
 Items:
 
 ======= ================ ======================================================
@@ -769,6 +815,13 @@ follows, 5) comes after the ToT. The first payload now gives 47 bits to the
 stream, and the two payloads are ``0x8E0CC982460EC102`` and
 ``0x4465400000000000``.
 
+With ``source_field`` on and ``fine_time`` off, the same event as stream 2
+has the header ``11 0 0 000 1 1 00 0 1`` and source 00 after each new-stream
+bit. The first payload gives 44 bits to the stream, and the payloads are
+``0x8583193048C1D820`` and ``0x0A23000000000000``. A primary that forwards
+them from input 1 writes source 2 into both, so they leave its lane as
+``0xC583193048C1D820`` and ``0x4A23000000000000``.
+
 
 Frames
 ------
@@ -781,10 +834,20 @@ bits 63:56:
 =========== ====== ===========================================================
 Frame       Type   Payload bits 55:0
 =========== ====== ===========================================================
-idle        0x1E   zero
-readback    0x4B   [55:52] source, [51:32] address, [31:16] zero, [15:0] data
-monitor     0x2D   [55:51] counter index k, [50:32] zero, [31:0] value
+idle        0x1E   [0] layout, the rest zero
+readback    0x4B   [55:52] source, [51:32] address, [31:19] zero, [18] layout,
+                   [17:16] origin, [15:0] data
+monitor     0x2D   [55:51] counter index k[4:0], [50] k[5], [49:33] zero, [32]
+                   layout, [31:0] value
+cut         0x55   [1:0] source of the cut stream (1 to 3), the rest zero
 =========== ====== ===========================================================
+
+The layout bit is the chip's active ``source_field`` (`Source field`_), and it
+tells a receiver how to read the lane's data payloads. The origin is 0 for the
+chip's own readback entries and ``k+1`` for an entry from input ``k``. With
+``source_field`` off and no input enabled, idle, readback and monitor frames
+are bit for bit those of a chip without inputs, because bit 50 is 0 for
+counters 0 to 31.
 
 Each lane scrambles every payload, control frames too, with its own
 self-synchronizing scrambler x^58 + x^39 + 1. Bit 0 of the payload is
@@ -792,10 +855,62 @@ scrambled first and bit 63 last: ``out = in ^ S[38] ^ S[57]``, then the
 register shifts with ``out`` entering ``S[0]``. The state is all ones after
 reset. The sync header is not scrambled.
 
-When a frame is taken, the lane chooses the next one: a service frame if it
-is due, otherwise the head of the lane's payload FIFO, otherwise an idle
-frame. Lanes not active in the current lane count send idle and service
-frames.
+When a frame is taken, the lane chooses the next one, the first of these
+that it has:
+
+#. a service frame, if one is due,
+#. a cut frame owed on the lane (`Forwarding`_),
+#. the head of the forward FIFO of an input forwarded on the lane, taking
+   turns in input order when several inputs have one,
+#. the head of the lane's own payload FIFO, if the data pace allows it,
+#. an idle frame.
+
+Forwarded payloads come before the chip's own because an input cannot be
+held back, while the chip's own data waits in the payload buffer under the
+trigger table's flow control. A forwarded payload is a data frame like any
+other and goes through the lane's scrambler. Lanes not active in the current
+lane count have no data of the chip's own, and they carry forwarded data
+only when an input names them.
+
+Data pace
+~~~~~~~~~
+
+``DATA_PACE`` holds P. With P of 2 or more, a lane sends a data frame of the
+chip's own at most once in P frames: after one, it sends at least P-1 other
+frames (service, cut, forwarded or idle) before the next. Each lane counts
+on its own from its last own data frame, and the count starts full after
+reset, so the first own data frame is never held back. A new P applies to the
+choices made from 8 cycles after the strobe of the write's last symbol. P of
+0 or 1 turns pacing off. The pace is for secondaries that share a lane of the
+primary (`Budget`_), so that their bursts wait in their own payload buffers,
+where an overload ends as counted rejections rather than as cut streams.
+
+Frames after reset
+~~~~~~~~~~~~~~~~~~
+
+A lane chooses only idle frames in the first 45 cycles after reset (cycles
+0 to 44, cycle 0 being the first cycle after reset). The first frame offered
+is idle, and so is every frame chosen at a take in those cycles, because no
+data frame can exist yet. A data frame of the chip's own needs a stream
+payload, which needs an event that has ended, and an event ends only after
+the done markers of its tag, which the cores send after the tag closes. The
+earliest trigger is bit 3 of a symbol whose strobe is in cycle 0, crossing
+``s``. It names ``s-4``, and with W = 1 after reset its tag closes at the
+crossing edge of ``s+3``, which ends cycle 44 (`Decision and region slots`_).
+The stream number and headers ahead of the event's body (at most 47 bits)
+do not fill a payload.
+Whatever could end an event sooner (disabled columns, a short
+``BUILD_TIMEOUT``, settling) or forward a payload needs a register write,
+whose last symbol is at the third strobe, cycle 96, at the earliest. The first
+service frame is frame 49, chosen in cycle 48 at the earliest.
+
+The number of idle frames therefore depends on the pulls. A serializer that
+pulls at the nominal line rate (takes 24 or 25 cycles apart) from reset on
+takes frame 0 by cycle 24, so frames 0 and 1 are always idle, and frame 2 too
+when frame 1 is taken by cycle 44. At least two idle frames is the bound a
+receiver may rely on. A serializer that pulls every cycle gets 46. Note that
+the trigger latency gives no longer bound, because the event of a trigger
+that names a crossing before reset is empty but still leaves.
 
 Service frames
 ~~~~~~~~~~~~~~
@@ -818,11 +933,23 @@ either value. For example, with M = 50 on lane 0 and a write of 10 while
 lane 0 is at position 20, lane 0 still sends its service frame at position
 49, and then one every 10 frames.
 
-A service frame carries the oldest readback entry if one is queued, otherwise
-the next monitor counter in a rotation over counters 0 to 20 shared by all
-lanes. The readback queue holds 16 entries. An entry that finds it full is
-dropped and counts ``READBACK_DROPPED``. Every other entry leaves on exactly
-one service frame.
+A service frame carries the oldest readback entry if one is queued and the
+lane carries data, otherwise the next monitor counter in a rotation shared by
+all lanes. A lane carries data when it is active in the current lane count or
+named by an enabled input in the active ``MERGE_CONTROL``, so an answer never
+leaves on a lane that may not be connected. This changes the one- and
+two-lane modes of chips without inputs, where any lane took readback entries
+and an answer could be lost, uncounted, on an unconnected lane. Monitor frames
+still go on every lane. The readback queue holds 16 entries, the chip's own and
+those of its inputs (`Readback through the primary`_). An entry that finds it
+full is dropped and counts ``READBACK_DROPPED``. Every other entry leaves on
+exactly one service frame.
+
+The rotation runs over counters 0 to 20 while no input is enabled in the
+active ``MERGE_CONTROL``, and over 0 to 32 while any input is. Whether counter
+21 or counter 0 follows counter 20 is decided when the rotation passes 20, and
+counter 0 always follows counter 32. A chip that does not merge therefore
+sends the same monitor frames as before the inputs existed.
 
 ============= ========================================= =========================
 Source        Address                                   Data
@@ -839,8 +966,8 @@ The content of a service frame is fixed when the lane chooses it, which is at
 the take of the lane's frame before it, and a readback entry leaves the queue
 at that moment. Readback entries therefore leave in the order in which the
 lanes chose their service frames. When several lanes choose a service frame in
-the same cycle, the lowest lane takes the readback entry and the others send
-monitor counters in lane order. The serializers may pull the chosen frames in
+the same cycle, the lowest of them that carries data takes the readback entry
+and the others send monitor counters in lane order. The serializers may pull the chosen frames in
 another order, so readback frames can be seen out of queue order across
 lanes. For example, with entries A and B queued, lane 2 chooses a service
 frame in cycle 100 and gets A, and lane 0 chooses one in cycle 103 and gets B.
@@ -932,12 +1059,247 @@ Output modes
 ------------
 
 ``OUTPUT_MODE`` is sampled at the encoder input once per event, at the event
-header, and the event carries the sampled modes with it. ``fine_time`` is an
-output mode like the others. A stream holds only
+header, and the event carries the sampled modes with it. ``fine_time`` and
+``source_field`` are output modes like the others. A stream holds only
 events of one set of modes, so a stream header always describes its events.
 ``STREAM_EVENTS`` is sampled when a stream starts. A mode change therefore
 never corrupts an event in flight.
 
+
+Merging neighbor chips
+----------------------
+
+A chip can carry the data of up to three neighbor chips on its own lanes, so
+that a module of four chips at a lower hit rate needs fewer links. The chip
+that does so is the primary, and the chips it carries are its secondaries.
+Each secondary sends on one lane into one input of the primary, and the
+primary forwards the secondary's data payloads whole, writing only their
+source into them. Nothing is decoded or repacked on the way. Every chip of
+such a module runs with ``source_field`` on, and every secondary with one
+lane. With ``MERGE_CONTROL`` and ``source_field`` at their reset values, a
+chip sends what a chip without inputs sends, except that readback entries
+leave only on lanes that carry data (`Service frames`_).
+
+For example, in a module on one link, lane 0 of each secondary goes to an
+input of the primary, ``MERGE_CONTROL`` enables the three inputs on lane 0,
+and the secondaries run with ``DATA_PACE`` at 4. The receiver of the
+primary's lane 0 sorts the data payloads by source and decodes each chip's
+streams on its own.
+
+Receiving
+~~~~~~~~~
+
+Each input has its own receiver. While the input is locked, the receiver
+checks every frame's sync header and descrambles every payload, whether the
+input is enabled or not, so the descrambler is in step when forwarding
+starts. The descrambler is the inverse of the lane scrambler: bit 0 first,
+``out = in ^ D[38] ^ D[57]``, where ``D[0]`` is the last scrambled bit
+received. The first frame received after reset and after each rise of the
+synchronized lock only passes through the descrambler, which holds stale bits
+until that frame has filled it. It is neither used nor counted. Every later
+frame received while locked is handled as follows.
+
+=============================== ===============================================
+Frame                           Handling
+=============================== ===============================================
+sync header 00 or 11            counts ``INPUT_ERRORS_k``, dropped
+control frame of another type   counts ``INPUT_ERRORS_k``, dropped
+idle                            layout from bit 0, dropped
+monitor                         layout from bit 32, dropped
+readback                        layout from bit 18, queued with origin ``k+1``
+                                while the input is enabled in the register
+                                ``MERGE_CONTROL``, otherwise dropped
+cut                             dropped
+data                            forwarded or discarded (`Forwarding`_)
+=============================== ===============================================
+
+The layout of an input is off after reset and after each fall of its
+synchronized lock, and an error frame leaves it as it is. A secondary's
+monitor frames are not forwarded. The host reads a secondary's counters as
+registers.
+
+Forwarding
+~~~~~~~~~~
+
+An input forwards the data payloads of whole streams. It starts at a
+new-stream payload that arrives while the input is enabled, its layout is on,
+the chip's active ``source_field`` is on, the payload's source bits are 0 and
+its forward FIFO has room. The input then forwards every data payload it
+receives until forwarding stops, and forwarding resumes only at a later
+new-stream payload that meets the same conditions. A forwarded payload gets
+the source ``k+1`` in bits 62:61 and joins the input's forward FIFO of 16
+payloads, from which the lane named for the input takes it (`Frames`_).
+
+Forwarding stops, and the payload in hand is discarded, when the forward FIFO
+is full or the payload's source bits are not 0. A chip never forwards a
+payload that was forwarded before, so primaries cannot be chained. Forwarding
+also stops when a frame of the input counts ``INPUT_ERRORS_k``, when the
+synchronized lock falls, when an idle or service frame sets the layout to off,
+and when the chip's active ``source_field`` turns off. Payloads already in the
+forward FIFO still leave, except on the last of these, which empties the FIFO.
+
+When forwarding stops after the input has forwarded a payload of its current
+stream, a cut frame naming source ``k+1`` is owed on that stream's lane. It
+leaves after the last forwarded payload of the stream and before any later
+payload of the input on that lane. A discarded new-stream payload owes no cut
+frame, because the stream before it was forwarded whole. Note that the input
+cannot tell whether the stream had already ended, so a cut frame can follow a
+stream that is complete.
+
+``FORWARDED_k`` counts each payload of input ``k`` when a lane chooses it.
+``FORWARD_DISCARDS_k`` counts each data payload that the input receives while
+it is enabled and does not put into its FIFO, and each payload that the FIFO
+loses when ``source_field`` turns off, within 20 cycles. At any time, the data
+payloads an input has received while enabled equal ``FORWARDED_k`` plus
+``FORWARD_DISCARDS_k`` plus the payloads held in its FIFO.
+
+Merge control
+~~~~~~~~~~~~~
+
+``MERGE_CONTROL`` gives each input an enable and an output lane (0 to 3). Any
+lane may be named, also one that the chip's own lane count leaves without data,
+and several inputs may share a lane. Each input keeps an active copy of its
+enable and lane, which takes the register's value at the input's next
+new-stream payload, whether that payload is then forwarded or not. A write
+reaches the inputs within 8 cycles of the strobe of its last symbol.
+
+An input that is enabled therefore starts at the beginning of a stream. An
+input that is disabled lets its current stream finish and stops before its
+next new-stream payload, which is dropped without a count. When an input moves
+to another lane, the payloads still in its FIFO leave on the old lane first,
+and the payload that applied the move waits until they have been taken, so one
+source's payloads leave each lane in the order in which they arrived. A cut
+frame owed on the old lane is still sent there.
+
+Source field
+~~~~~~~~~~~~
+
+``OUTPUT_MODE.source_field`` is an output mode and is applied like the lane
+count. The first stream encoded with a new value is dealt only after every
+payload of earlier streams has been taken, and the chip's active
+``source_field`` takes the new value when that stream's first payload is
+dealt. While the chip holds no data of its own (no trigger table entry held,
+nothing in the encoder, packer or payload buffer, and every own data frame
+taken), a new value becomes active within 32 cycles of the strobe of the
+write's last symbol, so a module can be set up before its first trigger.
+After each change, every lane sends an idle frame in the new layout before its
+first data frame in that layout. Every layout bit a lane sends is the active
+value.
+
+When the active value turns off, every input stops forwarding at once (see
+above). Software therefore switches ``source_field`` on before it enables the
+inputs and disables them before it switches it off.
+
+Readback through the primary
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The host reads a secondary's registers through the shared command line with
+the secondary's chip ID, and the answer comes back on the secondary's service
+frames. An input that is enabled in the register ``MERGE_CONTROL`` puts every
+readback frame it receives into the chip's readback queue, with its source,
+address and data and with origin ``k+1``. The origin bits of the received frame
+are ignored. Following the register rather than the active enable, a
+secondary can be read before it has sent any data. A full queue drops the
+entry and counts ``READBACK_DROPPED``. Entries of one origin leave in the
+order in which they were queued, and entries of different origins in any
+order.
+
+Decoding merged lanes
+~~~~~~~~~~~~~~~~~~~~~
+
+A receiver of the primary's lanes takes each lane's layout from the last idle
+or service frame on it. It sorts the data payloads by source. From the
+source-0 payloads alone, skipping the forwarded ones as it skips control
+frames, it rebuilds the chip's own dealing order as without inputs. It follows
+each forwarded source on each lane on its own, and closes a stream at its end
+item or at a cut frame naming that source on that lane. A cut frame for a
+source with no open stream on the lane is ignored. In a cut stream the events
+that ended before the first missing payload are whole, and the rest of the
+stream is lost. A change of a lane's layout closes every stream open on the
+lane, as a cut frame would. The streams of one source are put in order by
+their stream numbers, so lanes with different delays to the receiver do not
+matter after a lane move.
+
+A secondary must run one lane, because each input has a source of its own
+and the streams of a secondary dealt over several lanes could not be put
+back together.
+
+Reset of one chip
+~~~~~~~~~~~~~~~~~
+
+Each chip of a module has its own ``rst_ni``. A secondary that is reset alone
+comes back with ``source_field`` off, and its first frames are idle frames
+with layout 0 (`Frames after reset`_). The primary's input then stops
+forwarding, with a cut frame if it was inside a stream, and discards the
+secondary's data until the secondary is set up again. The secondary's
+scrambler starts again from all ones while the primary's descrambler holds the
+bits from before the reset, so bits 0 to 57 of the first frame after the
+secondary's reset come out wrong when the lock was kept. Bits 63:58 are right
+and that frame is idle, so it is either taken as an idle frame with a wrong
+layout bit or counted once in ``INPUT_ERRORS_k``, and it can never pass as a
+readback, monitor or cut frame. The next idle frame states the layout again
+before any data.
+
+A primary that is reset alone loses the payloads in its forward FIFOs and the
+frames its lanes offer, sends no cut frame for the streams it was forwarding,
+and comes back with every input disabled and ``source_field`` off. Its lanes
+then state layout 0, so a receiver closes the streams open on them.
+
+Budget
+~~~~~~
+
+A lane at 1.28 Gb/s takes a frame every 24.75 cycles, 19.39 M frames a
+second.
+With service frames every M-th frame it carries at most (M-1)/M data frames,
+and with ``source_field`` on a payload carries 61 stream bits, so at M = 50 a
+lane carries 1.16 Gb/s of stream bits, 1,159 bits an event at 1 MHz. At the
+requirements' load an event is about 3,500 bits (lane load 0.73 on four lanes
+at 1 MHz, `Fine time data`_). Of that, 33 bits are the event's prefix, header
+and end, and the rest, about 1,150 bits per GHz/cm2, grows with the hit rate.
+A lightly loaded chip ends a stream after nearly every event, so each of its
+events also carries about 50 bits of stream number, header, end item and
+padding, which is counted in full below although a busier chip shares it over
+several events.
+
+Chips that share a lane must stay within its data share when they all burst
+at once, which they do since they see the same triggers. A secondary that is
+not paced sends data in up to (M-1)/M of its frames, so one alone on a lane
+needs no pace, provided that the primary's ``SERVICE_RATIO`` is 0 or at least
+the secondary's. When ``n`` secondaries share a lane, their pace must satisfy
+n/P + 1/M <= 1 with the primary's M, which gives P = 3 for two and P = 4 for
+three at M = 50. A secondary beside the primary's own data is paced at 2, so
+that the primary keeps about half of the lane. The primary itself is never
+paced, because its own data already yields to the forwarded payloads.
+
+The usual module layouts at 1 MHz are these. The highest hit rate fills a
+chip's share of its lane, and the rate with margin keeps the lane load at
+0.73, as the latency target does for a chip alone.
+
+==================== ================================ =========== ======= =======
+Module               Lanes of the primary             Pace P      Highest With
+                                                                  rate    margin
+==================== ================================ =========== ======= =======
+four chips, 4 lanes  own data on lane 0, input k on   off         0.93    0.66
+                     lane k+1
+four chips, 2 lanes  own data and input 0 on lane 0,  2 on input  0.27    0.18
+                     inputs 1 and 2 on lane 1         0, 3 on
+                                                      inputs 1
+                                                      and 2
+four chips, 1 lane   own data and every input on      4           0.18    0.11
+                     lane 0
+==================== ================================ =========== ======= =======
+
+Rates are in GHz/cm2, and the pace is that of the secondary on each input.
+On four lanes each chip has a lane of its own, 1,159 bits an event. On two
+lanes the secondaries of lane 1 are held to one frame in three, 394 bits an
+event, which bounds the module, while the primary and the secondary of lane 0
+have about 570 and 590 bits. On one lane the four chips share 1,159 bits, 290
+each, and a secondary's pace allows 296. The requirements' load of 3 GHz/cm2
+needs four lanes for one chip alone, so merging is for layers at lower rates.
+An input that is not paced, or paced too loosely, overflows its forward FIFO
+when the secondaries burst together, and the streams are cut and the payloads
+counted in ``FORWARD_DISCARDS_k``.
+These figures are computed from the frame rates above and were not measured.
 
 Column timeout and resync
 -------------------------
@@ -1181,9 +1543,10 @@ Two lanes choose service frames close together      Entries go in the order of
                                                     the choices (the take
                                                     before each service frame
                                                     on its lane), lowest lane
-                                                    first in one cycle. The
-                                                    frames may be taken in the
-                                                    other order.
+                                                    that carries data first in
+                                                    one cycle. The frames may
+                                                    be taken in the other
+                                                    order.
 Reads in flight together                            Register reads enter the
                                                     readback queue in command
                                                     order. A pixel or core
@@ -1198,6 +1561,39 @@ Reads in flight together                            Register reads enter the
                                                     core's readback store full
                                                     is dropped and counted
                                                     (`Matrix reads`_).
+Payloads of one source on one lane                  They leave in the order in
+                                                    which the input received
+                                                    them.
+Payloads of different sources on one lane           Any interleaving. A
+                                                    receiver follows each
+                                                    source on its own.
+Streams of one source on two lanes after a lane     Each lane keeps the
+move                                                source's order. Across
+                                                    lanes the receiver orders
+                                                    the streams by stream
+                                                    number.
+A forwarded payload and the chip's own payload at   The forwarded payload goes
+one choice                                          first.
+Forward FIFO heads of two inputs on one lane        The inputs take turns in
+                                                    input order.
+A cut frame owed and a later payload of the same    The cut frame goes first.
+input on that lane
+A new-stream payload that finds the forward FIFO    It is discarded and
+full                                                counted, and no cut frame
+                                                    is owed.
+A ``MERGE_CONTROL`` write and a new-stream payload  The payload applies either
+of the input within 8 cycles of the write's last    the old or the new value.
+strobe
+A readback of an input and one of the chip's own in Free order across origins.
+one cycle                                           Within one origin the queue
+                                                    order is kept.
+The lock of an input falls while it forwards        Payloads in its FIFO still
+                                                    leave, and then the cut
+                                                    frame.
+``source_field`` turns off while inputs forward     The FIFOs are emptied and
+                                                    counted, and a cut frame is
+                                                    owed for each forwarding
+                                                    input.
 =================================================== ===========================
 
 
@@ -1288,6 +1684,10 @@ crossing sums counted in the monitor counters                   18 cycles after
                                                                 the edge
 payload buffer                                                  1,024 x 64
 readback queue                                                  16 entries
+forward FIFO of each input                                      16 payloads
+input lock synchronizer, cycles                                 2
+cycles after reset in which a lane chooses only idle frames     45
+idle frames after reset at the nominal pull, at least           2
 =============================================================== ===============
 
 ``D_DEC`` covers the broadcast pipeline. The word of crossing ``c`` leaves the
