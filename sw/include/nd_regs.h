@@ -75,7 +75,8 @@
 #define ND_MODE_FINE_TIME       (1u << 9)
 #define ND_MODE_SOURCE_FIELD    (1u << 10)
 
-/* MERGE_CONTROL: enable and output lane of input k (0 to 2) */
+/* MERGE_CONTROL: enable and output lane of input k (0 to 2), applied by
+   each input at its next new-stream payload */
 #define ND_MERGE_ENABLE(k)      (1u << (3u * (k)))
 #define ND_MERGE_LANE_SHIFT(k)  (3u * (k) + 1u)
 #define ND_MERGE_LANE_MASK(k)   (3u << ND_MERGE_LANE_SHIFT(k))
@@ -111,7 +112,8 @@
 #define ND_PIX_HITOR_ENABLE     (1u << 6)
 #define ND_PIX_FINE_ENABLE      (1u << 7)
 
-/* Monitor counters */
+/* Monitor counters. The monitor frames rotate over the first ND_MON_COUNT
+   while no input is enabled and over ND_MON_COUNT_MERGE while one is. */
 enum nd_monitor_counter {
   ND_MON_HITS_OUT = 0,
   ND_MON_TRIGGERS_RECEIVED = 1,
@@ -149,6 +151,17 @@ enum nd_monitor_counter {
   ND_MON_INPUT_LOCK_LOSS_2 = 32,
   ND_MON_COUNT_MERGE = 33
 };
+
+/* Readback frame fields beside the readback source */
+#define ND_READBACK_LAYOUT      (1u << 18)
+#define ND_READBACK_ORIGIN_SHIFT 16u
+#define ND_READBACK_ORIGIN_MASK (3u << ND_READBACK_ORIGIN_SHIFT)
+
+/* Control frame block types */
+#define ND_BLOCK_IDLE           0x1Eu
+#define ND_BLOCK_READBACK       0x4Bu
+#define ND_BLOCK_MONITOR        0x2Du
+#define ND_BLOCK_CUT            0x55u
 
 /* Readback sources in service frames */
 enum nd_readback_source {

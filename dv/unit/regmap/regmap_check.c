@@ -168,6 +168,13 @@ static entry_t fields[] = {
     {"PIXEL.inject_enable", ND_PIX_INJECT_ENABLE},
     {"PIXEL.hitor_enable", ND_PIX_HITOR_ENABLE},
     {"PIXEL.fine_enable", ND_PIX_FINE_ENABLE},
+    {"READBACK.layout", ND_READBACK_LAYOUT},
+    {"READBACK.origin", ND_READBACK_ORIGIN_MASK},
+    {"BLOCK.idle", ND_BLOCK_IDLE},
+    {"BLOCK.readback", ND_BLOCK_READBACK},
+    {"BLOCK.monitor", ND_BLOCK_MONITOR},
+    {"BLOCK.cut", ND_BLOCK_CUT},
+    {"INPUTS.count", ND_NUM_INPUTS},
 };
 
 /* Lane codes of OUTPUT_MODE: lanes 1, 2 and 4 */
