@@ -302,3 +302,93 @@ in the test plan but has not run on the design yet. Test names are those of
        0 being phase 9 of the crossing before, and the window ends at the
        crossing edge that the specification already gives.
      - ``top_fine_window_cycles``, ``top_fine_injection_phases``
+
+Merging review
+--------------
+
+The plan for merging neighbor chips' streams, the second feature after
+release 1.0, was reviewed in the same way against the parts of the chip it
+touches, and the cases from 31 on came out of it. The covering chip tests
+run a primary and three secondaries at a reduced size, each secondary's lane
+reaching the primary through a link model with its own delay. They are in
+the test plan and have not run yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 12 30 14
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 31
+     - A secondary is reset alone, so its ``source_field`` goes back to off
+       and it sends 63-bit payloads without notice. Bits 62:61 of its first
+       stream are often 00, so the primary forwards it with source 1 written
+       over stream bits, and the receiver misreads stream numbers and
+       headers. A primary reset in mid-traffic does the same to the
+       receiver.
+     - data corruption
+     - Idle, readback and monitor frames carry the lane's layout in bits that
+       are zero with the field off, and a lane's first frames after reset are
+       idle (at least two at the nominal pull). Every input and every
+       receiver take a lane's layout from its last idle or service frame. An
+       input forwards only while that layout is on, and a change of layout
+       closes the streams open on the lane.
+     - ``module_secondary_reset``, ``module_primary_reset``, not yet run
+   * - 32
+     - Four chips share lane 0 at 100 kHz with 30 payloads an event. They see
+       the same trigger, the three secondaries send at line rate together,
+       each forward FIFO gains about 2/3 of a payload a frame and overflows
+       after 24 frames, so every event's streams are cut. The budget also
+       left out the stream overhead of lightly loaded chips, about 50 bits an
+       event.
+     - budget error, counted loss at moderate load
+     - ``DATA_PACE`` lets a chip send one data frame of its own in P, so the
+       chips sharing a lane stay within its data share and their bursts wait
+       in their own payload buffers. The specification gives the pace and
+       highest hit rate of each module layout with the stream overhead
+       counted.
+     - ``module_paced_one_lane`` (three secondaries on one lane, paced, at the
+       specification's rate, nothing discarded), ``module_unpaced_one_lane``
+       (the same unpaced, discards counted), not yet run
+   * - 33
+     - A secondary's lane 0 goes to the primary and its lanes 1 to 3 are
+       pulled but not connected. A readback entry leaves on the first lane to
+       reach a service frame, lane 2, and the answer is lost without a count.
+       The same holds for any chip in the one- and two-lane modes.
+     - silent loss
+     - Readback entries leave only on lanes that carry data, the lanes active
+       in the lane count and those named by enabled inputs. Monitor frames
+       still go on every lane.
+     - ``module_readback`` (register reads of a one-lane chip and of a
+       secondary through the primary, every answer on a connected lane), not
+       yet run
+   * - 34
+     - Input 0 moves from lane 1 to lane 2. Stream S ends on lane 1 and S+1
+       starts on lane 2 a cycle later. With a shorter link on lane 2 the
+       receiver sees the new-stream payload of S+1 first and drops S as cut.
+       If it waits instead, a stream that really was cut before the move is
+       never closed.
+     - whole streams lost or never closed
+     - A cut frame naming the source follows a cut stream's last forwarded
+       payload on its lane. A moved input's first payload waits until those
+       for the old lane have been taken. Receivers follow each source on each
+       lane on its own, close a stream only at its end item or a cut frame,
+       and order one source's streams by stream number.
+     - ``module_lane_move`` (a lane move with a cut around it and link delays
+       that differ per lane), not yet run
+   * - 35
+     - An input is ignored while disabled, as it is from reset. When it is
+       enabled, its first frame is descrambled with the state left from
+       reset. Bits 63:58 come out right, so a new-stream payload is forwarded
+       with bits 57:0 wrong, or a readback enters the queue with a wrong
+       address and data.
+     - data corruption
+     - While the input is locked, the header check and the descrambler run on
+       every frame, enabled or not, and the enable gates only forwarding and
+       readback. The first frame after reset and after each rise of the lock
+       is not used.
+     - ``module_enable_midstream`` (an enable in mid-traffic, with a readback
+       and a new-stream payload in the first frames after it), not yet run
