@@ -3,10 +3,11 @@ Naiad-ROC interface specification
 
 Naiad-ROC stores the hits of a 384 x 400 pixel matrix for the trigger latency,
 selects the hits of each accepted trigger, and sends them out as events on one
-to four scrambled 64b/66b lanes. This document fixes what is seen at the ports
-of ``nd_top`` and in its registers, so that a reference model and a testbench
-can be written from it alone. Names in ``code`` are port, register or package
-names. The package ``nd_pkg`` holds every width given here.
+to four scrambled 64b/66b lanes, together with the data of up to three
+neighbor chips that reach it on input lanes. This document fixes what is seen
+at the ports of ``nd_top`` and in its registers, so that a reference model and
+a testbench can be written from it alone. Names in ``code`` are port, register
+or package names. The package ``nd_pkg`` holds every width given here.
 
 Everything runs on one clock (``clk_i``, 480 MHz). A bunch crossing is 12
 cycles and a command symbol period is four crossings (48 cycles).
@@ -121,8 +122,10 @@ taken in every cycle in which ``merge_valid_i[k]`` is high and cannot be held
 back. Frames may come in any pattern, every cycle included. At the nominal
 line rate one comes every 24.75 cycles. ``merge_lock_i[k]`` passes a two-flop
 synchronizer like ``cmd_lock_i``, so a frame is received while locked when
-``merge_lock_i[k]`` was high two cycles before it and stayed high. A frame
-received while the input is not locked is ignored. What the chip does with
+``merge_lock_i[k]`` was high two cycles before it and stayed high. The
+synchronizer leaves reset unlocked, so no frame in the first two cycles after
+reset is received while locked. A frame received while the input is not
+locked is ignored. What the chip does with
 the frames is given in `Merging neighbor chips`_. A chip that does not merge
 has ``merge_valid_i`` and ``merge_lock_i`` tied low.
 
@@ -150,9 +153,9 @@ The merging inputs ignore every frame until the internal release. Reset
 empties their forward FIFOs, drops every owed cut frame, sets each input's
 layout to off and disables every input, and their lock synchronizers leave
 reset unlocked, so an input that is not connected counts no lock loss. In
-the first cycle after reset no input is locked yet, and a frame in that cycle
-is ignored. The first frame received after the synchronized lock rises is
-not used either (`Receiving`_). Payloads lost from the forward FIFOs are not
+the first two cycles after reset no input is locked yet, so a frame in the
+first cycle after reset is ignored, and the first frame received after the
+synchronized lock rises is not used either (`Receiving`_). Payloads lost from the forward FIFOs are not
 counted, since the counters are cleared too. Every lane's first frame after
 reset is an idle frame with layout bit 0, and a lane chooses only idle frames
 for a while after it (`Frames after reset`_).
@@ -876,8 +879,8 @@ Data pace
 ~~~~~~~~~
 
 ``DATA_PACE`` holds P. With P of 2 or more, a lane sends a data frame of the
-chip's own at most once in P frames: after one, it sends at least P-1 other
-frames (service, cut, forwarded or idle) before the next. Each lane counts
+chip's own at most once in P frames, so after one it sends at least P-1
+other frames (service, cut, forwarded or idle) before the next. Each lane counts
 on its own from its last own data frame, and the count starts full after
 reset, so the first own data frame is never held back. A new P applies to the
 choices made from 8 cycles after the strobe of the write's last symbol. P of
@@ -899,9 +902,10 @@ earliest trigger is bit 3 of a symbol whose strobe is in cycle 0, crossing
 crossing edge of ``s+3``, which ends cycle 44 (`Decision and region slots`_).
 The stream number and headers ahead of the event's body (at most 47 bits)
 do not fill a payload.
-Whatever could end an event sooner (disabled columns, a short
-``BUILD_TIMEOUT``, settling) or forward a payload needs a register write,
-whose last symbol is at the third strobe, cycle 96, at the earliest. The first
+Whatever else could give a data frame sooner (a rejection marker, disabled
+columns, a short ``BUILD_TIMEOUT``, a forwarded payload) needs a register
+write or a full trigger table, and a write's last symbol is at the third
+strobe, cycle 96, at the earliest. The first
 service frame is frame 49, chosen in cycle 48 at the earliest.
 
 The number of idle frames therefore depends on the pulls. A serializer that
@@ -1092,9 +1096,9 @@ Receiving
 Each input has its own receiver. While the input is locked, the receiver
 checks every frame's sync header and descrambles every payload, whether the
 input is enabled or not, so the descrambler is in step when forwarding
-starts. The descrambler is the inverse of the lane scrambler: bit 0 first,
-``out = in ^ D[38] ^ D[57]``, where ``D[0]`` is the last scrambled bit
-received. The first frame received after reset and after each rise of the
+starts. The descrambler is the inverse of the lane scrambler. It takes bit 0 first,
+gives ``out = in ^ D[38] ^ D[57]`` and then shifts ``in`` into ``D[0]``, so
+``D`` holds the last 58 scrambled bits received. The first frame received after reset and after each rise of the
 synchronized lock only passes through the descrambler, which holds stale bits
 until that frame has filled it. It is neither used nor counted. Every later
 frame received while locked is handled as follows.
@@ -1148,7 +1152,7 @@ stream that is complete.
 
 ``FORWARDED_k`` counts each payload of input ``k`` when a lane chooses it.
 ``FORWARD_DISCARDS_k`` counts each data payload that the input receives while
-it is enabled and does not put into its FIFO, and each payload that the FIFO
+its active enable is set and does not put into its FIFO, and each payload that the FIFO
 loses when ``source_field`` turns off, within 20 cycles. At any time, the data
 payloads an input has received while enabled equal ``FORWARDED_k`` plus
 ``FORWARD_DISCARDS_k`` plus the payloads held in its FIFO.
@@ -1248,18 +1252,17 @@ then state layout 0, so a receiver closes the streams open on them.
 Budget
 ~~~~~~
 
-A lane at 1.28 Gb/s takes a frame every 24.75 cycles, 19.39 M frames a
-second.
+A lane at 1.28 Gb/s takes a frame every 24.75 cycles, 19.39 M frames a second.
 With service frames every M-th frame it carries at most (M-1)/M data frames,
 and with ``source_field`` on a payload carries 61 stream bits, so at M = 50 a
 lane carries 1.16 Gb/s of stream bits, 1,159 bits an event at 1 MHz. At the
-requirements' load an event is about 3,500 bits (lane load 0.73 on four lanes
-at 1 MHz, `Fine time data`_). Of that, 33 bits are the event's prefix, header
-and end, and the rest, about 1,150 bits per GHz/cm2, grows with the hit rate.
-A lightly loaded chip ends a stream after nearly every event, so each of its
-events also carries about 50 bits of stream number, header, end item and
-padding, which is counted in full below although a busier chip shares it over
-several events.
+requirements' load an event is about 3,500 bits, because at 1 MHz it loads
+four lanes of 63-bit payloads (4.79 Gb/s) to 0.73 (`Fine time data`_). Of
+that, 33 bits are the event's prefix, header (BCID and L1ID on) and end, and
+the rest, about 1,150 bits per GHz/cm2, grows with the hit rate. A lightly
+loaded chip ends a stream after nearly every event, so each of its events also
+carries about 50 bits of stream number, header, end item and padding, which is
+counted in full below although a busier chip shares it over several events.
 
 Chips that share a lane must stay within its data share when they all burst
 at once, which they do since they see the same triggers. A secondary that is
