@@ -2,8 +2,8 @@
 // them into streams. Field bits collect in a 128-bit window without payload
 // prefixes, and every payload takes 50, 59 or 63 bits off its top, depending
 // on whether it carries the stream header, only the stream number or neither.
-// A stream with the fine time has the extended header, which takes three bits
-// more off its first payload.
+// A stream with the fine time or the source field has the extended header, and
+// with the source field every payload gives two more bits to its source.
 // A stream is closed at an item boundary by its event count, by an event with
 // other modes, or when nothing waits and the payload buffer has run empty. The
 // close appends the end-of-stream bits and pads to a whole round of lanes.
@@ -30,12 +30,18 @@ module nd_stream_packer
   localparam int unsigned FillWidth = 8;
   localparam int unsigned StreamHeaderWidth = 9;
   localparam int unsigned ExtendedHeaderWidth = StreamHeaderWidth + LaneCodeWidth + 1;
+  localparam int unsigned SourceHeaderWidth = ExtendedHeaderWidth + 1;
   localparam int unsigned HeaderCapacity = PayloadWidth - 1 - StreamNumberWidth - StreamHeaderWidth;
   localparam int unsigned ExtendedCapacity =
       PayloadWidth - 1 - StreamNumberWidth - ExtendedHeaderWidth;
+  localparam int unsigned SourceHeaderCapacity =
+      PayloadWidth - 1 - SourceWidth - StreamNumberWidth - SourceHeaderWidth;
   localparam logic [LaneCodeWidth-1:0] LanesExtended = '1;
   localparam int unsigned NumberCapacity = PayloadWidth - 1 - StreamNumberWidth;
+  localparam int unsigned SourceNumberCapacity = NumberCapacity - SourceWidth;
   localparam int unsigned PlainCapacity = PayloadWidth - 1;
+  localparam int unsigned SourcePlainCapacity = PlainCapacity - SourceWidth;
+  localparam logic [SourceWidth-1:0] OwnSource = '0;
   localparam int unsigned EndBits = 2;
   localparam int unsigned PayloadIndexWidth = 3;
   localparam int unsigned OutputDepth = 2;
@@ -66,6 +72,7 @@ module nd_stream_packer
   logic output_ready;
   logic [StreamHeaderWidth-1:0] stream_header;
   logic [ExtendedHeaderWidth-1:0] extended_header;
+  logic [SourceHeaderWidth-1:0] source_header;
   nd_payload_t payload;
   logic [BitWindowWidth-1:0] window_taken;
   logic [BitWindowWidth-1:0] window_after;
@@ -87,12 +94,25 @@ module nd_stream_packer
     stream_mode_q.lanes,
     stream_mode_q.fine_time
   };
+  assign source_header = {extended_header, 1'b1};
 
+  // The source bits of the chip's own payloads stay 0
   always_comb begin
     payload = '0;
     payload.stream_start = (payload_index_q == '0);
+    payload.source_field = stream_mode_q.source_field;
     payload.lanes = stream_mode_q.lanes;
-    if ((payload_index_q == '0) && stream_mode_q.fine_time) begin
+    if ((payload_index_q == '0) && stream_mode_q.source_field) begin
+      capacity = FillWidth'(SourceHeaderCapacity);
+      payload.data = {
+        1'b1,
+        OwnSource,
+        stream_number_q,
+        source_header,
+        window_q[BitWindowWidth-1-:SourceHeaderCapacity]
+      };
+      window_taken = window_q << SourceHeaderCapacity;
+    end else if ((payload_index_q == '0) && stream_mode_q.fine_time) begin
       capacity = FillWidth'(ExtendedCapacity);
       payload.data = {
         1'b1, stream_number_q, extended_header, window_q[BitWindowWidth-1-:ExtendedCapacity]
@@ -104,10 +124,20 @@ module nd_stream_packer
         1'b1, stream_number_q, stream_header, window_q[BitWindowWidth-1-:HeaderCapacity]
       };
       window_taken = window_q << HeaderCapacity;
+    end else if ((payload_index_q < lane_count) && stream_mode_q.source_field) begin
+      capacity = FillWidth'(SourceNumberCapacity);
+      payload.data = {
+        1'b1, OwnSource, stream_number_q, window_q[BitWindowWidth-1-:SourceNumberCapacity]
+      };
+      window_taken = window_q << SourceNumberCapacity;
     end else if (payload_index_q < lane_count) begin
       capacity = FillWidth'(NumberCapacity);
       payload.data = {1'b1, stream_number_q, window_q[BitWindowWidth-1-:NumberCapacity]};
       window_taken = window_q << NumberCapacity;
+    end else if (stream_mode_q.source_field) begin
+      capacity = FillWidth'(SourcePlainCapacity);
+      payload.data = {1'b0, OwnSource, window_q[BitWindowWidth-1-:SourcePlainCapacity]};
+      window_taken = window_q << SourcePlainCapacity;
     end else begin
       capacity = FillWidth'(PlainCapacity);
       payload.data = {1'b0, window_q[BitWindowWidth-1-:PlainCapacity]};
@@ -277,9 +307,23 @@ module nd_stream_packer
   `ND_ASSERT(window_clear_past_fill_a, (window_q << fill_q) == '0, clk_i, rst_ni)
   `ND_ASSERT(idle_window_empty_a, (state_q == PackIdle) |-> (fill_q == '0), clk_i, rst_ni)
   `ND_ASSERT(no_payload_lost_a, can_emit && !output_ready |=> can_emit, clk_i, rst_ni)
+  `ND_ASSERT(
+      own_source_zero_a,
+      (emit && stream_mode_q.source_field) |-> (payload.data[PayloadWidth-2-:SourceWidth] == OwnSource),
+      clk_i, rst_ni)
   `ND_COVER(mode_close_c, close_stream && mode_breaks_stream, clk_i, rst_ni)
   `ND_COVER(limit_close_c, close_stream && limit_reached, clk_i, rst_ni)
   `ND_COVER(idle_close_c, close_stream && output_idle, clk_i, rst_ni)
   `ND_COVER(padding_round_c, (state_q == PackClosing) && emit && (fill_q == '0), clk_i, rst_ni)
+  `ND_COVER(source_header_c, emit && stream_mode_q.source_field && (payload_index_q == '0), clk_i,
+            rst_ni)
+  `ND_COVER(
+      source_number_c,
+      emit && stream_mode_q.source_field && (payload_index_q == PayloadIndexWidth'(1)) && (lane_count > 1),
+      clk_i, rst_ni)
+  `ND_COVER(
+      source_change_c,
+      close_stream && mode_breaks_stream && (in_field_i.mode.source_field != stream_mode_q.source_field),
+      clk_i, rst_ni)
 
 endmodule
