@@ -4,7 +4,7 @@ module tb_framer;
   import nd_pkg::*;
   import nd_reg_pkg::ResetServiceRatio;
 
-  localparam int unsigned Episodes = 12;
+  localparam int unsigned Episodes = 18;
   localparam int unsigned EpisodeCycles = 6000;
   localparam int unsigned EpisodeLimit = 200000;
   localparam int unsigned TailCycles = 300;
@@ -17,6 +17,9 @@ module tb_framer;
   localparam int unsigned ChangeSpacing = 1100;
   localparam int unsigned RestartGap = 40;
   localparam int unsigned RestartRatio = 11;
+  localparam int unsigned PacedThroughputEpisode = 12;
+  localparam int unsigned OwnMonitorCounters = 21;
+  localparam int unsigned ForwardQueueLimit = 24;
 
   typedef enum int {
     PullAlways,
@@ -28,20 +31,52 @@ module tb_framer;
   typedef enum int {
     ExpectIdle,
     ExpectDataOrIdle,
-    ExpectService
+    ExpectService,
+    ExpectCut,
+    ExpectForward
   } expect_kind_e;
 
   typedef struct {
     logic [PayloadWidth-1:0] data;
     logic stream_start;
     nd_lane_code_e code;
+    logic source_field;
     int stream;
     int lane;
   } payload_record_t;
 
-  // Scripted episodes: service ratio after reset and whether every lane pulls every cycle
-  int unsigned episode_ratio[Episodes] = '{50, 2, 3, 0, 7, 255, 4, 2, 5, 50, 9, 6};
-  logic episode_all_pull[Episodes] = '{1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1, 0};
+  // What a merge input offers: a forwarded payload or an owed cut, with its lane
+  typedef struct {
+    logic is_cut;
+    int lane;
+    logic [PayloadWidth-1:0] data;
+  } offer_t;
+
+  // Scripted episodes: service ratio after reset, whether every lane pulls
+  // every cycle, and whether merge inputs, the source field and the data pace
+  // are used. Episodes without merging run the chip's own frames only.
+  int unsigned episode_ratio[Episodes] = '{
+      50,
+      2,
+      3,
+      0,
+      7,
+      255,
+      4,
+      2,
+      5,
+      50,
+      9,
+      6,
+      7,
+      5,
+      3,
+      50,
+      0,
+      4
+  };
+  logic episode_all_pull[Episodes] = '{1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1, 0, 1, 0, 1, 0, 0, 0};
+  logic episode_merge[Episodes] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1};
 
   // Ratios written in the middle of the change episodes
   int unsigned change_ratios[6] = '{3, 0, 17, 2, 200, 5};
@@ -62,27 +97,51 @@ module tb_framer;
   logic readback_valid;
   nd_readback_t readback;
   logic readback_pop;
+  logic [SourceWidth-1:0] readback_origin;
+  logic [DataPaceWidth-1:0] data_pace;
   logic [NumMonitorCounters-1:0][31:0] monitor_values;
+  logic [NumInputs-1:0] forward_valid;
+  logic [NumInputs-1:0][PayloadWidth-1:0] forward_payload;
+  logic [NumInputs-1:0][LaneSelectWidth-1:0] forward_lane;
+  logic [NumInputs-1:0] forward_pop;
+  logic [NumInputs-1:0] cut_valid;
+  logic [NumInputs-1:0][LaneSelectWidth-1:0] cut_lane;
+  logic [NumInputs-1:0] cut_take;
+  logic [NumInputs-1:0] merge_enable;
+  logic [NumInputs-1:0][LaneSelectWidth-1:0] merge_lane;
   logic [NumLanes-1:0][65:0] lane_frame;
   logic [NumLanes-1:0] lane_valid;
   logic [NumLanes-1:0] lane_ready;
   nd_lane_code_e active_lanes;
+  logic active_source_field;
 
   nd_lane_framer u_dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .in_valid_i      (in_valid),
-      .in_ready_o      (in_ready),
-      .in_payload_i    (in_payload),
-      .service_ratio_i (service_ratio),
-      .readback_valid_i(readback_valid),
-      .readback_i      (readback),
-      .readback_pop_o  (readback_pop),
-      .monitor_values_i(monitor_values),
-      .lane_frame_o    (lane_frame),
-      .lane_valid_o    (lane_valid),
-      .lane_ready_i    (lane_ready),
-      .active_lanes_o  (active_lanes)
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .in_valid_i           (in_valid),
+      .in_ready_o           (in_ready),
+      .in_payload_i         (in_payload),
+      .service_ratio_i      (service_ratio),
+      .data_pace_i          (data_pace),
+      .readback_valid_i     (readback_valid),
+      .readback_i           (readback),
+      .readback_origin_i    (readback_origin),
+      .readback_pop_o       (readback_pop),
+      .monitor_values_i     (monitor_values),
+      .forward_valid_i      (forward_valid),
+      .forward_payload_i    (forward_payload),
+      .forward_lane_i       (forward_lane),
+      .forward_pop_o        (forward_pop),
+      .cut_valid_i          (cut_valid),
+      .cut_lane_i           (cut_lane),
+      .cut_take_o           (cut_take),
+      .merge_enable_i       (merge_enable),
+      .merge_lane_i         (merge_lane),
+      .lane_frame_o         (lane_frame),
+      .lane_valid_o         (lane_valid),
+      .lane_ready_i         (lane_ready),
+      .active_lanes_o       (active_lanes),
+      .active_source_field_o(active_source_field)
   );
 
   // Results
@@ -99,6 +158,19 @@ module tb_framer;
   int unsigned ratio_changes;
   int unsigned ratio_loads;
   int unsigned ratio_starts;
+  int unsigned forward_frames;
+  int unsigned cut_frames;
+  int unsigned contended_forwards;
+  int unsigned paced_idles;
+  int unsigned layout_idles;
+  int unsigned layout_changes;
+  int unsigned source_data_frames;
+  int unsigned withheld_readbacks;
+  int unsigned merge_lane_readbacks;
+  int unsigned merge_counters;
+  int unsigned merge_wraps;
+  int unsigned own_wraps;
+  int unsigned origin_readbacks;
 
   function automatic void fail(input string message);
     errors++;
@@ -125,9 +197,35 @@ module tb_framer;
     return (code == Lanes4) ? 4 : (code == Lanes2) ? 2 : 1;
   endfunction
 
+  // Frames since a lane's last own data frame, counted as if none had been sent
+  localparam int PaceFree = 1000;
+
+  // Control frame payloads of the frame table
+
+  function automatic logic [PayloadWidth-1:0] idle_payload(input logic layout);
+    return {BlockIdle, 55'd0, layout};
+  endfunction
+
+  function automatic logic [PayloadWidth-1:0] readback_payload(
+      input nd_readback_t entry, input logic [1:0] origin, input logic layout);
+    return {BlockReadback, 4'(entry.source), entry.address, 13'd0, layout, origin, entry.data};
+  endfunction
+
+  function automatic logic [PayloadWidth-1:0] monitor_payload(
+      input int counter, input logic [31:0] value, input logic layout);
+    logic [5:0] index;
+    index = 6'(counter);
+    return {BlockMonitor, index[4:0], index[5], 17'd0, layout, value};
+  endfunction
+
+  function automatic logic [PayloadWidth-1:0] cut_payload(input int source);
+    return {BlockCut, 54'd0, 2'(source)};
+  endfunction
+
   // Stimulus state
   payload_record_t pending[$];
   nd_readback_t readback_queue[$];
+  logic [SourceWidth-1:0] origin_queue[$];
   int unsigned episode;
   int unsigned episode_cycle;
   logic episode_running;
@@ -143,12 +241,20 @@ module tb_framer;
   int unsigned readback_rate;
   int unsigned code_change_percent;
   int unsigned readback_serial;
+  logic last_source;
+  int unsigned source_change_percent;
+  int unsigned offer_percent[NumInputs];
+  int unsigned cut_percent;
+  offer_t offers[NumInputs][$];
+  logic input_enable[NumInputs];
+  int input_lane[NumInputs];
 
   // Reference state
   payload_record_t lane_queue[NumLanes][$];
   int stream_size[int];
   int stream_taken[int];
   nd_lane_code_e stream_code[int];
+  logic stream_source[int];
   int oldest_open_stream;
   logic [ScramblerWidth-1:0] descrambler[NumLanes];
   longint frames[NumLanes];
@@ -156,6 +262,12 @@ module tb_framer;
   logic [PayloadWidth-1:0] expect_payload[NumLanes];
   int monitor_next;
   nd_lane_code_e previous_active;
+  logic previous_source;
+  logic needs_idle[NumLanes];
+  int pace_count[NumLanes];
+  int last_forward[NumLanes];
+  logic [NumInputs-1:0] expect_forward_pop;
+  logic [NumInputs-1:0] expect_cut_take;
   logic first_cycle;
   logic seen_data;
   int unsigned payloads_left;
@@ -175,7 +287,10 @@ module tb_framer;
     int lanes;
     int choice;
     code = last_code;
-    if (episode == ThroughputEpisode) begin
+    if (episode_merge[episode] && (($urandom % 100) < source_change_percent)) begin
+      last_source = !last_source;
+    end
+    if (episode == ThroughputEpisode || episode == PacedThroughputEpisode) begin
       code = Lanes1;
     end else if (($urandom % 100) < code_change_percent) begin
       choice = $urandom % 3;
@@ -186,12 +301,15 @@ module tb_framer;
     stream_size[next_stream] = rounds * lanes;
     stream_taken[next_stream] = 0;
     stream_code[next_stream] = code;
+    stream_source[next_stream] = last_source;
     for (int index = 0; index < rounds * lanes; index++) begin
       payload_record_t record;
       record.data = {$urandom, $urandom};
       record.data[63] = (index < lanes);
+      if (last_source) record.data[62:61] = '0;
       record.stream_start = (index == 0);
       record.code = code;
+      record.source_field = last_source;
       record.stream = next_stream;
       record.lane = index % lanes;
       pending.push_back(record);
@@ -203,12 +321,24 @@ module tb_framer;
 
   function automatic void start_episode_stimulus();
     service_ratio = ResetServiceRatio;
-    input_percent = (episode == ThroughputEpisode) ? 100 : 20 + ($urandom % 81);
+    input_percent = (episode == ThroughputEpisode || episode == PacedThroughputEpisode) ?
+        100 : 20 + ($urandom % 81);
+    data_pace = '0;
+    if (episode == PacedThroughputEpisode) data_pace = DataPaceWidth'(2 + ($urandom % 5));
+    else if (episode_merge[episode]) data_pace = DataPaceWidth'($urandom % 7);
+    source_change_percent = 5 + ($urandom % 30);
+    cut_percent = 1 + ($urandom % 8);
+    for (int index = 0; index < NumInputs; index++) begin
+      offer_percent[index] = episode_merge[episode] ? ($urandom % 40) : 0;
+      input_enable[index] = 1'b0;
+      input_lane[index] = $urandom % NumLanes;
+    end
     readback_rate = 20 + ($urandom % 300);
     code_change_percent = 10 + ($urandom % 80);
     for (int lane = 0; lane < NumLanes; lane++) begin
       pull_style[lane] = pull_style_e'($urandom % 4);
-      if (episode_all_pull[episode] || (episode == ThroughputEpisode && lane == 0)) begin
+      if (episode_all_pull[episode] ||
+          ((episode == ThroughputEpisode || episode == PacedThroughputEpisode) && lane == 0)) begin
         pull_style[lane] = PullAlways;
       end
       pull_percent[lane] = 5 + ($urandom % 96);
@@ -221,16 +351,24 @@ module tb_framer;
   function automatic void reset_reference();
     pending.delete();
     readback_queue.delete();
+    origin_queue.delete();
     for (int lane = 0; lane < NumLanes; lane++) begin
       lane_queue[lane].delete();
       descrambler[lane] = '1;
       frames[lane] = 0;
       expect_kind[lane] = ExpectIdle;
-      expect_payload[lane] = {BlockIdle, 56'd0};
+      expect_payload[lane] = idle_payload(1'b0);
+      needs_idle[lane] = 1'b0;
+      pace_count[lane] = PaceFree;
+      last_forward[lane] = NumInputs - 1;
     end
+    for (int index = 0; index < NumInputs; index++) offers[index].delete();
     stream_size.delete();
     stream_taken.delete();
     stream_code.delete();
+    stream_source.delete();
+    last_source = 1'b0;
+    previous_source = 1'b0;
     next_stream = 0;
     oldest_open_stream = 0;
     payloads_left = 0;
@@ -277,6 +415,7 @@ module tb_framer;
         if (pending.size() > 0 && (($urandom % 100) < input_percent)) begin
           in_payload <= '{
               stream_start: pending[0].stream_start,
+              source_field: pending[0].source_field,
               lanes: pending[0].code,
               data: pending[0].data
           };
@@ -297,10 +436,54 @@ module tb_framer;
         entry.address = 20'($urandom);
         entry.data = 16'(readback_serial);
         readback_queue.push_back(entry);
+        origin_queue.push_back(episode_merge[episode] ? 2'($urandom) : 2'd0);
       end
       readback_valid <= (readback_queue.size() > 0);
       if (readback_queue.size() > 0) begin
         readback <= readback_queue[0];
+        readback_origin <= origin_queue[0];
+      end
+
+      // Merge inputs, each offering its oldest payload or cut in turn, as
+      // the receivers do. Payloads are offered only under the active source
+      // field, and the active enables and lanes move now and then.
+      for (int index = 0; index < NumInputs; index++) begin
+        if ((offers[index].size() < ForwardQueueLimit) && (($urandom % 100) < offer_percent[index])) begin
+          offer_t offer;
+          offer.lane = input_lane[index];
+          offer.is_cut = (($urandom % 100) < cut_percent) &&
+              ((offers[index].size() == 0) || !offers[index][$].is_cut);
+          offer.data = {$urandom, $urandom};
+          offer.data[62:61] = 2'(index + 1);
+          if (offer.is_cut) offer.data = '0;
+          offers[index].push_back(offer);
+        end
+        if (episode_merge[episode] && (($urandom % 700) == 0)) begin
+          input_enable[index] = !input_enable[index];
+        end
+        if (episode_merge[episode] && (($urandom % 900) == 0)) begin
+          input_lane[index] = $urandom % NumLanes;
+        end
+        merge_enable[index] <= input_enable[index];
+        merge_lane[index] <= LaneSelectWidth'(input_lane[index]);
+        forward_valid[index] <= 1'b0;
+        cut_valid[index] <= 1'b0;
+        forward_payload[index] <= {$urandom, $urandom};
+        forward_lane[index] <= LaneSelectWidth'($urandom);
+        cut_lane[index] <= LaneSelectWidth'($urandom);
+        if (offers[index].size() > 0) begin
+          if (offers[index][0].is_cut) begin
+            cut_valid[index] <= 1'b1;
+            cut_lane[index]  <= LaneSelectWidth'(offers[index][0].lane);
+          end else if (active_source_field) begin
+            forward_valid[index] <= 1'b1;
+            forward_payload[index] <= offers[index][0].data;
+            forward_lane[index] <= LaneSelectWidth'(offers[index][0].lane);
+          end
+        end
+      end
+      if (episode_merge[episode] && (($urandom % 1500) == 0)) begin
+        data_pace <= DataPaceWidth'($urandom % 7);
       end
 
       // Monitor counters
@@ -332,6 +515,7 @@ module tb_framer;
     logic [PayloadWidth+ScramblerWidth-1:0] result;
     logic [PayloadWidth-1:0] plain;
     logic [1:0] sync;
+    logic own_data;
     string where;
 
     where = $sformatf("episode %0d lane %0d frame %0d", episode, lane, frames[lane]);
@@ -339,6 +523,7 @@ module tb_framer;
     result = descramble(descrambler[lane], lane_frame[lane][63:0]);
     plain = result[PayloadWidth+ScramblerWidth-1:ScramblerWidth];
     descrambler[lane] = result[ScramblerWidth-1:0];
+    own_data = 1'b0;
 
     case (expect_kind[lane])
       ExpectService: begin
@@ -348,15 +533,31 @@ module tb_framer;
         else monitor_frames++;
       end
       ExpectIdle: begin
-        check(sync == SyncControl && plain == {BlockIdle, 56'd0}, $sformatf(
-              "%s: first frame %b %h is not idle", where, sync, plain));
+        check(sync == SyncControl && plain == expect_payload[lane], $sformatf(
+              "%s: frame %b %h where idle %h was due", where, sync, plain, expect_payload[lane]));
         idle_frames++;
+      end
+      ExpectCut: begin
+        check(sync == SyncControl && plain == expect_payload[lane], $sformatf(
+              "%s: frame %b %h where cut %h was due", where, sync, plain, expect_payload[lane]));
+        cut_frames++;
+      end
+      ExpectForward: begin
+        check(sync == SyncData && plain == expect_payload[lane], $sformatf(
+              "%s: frame %b %h where forwarded payload %h was due",
+              where,
+              sync,
+              plain,
+              expect_payload[lane]
+              ));
+        forward_frames++;
       end
       default: begin
         if (sync == SyncData) begin
           payload_record_t record;
           data_frames++;
           seen_data = 1'b1;
+          own_data  = 1'b1;
           if (lane_queue[lane].size() == 0) begin
             fail($sformatf("%s: data frame %h with no payload due on this lane", where, plain));
           end else begin
@@ -364,47 +565,129 @@ module tb_framer;
             check(plain == record.data, $sformatf(
                   "%s: data %h, expected %h of stream %0d", where, plain, record.data, record.stream
                   ));
-            check(active_lanes == record.code, $sformatf(
-                  "%s: stream %0d of code %0d sent while %0d lanes are active",
+            check(active_lanes == record.code && active_source_field == record.source_field,
+                  $sformatf(
+                  "%s: stream %0d of code %0d source field %0d sent while %0d lanes and %0d are active",
                   where,
                   record.stream,
                   record.code,
-                  active_lanes
+                  record.source_field,
+                  active_lanes,
+                  active_source_field
                   ));
+            if (record.source_field) source_data_frames++;
             stream_taken[record.stream]++;
             payloads_left--;
           end
         end else begin
-          check(sync == SyncControl && plain == {BlockIdle, 56'd0}, $sformatf(
-                "%s: frame %b %h where data or idle was due", where, sync, plain));
+          check(sync == SyncControl && plain == expect_payload[lane], $sformatf(
+                "%s: frame %b %h where data or idle %h was due",
+                where,
+                sync,
+                plain,
+                expect_payload[lane]
+                ));
           idle_frames++;
-          if (episode == ThroughputEpisode && lane == 0 && seen_data && pending.size() > 0) begin
+          if ((episode == ThroughputEpisode || episode == PacedThroughputEpisode) && lane == 0 &&
+              seen_data && pending.size() > 0) begin
             throughput_idles++;
           end
         end
       end
     endcase
+    pace_count[lane] = own_data ? 0 : (pace_count[lane] < PaceFree) ? pace_count[lane] + 1 : PaceFree;
     frames[lane]++;
   endfunction
 
-  // Expect the next frame of a lane, chosen at this pull
+  // A lane carries data when it is active in the lane count or an enabled input names it
+  function automatic logic carries_data(input int lane);
+    if (lane < lane_count(active_lanes)) return 1'b1;
+    for (int index = 0; index < NumInputs; index++) begin
+      if (merge_enable[index] && int'(merge_lane[index]) == lane) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Monitor rotation: counters 0 to 20, or 0 to 32 while any input is enabled
+  function automatic int next_counter(input int counter);
+    if (counter == OwnMonitorCounters - 1 && merge_enable == '0) begin
+      own_wraps++;
+      return 0;
+    end
+    if (counter == NumMonitorCounters - 1) begin
+      merge_wraps++;
+      return 0;
+    end
+    return counter + 1;
+  endfunction
+
+  // Expect the next frame of a lane, chosen at this pull: a service frame if
+  // due, an owed cut, an idle frame owed to a layout change, a forwarded
+  // payload in round robin, the lane's own payload under the data pace, idle
   function automatic void decide_frame(input int lane, inout logic readback_granted);
+    int   requests;
+    int   chosen;
+    logic layout;
+    layout = active_source_field;
+    expect_payload[lane] = idle_payload(layout);
     if (take_position(lane)) begin
       expect_kind[lane] = ExpectService;
-      if (readback_valid && !readback_granted) begin
+      if (readback_valid && !readback_granted && carries_data(lane)) begin
         readback_granted = 1'b1;
-        expect_payload[lane] = {
-          BlockReadback, 4'(readback.source), readback.address, 16'd0, readback.data
-        };
+        expect_payload[lane] = readback_payload(readback, readback_origin, layout);
+        if (lane >= lane_count(active_lanes)) merge_lane_readbacks++;
+        if (readback_origin != '0) origin_readbacks++;
       end else begin
-        expect_payload[lane] = {
-          BlockMonitor, 5'(monitor_next), 19'd0, monitor_values[monitor_next]
-        };
-        monitor_next = (monitor_next + 1) % NumMonitorCounters;
+        if (readback_valid && !readback_granted) withheld_readbacks++;
+        expect_payload[lane] = monitor_payload(monitor_next, monitor_values[monitor_next], layout);
+        if (monitor_next >= OwnMonitorCounters) merge_counters++;
+        monitor_next = next_counter(monitor_next);
       end
-    end else begin
-      expect_kind[lane] = ExpectDataOrIdle;
+      return;
     end
+
+    chosen = -1;
+    for (int index = NumInputs - 1; index >= 0; index--) begin
+      if (cut_valid[index] && int'(cut_lane[index]) == lane) chosen = index;
+    end
+    if (chosen >= 0) begin
+      expect_kind[lane] = ExpectCut;
+      expect_payload[lane] = cut_payload(chosen + 1);
+      expect_cut_take[chosen] = 1'b1;
+      return;
+    end
+
+    if (needs_idle[lane]) begin
+      expect_kind[lane] = ExpectIdle;
+      needs_idle[lane]  = 1'b0;
+      layout_idles++;
+      return;
+    end
+
+    requests = 0;
+    for (int step = 1; step <= NumInputs; step++) begin
+      int index;
+      index = (last_forward[lane] + step) % NumInputs;
+      if (forward_valid[index] && int'(forward_lane[index]) == lane) begin
+        requests++;
+        if (chosen < 0) chosen = index;
+      end
+    end
+    if (chosen >= 0) begin
+      if (requests > 1) contended_forwards++;
+      expect_kind[lane] = ExpectForward;
+      expect_payload[lane] = forward_payload[chosen];
+      expect_forward_pop[chosen] = 1'b1;
+      last_forward[lane] = chosen;
+      return;
+    end
+
+    if (data_pace >= 2 && pace_count[lane] < int'(data_pace) - 1) begin
+      expect_kind[lane] = ExpectIdle;
+      if (lane_queue[lane].size() > 0) paced_idles++;
+      return;
+    end
+    expect_kind[lane] = ExpectDataOrIdle;
   endfunction
 
   function automatic void start_ratio_change(input int unsigned ratio);
@@ -431,19 +714,30 @@ module tb_framer;
         input_taken = 1'b1;
       end
 
-      // Lane count changes only after every earlier payload has left
-      if (active_lanes != previous_active) begin
+      // Lane count and source field change only after every earlier payload
+      // has left, and a source field change owes an idle frame on every lane
+      if (active_source_field != previous_source) begin
+        layout_changes++;
+        for (int lane = 0; lane < NumLanes; lane++) needs_idle[lane] = 1'b1;
+      end
+      if (active_lanes != previous_active || active_source_field != previous_source) begin
         lane_changes++;
         while (oldest_open_stream < next_stream &&
                stream_taken[oldest_open_stream] == stream_size[oldest_open_stream]) begin
           oldest_open_stream++;
         end
-        check(oldest_open_stream < next_stream && stream_code[oldest_open_stream] == active_lanes,
-              $sformatf(
-              "episode %0d: lane code %0d active before earlier streams left", episode, active_lanes
-              ));
+        check(
+            oldest_open_stream < next_stream && stream_code[oldest_open_stream] == active_lanes
+              && stream_source[oldest_open_stream] == active_source_field,
+            $sformatf(
+            "episode %0d: lane code %0d source field %0d active before earlier streams left",
+            episode,
+            active_lanes,
+            active_source_field
+            ));
       end
       previous_active = active_lanes;
+      previous_source = active_source_field;
 
       // Frames taken, then the frames chosen, lowest lane first
       if (first_cycle && lane_ready != '0) first_cycle_pulls++;
@@ -452,12 +746,24 @@ module tb_framer;
       end
 
       readback_granted = 1'b0;
+      expect_forward_pop = '0;
+      expect_cut_take = '0;
       for (int lane = 0; lane < NumLanes; lane++) begin
         if (lane_ready[lane]) decide_frame(lane, readback_granted);
       end
       check(readback_pop == readback_granted, $sformatf(
             "episode %0d: readback pop %b, expected %b", episode, readback_pop, readback_granted));
-      if (readback_granted) void'(readback_queue.pop_front());
+      check(forward_pop == expect_forward_pop, $sformatf(
+            "episode %0d: forward pops %b, expected %b", episode, forward_pop, expect_forward_pop));
+      check(cut_take == expect_cut_take, $sformatf(
+            "episode %0d: cut takes %b, expected %b", episode, cut_take, expect_cut_take));
+      if (readback_granted) begin
+        void'(readback_queue.pop_front());
+        void'(origin_queue.pop_front());
+      end
+      for (int index = 0; index < NumInputs; index++) begin
+        if (expect_forward_pop[index] || expect_cut_take[index]) void'(offers[index].pop_front());
+      end
       first_cycle = 1'b0;
 
       // Ratio changes take effect at the next edge. After reset the register
@@ -486,6 +792,10 @@ module tb_framer;
     reset_reference();
     in_valid = 1'b0;
     readback_valid = 1'b0;
+    readback_origin = '0;
+    forward_valid = '0;
+    cut_valid = '0;
+    merge_enable = '0;
 
     // Release reset on a falling edge with a pull in the first cycle
     @(negedge clk);
@@ -548,6 +858,15 @@ module tb_framer;
     lane_ready = '0;
     readback_valid = 1'b0;
     readback = '0;
+    readback_origin = '0;
+    data_pace = '0;
+    forward_valid = '0;
+    forward_payload = '0;
+    forward_lane = '0;
+    cut_valid = '0;
+    cut_lane = '0;
+    merge_enable = '0;
+    merge_lane = '0;
     service_ratio = ResetServiceRatio;
     for (int index = 0; index < NumMonitorCounters; index++) monitor_values[index] = $urandom;
     repeat (4) @(negedge clk);
@@ -559,6 +878,20 @@ module tb_framer;
                monitor_frames);
     end
 
+    $display("merging: %0d forwarded, %0d cut, %0d contended, %0d paced idles, %0d layout idles",
+             forward_frames, cut_frames, contended_forwards, paced_idles, layout_idles);
+    $display(
+        "merging: %0d layout changes, %0d source-field data, %0d readbacks withheld, %0d on merge lanes, %0d with origin",
+        layout_changes, source_data_frames, withheld_readbacks, merge_lane_readbacks,
+        origin_readbacks);
+    $display("monitor rotation: %0d merge counters, %0d wraps at 20, %0d wraps at 32",
+             merge_counters, own_wraps, merge_wraps);
+    if (forward_frames == 0 || cut_frames == 0 || contended_forwards == 0 || paced_idles == 0 ||
+        layout_idles == 0 || layout_changes == 0 || source_data_frames == 0 ||
+        withheld_readbacks == 0 || merge_lane_readbacks == 0 || origin_readbacks == 0 ||
+        merge_counters == 0 || own_wraps == 0 || merge_wraps == 0) begin
+      fail("a merging check never ran");
+    end
     check(throughput_idles == 0, $sformatf(
           "%0d idle frames on a lane pulling every cycle with data waiting", throughput_idles));
     if (data_frames == 0 || idle_frames == 0 || readback_frames == 0 || monitor_frames == 0 ||
