@@ -16,6 +16,11 @@ module tb_encoder_packer;
   // the window's first crossing, worked by hand from the data format
   localparam logic [63:0] FineExamplePayload0 = 64'h8E0CC982460EC102;
   localparam logic [63:0] FineExamplePayload1 = 64'h4465400000000000;
+  // The first example again with source_field on in stream 2, worked by hand
+  // from the data format: source 0 after the new-stream bit, the four-bit
+  // header extension, and 44 and 61 stream bits in the two payloads
+  localparam logic [63:0] SourceExamplePayload0 = 64'h8583193048C1D820;
+  localparam logic [63:0] SourceExamplePayload1 = 64'h0A23000000000000;
 
   // Hit key: pixel row, pixel column, ToT, crossing in the window, value
   // present, fine value. The last three are 0 with fine_time off.
@@ -160,6 +165,7 @@ module tb_encoder_packer;
     result.bcid_enable = 1'($urandom_range(1));
     result.l1id_enable = 1'($urandom_range(1));
     result.fine_time = ($urandom_range(99) < 40);
+    result.source_field = ($urandom_range(99) < 35);
     return result;
   endfunction
 
@@ -482,6 +488,40 @@ module tb_encoder_packer;
     expected_q.push_back(expected);
   endtask
 
+  // The worked example with source_field on
+  task automatic add_source_example();
+    expected_item   expected;
+    nd_build_item_t item;
+    nd_out_mode_t   source_mode;
+    source_mode = ResetOutputMode;
+    source_mode.source_field = 1'b1;
+    expected = new();
+    expected.is_event = 1'b1;
+    expected.mode = source_mode;
+    expected.ext_tag = 7'b0010011;
+    expected.self_trigger = 1'b0;
+    expected.bcid = 12'h123;
+    expected.l1id = 8'd7;
+    expected.hits.push_back(hit_key(5, 10, 4'd3, 2'd0, 4'd0, 1'b0));
+    expected.records = 1;
+    item = blank_item(BuildHeader);
+    item.entry.ext_tag = expected.ext_tag;
+    item.entry.bcid = expected.bcid;
+    item.entry.l1id = expected.l1id;
+    drive_q.push_back(item);
+    drive_mode_q.push_back(source_mode);
+    item = blank_item(BuildRecord);
+    item.column = 6'd1;
+    item.core_row = 6'd0;
+    item.region = region_of(5, 10);
+    item.tot[(5%2)*2+(10%2)] = 4'd3;
+    drive_q.push_back(item);
+    drive_mode_q.push_back(source_mode);
+    drive_q.push_back(blank_item(BuildEnd));
+    drive_mode_q.push_back(source_mode);
+    expected_q.push_back(expected);
+  endtask
+
   // Input driver: holds an item until taken, modes are junk except at headers
   logic input_taken;
   bit stall_record_count;
@@ -534,7 +574,7 @@ module tb_encoder_packer;
   always @(posedge clk) begin
     if (rst_n && out_valid && out_ready) begin
       payload_q.push_back(out_payload);
-      if (first_payloads.size() < 4) begin
+      if (first_payloads.size() < 6) begin
         first_payloads.push_back(out_payload);
       end
     end
@@ -564,6 +604,8 @@ module tb_encoder_packer;
   int unsigned records_decoded;
   longint unsigned address_bits_total;
   int unsigned extended_headers;
+  int unsigned source_streams;
+  int unsigned source_lane_payloads;
   int unsigned fine_records;
   int unsigned fine_values;
 
@@ -574,37 +616,55 @@ module tb_encoder_packer;
     payload = payload_q.pop_front();
   endtask
 
+  // The payload layout comes with each payload, as a receiver knows it from
+  // the lane's idle and service frames. With the source field the two bits
+  // after the new-stream bit are the source, 0 for the chip's own payloads.
   task automatic open_stream();
     nd_payload_t payload;
     logic [8:0] header;
-    int first_bit;
+    int top;
+    int next_bit;
     next_payload(payload);
     check(payload.data[63] == 1'b1, "first payload of a stream without the new-stream bit");
     check(payload.stream_start == 1'b1, "stream_start low on the first payload of a stream");
-    check(payload.data[62:59] == next_stream_number, $sformatf(
-          "stream number %0d, expected %0d", payload.data[62:59], next_stream_number));
-    header = payload.data[58:50];
+    top = 62;
+    if (payload.source_field) begin
+      check(payload.data[62:61] == 2'b00, "own payload with a non-zero source");
+      top = 60;
+    end
+    check(payload.data[top-:4] == next_stream_number, $sformatf(
+          "stream number %0d, expected %0d", payload.data[top-:4], next_stream_number));
+    header = payload.data[top-4-:9];
+    next_bit = top - 13;
     stream_mode.raw_map = header[6];
     stream_mode.tot_off = header[5];
     stream_mode.prefix_table = header[4:2];
     stream_mode.bcid_enable = header[1];
     stream_mode.l1id_enable = header[0];
-    first_bit = 49;
+    stream_mode.source_field = payload.source_field;
     if (header[8:7] == 2'd3) begin
-      // Extended header: lane code and fine_time follow the nine bits
-      stream_mode.lanes = nd_lane_code_e'(payload.data[49:48]);
-      stream_mode.fine_time = payload.data[47];
-      check(payload.data[49:48] != 2'd3, "extended stream header with lane code 3");
-      check(payload.data[47] == 1'b1, "extended stream header without fine_time");
-      first_bit = 46;
+      // Extended header: lane code and fine_time follow the nine bits, and
+      // the source field bit after them where the layout has it
+      stream_mode.lanes = nd_lane_code_e'(payload.data[next_bit-:2]);
+      stream_mode.fine_time = payload.data[next_bit-2];
+      check(payload.data[next_bit-:2] != 2'd3, "extended stream header with lane code 3");
+      next_bit -= 3;
+      if (payload.source_field) begin
+        check(payload.data[next_bit] == 1'b1, "extension without the source field bit");
+        next_bit -= 1;
+        source_streams++;
+      end else begin
+        check(stream_mode.fine_time == 1'b1, "extended stream header without fine_time");
+      end
       extended_headers++;
     end else begin
+      check(!payload.source_field, "stream header in the source field layout is not extended");
       stream_mode.lanes = nd_lane_code_e'(header[8:7]);
       stream_mode.fine_time = 1'b0;
     end
     check(payload.lanes == stream_mode.lanes, "payload lanes differ from the stream header");
     stream_lanes = (stream_mode.lanes == Lanes4) ? 4 : (stream_mode.lanes == Lanes2) ? 2 : 1;
-    for (int bit_index = first_bit; bit_index >= 0; bit_index--) begin
+    for (int bit_index = next_bit; bit_index >= 0; bit_index--) begin
       bit_q.push_back(payload.data[bit_index]);
     end
     stream_payloads = 1;
@@ -615,19 +675,28 @@ module tb_encoder_packer;
 
   task automatic continue_stream();
     nd_payload_t payload;
+    int top;
     next_payload(payload);
     check(payload.stream_start == 1'b0, "stream_start inside a stream");
     check(payload.lanes == stream_mode.lanes, "payload lanes differ from the stream header");
+    check(payload.source_field == stream_mode.source_field,
+          "payload layout changes inside a stream");
+    top = 62;
+    if (stream_mode.source_field) begin
+      check(payload.data[62:61] == 2'b00, "own payload with a non-zero source");
+      top = 60;
+    end
     if (stream_payloads < stream_lanes) begin
       check(payload.data[63] == 1'b1, "first payload on a lane without the new-stream bit");
-      check(payload.data[62:59] == next_stream_number - 1'b1,
+      check(payload.data[top-:4] == next_stream_number - 1'b1,
             "stream number differs on a later lane");
-      for (int bit_index = 58; bit_index >= 0; bit_index--) begin
+      if (stream_mode.source_field) source_lane_payloads++;
+      for (int bit_index = top - 4; bit_index >= 0; bit_index--) begin
         bit_q.push_back(payload.data[bit_index]);
       end
     end else begin
       check(payload.data[63] == 1'b0, "new-stream bit inside a stream");
-      for (int bit_index = 62; bit_index >= 0; bit_index--) begin
+      for (int bit_index = top; bit_index >= 0; bit_index--) begin
         bit_q.push_back(payload.data[bit_index]);
       end
     end
@@ -1111,6 +1180,26 @@ module tb_encoder_packer;
             "fine time example stream_start flags");
     end
 
+    // The same with source_field on, a stream of its own
+    add_source_example();
+    items_sent++;
+    wait_drained(2000);
+    check(first_payloads.size() == 6, "source field example did not give two payloads");
+    if (first_payloads.size() == 6) begin
+      check(first_payloads[4].data == SourceExamplePayload0, $sformatf(
+            "source field example payload 0 is %h, expected %h",
+            first_payloads[4].data,
+            SourceExamplePayload0
+            ));
+      check(first_payloads[5].data == SourceExamplePayload1, $sformatf(
+            "source field example payload 1 is %h, expected %h",
+            first_payloads[5].data,
+            SourceExamplePayload1
+            ));
+      check(first_payloads[4].source_field && first_payloads[5].source_field,
+            "source field example payloads without the layout");
+    end
+
     // Random traffic with gaps and backpressure
     input_gap_percent = 30;
     ready_percent = 60;
@@ -1251,6 +1340,10 @@ module tb_encoder_packer;
              strict_streams);
     $display("%0d extended stream headers, %0d records with fine fields, %0d fine values",
              extended_headers, fine_records, fine_values);
+    $display("%0d streams in the source field layout, %0d of their first payloads on later lanes",
+             source_streams, source_lane_payloads);
+    check(source_streams > 0, "no stream in the source field layout");
+    check(source_lane_payloads > 0, "no source field stream on more than one lane");
     check(extended_headers > 0, "no stream with the fine time");
     check(fine_values > 0, "no fine value decoded");
     $display("%0d checks, %0d errors", checks, errors);
