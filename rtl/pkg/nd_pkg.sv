@@ -453,9 +453,11 @@ package nd_pkg;
     logic [PayloadWidth-1:0] bits;
   } nd_field_t;
 
-  // Packer to payload buffer and lane framer
+  // Packer to payload buffer and lane framer. The lane count and source field
+  // travel with every payload, so the framer applies them at stream starts.
   typedef struct packed {
     logic stream_start;
+    logic source_field;
     nd_lane_code_e lanes;
     logic [PayloadWidth-1:0] data;
   } nd_payload_t;
