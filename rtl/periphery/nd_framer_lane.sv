@@ -11,29 +11,29 @@
 module nd_framer_lane
   import nd_pkg::*;
 (
-    input  logic                                                    clk_i,
-    input  logic                                                    rst_ni,
-    input  logic                                                    take_i,
-    input  logic         [ ServiceRatioWidth-1:0]                   service_ratio_i,
-    output logic                                                    service_due_o,
-    input  logic         [     DataPaceWidth-1:0]                   data_pace_i,
-    input  logic                                                    layout_i,
-    input  logic                                                    layout_change_i,
-    input  logic                                                    readback_grant_i,
-    input  nd_readback_t                                            readback_i,
-    input  logic         [       SourceWidth-1:0]                   readback_origin_i,
-    input  logic         [MonitorSelectWidth-1:0]                   monitor_index_i,
-    input  logic         [      MonitorWidth-1:0]                   monitor_value_i,
-    input  logic         [         NumInputs-1:0]                   cut_request_i,
-    output logic         [         NumInputs-1:0]                   cut_take_o,
-    input  logic         [         NumInputs-1:0]                   forward_request_i,
-    input  logic         [         NumInputs-1:0][PayloadWidth-1:0] forward_payload_i,
-    output logic         [         NumInputs-1:0]                   forward_pop_o,
-    input  logic                                                    data_valid_i,
-    input  logic         [      PayloadWidth-1:0]                   data_i,
-    output logic                                                    data_pop_o,
-    output logic                                                    data_offered_o,
-    output logic         [        FrameWidth-1:0]                   frame_o
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
+    input  logic                                                         take_i,
+    input  logic         [      ServiceRatioWidth-1:0]                   service_ratio_i,
+    output logic                                                         service_due_o,
+    input  logic         [          DataPaceWidth-1:0]                   data_pace_i,
+    input  logic                                                         layout_i,
+    input  logic                                                         layout_change_i,
+    input  logic                                                         readback_grant_i,
+    input  nd_readback_t                                                 readback_i,
+    input  logic         [            SourceWidth-1:0]                   readback_origin_i,
+    input  logic         [MonitorSelectWidthMerge-1:0]                   monitor_index_i,
+    input  logic         [           MonitorWidth-1:0]                   monitor_value_i,
+    input  logic         [              NumInputs-1:0]                   cut_request_i,
+    output logic         [              NumInputs-1:0]                   cut_take_o,
+    input  logic         [              NumInputs-1:0]                   forward_request_i,
+    input  logic         [              NumInputs-1:0][PayloadWidth-1:0] forward_payload_i,
+    output logic         [              NumInputs-1:0]                   forward_pop_o,
+    input  logic                                                         data_valid_i,
+    input  logic         [           PayloadWidth-1:0]                   data_i,
+    output logic                                                         data_pop_o,
+    output logic                                                         data_offered_o,
+    output logic         [             FrameWidth-1:0]                   frame_o
 );
 
   // Frame payload fields
@@ -43,9 +43,8 @@ module nd_framer_lane
       - RegDataWidth;
   localparam int unsigned MonitorLowIndexWidth = 5;
   localparam int unsigned MonitorZeroWidth =
-      PayloadWidth - BlockTypeWidth - MonitorSelectWidth - 1 - MonitorWidth;
+      PayloadWidth - BlockTypeWidth - MonitorSelectWidthMerge - 1 - MonitorWidth;
   localparam int unsigned CutFillWidth = PayloadWidth - BlockTypeWidth - SourceWidth;
-  localparam int unsigned InputIndexWidth = $clog2(NumInputs);
   localparam logic [DataPaceWidth-1:0] PaceCountMax = '1;
 
   localparam logic [PayloadWidth-1:0] FirstPayload = {BlockIdle, IdleFillWidth'(0), 1'b0};
@@ -54,7 +53,7 @@ module nd_framer_lane
     $error("frame 0 must be an idle frame under the reset service ratio");
   end
 
-  if (MonitorSelectWidth != MonitorLowIndexWidth + 1) begin : gen_index_check
+  if (MonitorSelectWidthMerge != MonitorLowIndexWidth + 1) begin : gen_index_check
     $error("the monitor frame holds a 6-bit counter index");
   end
 
@@ -168,7 +167,7 @@ module nd_framer_lane
       payload = {
         BlockMonitor,
         monitor_index_i[MonitorLowIndexWidth-1:0],
-        monitor_index_i[MonitorSelectWidth-1],
+        monitor_index_i[MonitorSelectWidthMerge-1],
         MonitorZeroWidth'(0),
         layout_i,
         monitor_value_i

@@ -12,32 +12,34 @@
 module nd_lane_framer
   import nd_pkg::*;
 (
-    input  logic                                                        clk_i,
-    input  logic                                                        rst_ni,
-    input  logic                                                        in_valid_i,
-    output logic                                                        in_ready_o,
-    input  nd_payload_t                                                 in_payload_i,
-    input  logic          [ ServiceRatioWidth-1:0]                      service_ratio_i,
-    input  logic          [     DataPaceWidth-1:0]                      data_pace_i,
-    input  logic                                                        readback_valid_i,
-    input  nd_readback_t                                                readback_i,
-    input  logic          [       SourceWidth-1:0]                      readback_origin_i,
-    output logic                                                        readback_pop_o,
-    input  logic          [NumMonitorCounters-1:0][   MonitorWidth-1:0] monitor_values_i,
-    input  logic          [         NumInputs-1:0]                      forward_valid_i,
-    input  logic          [         NumInputs-1:0][   PayloadWidth-1:0] forward_payload_i,
-    input  logic          [         NumInputs-1:0][LaneSelectWidth-1:0] forward_lane_i,
-    output logic          [         NumInputs-1:0]                      forward_pop_o,
-    input  logic          [         NumInputs-1:0]                      cut_valid_i,
-    input  logic          [         NumInputs-1:0][LaneSelectWidth-1:0] cut_lane_i,
-    output logic          [         NumInputs-1:0]                      cut_take_o,
-    input  logic          [         NumInputs-1:0]                      merge_enable_i,
-    input  logic          [         NumInputs-1:0][LaneSelectWidth-1:0] merge_lane_i,
-    output logic          [          NumLanes-1:0][     FrameWidth-1:0] lane_frame_o,
-    output logic          [          NumLanes-1:0]                      lane_valid_o,
-    input  logic          [          NumLanes-1:0]                      lane_ready_i,
-    output nd_lane_code_e                                               active_lanes_o,
-    output logic                                                        active_source_field_o
+    input  logic                                                             clk_i,
+    input  logic                                                             rst_ni,
+    input  logic                                                             in_valid_i,
+    output logic                                                             in_ready_o,
+    input  nd_payload_t                                                      in_payload_i,
+    input  logic          [      ServiceRatioWidth-1:0]                      service_ratio_i,
+    input  logic          [          DataPaceWidth-1:0]                      data_pace_i,
+    input  logic                                                             source_field_i,
+    input  logic                                                             own_quiet_i,
+    input  logic                                                             readback_valid_i,
+    input  nd_readback_t                                                     readback_i,
+    input  logic          [            SourceWidth-1:0]                      readback_origin_i,
+    output logic                                                             readback_pop_o,
+    input  logic          [NumMonitorCountersMerge-1:0][   MonitorWidth-1:0] monitor_values_i,
+    input  logic          [              NumInputs-1:0]                      forward_valid_i,
+    input  logic          [              NumInputs-1:0][   PayloadWidth-1:0] forward_payload_i,
+    input  logic          [              NumInputs-1:0][LaneSelectWidth-1:0] forward_lane_i,
+    output logic          [              NumInputs-1:0]                      forward_pop_o,
+    input  logic          [              NumInputs-1:0]                      cut_valid_i,
+    input  logic          [              NumInputs-1:0][LaneSelectWidth-1:0] cut_lane_i,
+    output logic          [              NumInputs-1:0]                      cut_take_o,
+    input  logic          [              NumInputs-1:0]                      merge_enable_i,
+    input  logic          [              NumInputs-1:0][LaneSelectWidth-1:0] merge_lane_i,
+    output logic          [               NumLanes-1:0][     FrameWidth-1:0] lane_frame_o,
+    output logic          [               NumLanes-1:0]                      lane_valid_o,
+    input  logic          [               NumLanes-1:0]                      lane_ready_i,
+    output nd_lane_code_e                                                    active_lanes_o,
+    output logic                                                             active_source_field_o
 );
 
   localparam int unsigned InputDepth = 2;
@@ -45,10 +47,11 @@ module nd_lane_framer
   localparam int unsigned LaneIndexWidth = $clog2(NumLanes);
   localparam int unsigned InputCountWidth = $clog2(InputDepth + 1);
   localparam int unsigned LaneCountWidth = $clog2(LaneDepth + 1);
-  localparam int unsigned MonitorIndexWidth = MonitorSelectWidth;
-  localparam int unsigned OwnMonitorCounters = 21;
-  localparam logic [MonitorIndexWidth-1:0] LastOwnMonitor = MonitorIndexWidth'(OwnMonitorCounters - 1);
-  localparam logic [MonitorIndexWidth-1:0] LastMonitor = MonitorIndexWidth'(NumMonitorCounters - 1);
+  localparam int unsigned QuietCycles = 16;
+  localparam int unsigned QuietCountWidth = $clog2(QuietCycles + 1);
+  localparam int unsigned MonitorIndexWidth = MonitorSelectWidthMerge;
+  localparam logic [MonitorIndexWidth-1:0] LastOwnMonitor = MonitorIndexWidth'(NumMonitorCounters - 1);
+  localparam logic [MonitorIndexWidth-1:0] LastMonitor = MonitorIndexWidth'(NumMonitorCountersMerge - 1);
 
   // Input stage
   logic head_valid;
@@ -78,6 +81,9 @@ module nd_lane_framer
   nd_lane_code_e active_lanes_d, active_lanes_q;
   logic active_source_d, active_source_q;
   logic layout_change;
+  logic [QuietCountWidth-1:0] quiet_count_d, quiet_count_q;
+  logic quiet;
+  logic quiet_apply;
   logic [LaneIndexWidth-1:0] deal_lane_d, deal_lane_q;
   logic [LaneIndexWidth-1:0] last_lane;
   logic [NumLanes-1:0] lane_room;
@@ -93,7 +99,18 @@ module nd_lane_framer
   assign lanes_drained = (data_valid == '0) && (data_offered == '0);
   assign code_change = head.stream_start
       && ((head.lanes != active_lanes_q) || (head.source_field != active_source_q));
-  assign layout_change = head_pop && head.stream_start && (head.source_field != active_source_q);
+  // Source field without data
+  // While the chip holds no data of its own, the register value is applied
+  // directly, so a module can be set up before its first trigger. We wait for
+  // a quiet time first, because the encoder may still hold the end of an event
+  // whose trigger table entry has been released.
+  assign quiet = own_quiet_i && !in_valid_i && !head_valid && lanes_drained;
+  assign quiet_count_d = !quiet ? '0 :
+      (quiet_count_q == QuietCountWidth'(QuietCycles)) ? quiet_count_q : quiet_count_q + 1'b1;
+  assign quiet_apply = quiet && (quiet_count_q == QuietCountWidth'(QuietCycles))
+      && (source_field_i != active_source_q);
+  assign layout_change = quiet_apply
+      || (head_pop && head.stream_start && (head.source_field != active_source_q));
   assign head_pop = head_valid && (!code_change || lanes_drained) && lane_room[deal_lane_q];
   assign last_lane = LaneIndexWidth'(nd_lane_count(head.lanes) - 1'b1);
 
@@ -102,6 +119,9 @@ module nd_lane_framer
     active_source_d = active_source_q;
     deal_lane_d = deal_lane_q;
     lane_push = '0;
+    if (quiet_apply) begin
+      active_source_d = source_field_i;
+    end
     if (head_pop) begin
       active_lanes_d = head.lanes;
       active_source_d = head.source_field;
@@ -114,10 +134,12 @@ module nd_lane_framer
     if (!rst_ni) begin
       active_lanes_q <= Lanes1;
       active_source_q <= 1'b0;
+      quiet_count_q <= '0;
       deal_lane_q <= '0;
     end else begin
       active_lanes_q <= active_lanes_d;
       active_source_q <= active_source_d;
+      quiet_count_q <= quiet_count_d;
       deal_lane_q <= deal_lane_d;
     end
   end
@@ -238,7 +260,7 @@ module nd_lane_framer
   always_comb begin
     candidate_value = '0;
     for (int unsigned step = 0; step < NumLanes; step++) begin
-      for (int unsigned counter = 0; counter < NumMonitorCounters; counter++) begin
+      for (int unsigned counter = 0; counter < NumMonitorCountersMerge; counter++) begin
         if (rotation[step] == MonitorIndexWidth'(counter)) begin
           candidate_value[step] = monitor_values_i[counter];
         end
@@ -318,7 +340,7 @@ module nd_lane_framer
              (head_valid && !head.stream_start) |-> (head.source_field == active_source_q), clk_i,
              rst_ni)
   `ND_ASSERT(own_source_zero_a,
-             (head_valid && head.source_field) |-> (head.data[PayloadWidth-2-:SourceWidth] == '0),
+             (head_valid && head.source_field) |-> (head.data[SourceLowBit+:SourceWidth] == '0),
              clk_i, rst_ni)
   `ND_ASSERT(readback_on_data_lane_a, (readback_grant & ~carries_data) == '0, clk_i, rst_ni)
   `ND_ASSERT(forward_pop_when_offered_a, (forward_pop_o & ~forward_valid_i) == '0, clk_i, rst_ni)
@@ -369,6 +391,8 @@ module nd_lane_framer
             clk_i, rst_ni)
   `ND_COVER(readback_on_merge_lane_c, (readback_grant & ~counted_lanes) != '0, clk_i, rst_ni)
   `ND_COVER(layout_change_c, layout_change, clk_i, rst_ni)
+  `ND_COVER(quiet_apply_c, quiet_apply, clk_i, rst_ni)
+  `ND_ASSERT(quiet_apply_alone_a, quiet_apply |-> !head_pop, clk_i, rst_ni)
   `ND_COVER(merge_counter_c, (monitor_take != '0) && (monitor_next_q > LastOwnMonitor), clk_i,
             rst_ni)
   `ND_COVER(rotation_wrap_own_c,

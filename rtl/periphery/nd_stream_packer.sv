@@ -23,7 +23,8 @@ module nd_stream_packer
     input  logic                                buffer_empty_i,
     output logic                                out_valid_o,
     input  logic                                out_ready_i,
-    output nd_payload_t                         out_payload_o
+    output nd_payload_t                         out_payload_o,
+    output logic                                idle_o
 );
 
   localparam int unsigned BitWindowWidth = 2 * PayloadWidth;
@@ -291,6 +292,9 @@ module nd_stream_packer
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // No stream open, no field offered and no payload held
+  assign idle_o = (state_q == PackIdle) && !in_valid_i && !out_valid_o;
+
   // Assertions
   `ND_ASSERT_KNOWN(control_known_a, {in_valid_i, out_ready_i, buffer_empty_i}, clk_i, rst_ni)
   `ND_ASSERT_HANDSHAKE(in_handshake_a, in_valid_i, in_ready_o, in_field_i, clk_i, rst_ni)
@@ -309,7 +313,7 @@ module nd_stream_packer
   `ND_ASSERT(no_payload_lost_a, can_emit && !output_ready |=> can_emit, clk_i, rst_ni)
   `ND_ASSERT(
       own_source_zero_a,
-      (emit && stream_mode_q.source_field) |-> (payload.data[PayloadWidth-2-:SourceWidth] == OwnSource),
+      (emit && stream_mode_q.source_field) |-> (payload.data[SourceLowBit+:SourceWidth] == OwnSource),
       clk_i, rst_ni)
   `ND_COVER(mode_close_c, close_stream && mode_breaks_stream, clk_i, rst_ni)
   `ND_COVER(limit_close_c, close_stream && limit_reached, clk_i, rst_ni)
