@@ -95,6 +95,8 @@ module tb_encoder_packer;
   logic packer_ready;
   nd_payload_t packer_payload;
   logic buffer_empty;
+  logic packer_idle;
+  logic packer_idle_q;
   logic buffer_full;
   logic out_valid;
   logic out_ready;
@@ -122,7 +124,8 @@ module tb_encoder_packer;
       .buffer_empty_i (buffer_empty),
       .out_valid_o    (packer_valid),
       .out_ready_i    (packer_ready),
-      .out_payload_o  (packer_payload)
+      .out_payload_o  (packer_payload),
+      .idle_o         (packer_idle)
   );
 
   nd_payload_buffer u_buffer (
@@ -580,6 +583,11 @@ module tb_encoder_packer;
     end
     if (rst_n && buffer_full) begin
       saw_full <= 1'b1;
+    end
+    // An idle packer holds no bits, so it emits nothing in the next cycle
+    packer_idle_q <= rst_n && packer_idle;
+    if (rst_n && packer_idle_q) begin
+      check(!packer_valid, "packer emits a payload in the cycle after it was idle");
     end
     if (rst_n && packer_valid && packer_ready && packer_payload.stream_start) begin
       packer_streams++;
@@ -1315,6 +1323,7 @@ module tb_encoder_packer;
     check(!stream_open, "last stream was not closed");
     check(expected_q.size() == 0, "expected items left over");
     check(buffer_empty, "payload buffer not empty at the end");
+    check(packer_idle, "packer not idle at the end");
 
     $display("streams %0d, items %0d, records %0d, stream events %0d", streams_seen, items_decoded,
              records_decoded, stream_events);

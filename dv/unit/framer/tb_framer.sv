@@ -18,8 +18,17 @@ module tb_framer;
   localparam int unsigned RestartGap = 40;
   localparam int unsigned RestartRatio = 11;
   localparam int unsigned PacedThroughputEpisode = 12;
-  localparam int unsigned OwnMonitorCounters = 21;
   localparam int unsigned ForwardQueueLimit = 24;
+  // Pauses of the merge episodes, in which the chip holds no data and the
+  // source field register is written
+  localparam int unsigned QuietSpacing = 1500;
+  localparam int unsigned QuietStart = 1000;
+  localparam int unsigned QuietLength = 250;
+  localparam int unsigned QuietWrite = 60;
+  // The framer applies the register after 16 quiet cycles, and the
+  // specification's 32-cycle figure includes the register write
+  localparam int unsigned QuietApplyCycles = 16;
+  localparam int unsigned QuietApplyLimit = 24;
 
   typedef enum int {
     PullAlways,
@@ -99,7 +108,9 @@ module tb_framer;
   logic readback_pop;
   logic [SourceWidth-1:0] readback_origin;
   logic [DataPaceWidth-1:0] data_pace;
-  logic [NumMonitorCounters-1:0][31:0] monitor_values;
+  logic source_register;
+  logic own_quiet;
+  logic [NumMonitorCountersMerge-1:0][31:0] monitor_values;
   logic [NumInputs-1:0] forward_valid;
   logic [NumInputs-1:0][PayloadWidth-1:0] forward_payload;
   logic [NumInputs-1:0][LaneSelectWidth-1:0] forward_lane;
@@ -123,6 +134,8 @@ module tb_framer;
       .in_payload_i         (in_payload),
       .service_ratio_i      (service_ratio),
       .data_pace_i          (data_pace),
+      .source_field_i       (source_register),
+      .own_quiet_i          (own_quiet),
       .readback_valid_i     (readback_valid),
       .readback_i           (readback),
       .readback_origin_i    (readback_origin),
@@ -171,6 +184,7 @@ module tb_framer;
   int unsigned merge_wraps;
   int unsigned own_wraps;
   int unsigned origin_readbacks;
+  int unsigned quiet_applies;
 
   function automatic void fail(input string message);
     errors++;
@@ -268,6 +282,8 @@ module tb_framer;
   int last_forward[NumLanes];
   logic [NumInputs-1:0] expect_forward_pop;
   logic [NumInputs-1:0] expect_cut_take;
+  int quiet_cycles;
+  int apply_wait;
   logic first_cycle;
   logic seen_data;
   int unsigned payloads_left;
@@ -369,6 +385,8 @@ module tb_framer;
     stream_source.delete();
     last_source = 1'b0;
     previous_source = 1'b0;
+    quiet_cycles = 0;
+    apply_wait = 0;
     next_stream = 0;
     oldest_open_stream = 0;
     payloads_left = 0;
@@ -385,6 +403,13 @@ module tb_framer;
     end
     // Frame 0 is a service frame only for a ratio of 1, which the register block never gives
     if (service_ratio == ServiceRatioWidth'(1)) fail("ratio 1 is not a legal framer input");
+  endfunction
+
+  // Pauses of the merge episodes
+  function automatic logic quiet_phase();
+    return episode_merge[episode] && episode_running &&
+        (episode_cycle % QuietSpacing >= QuietStart) &&
+        (episode_cycle % QuietSpacing < QuietStart + QuietLength);
   endfunction
 
   // Lane ready patterns
@@ -487,8 +512,16 @@ module tb_framer;
       end
 
       // Monitor counters
-      for (int index = 0; index < NumMonitorCounters; index++) begin
+      for (int index = 0; index < NumMonitorCountersMerge; index++) begin
         if (($urandom % 4) == 0) monitor_values[index] <= $urandom;
+      end
+
+      // Pauses: the source field register is written while nothing is on
+      // its way to the framer
+      own_quiet <= quiet_phase() && (pending.size() == 0) && !(in_valid && !input_taken);
+      if (quiet_phase() && (episode_cycle % QuietSpacing == QuietStart + QuietWrite)) begin
+        source_register <= !source_register;
+        last_source = !source_register;
       end
     end
   end
@@ -610,11 +643,11 @@ module tb_framer;
 
   // Monitor rotation: counters 0 to 20, or 0 to 32 while any input is enabled
   function automatic int next_counter(input int counter);
-    if (counter == OwnMonitorCounters - 1 && merge_enable == '0) begin
+    if (counter == NumMonitorCounters - 1 && merge_enable == '0) begin
       own_wraps++;
       return 0;
     end
-    if (counter == NumMonitorCounters - 1) begin
+    if (counter == NumMonitorCountersMerge - 1) begin
       merge_wraps++;
       return 0;
     end
@@ -640,7 +673,7 @@ module tb_framer;
       end else begin
         if (readback_valid && !readback_granted) withheld_readbacks++;
         expect_payload[lane] = monitor_payload(monitor_next, monitor_values[monitor_next], layout);
-        if (monitor_next >= OwnMonitorCounters) merge_counters++;
+        if (monitor_next >= NumMonitorCounters) merge_counters++;
         monitor_next = next_counter(monitor_next);
       end
       return;
@@ -716,11 +749,22 @@ module tb_framer;
 
       // Lane count and source field change only after every earlier payload
       // has left, and a source field change owes an idle frame on every lane
+      // A source field change with no payload of the chip's own left is the
+      // register applied after a quiet time
       if (active_source_field != previous_source) begin
         layout_changes++;
         for (int lane = 0; lane < NumLanes; lane++) needs_idle[lane] = 1'b1;
       end
-      if (active_lanes != previous_active || active_source_field != previous_source) begin
+      if (active_source_field != previous_source && payloads_left == 0) begin
+        quiet_applies++;
+        check(quiet_cycles > QuietApplyCycles && active_source_field == source_register, $sformatf(
+              "episode %0d: source field %0d applied after %0d quiet cycles, register %0d",
+              episode,
+              active_source_field,
+              quiet_cycles,
+              source_register
+              ));
+      end else if (active_lanes != previous_active || active_source_field != previous_source) begin
         lane_changes++;
         while (oldest_open_stream < next_stream &&
                stream_taken[oldest_open_stream] == stream_size[oldest_open_stream]) begin
@@ -738,6 +782,14 @@ module tb_framer;
       end
       previous_active = active_lanes;
       previous_source = active_source_field;
+      quiet_cycles = (own_quiet && payloads_left == 0 && !in_valid) ? quiet_cycles + 1 : 0;
+      apply_wait = (quiet_cycles > 0 && source_register != active_source_field) ? apply_wait + 1 : 0;
+      check(apply_wait < QuietApplyLimit, $sformatf(
+            "episode %0d: source field register %0d not applied after %0d quiet cycles",
+            episode,
+            source_register,
+            apply_wait
+            ));
 
       // Frames taken, then the frames chosen, lowest lane first
       if (first_cycle && lane_ready != '0) first_cycle_pulls++;
@@ -796,6 +848,8 @@ module tb_framer;
     forward_valid = '0;
     cut_valid = '0;
     merge_enable = '0;
+    source_register = 1'b0;
+    own_quiet = 1'b0;
 
     // Release reset on a falling edge with a pull in the first cycle
     @(negedge clk);
@@ -810,7 +864,7 @@ module tb_framer;
     while (episode_running) begin
       @(posedge clk);
       cycles++;
-      if (pending.size() < 8 && cycles < EpisodeCycles) add_stream();
+      if (pending.size() < 8 && cycles < EpisodeCycles && !quiet_phase()) add_stream();
       if (episode == ResetEpisode && cycles == EpisodeCycles / 2) begin
         // Reset in the middle of traffic, between clock edges
         #0.3;
@@ -860,6 +914,8 @@ module tb_framer;
     readback = '0;
     readback_origin = '0;
     data_pace = '0;
+    source_register = 1'b0;
+    own_quiet = 1'b0;
     forward_valid = '0;
     forward_payload = '0;
     forward_lane = '0;
@@ -868,7 +924,7 @@ module tb_framer;
     merge_enable = '0;
     merge_lane = '0;
     service_ratio = ResetServiceRatio;
-    for (int index = 0; index < NumMonitorCounters; index++) monitor_values[index] = $urandom;
+    for (int index = 0; index < NumMonitorCountersMerge; index++) monitor_values[index] = $urandom;
     repeat (4) @(negedge clk);
 
     for (episode = 0; episode < Episodes; episode++) begin
@@ -886,10 +942,11 @@ module tb_framer;
         origin_readbacks);
     $display("monitor rotation: %0d merge counters, %0d wraps at 20, %0d wraps at 32",
              merge_counters, own_wraps, merge_wraps);
+    $display("source field register applied %0d times without data", quiet_applies);
     if (forward_frames == 0 || cut_frames == 0 || contended_forwards == 0 || paced_idles == 0 ||
         layout_idles == 0 || layout_changes == 0 || source_data_frames == 0 ||
         withheld_readbacks == 0 || merge_lane_readbacks == 0 || origin_readbacks == 0 ||
-        merge_counters == 0 || own_wraps == 0 || merge_wraps == 0) begin
+        merge_counters == 0 || own_wraps == 0 || merge_wraps == 0 || quiet_applies == 0) begin
       fail("a merging check never ran");
     end
     check(throughput_idles == 0, $sformatf(
