@@ -579,6 +579,7 @@ module nd_periphery
   logic payload_valid;
   logic payload_ready;
   nd_payload_t payload;
+  logic packer_idle;
 
   nd_stream_packer u_stream_packer (
       .clk_i          (clk_i),
@@ -590,7 +591,8 @@ module nd_periphery
       .buffer_empty_i (buffer_empty),
       .out_valid_o    (packed_valid),
       .out_ready_i    (packed_ready),
-      .out_payload_o  (packed_payload)
+      .out_payload_o  (packed_payload),
+      .idle_o         (packer_idle)
   );
 
   nd_payload_buffer u_payload_buffer (
@@ -668,6 +670,12 @@ module nd_periphery
   end
 
   // Lanes
+  // A new source field applies at once while the chip holds no event of its
+  // own anywhere from the trigger table to the payload buffer.
+  logic own_quiet;
+
+  assign own_quiet = (occupancy == '0) && packer_idle && buffer_empty;
+
   nd_lane_framer u_lane_framer (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
@@ -676,6 +684,8 @@ module nd_periphery
       .in_payload_i         (payload),
       .service_ratio_i      (config_q.service_ratio),
       .data_pace_i          (config_q.data_pace),
+      .source_field_i       (config_q.out_mode.source_field),
+      .own_quiet_i          (own_quiet),
       .readback_valid_i     (service_valid),
       .readback_i           (service_entry),
       .readback_origin_i    (service_origin),
@@ -735,10 +745,10 @@ module nd_periphery
     increments[MonHitsDropped] = (hits_valid ? hits_dropped : '0)
         + IncrementWidth'(eoc_hits_dropped_q);
     for (int unsigned index = 0; index < NumInputs; index++) begin
-      increments[MonForwarded0+index] = IncrementWidth'(forwarded[index]);
-      increments[MonForwardDiscards0+index] = IncrementWidth'(forward_discards[index]);
-      increments[MonInputErrors0+index] = IncrementWidth'(input_error[index]);
-      increments[MonInputLockLoss0+index] = IncrementWidth'(input_lock_loss[index]);
+      increments[int'(MonForwarded0)+index] = IncrementWidth'(forwarded[index]);
+      increments[int'(MonForwardDiscards0)+index] = IncrementWidth'(forward_discards[index]);
+      increments[int'(MonInputErrors0)+index] = IncrementWidth'(input_error[index]);
+      increments[int'(MonInputLockLoss0)+index] = IncrementWidth'(input_lock_loss[index]);
     end
   end
 
