@@ -11,10 +11,9 @@ module nd_merge_rx
   import nd_pkg::*;
 #(
     parameter int unsigned INPUT_INDEX = 0,
-    parameter int unsigned FORWARD_DEPTH = 16,
+    parameter int unsigned FORWARD_DEPTH = ForwardDepth,
     localparam int unsigned FlushCountWidth = $clog2(FORWARD_DEPTH + 1),
-    localparam int unsigned DiscardCountWidth = $clog2(FORWARD_DEPTH + 2),
-    localparam int unsigned OriginWidth = 2
+    localparam int unsigned DiscardCountWidth = $clog2(FORWARD_DEPTH + 2)
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -35,7 +34,7 @@ module nd_merge_rx
     input  logic                                 cut_take_i,
     output logic                                 readback_valid_o,
     output nd_readback_t                         readback_o,
-    output logic         [      OriginWidth-1:0] readback_origin_o,
+    output logic         [      SourceWidth-1:0] readback_origin_o,
     input  logic                                 readback_ready_i,
     output logic                                 readback_dropped_o,
     output logic                                 forwarded_o,
@@ -46,20 +45,14 @@ module nd_merge_rx
     output logic                                 forwarding_o
 );
 
-  localparam logic [OriginWidth-1:0] Origin = OriginWidth'(INPUT_INDEX + 1);
-  localparam logic [BlockTypeWidth-1:0] BlockCutType = 8'h55;
-  localparam int unsigned NewStreamBit = PayloadWidth - 1;
-  localparam int unsigned SourceHigh = PayloadWidth - 2;
-  localparam int unsigned SourceLow = PayloadWidth - 1 - OriginWidth;
-  localparam int unsigned IdleLayoutBit = 0;
-  localparam int unsigned ReadbackLayoutBit = 18;
-  localparam int unsigned MonitorLayoutBit = 32;
+  localparam logic [SourceWidth-1:0] Origin = SourceWidth'(INPUT_INDEX + 1);
+  localparam int unsigned SourceHighBit = SourceLowBit + SourceWidth - 1;
   localparam int unsigned TypeLow = PayloadWidth - BlockTypeWidth;
   localparam int unsigned ReadbackSourceLow = TypeLow - ReadbackSourceWidth;
   localparam int unsigned ReadbackAddrLow = ReadbackSourceLow - ReadbackAddrWidth;
 
-  if (INPUT_INDEX > 2) begin : gen_index_check
-    $error("a merge input index must be 0, 1 or 2");
+  if (INPUT_INDEX >= NumInputs) begin : gen_index_check
+    $error("a merge input index must be below NumInputs");
   end
 
   // Lock
@@ -145,7 +138,7 @@ module nd_merge_rx
   assign is_idle = is_control && (block_type == BlockIdle);
   assign is_readback = is_control && (block_type == BlockReadback);
   assign is_monitor = is_control && (block_type == BlockMonitor);
-  assign is_cut = is_control && (block_type == BlockCutType);
+  assign is_cut = is_control && (block_type == BlockCut);
   assign frame_error = frame_used_q && !is_data && !is_idle && !is_readback && !is_monitor &&
       !is_cut;
   assign lock_fall = lock_prev_q && !lock_q;
@@ -155,7 +148,9 @@ module nd_merge_rx
 
   always_comb begin
     layout_d = layout_q;
-    if (is_idle) begin
+    if (lock_fall) begin
+      layout_d = 1'b0;
+    end else if (is_idle) begin
       layout_d = payload[IdleLayoutBit];
     end else if (is_monitor) begin
       layout_d = payload[MonitorLayoutBit];
@@ -185,11 +180,11 @@ module nd_merge_rx
   logic forwarding_d, forwarding_q;
   logic [PayloadWidth-1:0] push_payload;
 
-  assign source_clear = (payload[SourceHigh:SourceLow] == '0);
+  assign source_clear = (payload[SourceHighBit:SourceLowBit] == '0);
   assign payload_fits = enable_now && layout_q && source_field_i && source_clear && push_ready;
   assign push = is_data && payload_fits && (new_stream || forwarding_q);
   assign discard = is_data && enable_now && !push;
-  assign push_payload = {payload[NewStreamBit], Origin, payload[SourceLow-1:0]};
+  assign push_payload = {payload[NewStreamBit], Origin, payload[SourceLowBit-1:0]};
 
   // A new-stream payload closes the stream before it, so only a payload inside
   // the stream, or a frame or lock event that is no payload, can cut it.
@@ -234,7 +229,8 @@ module nd_merge_rx
   logic readback_valid_q;
   nd_readback_t readback_q;
 
-  assign readback_arrival = is_readback && active_enable_q;
+  // Readbacks follow the register enable, so a secondary can be read before it sends data
+  assign readback_arrival = is_readback && control_enable_i;
   assign readback_load = readback_arrival && (!readback_valid_q || readback_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -322,7 +318,8 @@ module nd_merge_rx
              (forward_valid_o && !forward_pop_i) |=> (!source_field_i || (forward_valid_o && $stable
              ({forward_payload_o, forward_lane_o}))), clk_i, rst_ni)
   `ND_ASSERT(forward_source_a,
-             forward_valid_o |-> (forward_payload_o[SourceHigh:SourceLow] == Origin), clk_i, rst_ni)
+             forward_valid_o |-> (forward_payload_o[SourceHighBit:SourceLowBit] == Origin), clk_i,
+             rst_ni)
   `ND_ASSERT_KNOWN(inputs_known_a, {valid_i, control_enable_i, source_field_i}, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(outputs_known_a, {forward_valid_o, cut_valid_o, readback_valid_o, discards_o,
                                      forwarded_o, input_error_o, lock_loss_o}, clk_i, rst_ni)

@@ -139,6 +139,7 @@ module tb_merge_rx;
   int unsigned count_first_skipped;
   int unsigned count_disabled;
   int unsigned count_resets;
+  int unsigned count_spilled_runs;
 
   function automatic void fail(input string message);
     errors++;
@@ -308,43 +309,33 @@ module tb_merge_rx;
     count_cuts++;
   endfunction
 
-  // Switching the source field off drops every payload held. A stream that
-  // has already sent part of itself still needs its cut, and one that has
-  // sent nothing needs none.
+  // Switching the source field off drops every payload held and keeps every
+  // cut owed, which then leave ahead of anything forwarded later
   function automatic int unsigned flush_owed();
     item_t kept[$];
-    int held[int];
-    logic has_cut[int];
     int unsigned flushed = 0;
     foreach (owed[index]) begin
-      if (owed[index].is_cut) has_cut[owed[index].stream] = 1'b1;
-      else
-        held[owed[index].stream] = held.exists(
-            owed[index].stream
-        ) ? held[owed[index].stream] + 1 : 1;
-    end
-    foreach (owed[index]) begin
-      if (!owed[index].is_cut) begin
-        int stream = owed[index].stream;
-        flushed++;
-        if (!has_cut.exists(stream) && popped.exists(stream) && popped[stream] > 0) begin
-          item_t cut;
-          cut.is_cut = 1'b1;
-          cut.lane = owed[index].lane;
-          cut.payload = '0;
-          cut.stream = stream;
-          cut.made = cycle;
-          kept.push_back(cut);
-          has_cut[stream] = 1'b1;
-        end
-      end else if (popped.exists(owed[index].stream) && popped[owed[index].stream] > 0) begin
+      if (owed[index].is_cut) begin
         item_t cut = owed[index];
         cut.made = cycle;
         kept.push_back(cut);
+      end else begin
+        flushed++;
       end
     end
+    if (kept.size() > 1) count_spilled_runs++;
     owed = kept;
     return flushed;
+  endfunction
+
+  // Cuts at the head of the list are owed on different lanes or are the same
+  // frame, so they may leave in any order
+  function automatic int leading_cut(input logic [1:0] lane);
+    foreach (owed[index]) begin
+      if (!owed[index].is_cut || owed[index].made >= cycle) return -1;
+      if (owed[index].lane == lane) return index;
+    end
+    return -1;
   endfunction
 
   // Stimulus
@@ -420,11 +411,11 @@ module tb_merge_rx;
     end
 
     check(cut_valid == expect_cut, $sformatf("cut offer %b, expected %b", cut_valid, expect_cut));
+    if (expect_cut && cut_valid) begin
+      check(leading_cut(cut_lane) >= 0, $sformatf("cut on lane %0d, none owed there", cut_lane));
+    end
     check(forward_valid == expect_payload, $sformatf(
           "payload offer %b, expected %b", forward_valid, expect_payload));
-    if (expect_cut && cut_valid) begin
-      check(cut_lane == head.lane, $sformatf("cut on lane %0d, expected %0d", cut_lane, head.lane));
-    end
     if (expect_payload && forward_valid) begin
       check(forward_payload == head.payload, $sformatf(
             "payload %h, expected %h", forward_payload, head.payload));
@@ -484,7 +475,8 @@ module tb_merge_rx;
       count_forwarded++;
     end
     if (cut_take) begin
-      void'(owed.pop_front());
+      int index = leading_cut(cut_lane);
+      if (index >= 0) owed.delete(index);
     end
     if (readback_ready && slot_full) begin
       slot_full = 1'b0;
@@ -545,7 +537,7 @@ module tb_merge_rx;
         if (block_type == TypeMonitor) layout = plain[32];
         if (block_type == TypeReadback) begin
           layout = plain[18];
-          if (active_enable_ref) begin
+          if (control_enable) begin
             if (slot_full) begin
               expect_dropped = 1'b1;
               count_readback_drops++;
@@ -567,6 +559,7 @@ module tb_merge_rx;
     end
 
     if (lock_fall) begin
+      layout = 1'b0;
       expect_lock_loss = 1'b1;
       count_lock_losses++;
       if (in_stream) stop_stream();
@@ -697,6 +690,7 @@ module tb_merge_rx;
              count_source_faults, count_layout_discards, count_source_field_discards);
     $display("%0d cuts ahead of payloads, %0d lane moves, %0d readbacks, %0d readback drops",
              count_cuts_ahead, count_lane_moves, count_readbacks, count_readback_drops);
+    $display("%0d flushes leaving several cuts", count_spilled_runs);
     $display("%0d frame errors, %0d lock losses, %0d first frames, %0d disabled, %0d resets",
              count_errors, count_lock_losses, count_first_skipped, count_disabled, count_resets);
     if (count_forwarded == 0 || count_full == 0 || count_source_faults == 0 ||
@@ -704,7 +698,7 @@ module tb_merge_rx;
         count_cuts == 0 || count_cuts_ahead == 0 || count_lane_moves == 0 ||
         count_readbacks == 0 || count_readback_drops == 0 || count_errors == 0 ||
         count_lock_losses == 0 || count_first_skipped == 0 || count_disabled == 0 ||
-        count_resets == 0) begin
+        count_resets == 0 || count_spilled_runs == 0) begin
       fail("a case of the test never happened");
     end
     $display("%0d checks, %0d errors", checks, errors);
