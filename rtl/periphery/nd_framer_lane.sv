@@ -90,6 +90,7 @@ module nd_framer_lane
   logic [NumInputs-1:0] cut_select;
   logic [NumInputs-1:0] forward_select;
   logic [InputIndexWidth-1:0] forward_input;
+  logic [PayloadWidth-1:0] forward_payload;
   logic [SyncWidth-1:0] sync;
   logic [PayloadWidth-1:0] payload;
   logic [PayloadWidth-1:0] scrambled;
@@ -113,17 +114,29 @@ module nd_framer_lane
     end
   end
 
-  // Forwarded payloads, round robin from the input after the last one served
+  // Forwarded payloads, round robin from the input after the last one served:
+  // first the inputs above the pointer, then the others from input 0
   always_comb begin
     forward_select = '0;
-    forward_input  = last_forward_q;
-    for (int unsigned step = 1; step <= NumInputs; step++) begin
-      int unsigned candidate;
-      candidate = int'(last_forward_q) + step;
-      if (candidate >= NumInputs) candidate -= NumInputs;
-      if (forward_request_i[candidate] && (forward_select == '0)) begin
-        forward_select[candidate] = 1'b1;
-        forward_input = InputIndexWidth'(candidate);
+    for (int unsigned input_index = 0; input_index < NumInputs; input_index++) begin
+      if (forward_request_i[input_index] && (InputIndexWidth'(input_index) > last_forward_q)
+          && (forward_select == '0)) begin
+        forward_select[input_index] = 1'b1;
+      end
+    end
+    for (int unsigned input_index = 0; input_index < NumInputs; input_index++) begin
+      if (forward_request_i[input_index] && (InputIndexWidth'(input_index) <= last_forward_q)
+          && (forward_select == '0)) begin
+        forward_select[input_index] = 1'b1;
+      end
+    end
+
+    forward_input   = last_forward_q;
+    forward_payload = '0;
+    for (int unsigned input_index = 0; input_index < NumInputs; input_index++) begin
+      if (forward_select[input_index]) begin
+        forward_input   = InputIndexWidth'(input_index);
+        forward_payload = forward_payload_i[input_index];
       end
     end
   end
@@ -176,7 +189,7 @@ module nd_framer_lane
       payload = {BlockCut, CutFillWidth'(0), cut_source};
     end else if (choose_forward) begin
       sync = SyncData;
-      payload = forward_payload_i[forward_input];
+      payload = forward_payload;
     end else if (choose_data) begin
       sync = SyncData;
       payload = data_i;
@@ -262,6 +275,8 @@ module nd_framer_lane
   `ND_ASSERT(pace_counts_frames_a,
              (take_i && !data_pop_o && (pace_count_q != PaceCountMax)) |=> (pace_count_q == $past
              (pace_count_q) + 1'b1), clk_i, rst_ni)
+  `ND_ASSERT(forward_pointer_in_range_a, last_forward_q < InputIndexWidth'(NumInputs), clk_i,
+             rst_ni)
   `ND_ASSERT_KNOWN(take_known_a, take_i, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(frame_known_a, frame_o, clk_i, rst_ni)
 
