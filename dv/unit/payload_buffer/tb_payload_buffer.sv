@@ -68,6 +68,7 @@ module tb_payload_buffer;
     nd_payload_t payload;
     payload.stream_start = number[0];
     payload.lanes = nd_lane_code_e'(int'(number[2:1]) % 3);
+    payload.source_field = number[3];
     payload.data = {number[31:0], 32'($urandom)};
     return payload;
   endfunction
