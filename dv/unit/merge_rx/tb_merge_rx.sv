@@ -6,7 +6,7 @@ module tb_merge_rx;
   localparam int unsigned InputIndex = 1;
   localparam logic [1:0] Origin = 2'(InputIndex + 1);
   localparam int unsigned ForwardDepth = 16;
-  localparam int unsigned Episodes = 10;
+  localparam int unsigned Episodes = 11;
   localparam int unsigned EpisodeCycles = 6000;
   localparam int unsigned DrainCycles = 300;
   localparam int unsigned ResetEpisode = 7;
@@ -667,16 +667,17 @@ module tb_merge_rx;
     reset_reference();
 
     //                gap burst pop take ready err fault lock ctrl sf  layout
-    settings[0] = '{30, 0, 100, 100, 100, 0, 0, 0, 0, 0, 0};
-    settings[1] = '{30, 5, 60, 60, 80, 10, 10, 0, 4, 0, 0};
-    settings[2] = '{4, 40, 15, 50, 30, 0, 0, 0, 6, 0, 0};
-    settings[3] = '{20, 10, 70, 40, 60, 5, 5, 3, 2, 0, 2};
-    settings[4] = '{15, 15, 50, 30, 50, 5, 5, 0, 2, 3, 0};
-    settings[5] = '{25, 5, 40, 20, 20, 20, 20, 2, 3, 1, 5};
-    settings[6] = '{10, 30, 30, 70, 10, 10, 5, 2, 10, 2, 2};
-    settings[7] = '{20, 10, 50, 50, 50, 10, 10, 2, 3, 1, 2};
-    settings[8] = '{2, 60, 95, 95, 95, 3, 3, 1, 2, 1, 1};
-    settings[9] = '{40, 0, 5, 5, 5, 10, 10, 4, 6, 2, 3};
+    settings[0]  = '{30, 0, 100, 100, 100, 0, 0, 0, 0, 0, 0};
+    settings[1]  = '{30, 5, 60, 60, 80, 10, 10, 0, 4, 0, 0};
+    settings[2]  = '{4, 40, 15, 50, 30, 0, 0, 0, 6, 0, 0};
+    settings[3]  = '{20, 10, 70, 40, 60, 5, 5, 3, 2, 0, 2};
+    settings[4]  = '{15, 15, 50, 30, 50, 5, 5, 0, 2, 3, 0};
+    settings[5]  = '{25, 5, 40, 20, 20, 20, 20, 2, 3, 1, 5};
+    settings[6]  = '{10, 30, 30, 70, 10, 10, 5, 2, 10, 2, 2};
+    settings[7]  = '{20, 10, 50, 50, 50, 10, 10, 2, 3, 1, 2};
+    settings[8]  = '{2, 60, 95, 95, 95, 3, 3, 1, 2, 1, 1};
+    settings[9]  = '{40, 0, 5, 5, 5, 10, 10, 4, 6, 2, 3};
+    settings[10] = '{3, 30, 10, 10, 50, 30, 20, 0, 20, 8, 0};
 
     repeat (4) @(negedge clk);
     cycle = 4;
@@ -690,7 +691,7 @@ module tb_merge_rx;
              count_source_faults, count_layout_discards, count_source_field_discards);
     $display("%0d cuts ahead of payloads, %0d lane moves, %0d readbacks, %0d readback drops",
              count_cuts_ahead, count_lane_moves, count_readbacks, count_readback_drops);
-    $display("%0d flushes leaving several cuts", count_spilled_runs);
+    $display("%0d cycles with the source field off and several cuts owed", count_spilled_runs);
     $display("%0d frame errors, %0d lock losses, %0d first frames, %0d disabled, %0d resets",
              count_errors, count_lock_losses, count_first_skipped, count_disabled, count_resets);
     if (count_forwarded == 0 || count_full == 0 || count_source_faults == 0 ||
