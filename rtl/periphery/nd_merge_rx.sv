@@ -1,9 +1,9 @@
 // Receiver of one merge input lane. While the synchronized lock is high every
 // frame is header checked and descrambled, and the frame after each lock rise
 // only fills the descrambler. Data payloads go to the forward FIFO while the
-// input forwards, readback frames go to the readback queue while it is enabled,
-// and idle and service frames keep the input's layout bit. The shadowed enable
-// and lane of MERGE_CONTROL apply at the input's next new-stream payload.
+// input forwards, readback frames go to the readback queue while MERGE_CONTROL
+// enables the input, and idle and service frames keep the input's layout bit.
+// The active enable and lane take the register's at each new-stream payload.
 
 `include "nd_assert.svh"
 
