@@ -1,11 +1,17 @@
 // Register pipeline of DEPTH stages for a wire that spans the floorplan.
+// With CARRY_RELEASE each stage has a release register of its own beside it,
+// cleared by the one of the stage before, so the reset release travels with
+// the data and no clear net runs the length of the pipe. Its stages then leave
+// reset one cycle apart, after rst_ni, which holds nothing back as long as the
+// source gives RESET_VALUE while in reset.
 
 `include "nd_assert.svh"
 
 module nd_pipe #(
     parameter int unsigned WIDTH = 1,
     parameter int unsigned DEPTH = 1,
-    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0,
+    parameter bit CARRY_RELEASE = 1'b0
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -18,13 +24,46 @@ module nd_pipe #(
   end else begin : gen_stages
     logic [DEPTH-1:0][WIDTH-1:0] stage_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        stage_q <= {DEPTH{RESET_VALUE}};
-      end else begin
-        stage_q[0] <= d_i;
-        for (int unsigned stage = 1; stage < DEPTH; stage++) begin
-          stage_q[stage] <= stage_q[stage-1];
+    if (CARRY_RELEASE) begin : gen_carried
+      // Release of stage k in release_q[k+1]
+      logic [DEPTH:0] release_q;
+
+      assign release_q[0] = rst_ni;
+
+      for (genvar stage = 0; stage < DEPTH; stage++) begin : gen_stage
+        logic [WIDTH-1:0] stage_d;
+
+        if (stage == 0) begin : gen_first
+          assign stage_d = d_i;
+        end else begin : gen_next
+          assign stage_d = stage_q[stage-1];
+        end
+
+        always_ff @(posedge clk_i or negedge release_q[stage]) begin
+          if (!release_q[stage]) begin
+            release_q[stage+1] <= 1'b0;
+          end else begin
+            release_q[stage+1] <= 1'b1;
+          end
+        end
+
+        always_ff @(posedge clk_i or negedge release_q[stage+1]) begin
+          if (!release_q[stage+1]) begin
+            stage_q[stage] <= RESET_VALUE;
+          end else begin
+            stage_q[stage] <= stage_d;
+          end
+        end
+      end
+    end else begin : gen_shared
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          stage_q <= {DEPTH{RESET_VALUE}};
+        end else begin
+          stage_q[0] <= d_i;
+          for (int unsigned stage = 1; stage < DEPTH; stage++) begin
+            stage_q[stage] <= stage_q[stage-1];
+          end
         end
       end
     end

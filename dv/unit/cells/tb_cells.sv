@@ -1,4 +1,4 @@
-// Self-checking test of the RAM wrappers, the clock gate and the synchronizers
+// Self-checking test of the RAM wrappers, the clock gate, the synchronizers and the reset release cells
 
 module tb_cells;
 
@@ -99,6 +99,80 @@ module tb_cells;
       .rst_no (reset_out_n),
       .copy_no(reset_copy_n)
   );
+
+  // Reset release cells
+  // The carried pipe's source leaves reset with it, so it gives zero until the
+  // first edge after the release.
+  localparam int unsigned ReleaseDepth = 4;
+  localparam int unsigned ReleaseCopies = 3;
+  localparam int unsigned FootColumns = 50;
+  localparam int unsigned FootDepth = 5;
+  localparam int unsigned CarriedWidth = 8;
+  localparam int unsigned CarriedDepth = 3;
+
+  logic [ReleaseCopies-1:0] release_copies_n;
+  logic [FootColumns-1:0] foot_release_n;
+  logic [CarriedWidth-1:0] carried_in;
+  logic [CarriedWidth-1:0] carried_out;
+  int unsigned release_edges;
+  logic [CarriedWidth-1:0] carried_history[$];
+
+  nd_release_pipe #(
+      .DEPTH (ReleaseDepth),
+      .COPIES(ReleaseCopies)
+  ) u_release_pipe (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .rst_no(release_copies_n)
+  );
+
+  nd_floor_release #(
+      .NUM_COLUMNS(FootColumns),
+      .DEPTH      (FootDepth)
+  ) u_floor_release (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .rst_no(foot_release_n)
+  );
+
+  nd_pipe #(
+      .WIDTH        (CarriedWidth),
+      .DEPTH        (CarriedDepth),
+      .CARRY_RELEASE(1'b1)
+  ) u_carried_pipe (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .d_i   (carried_in),
+      .q_o   (carried_out)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      release_edges <= 0;
+      carried_history.delete();
+    end else begin
+      release_edges <= release_edges + 1;
+      carried_history.push_front(carried_in);
+    end
+  end
+
+  always @(negedge clk) begin
+    logic [CarriedWidth-1:0] carried_expected;
+    if (rst_n) begin
+      if (release_copies_n !== ((release_edges >= ReleaseDepth) ? '1 : '0)) begin
+        fail($sformatf("release copies %b after %0d edges", release_copies_n, release_edges));
+      end
+      if (foot_release_n !== ((release_edges >= FootDepth) ? '1 : '0)) begin
+        fail($sformatf("column feet %b released after %0d edges", foot_release_n, release_edges));
+      end
+      carried_expected = (carried_history.size() >= CarriedDepth) ?
+          carried_history[CarriedDepth-1] : '0;
+      if (carried_out !== carried_expected) begin
+        fail($sformatf("carried pipe %h, expected %h", carried_out, carried_expected));
+      end
+    end
+    carried_in <= (rst_n && release_edges >= 1) ? CarriedWidth'($urandom) : '0;
+  end
 
   // Reference state
   logic [RamWidth-1:0] two_port_model[RamDepth];
@@ -240,6 +314,13 @@ module tb_cells;
     end
     if (collisions == 0) begin
       fail("no read met a write of the same address");
+    end
+
+    // A reset reaches every release stage at once
+    rst_n = 1'b0;
+    #0.1;
+    if (release_copies_n !== '0 || foot_release_n !== '0 || carried_out !== '0) begin
+      fail("reset did not clear the release cells at once");
     end
 
     $display("1r1w collisions: %0d, gated edges: %0d", collisions, gated_edges);

@@ -1,0 +1,66 @@
+// Equal-depth reset release from the middle of the periphery to every column foot.
+// The release takes the hops of nd_floor_fanout, a chain of release registers
+// to each side and a pad at each foot, so every foot leaves reset exactly DEPTH
+// cycles after rst_ni. Each register is cleared by the one before it, so a
+// reset still reaches every foot at once.
+
+`include "nd_assert.svh"
+
+module nd_floor_release
+  import nd_pkg::*;
+#(
+    parameter int unsigned NUM_COLUMNS = 50,
+    parameter int unsigned DEPTH = PeripheryHops
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    output logic [NUM_COLUMNS-1:0] rst_no
+);
+
+  localparam int unsigned FarHops = nd_column_hops(0, NUM_COLUMNS);
+  localparam int unsigned ChainStages = (FarHops > 1) ? FarHops : 1;
+
+  if (FarHops > DEPTH) begin : gen_depth_check
+    $error("nd_floor_release: DEPTH is shorter than the farthest column");
+  end
+
+  // Chains, stage 0 is the input
+  logic [1:0][ChainStages-1:0] chain;
+
+  for (genvar side = 0; side < 2; side++) begin : gen_side
+    assign chain[side][0] = rst_ni;
+
+    for (genvar stage = 1; stage < ChainStages; stage++) begin : gen_stage
+      always_ff @(posedge clk_i or negedge chain[side][stage-1]) begin
+        if (!chain[side][stage-1]) begin
+          chain[side][stage] <= 1'b0;
+        end else begin
+          chain[side][stage] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Column feet
+  for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_foot
+    localparam int unsigned Hops = nd_column_hops(column, NUM_COLUMNS);
+    localparam int unsigned Side = (2 * column + 1 > NUM_COLUMNS) ? 1 : 0;
+    localparam int unsigned Source = (Hops > 0) ? Hops - 1 : 0;
+    localparam int unsigned Pad = (Hops > 0) ? DEPTH - Hops + 1 : DEPTH;
+
+    nd_release_pipe #(
+        .DEPTH(Pad)
+    ) u_foot (
+        .clk_i (clk_i),
+        .rst_ni(chain[Side][Source]),
+        .rst_no(rst_no[column])
+    );
+  end
+
+  // The last stage of a side is unused when no column sits at the far hop
+  logic unused_chain;
+  assign unused_chain = ^chain;
+
+  `ND_ASSERT(feet_released_together_a, (rst_no == '0) || (rst_no == '1), clk_i, 1'b1)
+
+endmodule
