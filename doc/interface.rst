@@ -115,9 +115,9 @@ state: trigger table, counters, queues, slots, pixel configuration (every
 byte to 0, so no pixel is masked), registers (to the reset values in the
 register map), scramblers and the phase alignment. The reset reaches every
 unit asynchronously, but its release passes a synchronizer and then a
-pipeline of 14 registers that has the same depth to every core and every
+pipeline of 15 registers that has the same depth to every core and every
 periphery unit, so the whole chip leaves reset on one edge. This internal
-reset is released at the 16th rising edge of ``clk_i`` after ``rst_ni`` rises.
+reset is released at the 17th rising edge of ``clk_i`` after ``rst_ni`` rises.
 Until then ``lane_valid_o`` is low, ``inject_o`` is low, and ``cmd_valid_i``
 is ignored. From the cycle after the release the chip takes every strobe, so
 a symbol in the first cycle after reset is decoded. The first frame is offered
@@ -1191,6 +1191,11 @@ core and every column sees the same depth and its figures hold at every
 matrix size. A column's own link, below, is not padded and has H stages. Along
 the periphery a hop covers five columns, and up a column it covers five cores.
 
+The reset release takes the hops of the broadcast out to every column foot
+and up every column. Its last register is one of each core's own and one of
+each periphery unit's own, so no release register reaches further than one
+hop.
+
 The hop count H of a column is its foot's distance from the middle divided by
 2 mm and rounded up (``nd_column_hops``). It is 5 for columns 0 to 4 and 45 to
 49, and 1 for columns 20 to 29. A reduced matrix counts hops from its own
@@ -1227,10 +1232,12 @@ strobe and word     trigger unit to  15: 1 at the trigger 15, to each core's cop
                     column
 column enable,      as above         as above             enables sampled in phase 5
 resync                                                    apply two crossings later
-reset release       synchronizer to  2 + 14               16 edges after ``rst_ni``
-                    every core and                        rises
-                    every periphery
-                    unit
+reset release       synchronizer to  2, 5 along the       17 edges after ``rst_ni``
+                    every core and   periphery, 9 up the  rises
+                    every periphery  column and 1 for
+                    unit             each core, or 14 and
+                                     1 for each
+                                     periphery unit
 sums and hit-OR     every core to    1 + 10 up the        17 from the crossing edge
                     the trigger unit column, 6 along the  to the trigger unit, 18 to
                     and the monitor  periphery            the counters
@@ -1248,7 +1255,7 @@ sampling edge of ``disc_i`` for crossing ``n``                  end of phase 8
                                                                 of ``n``
 first crossing sampled after reset, first strobe in ``s``       ``s+2``
 first crossing defined after lock regain, first strobe in ``s`` ``s+1``
-internal reset release, rising edges after ``rst_ni`` rises     16
+internal reset release, rising edges after ``rst_ni`` rises     17
 close of a tag to its done marker at the builder, empty column  under 100
                                                                 cycles, column
                                                                 link included

@@ -155,7 +155,7 @@
 #define SETTLE_CROSSINGS 1024
 #define SETTLE_MARGIN 64
 #define MONITOR_COUNTERS 21
-#define RELEASE_EDGES 16
+#define RELEASE_EDGES 17
 #define BLACKOUT_MARGIN 64
 #define LONG_TOT_MAX 30
 #define PHASES 12
@@ -1182,7 +1182,7 @@ static int plan_phases(void) {
   for (int i = 0; i < reset_phase_count; i++) {
     phase_t *phase = &reset_phases[i];
     phase->at = (traffic_start + phase->at + 3) / 4 * 4;
-    /* The internal reset ends at the 16th edge after the rise */
+    /* The internal reset ends at the 17th edge after the rise */
     phase->first = phase->at + 4 * ceil_periods(phase->rise + RELEASE_EDGES);
     if (phase->first + 600 > end_crossing) end_crossing = phase->first + 600;
     if (cfg.probe_phases && phase->first + 640 + 4L * config_symbols > end_crossing)

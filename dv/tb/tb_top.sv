@@ -33,7 +33,7 @@ module tb_top;
   localparam int unsigned Pixels = Rows * Cols;
   localparam int unsigned ResetCycles = 4;
   // Rising edges from rst_ni rising to the internal release
-  localparam int unsigned ReleaseEdges = 16;
+  localparam int unsigned ReleaseEdges = 17;
   localparam int unsigned TakeLimit = 2000;
   localparam longint SymbolCrossings = longint'(CrossingsPerSymbol);
   localparam int unsigned ChangePhaseShift = 20;

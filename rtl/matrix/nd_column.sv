@@ -55,8 +55,9 @@ module nd_column
 
   // Broadcast and reset up the column
   // Hop h counts from the foot, and the group h hops up pads the rest of
-  // ColumnHops where it is placed. The reset release travels the same way and
-  // is asserted at once by the column reset.
+  // ColumnHops where it is placed. The reset release climbs the same hops,
+  // each release register cleared by the one below it, and every core and the
+  // foot take it through a last register of their own.
   typedef struct packed {
     logic stb;
     logic enable;
@@ -67,56 +68,72 @@ module nd_column
   logic [Groups-1:0] hop_release;
   feed_t [Groups-1:0] group_feed;
   logic [Groups-1:0] group_rst_n;
+  logic [CORE_ROWS-1:0] core_rst_n;
   logic foot_rst_n;
 
   assign hop_feed[0] = '{stb: crossing_stb_i, enable: column_enable_i, word: bcast_i};
-  assign hop_release[0] = 1'b1;
+  assign hop_release[0] = rst_ni;
 
   for (genvar hop = 1; hop < Groups; hop++) begin : gen_hop
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        hop_feed[hop] <= '0;
+    always_ff @(posedge clk_i or negedge hop_release[hop-1]) begin
+      if (!hop_release[hop-1]) begin
         hop_release[hop] <= 1'b0;
       end else begin
+        hop_release[hop] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge hop_release[hop]) begin
+      if (!hop_release[hop]) begin
+        hop_feed[hop] <= '0;
+      end else begin
         hop_feed[hop] <= hop_feed[hop-1];
-        hop_release[hop] <= hop_release[hop-1];
       end
     end
   end
 
   for (genvar group = 0; group < Groups; group++) begin : gen_group_feed
     localparam int unsigned Hop = BottomGroup - group;
+    localparam int unsigned FirstRow = group * GroupCores;
+    localparam int unsigned Cores =
+        (FirstRow + GroupCores > CORE_ROWS) ? CORE_ROWS - FirstRow : GroupCores;
 
     nd_pipe #(
-        .WIDTH($bits(feed_t)),
-        .DEPTH(ColumnHops - Hop)
+        .WIDTH        ($bits(feed_t)),
+        .DEPTH        (ColumnHops - Hop),
+        .CARRY_RELEASE(1'b1)
     ) u_feed_pad (
         .clk_i (clk_i),
-        .rst_ni(rst_ni),
+        .rst_ni(hop_release[Hop]),
         .d_i   (hop_feed[Hop]),
         .q_o   (group_feed[group])
     );
 
-    nd_pipe #(
-        .WIDTH(1),
+    nd_release_pipe #(
         .DEPTH(ColumnHops - Hop)
     ) u_release_pad (
         .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .d_i   (hop_release[Hop]),
-        .q_o   (group_rst_n[group])
+        .rst_ni(hop_release[Hop]),
+        .rst_no(group_rst_n[group])
+    );
+
+    nd_release_pipe #(
+        .DEPTH (1),
+        .COPIES(Cores)
+    ) u_core_release (
+        .clk_i (clk_i),
+        .rst_ni(group_rst_n[group]),
+        .rst_no(core_rst_n[FirstRow+:Cores])
     );
   end
 
   // The foot logic leaves reset with the cores
-  nd_pipe #(
-      .WIDTH(1),
-      .DEPTH(ColumnHops)
+  nd_release_pipe #(
+      .DEPTH(ColumnHops + 1)
   ) u_foot_release (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   (1'b1),
-      .q_o   (foot_rst_n)
+      .rst_no(foot_rst_n)
   );
 
   // Cores
@@ -137,7 +154,7 @@ module nd_column
 
     nd_core u_core (
         .clk_i          (clk_i),
-        .rst_ni         (group_rst_n[Group]),
+        .rst_ni         (core_rst_n[row]),
         .crossing_stb_i (group_feed[Group].stb),
         .bcast_i        (group_feed[Group].word),
         .core_row_i     (CoreRowWidth'(row)),
@@ -414,7 +431,7 @@ module nd_column
              foot_rst_n)
   `ND_ASSERT(group_strobes_equal_a, (group_stb == '0) || (group_stb == '1), clk_i, foot_rst_n)
   `ND_ASSERT(group_resets_equal_a, (group_rst_n == '0) || (group_rst_n == '1), clk_i, rst_ni)
-  `ND_ASSERT(foot_leaves_reset_with_cores_a, group_rst_n == {Groups{foot_rst_n}}, clk_i, rst_ni)
+  `ND_ASSERT(foot_leaves_reset_with_cores_a, core_rst_n == {CORE_ROWS{foot_rst_n}}, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(inputs_known_a, {crossing_stb_i, column_enable_i, link_credit_i}, clk_i,
                    foot_rst_n)
   `ND_COVER(out_of_credits_c, chain_valid[CORE_ROWS] && (credits_q == '0), clk_i, foot_rst_n)

@@ -35,11 +35,13 @@ package nd_pkg;
   localparam int unsigned FloorCoreRows = 48;
 
   // Register depths of the links across the floorplan. Every link is padded to
-  // the full-size depth, so reduced matrices keep the timing of the chip.
+  // the full-size depth, so reduced matrices keep the timing of the chip. The
+  // reset release ends in a register of its own for every core and every
+  // periphery unit, one more than the hops.
   localparam int unsigned PeripheryHops = (FloorColumns + 2 * HopColumns - 2) / (2 * HopColumns);
   localparam int unsigned ColumnGroupsMax = (FloorCoreRows + HopCores - 1) / HopCores;
   localparam int unsigned ColumnHops = ColumnGroupsMax - 1;
-  localparam int unsigned ResetDepth = PeripheryHops + ColumnHops;
+  localparam int unsigned ResetDepth = PeripheryHops + ColumnHops + 1;
   localparam int unsigned BcastDepth = 1 + PeripheryHops + ColumnHops;
   localparam int unsigned SumColumnStages = ColumnGroupsMax;
   localparam int unsigned SumPeripheryStages = PeripheryHops + 1;

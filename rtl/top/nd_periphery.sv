@@ -57,44 +57,64 @@ module nd_periphery
       (HitDropSumWidth > HitSumWidth) ? HitDropSumWidth : HitSumWidth;
 
   // Reset release
-  // Every periphery unit leaves reset after ResetDepth cycles, as the cores do
-  // after PeripheryHops here and ColumnHops up their column. The lanes take a
-  // copy of the last stage, so that the outputs do not hang on the reset tree.
+  // The release runs out to every column foot along the broadcast hops, and
+  // the units in the middle take it after the same depth as the cores. Each
+  // unit and each column link has its own last release register, and the
+  // lanes take one as data, so that the outputs do not hang on the reset tree.
   logic rst_n;
+  logic matrix_rst_n;
+  logic decoder_rst_n;
+  logic merge_rst_n;
+  logic config_rst_n;
+  logic calibration_rst_n;
+  logic trigger_rst_n;
+  logic launch_rst_n;
+  logic builder_rst_n;
+  logic encoder_rst_n;
+  logic packer_rst_n;
+  logic buffer_rst_n;
+  logic framer_rst_n;
+  logic monitor_rst_n;
+  logic [NUM_COLUMNS-1:0] link_rst_n;
 
-  nd_pipe #(
-      .WIDTH(1),
-      .DEPTH(ResetDepth)
+  localparam int unsigned NumUnitReleases = 15;
+
+  nd_release_pipe #(
+      .DEPTH (ResetDepth),
+      .COPIES(NumUnitReleases + NUM_COLUMNS)
   ) u_unit_release (
-      .clk_i (clk_i),
+      .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .d_i   (1'b1),
-      .q_o   (rst_n)
+      .rst_no({
+        rst_n,
+        lanes_on_o,
+        matrix_rst_n,
+        decoder_rst_n,
+        merge_rst_n,
+        config_rst_n,
+        calibration_rst_n,
+        trigger_rst_n,
+        launch_rst_n,
+        builder_rst_n,
+        encoder_rst_n,
+        packer_rst_n,
+        buffer_rst_n,
+        framer_rst_n,
+        monitor_rst_n,
+        link_rst_n
+      })
   );
 
-  nd_pipe #(
-      .WIDTH(1),
-      .DEPTH(ResetDepth)
-  ) u_lane_release (
+  nd_floor_release #(
+      .NUM_COLUMNS(NUM_COLUMNS),
+      .DEPTH      (PeripheryHops)
+  ) u_column_release (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   (1'b1),
-      .q_o   (lanes_on_o)
+      .rst_no(column_rst_no)
   );
 
-  for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_column_release
-    nd_pipe #(
-        .WIDTH(1),
-        .DEPTH(PeripheryHops)
-    ) u_release (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .d_i   (1'b1),
-        .q_o   (column_rst_no[column])
-    );
-  end
-
-  assign unit_rst_no = rst_n;
+  assign unit_rst_no = matrix_rst_n;
 
   // Command decoder
   logic symbol_stb;
@@ -117,7 +137,7 @@ module nd_periphery
 
   nd_cmd_decoder u_cmd_decoder (
       .clk_i           (clk_i),
-      .rst_ni          (rst_n),
+      .rst_ni          (decoder_rst_n),
       .symbol_i        (cmd_symbol_i),
       .valid_i         (cmd_valid_i),
       .lock_i          (cmd_lock_i),
@@ -157,7 +177,8 @@ module nd_periphery
         .HOPS(nd_column_hops(column, NUM_COLUMNS))
     ) u_link (
         .clk_i           (clk_i),
-        .rst_ni          (rst_n),
+        .rst_ni          (link_rst_n[column]),
+        .foot_rst_ni     (column_rst_no[column]),
         .link_valid_i    (link_valid_i[column]),
         .link_item_i     (link_item_i[column]),
         .link_credit_o   (link_credit_o[column]),
@@ -213,7 +234,7 @@ module nd_periphery
       .NUM_COLUMNS(NUM_COLUMNS)
   ) u_readback_merge (
       .clk_i       (clk_i),
-      .rst_ni      (rst_n),
+      .rst_ni      (merge_rst_n),
       .in_valid_i  (column_readback_valid),
       .in_ready_o  (column_readback_ready),
       .in_item_i   (column_readback_item),
@@ -245,7 +266,7 @@ module nd_periphery
 
   nd_config u_config (
       .clk_i             (clk_i),
-      .rst_ni            (rst_n),
+      .rst_ni            (config_rst_n),
       .chip_id_i         (chip_id_i),
       .reg_write_i       (reg_write),
       .reg_read_i        (reg_read),
@@ -286,7 +307,7 @@ module nd_periphery
 
   nd_calibration u_calibration (
       .clk_i         (clk_i),
-      .rst_ni        (rst_n),
+      .rst_ni        (calibration_rst_n),
       .crossing_stb_i(crossing_stb),
       .cal_i         (cal),
       .cal_digital_i (cal_digital),
@@ -328,7 +349,7 @@ module nd_periphery
       .MATRIX_DELAY(BcastDepth - 1)
   ) u_trigger_unit (
       .clk_i              (clk_i),
-      .rst_ni             (rst_n),
+      .rst_ni             (trigger_rst_n),
       .symbol_stb_i       (symbol_stb),
       .trig_valid_i       (trig_valid),
       .trig_pattern_i     (trig_pattern),
@@ -385,8 +406,8 @@ module nd_periphery
   logic [NUM_COLUMNS-1:0] launch_enable_q;
   feed_t [NUM_COLUMNS-1:0] column_feed;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk_i or negedge launch_rst_n) begin
+    if (!launch_rst_n) begin
       launch_stb_q <= 1'b0;
       launch_enable_q <= '0;
     end else begin
@@ -403,7 +424,7 @@ module nd_periphery
       .DEPTH      (PeripheryHops)
   ) u_bcast_fanout (
       .clk_i (clk_i),
-      .rst_ni(rst_n),
+      .rst_ni(launch_rst_n),
       .d_i   ({launch_stb_q, bcast}),
       .q_o   (column_feed)
   );
@@ -413,11 +434,12 @@ module nd_periphery
     assign column_bcast_o[column] = column_feed[column].word;
 
     nd_pipe #(
-        .WIDTH(1),
-        .DEPTH(PeripheryHops)
+        .WIDTH        (1),
+        .DEPTH        (PeripheryHops),
+        .CARRY_RELEASE(1'b1)
     ) u_enable (
         .clk_i (clk_i),
-        .rst_ni(rst_n),
+        .rst_ni(launch_rst_n),
         .d_i   (launch_enable_q[column]),
         .q_o   (column_enable_o[column])
     );
@@ -500,7 +522,7 @@ module nd_periphery
       .NUM_COLUMNS(NUM_COLUMNS)
   ) u_event_builder (
       .clk_i           (clk_i),
-      .rst_ni          (rst_n),
+      .rst_ni          (builder_rst_n),
       .eoc_valid_i     (eoc_valid),
       .eoc_item_i      (eoc_item),
       .eoc_pop_o       (eoc_pop),
@@ -539,7 +561,7 @@ module nd_periphery
 
   nd_hitmap_encoder u_hitmap_encoder (
       .clk_i      (clk_i),
-      .rst_ni     (rst_n),
+      .rst_ni     (encoder_rst_n),
       .in_valid_i (build_valid),
       .in_ready_o (build_ready),
       .in_item_i  (build_item),
@@ -561,7 +583,7 @@ module nd_periphery
 
   nd_stream_packer u_stream_packer (
       .clk_i          (clk_i),
-      .rst_ni         (rst_n),
+      .rst_ni         (packer_rst_n),
       .in_valid_i     (field_valid),
       .in_ready_o     (field_ready),
       .in_field_i     (field),
@@ -574,7 +596,7 @@ module nd_periphery
 
   nd_payload_buffer u_payload_buffer (
       .clk_i        (clk_i),
-      .rst_ni       (rst_n),
+      .rst_ni       (buffer_rst_n),
       .in_valid_i   (packed_valid),
       .in_ready_o   (packed_ready),
       .in_payload_i (packed_payload),
@@ -588,7 +610,7 @@ module nd_periphery
   // Lanes
   nd_lane_framer u_lane_framer (
       .clk_i           (clk_i),
-      .rst_ni          (rst_n),
+      .rst_ni          (framer_rst_n),
       .in_valid_i      (payload_valid),
       .in_ready_o      (payload_ready),
       .in_payload_i    (payload),
@@ -637,7 +659,7 @@ module nd_periphery
       .IncrementWidth(IncrementWidth)
   ) u_monitor (
       .clk_i      (clk_i),
-      .rst_ni     (rst_n),
+      .rst_ni     (monitor_rst_n),
       .clear_i    (monitor_clear),
       .increment_i(increments),
       .value_o    (monitor_values)

@@ -127,7 +127,7 @@ module nd_top
 
 `ifndef SYNTHESIS
   for (genvar column = 0; column < NumColumns; column++) begin : gen_core_reset
-    assign core_rst_n[column] = u_matrix.gen_column[column].u_column.group_rst_n[0];
+    assign core_rst_n[column] = u_matrix.gen_column[column].u_column.core_rst_n[0];
   end
 `else
   assign core_rst_n = '0;

@@ -44,14 +44,13 @@ set_false_path -from [get_ports rst_ni]
 # The hop registers climb the column one group of cores at a time, and each
 # group pads its feed where it is placed. A group's first pad register holds
 # the same value as the next hop register up, and the reset releases of all
-# groups are equal, so synthesis would join them into registers far from the
-# cores they feed. Every hop and pad register is kept apart.
+# groups and cores are equal, so synthesis would join them into registers far
+# from the cores they feed. Every hop, pad and release register is kept apart.
 set_dont_touch [get_cells {hop_feed* hop_release*}]
-set_dont_touch [get_cells -hierarchical {*u_feed_pad* *u_release_pad* *u_foot_release* *u_sum_pad*}]
+set_dont_touch [get_cells -hierarchical {*u_feed_pad* *u_release_pad* *u_core_release* *u_foot_release* *u_sum_pad*}]
 
 # Reset release
-# The hop and pad registers of the reset release drive only the asynchronous
-# resets of the cores and the foot, a net that is not buffered before
-# placement, like the reset port. Their paths are left to layout.
-set_false_path -from [get_cells {hop_release*}]
-set_false_path -from [get_cells -hierarchical {*u_release_pad* *u_foot_release*}]
+# The hop, pad and core release registers drive only asynchronous resets,
+# nets that are not buffered before placement, like the reset port's. Only
+# data pins are timed here, and layout times the clears.
+set_false_path -to [all_registers -async_pins]

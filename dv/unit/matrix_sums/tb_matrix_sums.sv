@@ -94,6 +94,7 @@ module tb_matrix_sums;
         .rst_ni          (rst_n),
         .link_valid_i    (link_valid[column]),
         .link_item_i     (link_item[column]),
+        .foot_rst_ni     (rst_n),
         .link_credit_o   (link_credit[column]),
         .flushed_o       (flushed[column]),
         .hits_dropped_o  (column_hits_dropped[column]),
