@@ -277,9 +277,9 @@ digital injection and masking) of all pixels with ``hitor_enable`` set in
 enabled columns. For each
 crossing ``h`` in which it is high and was low in ``h-1``, a trigger is made
 for crossing ``t = h + L + W - 1``, so its window is ``h`` to ``h+W-1``.
-The hit-OR of crossing ``h`` reaches the trigger unit 17 cycles after the
-crossing edge of ``h`` (phase 1 of crossing ``h+2``), and the trigger is in the
-table by the end of phase 3 of crossing ``h+2``. Its decision is made for a
+The hit-OR of crossing ``h`` reaches the trigger unit 18 cycles after the
+crossing edge of ``h`` (phase 2 of crossing ``h+2``), and the trigger is in the
+table by the end of phase 4 of crossing ``h+2``. Its decision is made for a
 word that leaves the trigger unit in crossing ``h + L + W - 3 + D_DEC``, so
 the minimum latency of 16 holds in this mode too. A self trigger's extended tag is
 the low 7 bits of the number of self triggers made before it since reset (the
@@ -855,7 +855,7 @@ write.
 
 The store of every core holds 4 entries. A read that finds it full is dropped
 at the core. It is never answered and counts ``READBACK_DROPPED`` once, within
-18 cycles of its crossing edge, because the count travels with the crossing
+19 cycles of its crossing edge, because the count travels with the crossing
 sums. The store counts as full at that edge even if
 its oldest entry leaves in the same cycle. The host therefore sees such a drop
 as a missing readback and one more count. Each read is a three-symbol WRITE,
@@ -879,9 +879,9 @@ counted once. The count comes where the readback was held:
 ======================================== =====================================
 Readback held in                         Counted within
 ======================================== =====================================
-a core's store or chain stage, resync    18 cycles of the crossing edge that
+a core's store or chain stage, resync    19 cycles of the crossing edge that
                                          applies the resync
-a core's store or chain stage, disable   30 cycles of the first crossing edge
+a core's store or chain stage, disable   31 cycles of the first crossing edge
                                          at which the cores see the disable
 the column's end-of-column buffer        H + 4 cycles of the crossing edge
                                          that applies the resync
@@ -1194,7 +1194,12 @@ the periphery a hop covers five columns, and up a column it covers five cores.
 The reset release takes the hops of the broadcast out to every column foot
 and up every column. Its last register is one of each core's own and one of
 each periphery unit's own, so no release register reaches further than one
-hop.
+hop. The crossing sums are registered at every column foot. From there the
+columns of each half of the periphery are added in pairs, the farthest first,
+in five stages of one add each, and a last stage adds the two halves. For
+example, the sums of columns 0 and 1 are added in the first stage, those of
+columns 0 to 3 in the second, and the root adds columns 0 to 24 to columns 25
+to 49.
 
 The hop count H of a column is its foot's distance from the middle divided by
 2 mm and rounded up (``nd_column_hops``). It is 5 for columns 0 to 4 and 45 to
@@ -1238,8 +1243,8 @@ reset release       synchronizer to  2, 5 along the       17 edges after ``rst_n
                     unit             each core, or 14 and
                                      1 for each
                                      periphery unit
-sums and hit-OR     every core to    1 + 10 up the        17 from the crossing edge
-                    the trigger unit column, 6 along the  to the trigger unit, 18 to
+sums and hit-OR     every core to    1 + 10 up the        18 from the crossing edge
+                    the trigger unit column, 7 along the  to the trigger unit, 19 to
                     and the monitor  periphery            the counters
                     counters
 =================== ================ ==================== ==========================
@@ -1261,10 +1266,10 @@ close of a tag to its done marker at the builder, empty column  under 100
                                                                 link included
 column link, foot register to the buffer's head, cycles         H + 1
 resync edge to the builder's apply, cycles                      H + 2
-hit-OR of crossing ``h`` at the trigger unit                    17 cycles after
+hit-OR of crossing ``h`` at the trigger unit                    18 cycles after
                                                                 the edge of
                                                                 ``h``
-crossing sums counted in the monitor counters                   18 cycles after
+crossing sums counted in the monitor counters                   19 cycles after
                                                                 the edge
 payload buffer                                                  1,024 x 64
 readback queue                                                  16 entries

@@ -129,7 +129,7 @@ Where a quantity is not seen at the chip's ports, the model's check is loose:
      - whether the cores of a disabled column gather and send is not specified
    * - matrix read drops and crossing sums in the monitor counters
      - counted within margins of several crossings
-     - the 18-cycle figures are finer than the crossings the model counts in
+     - the 19-cycle figures are finer than the crossings the model counts in
    * - monitor counters 0, 8 and 9
      - not predicted, only held to a scenario's floor
      - the model does not follow the encoder's intake or the stalls cycle by cycle

@@ -1,9 +1,11 @@
 // Equal-depth adder tree from every column foot to the middle of the periphery.
-// The columns of each side are grouped by their hop distance, and each group is
-// summed into one register at its own place along the periphery. A chain of
-// registers one hop apart carries the far groups inwards and adds each nearer
-// group after padding it, so every column reaches the output through exactly
-// DEPTH registers. Sums are added and flags are ORed.
+// Each column's sums are registered at its foot. The feet of each side, the
+// farthest first, are then added in pairs, one add per stage, for SIDE_LEVELS
+// stages, and the root adds the two sides. A side that runs out of pairs passes
+// its total on, so every column reaches the output through exactly
+// SIDE_LEVELS + 2 registers. Sums are added and flags are ORed. Every node has
+// a release register of its own, cleared by the one of its farther input, so
+// the reset release runs inwards with the data from the column feet.
 
 `include "nd_assert.svh"
 
@@ -15,28 +17,40 @@ module nd_floor_sum
     parameter int unsigned NUM_FLAGS = 2,
     parameter int unsigned IN_WIDTH = 12,
     parameter int unsigned OUT_WIDTH = HitSumWidth,
-    parameter int unsigned DEPTH = SumPeripheryStages
+    parameter int unsigned SIDE_LEVELS = SumSideLevels
 ) (
     input  logic                                                clk_i,
-    input  logic                                                rst_ni,
+    input  logic [NUM_COLUMNS-1:0]                              foot_rst_ni,
     input  logic [NUM_COLUMNS-1:0][ NUM_SUMS-1:0][IN_WIDTH-1:0] sums_i,
     input  logic [NUM_COLUMNS-1:0][NUM_FLAGS-1:0]               flags_i,
     output logic [   NUM_SUMS-1:0][OUT_WIDTH-1:0]               sums_o,
     output logic [  NUM_FLAGS-1:0]                              flags_o
 );
 
-  localparam int unsigned Hops = DEPTH - 1;
+  localparam int unsigned SideMax = (NUM_COLUMNS + 1) / 2;
+
+  if ((SIDE_LEVELS < 1) || (SideMax > (1 << SIDE_LEVELS))) begin : gen_levels_check
+    $error("nd_floor_sum: SIDE_LEVELS does not pair down the columns of a side");
+  end
 
   typedef struct packed {
     logic [NUM_SUMS-1:0][OUT_WIDTH-1:0] sums;
     logic [NUM_FLAGS-1:0] flags;
   } part_t;
 
-  localparam int unsigned PartWidth = $bits(part_t);
+  typedef struct packed {
+    logic [NUM_SUMS-1:0][IN_WIDTH-1:0] sums;
+    logic [NUM_FLAGS-1:0] flags;
+  } foot_t;
 
-  if ((DEPTH < 3) || (nd_column_hops(0, NUM_COLUMNS) > Hops)) begin : gen_depth_check
-    $error("nd_floor_sum: DEPTH must be at least 3 and cover the farthest column");
-  end
+  function automatic part_t widen(input foot_t value);
+    part_t result;
+    for (int unsigned index = 0; index < NUM_SUMS; index++) begin
+      result.sums[index] = OUT_WIDTH'(value.sums[index]);
+    end
+    result.flags = value.flags;
+    return result;
+  endfunction
 
   function automatic part_t join_parts(input part_t a, input part_t b);
     part_t result;
@@ -47,69 +61,92 @@ module nd_floor_sum
     return result;
   endfunction
 
-  function automatic part_t column_part(input int unsigned column);
-    part_t result;
-    for (int unsigned index = 0; index < NUM_SUMS; index++) begin
-      result.sums[index] = OUT_WIDTH'(sums_i[column][index]);
-    end
-    result.flags = flags_i[column];
-    return result;
+  // Columns of a side, and the column of its index-th foot from the far end
+  function automatic int unsigned side_columns(input int unsigned side);
+    return (side == 0) ? (NUM_COLUMNS + 1) / 2 : NUM_COLUMNS / 2;
   endfunction
 
-  // Group registers, hop 0 being a middle column of an odd count
-  part_t [1:0][Hops:0] group_q;
-  part_t [1:0][Hops:0] group_d;
+  function automatic int unsigned side_column(input int unsigned side, input int unsigned index);
+    return (side == 0) ? index : NUM_COLUMNS - 1 - index;
+  endfunction
 
-  always_comb begin
-    group_d = '0;
-    for (int unsigned column = 0; column < NUM_COLUMNS; column++) begin
-      int unsigned side;
-      int unsigned hops;
-      side = (2 * column + 1 > NUM_COLUMNS) ? 1 : 0;
-      hops = nd_column_hops(column, NUM_COLUMNS);
-      group_d[side][hops] = join_parts(group_d[side][hops], column_part(column));
+  function automatic int unsigned level_nodes(input int unsigned columns, input int unsigned level);
+    return (columns + (1 << level) - 1) >> level;
+  endfunction
+
+  // Feet
+  foot_t [NUM_COLUMNS-1:0] foot;
+
+  for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_foot
+    foot_t foot_q;
+
+    always_ff @(posedge clk_i or negedge foot_rst_ni[column]) begin
+      if (!foot_rst_ni[column]) begin
+        foot_q <= '0;
+      end else begin
+        foot_q <= '{sums: sums_i[column], flags: flags_i[column]};
+      end
     end
+
+    assign foot[column] = foot_q;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      group_q <= '0;
-    end else begin
-      group_q <= group_d;
-    end
-  end
-
-  // Padded groups and the chains inwards
-  part_t [1:0][Hops-1:0] padded;
-  part_t [1:0][Hops-1:1] chain_q;
+  // Pair stages, level 0 standing for the feet
+  part_t [1:0][SIDE_LEVELS:0][SideMax-1:0] node;
+  logic  [1:0][SIDE_LEVELS:0][SideMax-1:0] node_rst_n;
 
   for (genvar side = 0; side < 2; side++) begin : gen_side
-    for (genvar hop = 0; hop < Hops; hop++) begin : gen_pad
-      nd_pipe #(
-          .WIDTH(PartWidth),
-          .DEPTH(DEPTH - 2 - hop)
-      ) u_pad (
-          .clk_i (clk_i),
-          .rst_ni(rst_ni),
-          .d_i   (group_q[side][hop]),
-          .q_o   (padded[side][hop])
-      );
+    localparam int unsigned Columns = side_columns(side);
+
+    for (genvar index = 0; index < SideMax; index++) begin : gen_feet
+      if (index < Columns) begin : gen_used
+        assign node[side][0][index] = widen(foot[side_column(side, index)]);
+        assign node_rst_n[side][0][index] = foot_rst_ni[side_column(side, index)];
+      end else begin : gen_unused
+        assign node[side][0][index] = '0;
+        assign node_rst_n[side][0][index] = 1'b1;
+      end
     end
 
-    for (genvar hop = 1; hop < Hops; hop++) begin : gen_chain
-      part_t outer;
+    for (genvar level = 1; level <= SIDE_LEVELS; level++) begin : gen_level
+      localparam int unsigned Nodes = level_nodes(Columns, level);
+      localparam int unsigned Inputs = level_nodes(Columns, level - 1);
 
-      if (hop == Hops - 1) begin : gen_far
-        assign outer = group_q[side][Hops];
-      end else begin : gen_near
-        assign outer = chain_q[side][hop+1];
-      end
+      for (genvar index = 0; index < SideMax; index++) begin : gen_node
+        if (index < Nodes) begin : gen_used
+          part_t node_d;
+          part_t node_q;
+          logic  release_q;
 
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          chain_q[side][hop] <= '0;
-        end else begin
-          chain_q[side][hop] <= join_parts(outer, padded[side][hop]);
+          if (2 * index + 1 < Inputs) begin : gen_pair
+            assign node_d = join_parts(
+                node[side][level-1][2*index], node[side][level-1][2*index+1]
+            );
+          end else begin : gen_single
+            assign node_d = node[side][level-1][2*index];
+          end
+
+          always_ff @(posedge clk_i or negedge node_rst_n[side][level-1][2*index]) begin
+            if (!node_rst_n[side][level-1][2*index]) begin
+              release_q <= 1'b0;
+            end else begin
+              release_q <= 1'b1;
+            end
+          end
+
+          always_ff @(posedge clk_i or negedge release_q) begin
+            if (!release_q) begin
+              node_q <= '0;
+            end else begin
+              node_q <= node_d;
+            end
+          end
+
+          assign node[side][level][index] = node_q;
+          assign node_rst_n[side][level][index] = release_q;
+        end else begin : gen_unused
+          assign node[side][level][index] = '0;
+          assign node_rst_n[side][level][index] = 1'b1;
         end
       end
     end
@@ -117,20 +154,32 @@ module nd_floor_sum
 
   // Root
   part_t root_q;
+  logic  root_release_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge node_rst_n[0][SIDE_LEVELS][0]) begin
+    if (!node_rst_n[0][SIDE_LEVELS][0]) begin
+      root_release_q <= 1'b0;
+    end else begin
+      root_release_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge root_release_q) begin
+    if (!root_release_q) begin
       root_q <= '0;
     end else begin
-      root_q <= join_parts(join_parts(chain_q[0][1], chain_q[1][1]), padded[0][0]);
+      root_q <= join_parts(node[0][SIDE_LEVELS][0], node[1][SIDE_LEVELS][0]);
     end
   end
 
   assign sums_o  = root_q.sums;
   assign flags_o = root_q.flags;
 
-  // Only an odd column count has a middle column on side 0
-  logic unused_middle;
-  assign unused_middle = ^padded[1][0];
+  // Only the first node of the last level is read, and no node above its level
+  // count holds anything
+  logic unused_nodes;
+  assign unused_nodes = ^{node, node_rst_n};
+
+  `ND_ASSERT_KNOWN(output_known_a, {sums_o, flags_o}, clk_i, root_release_q)
 
 endmodule

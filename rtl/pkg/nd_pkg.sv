@@ -37,14 +37,17 @@ package nd_pkg;
   // Register depths of the links across the floorplan. Every link is padded to
   // the full-size depth, so reduced matrices keep the timing of the chip. The
   // reset release ends in a register of its own for every core and every
-  // periphery unit, one more than the hops.
+  // periphery unit, one more than the hops. The sums are registered at each
+  // column foot and then added in pairs, one add a stage, so the periphery's
+  // tree is one level per halving of a side and one for the root.
   localparam int unsigned PeripheryHops = (FloorColumns + 2 * HopColumns - 2) / (2 * HopColumns);
   localparam int unsigned ColumnGroupsMax = (FloorCoreRows + HopCores - 1) / HopCores;
   localparam int unsigned ColumnHops = ColumnGroupsMax - 1;
   localparam int unsigned ResetDepth = PeripheryHops + ColumnHops + 1;
   localparam int unsigned BcastDepth = 1 + PeripheryHops + ColumnHops;
   localparam int unsigned SumColumnStages = ColumnGroupsMax;
-  localparam int unsigned SumPeripheryStages = PeripheryHops + 1;
+  localparam int unsigned SumSideLevels = $clog2((FloorColumns + 1) / 2);
+  localparam int unsigned SumPeripheryStages = SumSideLevels + 2;
 
   // Time
   localparam int unsigned CyclesPerCrossing = 12;

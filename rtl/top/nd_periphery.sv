@@ -477,22 +477,23 @@ module nd_periphery
       .NUM_FLAGS  (NumFlags),
       .IN_WIDTH   (SumInWidth),
       .OUT_WIDTH  (IncrementWidth),
-      .DEPTH      (SumPeripheryStages)
+      .SIDE_LEVELS(SumSideLevels)
   ) u_sum_tree (
-      .clk_i  (clk_i),
-      .rst_ni (rst_n),
-      .sums_i (column_sums),
-      .flags_i(column_flags),
-      .sums_o (total_sums),
-      .flags_o(total_flags)
+      .clk_i      (clk_i),
+      .foot_rst_ni(column_rst_no),
+      .sums_i     (column_sums),
+      .flags_i    (column_flags),
+      .sums_o     (total_sums),
+      .flags_o    (total_flags)
   );
 
   nd_pipe #(
-      .WIDTH(1 + StampWidth),
-      .DEPTH(SumPeripheryStages)
+      .WIDTH        (1 + StampWidth),
+      .DEPTH        (SumPeripheryStages),
+      .CARRY_RELEASE(1'b1)
   ) u_sum_stamp (
       .clk_i (clk_i),
-      .rst_ni(rst_n),
+      .rst_ni(column_rst_no[0]),
       .d_i   ({sum_valid_i[0], sum_stamp_i[0]}),
       .q_o   ({hits_valid, hitor_stamp})
   );

@@ -11,6 +11,8 @@ module tb_matrix_sums;
   localparam int unsigned Cols = 96;
   localparam int unsigned NumColumns = Cols / CoreSize;
   localparam int unsigned HitsWidth = 18;
+  // Cycles from a crossing edge to its sums and hit-OR at the trigger unit
+  localparam int unsigned HitOrDelay = 18;
   localparam int unsigned StrobePhase = (8 + 2 * CyclesPerCrossing - ColumnHops) % CyclesPerCrossing;
   localparam int unsigned RegionRows = Rows / RegionSize;
   localparam int unsigned RegionCols = Cols / RegionSize;
@@ -92,9 +94,9 @@ module tb_matrix_sums;
     ) u_link (
         .clk_i           (clk),
         .rst_ni          (rst_n),
+        .foot_rst_ni     (rst_n),
         .link_valid_i    (link_valid[column]),
         .link_item_i     (link_item[column]),
-        .foot_rst_ni     (rst_n),
         .link_credit_o   (link_credit[column]),
         .flushed_o       (flushed[column]),
         .hits_dropped_o  (column_hits_dropped[column]),
@@ -168,6 +170,9 @@ module tb_matrix_sums;
   int read_column_at[int];
   int read_waiting_at[int];
   longint read_strobe_at[int];
+  longint edge_at[int];
+  bit word_sent[int];
+  int sums_timed = 0;
   int unsigned reads_made = 0;
   int unsigned reads_answered = 0;
   int unsigned reads_dropped = 0;
@@ -310,12 +315,17 @@ module tb_matrix_sums;
             expected_dropped[crossing] = dropped_plan.exists(crossing) ? dropped_plan[crossing] : 0;
           end
         end
+        // The crossing edge ends phase 8, and the cycles after it count from
+        // the one it starts. Sums before the first word that the cores apply
+        // carry the stamp's reset value and are not timed.
+        if ((phase == 8) && word_sent.exists(crossing)) edge_at[crossing] = cycle;
         // Strobe and word go in together two crossings ahead, as from the
         // periphery, so that the cores apply the word at phase 8 of its crossing
         crossing_stb = (phase == StrobePhase);
         if (phase == StrobePhase) begin
           nd_bcast_t decision = decide_plan.exists(crossing + 2) ? decide_plan[crossing+2] : '0;
           if (read_value_at.exists(crossing + 1)) read_strobe_at[crossing+1] = cycle;
+          word_sent[crossing+2] = 1'b1;
           bcast.stamp = StampWidth'(crossing + 2);
           bcast.decide_valid = decision.decide_valid;
           bcast.decide_stamp = decision.decide_stamp;
@@ -346,6 +356,17 @@ module tb_matrix_sums;
           fail($sformatf("sums for stamp %0d, which is not due", crossing));
         end else begin
           sum_seen[crossing] = 1'b1;
+          if (edge_at.exists(crossing)) sums_timed++;
+          if (edge_at.exists(crossing) && (cycle - edge_at[crossing] != HitOrDelay)) begin
+            fail($sformatf(
+                 "sums of crossing %0d %0d cycles after its edge, expected %0d",
+                 crossing,
+                 edge_at.exists(
+                     crossing
+                 ) ? cycle - edge_at[crossing] : -1,
+                 HitOrDelay
+                 ));
+          end
           if (int'(hits_dropped) != expected_dropped[crossing]) begin
             fail($sformatf(
                  "crossing %0d: %0d hits dropped, expected %0d",
@@ -545,6 +566,8 @@ module tb_matrix_sums;
     end
 
     $display("sums %0d, pixel hits stored %0d, lost %0d", sums_checked, stored_total, lost_total);
+    $display("sums %0d timed at %0d cycles after their edge", sums_timed, HitOrDelay);
+    if (sums_timed == 0) fail("no sum was timed against its crossing edge");
     $display("resyncs %0d checked, pixel hits dropped %0d", resyncs_checked, dropped_total);
     if (resyncs_checked != NumColumns + 1) fail("not every resync had its sums checked");
     if (dropped_total == 0) fail("no matched slot was dropped");
