@@ -252,7 +252,7 @@ module nd_core
   logic [CoreRegions-1:0][RegionSlots-1:0][TagCountWidth-1:0] region_advance;
   logic [CoreRegions-1:0][RegionCountWidth-1:0] region_stored;
   logic [CoreRegions-1:0][RegionCountWidth-1:0] region_lost;
-  logic [CoreRegions-1:0][RegionDropCountWidth-1:0] region_dropped;
+  logic [CoreRegions-1:0][RegionDropCountWidth-1:0] region_owed;
   logic [CoreRegions-1:0] region_hitor;
   logic drop_matched;
 
@@ -312,7 +312,7 @@ module nd_core
         .drop_matched_i(drop_matched),
         .stored_o      (region_stored[region]),
         .lost_o        (region_lost[region]),
-        .dropped_o     (region_dropped[region]),
+        .owed_o        (region_owed[region]),
         .hitor_o       (region_hitor[region])
     );
   end
@@ -320,6 +320,8 @@ module nd_core
   // Per-crossing sums
   logic [CrossingCountWidth-1:0] stored_sum;
   logic [CrossingCountWidth-1:0] lost_sum;
+  logic [CoreDropCountWidth-1:0] owed_hits_sum;
+  logic [CoreDropCountWidth-1:0] slots_dropped_q;
   logic [CoreDropCountWidth-1:0] dropped_sum;
   logic [ CoreHeldHitsWidth-1:0] queue_dropped;
   logic [ CoreHeldHitsWidth-1:0] queue_dropped_q;
@@ -327,13 +329,27 @@ module nd_core
   always_comb begin
     stored_sum = '0;
     lost_sum = '0;
-    dropped_sum = CoreDropCountWidth'(queue_dropped_q);
+    owed_hits_sum = '0;
     for (int region = 0; region < CoreRegions; region++) begin
       stored_sum = stored_sum + CrossingCountWidth'(region_stored[region]);
       lost_sum = lost_sum + CrossingCountWidth'(region_lost[region]);
-      dropped_sum = dropped_sum + CoreDropCountWidth'(region_dropped[region]);
+      owed_hits_sum = owed_hits_sum + CoreDropCountWidth'(region_owed[region]);
     end
   end
+  // Dropped slots
+  // The owed hits of all regions are summed ahead of the crossing edge and
+  // taken into one register there, rather than summed behind sixteen region
+  // registers on the way to the output, whose budget that sum had missed.
+  always_ff @(posedge clk_bx or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slots_dropped_q <= '0;
+    end else begin
+      slots_dropped_q <= drop_matched ? owed_hits_sum : '0;
+    end
+  end
+
+  assign dropped_sum = slots_dropped_q + CoreDropCountWidth'(queue_dropped_q);
+
 
   assign stored_o  = stored_sum;
   assign lost_o    = lost_sum;
