@@ -584,39 +584,30 @@ crossings of its mark.
 Mutants
 -------
 
-``make mutants`` applies each of the 40 rows of ``dv/mutants/mutants.tsv`` to
+``make mutants`` applies each of the 38 rows of ``dv/mutants/mutants.tsv`` to
 a copy of the RTL and runs the test that row names, which must fail. A
 mutant's baseline is the run of the same test, seed and build in
 ``make test``, and a baseline that failed fails its mutants. A run cut off at
-its time limit counts as a survivor. At most two survivors may be waived, and
-only on an equivalence proof that ``make mutants`` reruns each time
-(notes "Equivalence proofs of waived mutants" in
-``dv/mutants/equivalence/``).
+its time limit counts as a survivor. A survivor is accepted only on an
+equivalence proof that ``make mutants`` reruns each time. With a complete
+proof it is recorded as equivalent, and with a proof that leaves a part
+unproved it is waived, which the requirements allow for two at most (notes
+"Equivalence proofs of surviving mutants" in ``dv/mutants/equivalence/``).
 
 ======  ========================================  ==========================================================
 Mutant  Change                                    Result
 ======  ========================================  ==========================================================
 others  one-line faults in control and data       killed by a failing check that ends the run
-m31     ``in_use`` of a region inverted           waived, equivalent, since ``in_use`` drives only a cover
-                                                  point
+m31     ``in_use`` of a region inverted           equivalent, since ``in_use`` drives only a cover point
+m34     ``>`` turned into ``>=`` in the fine      equivalent, since the clamp gives 11 for a phase of 11
+        phase clamp of nd_config                  either way
 m25     a pixel read sent to all rows             waived on a proof in ten pieces
-m34     ``>`` turned into ``>=`` in the fine      known survivor, equivalent, since the clamp gives 11 for a
-        phase clamp of nd_config                  phase of 11 either way
-m35     the same in nd_core                       known survivor, as m34
-m38     the same in nd_calibration                known survivor, as m34
 ======  ========================================  ==========================================================
 
-m34, m35 and m38 are equivalent mutants of the clamp that takes a fine phase
-of 12 to 15 as 11, which the design holds three times (in the configuration,
-the calibration unit and every core). Their proofs are in
-``dv/mutants/equivalence/`` (``m34.pieces`` on the whole nd_config,
-``m35.pieces`` on nd_core with its region buffers and core control as black
-boxes, ``m38.eqy`` on the whole nd_calibration) and passed once, in 24, 98 and
-4 s, each also failing on a clamp that changes the result (m35's was stopped
-undecided). The two waivers that the requirements allow are taken by m25 and
-m31, so these three are listed as known survivors (``dv/known_failing.mk``),
-and ``make mutants`` reports them without failing and does not rerun their
-proofs.
+The clamp that takes a fine phase of 12 to 15 as 11 is held once, in the
+configuration, where software's value enters. The calibration unit and the
+cores held copies that could never act, and their mutants, m35 and m38, left
+the table with their lines.
 
 m43 sets ``first`` on the second field of a record's fine fields, so the
 packer counts one event more for such a record and closes the stream before

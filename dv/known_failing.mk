@@ -12,7 +12,4 @@ KNOWN_FAILING_FORMAL :=
 # Mutants that survive their test or run it past its limit
 # (dv/mutants/mutants.tsv). Each needs a new test or an equivalence proof, and
 # is listed with its reason in the README known issues.
-# m34, m35 and m38 turn the fine phase clamp's > into >=, which gives 11 for a
-# phase of 11 either way. Their equivalence proofs are in dv/mutants/equivalence,
-# but the two waivers that the table allows are taken by m25 and m31.
-KNOWN_SURVIVORS := m34 m35 m38
+KNOWN_SURVIVORS :=

@@ -19,7 +19,7 @@ import sys
 import tempfile
 
 TABLE = "dv/mutants/mutants.tsv"
-COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "test", "ci", "waiver"]
+COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "test", "ci", "survivor"]
 
 # Unit test that exercises each RTL file, by file name prefix
 TEST_OF_FILE = [
@@ -322,8 +322,9 @@ HEADER = [
     "# each to a copy of the RTL only and runs the named test, which must fail.",
     "# Rows leave only when they do not build or their line is gone. A later draw",
     "# only adds rows. ci is yes once the test passes on the unchanged design, and",
-    "# waiver holds the reason for an accepted survivor (two at most), whose",
-    "# equivalence proof is ID.sv, ID.eqy or ID.pieces in dv/mutants/equivalence.",
+    '# survivor says why a survivor is accepted: "equivalent: REASON" where its',
+    '# proof passes, or "waived: REASON" for one whose proof is incomplete (two',
+    "# at most). The proof is ID.sv, ID.eqy or ID.pieces in dv/mutants/equivalence.",
     "# Written by dv/mutants/draw.py and run by make mutants (dv/mutants/run.sh).",
 ]
 
@@ -400,7 +401,7 @@ def main():
             "class": kind,
             "test": unit,
             "ci": "yes" if unit in ci_tests else "no",
-            "waiver": "",
+            "survivor": "",
         })
 
     if not comments:

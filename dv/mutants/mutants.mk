@@ -10,8 +10,8 @@ MUTANT_IDS ?=
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_BUILD := $(BUILD_DIR)/mutants
 
-# ID:TEST of every row to run. The waived rows come first, because their
-# equivalence proofs are the longest jobs.
+# ID:TEST of every row to run. The rows of accepted survivors come first,
+# because their equivalence proofs are the longest jobs.
 MUTANT_PLAN := $(shell awk -F'\t' -v ids=" $(strip $(MUTANT_IDS)) " ' \
   /^\#/ || $$1 == "id" || NF < 9 { next } ; \
   ids == "  " ? $$9 == "yes" : index(ids, " " $$1 " ") { \

@@ -55,7 +55,7 @@ mapfile -t rows < <(grep -v -e '^#' -e '^id	' -e '^$' "$table")
 declare -A row_of
 declare -a order
 for row in "${rows[@]}"; do
-  IFS=$'\t' read -r id file line old new operator class test ci waiver <<< "$row"
+  IFS=$'\t' read -r id file line old new operator class test ci survivor <<< "$row"
   if [[ -z $test || -z $ci ]]; then
     fail_setup "row does not parse: $row"
   fi
@@ -63,8 +63,10 @@ for row in "${rows[@]}"; do
   order+=("$id")
 done
 
-waived_rows=$(awk -F'\t' '!/^#/ && $1 != "id" && $10 != ""' "$table" | wc -l)
+waived_rows=$(awk -F'\t' '!/^#/ && $1 != "id" && $10 ~ /^waived: /' "$table" | wc -l)
 [[ $waived_rows -le 2 ]] || fail_setup "$waived_rows rows are waived, and at most two may be"
+odd_rows=$(awk -F'\t' '!/^#/ && $1 != "id" && NF >= 10 && $10 != "" && $10 !~ /^(waived|equivalent): /' "$table" | cut -f1)
+[[ -z $odd_rows ]] || fail_setup "survivor of $odd_rows is neither equivalent: nor waived:"
 
 if [[ ${#selected[@]} -eq 0 ]]; then
   for id in "${order[@]}"; do
@@ -181,8 +183,8 @@ run_baseline() {
 run_mutant() {
   local id=$1
   local copy=$build/$id
-  local file line old new operator class test ci waiver
-  IFS=$'\t' read -r _ file line old new operator class test ci waiver <<< "${row_of[$id]}"
+  local file line old new operator class test ci survivor
+  IFS=$'\t' read -r _ file line old new operator class test ci survivor <<< "${row_of[$id]}"
   make_copy "$copy"
 
   # The line must read as in the table. Edits above it only move it, so a
@@ -216,13 +218,14 @@ run_mutant() {
   local module=${file##*/}
   run_copy "$copy" "$test" "$limit" "${module%.sv}"
 
-  # A waiver holds only with a proof that the survivor is equivalent
-  if [[ $(cat "$copy/status") == survived && -n $waiver ]]; then
+  # An accepted survivor holds only with its proof, complete for an
+  # equivalent row and in pieces for a waived one
+  if [[ $(cat "$copy/status") == survived && -n $survivor ]]; then
     if dv/mutants/prove.sh "$id" "$copy/$file" "$copy/proof" > "$copy/proof.log" 2>&1; then
-      echo "waived" > "$copy/status"
-      echo "$waiver (proof passes)" > "$copy/detail"
+      echo "${survivor%%:*}" > "$copy/status"
+      echo "${survivor#*: } (proof passes)" > "$copy/detail"
     else
-      echo "survivor, and the proof for its waiver fails: $(tail -n 1 "$copy/proof.log")" > "$copy/detail"
+      echo "survivor, and its proof fails: $(tail -n 1 "$copy/proof.log")" > "$copy/detail"
     fi
   fi
 }
@@ -302,7 +305,7 @@ run_mutant_checked() {
 }
 
 report() {
-  local id file line old new operator class test ci waiver
+  local id file line old new operator class test ci survivor
   local is_selected chosen where label status detail is_known name
   local tests_seen=" " passed=0 failed=0 known=0
   for id in "${selected[@]}"; do
@@ -315,7 +318,7 @@ report() {
 
   # One line a mutant in table order
   for id in "${order[@]}"; do
-    IFS=$'\t' read -r _ file line old new operator class test ci waiver <<< "${row_of[$id]}"
+    IFS=$'\t' read -r _ file line old new operator class test ci survivor <<< "${row_of[$id]}"
     is_selected=""
     for chosen in "${selected[@]}"; do
       [[ $chosen == "$id" ]] && is_selected=1
@@ -338,7 +341,7 @@ report() {
     for name in ${KNOWN_SURVIVORS:-}; do
       [[ $name == "$id" && ( $status == survived || $status == time-out ) ]] && is_known=1
     done
-    if [[ $status == killed || $status == waived ]]; then
+    if [[ $status == killed || $status == equivalent || $status == waived ]]; then
       passed=$((passed + 1))
     elif [[ -n $is_known ]]; then
       known=$((known + 1))

@@ -205,8 +205,7 @@ module nd_core
   logic [FinePhaseWidth-1:0] fine_phase;
   logic force_cycle;
 
-  assign fine_phase = (word_q.op.row[FinePhaseWidth-1:0] > FinePhaseWidth'(FinePhaseMax)) ?
-      FinePhaseWidth'(FinePhaseMax) : word_q.op.row[FinePhaseWidth-1:0];
+  assign fine_phase  = word_q.op.row[FinePhaseWidth-1:0];
   assign force_cycle = digital_now ? (window_cycle_q >= fine_phase) : force_held;
 
   always_ff @(posedge clk_bx or negedge rst_ni) begin
@@ -320,9 +319,9 @@ module nd_core
   // Per-crossing sums
   logic [CrossingCountWidth-1:0] stored_sum;
   logic [CrossingCountWidth-1:0] lost_sum;
+  logic [CoreDropCountWidth-1:0] dropped_sum;
   logic [CoreDropCountWidth-1:0] owed_hits_sum;
   logic [CoreDropCountWidth-1:0] slots_dropped_q;
-  logic [CoreDropCountWidth-1:0] dropped_sum;
   logic [ CoreHeldHitsWidth-1:0] queue_dropped;
   logic [ CoreHeldHitsWidth-1:0] queue_dropped_q;
 
@@ -336,6 +335,7 @@ module nd_core
       owed_hits_sum = owed_hits_sum + CoreDropCountWidth'(region_owed[region]);
     end
   end
+
   // Dropped slots
   // The owed hits of all regions are summed ahead of the crossing edge and
   // taken into one register there, rather than summed behind sixteen region
@@ -349,7 +349,6 @@ module nd_core
   end
 
   assign dropped_sum = slots_dropped_q + CoreDropCountWidth'(queue_dropped_q);
-
 
   assign stored_o  = stored_sum;
   assign lost_o    = lost_sum;
@@ -500,6 +499,11 @@ module nd_core
   `ND_ASSERT(hits_dropped_in_range_a, dropped_sum <= CoreDropCountWidth'(CoreDropMax), clk_i,
              rst_ni)
   `ND_COVER(core_clock_idle_c, !core_enable, clk_i, rst_ni)
+
+  // The configuration limits the fine phase, so an injection never names a
+  // cycle past the window
+  `ND_ASSERT(fine_phase_in_window_a, digital_now |-> (fine_phase <= FinePhaseWidth'(FinePhaseMax)),
+             clk_i, rst_ni)
 
   // Capture clock and fine values
   // The selection changes only at crossing edges, so its check runs on the

@@ -77,11 +77,6 @@ module nd_calibration
 
   // Request
   // The digital fine phase rides in the row field, which an inject leaves free
-  logic [FinePhaseWidth-1:0] fine_phase;
-
-  assign fine_phase = (config_i.inject_fine_phase > FinePhaseWidth'(FinePhaseMax)) ?
-      FinePhaseWidth'(FinePhaseMax) : config_i.inject_fine_phase;
-
   always_comb begin
     inject_op_o = '0;
     inject_op_o.op = BcastInject;
@@ -89,7 +84,7 @@ module nd_calibration
     inject_op_o.width = (config_i.inject_width == '0) ? InjectWidthWidth'(1) :
         config_i.inject_width;
     inject_op_o.data = {col_mask_q, row_mask_q};
-    inject_op_o.row = PixelRowWidth'(fine_phase);
+    inject_op_o.row = PixelRowWidth'(config_i.inject_fine_phase);
   end
 
   assign inject_req_o = pending_q && (count_q == SymbolDataWidth'(1));

@@ -1596,7 +1596,7 @@ module tb_core;
     op_plan[3] = pixel_op(BcastPixWrite, 0, 1, 1, 16'hA0A0);
     op_plan[4] = pixel_op(BcastPixWrite, 0, 3, 1, 16'h2020);
     n = 10;
-    for (int fine_phase = 0; fine_phase < 16; fine_phase++) begin
+    for (int fine_phase = 0; fine_phase <= FinePhaseMax; fine_phase++) begin
       op_plan[n] =
           pixel_op(BcastInject, fine_phase, 0, 0, 16'hFF00 | 16'(8'hFF << (fine_phase % 3)));
       op_plan[n].digital = 1'b1;
@@ -1643,7 +1643,8 @@ module tb_core;
         op_plan[n] = pixel_op(BcastPixWrite, 0, $urandom_range(3), 1,
                               16'($urandom_range(65535)) & ~16'h1010);
         default: begin
-          op_plan[n] = pixel_op(BcastInject, $urandom_range(15), 0, 0, 16'($urandom_range(65535)));
+          op_plan[n] =
+              pixel_op(BcastInject, $urandom_range(FinePhaseMax), 0, 0, 16'($urandom_range(65535)));
           op_plan[n].digital = 1'b1;
           op_plan[n].width = 4'($urandom_range(3));
         end
