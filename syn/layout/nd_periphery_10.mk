@@ -49,7 +49,11 @@ export GPL_TIMING_DRIVEN = 0
 export FILL_CELLS =
 
 # Timing
+# Hold is repaired to a margin of 50 ps, because the routed wires of a link
+# pipe took up to 32 ps more hold slack at BC than placement's estimate had
+# shown when hold was repaired to zero.
 export PRE_CTS_TCL = $(LAYOUT_HOME)reset_timing.tcl
+export HOLD_SLACK_MARGIN = 50
 export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)corner_report.tcl
 export REPORT_CLOCK_SKEW = 1
 export SKIP_LAST_GASP = 1

@@ -3,7 +3,8 @@
 # wherever its stages sit, so the placer is free to bunch them, and it did,
 # leaving paths of several millimetres in one cycle. We therefore place the
 # registers of the column links, the fanout, enable and release pipes and the
-# sum tree at their hop positions and fix them there. Each stage lies on the
+# sum tree, with the release registers that travel beside them, at their hop
+# positions and fix them there. Each stage lies on the
 # straight line between the middle of the die and its column foot, with half
 # a segment at an end that meets a port, because the port delay takes 40 % of
 # the period.
@@ -64,6 +65,11 @@ proc place_periphery_stages {} {
   # Registers by name, with the index of their flattened vector
   array set targets {}
   set found [dict create]
+  set fanout_chain [list]
+  set release_chain [list]
+  set sum_nodes [list]
+  set sum_stamp [list]
+  set stamp_releases [list]
 
   foreach inst [$block getInsts] {
     if {![string match {DFF*} [[$inst getMaster] getName]]} {
@@ -71,38 +77,54 @@ proc place_periphery_stages {} {
     }
     set name [string map {\\ {}} [$inst getName]]
 
-    # Column links: items towards the middle, credits back to the foot
+    # Column links: items towards the middle, credits back to the foot, each
+    # stage's release register beside it
     if {[regexp {^gen_link\[(\d+)\]\.u_link\.u_item_pipe\.gen_stages\.stage_q\[(\d+)\]} $name -> column bit]} {
       lappend link_items($column) [list $inst $bit]
-    } elseif {[regexp {^gen_link\[(\d+)\]\.u_link\.u_credit_pipe\.gen_stages\.stage_q(?:\[(\d+)\])?\$} $name -> column stage]} {
-      if {$stage eq ""} {
+    } elseif {[regexp {^gen_link\[(\d+)\]\.u_link\.u_item_pipe\.gen_stages\.gen_carried\.release_q\[(\d+)\]} $name -> column release]} {
+      set hops [column_hops $column $columns $hop_columns]
+      set stage [expr {$release - 1}]
+      target $inst [between [column_foot $column $column_pitch] $middle [expr {($stage + 0.5) / ($hops + 0.5)}]] item
+    } elseif {[regexp {^gen_link\[(\d+)\]\.u_link\.u_credit_pipe\.gen_stages\.(?:stage_q(?:\[(\d+)\])?|gen_carried\.release_q\[(\d+)\])\$} $name -> column stage release]} {
+      if {$release ne ""} {
+        set stage [expr {$release - 1}]
+      } elseif {$stage eq ""} {
         set stage 0
       }
       set hops [column_hops $column $columns $hop_columns]
       target $inst [between $middle [column_foot $column $column_pitch] [expr {($stage + 1) / ($hops + 0.5)}]] credit
 
-    # Enable and release pipes from the middle to each foot
-    } elseif {[regexp {^gen_column_(?:feed|release)\[(\d+)\]\.u_(?:enable|release)\.gen_stages\.stage_q\[(\d+)\]} $name -> column stage]} {
+    # Enable pipes from the middle to each foot, with their release registers
+    } elseif {[regexp {^gen_column_feed\[(\d+)\]\.u_enable\.gen_stages\.(?:stage_q\[(\d+)\]|gen_carried\.release_q\[(\d+)\])} $name -> column stage release]} {
+      if {$release ne ""} {
+        set stage [expr {$release - 1}]
+      }
       target $inst [between $middle [column_foot $column $column_pitch] [expr {($stage + 1) / ($periphery_hops + 0.5)}]] pipe
 
-    # Broadcast fanout: chain stages a hop apart, foot pads at the feet
+    # Broadcast fanout and column release: chain stages a hop apart, foot pads
+    # at the feet
     } elseif {[regexp {^u_bcast_fanout\.chain\[(\d+)\]} $name -> bit]} {
       lappend fanout_chain $inst $bit
-    } elseif {[regexp {^u_bcast_fanout\.gen_foot\[(\d+)\]\.} $name -> column]} {
+    } elseif {[regexp {^u_bcast_fanout\.release_chain\[(\d+)\]} $name -> bit]} {
+      lappend release_chain $inst $bit
+    } elseif {[regexp {^u_column_release\.chain\[(\d+)\]} $name -> bit]} {
+      lappend release_chain $inst $bit
+    } elseif {[regexp {^u_(?:bcast_fanout|column_release)\.gen_foot\[(\d+)\]\.} $name -> column]} {
       target $inst [column_foot $column $column_pitch] foot
 
-    # Sum tree: groups, pads and chain stages at the middle of their group
-    } elseif {[regexp {^u_sum_tree\.group_q\[(\d+)\]} $name -> bit]} {
-      lappend sum_groups $inst $bit
-    } elseif {[regexp {^u_sum_tree\.gen_side\[(\d+)\]\.gen_pad\[(\d+)\]\.} $name -> side hop]} {
-      set distance [expr {max($hop * $hop_length - $hop_length / 2, 0)}]
-      target $inst [expr {$middle + ($side ? 1 : -1) * $distance}] sum
-    } elseif {[regexp {^u_sum_tree\.chain_q\[(\d+)\]} $name -> bit]} {
-      lappend sum_chain $inst $bit
+    # Sum tree: feet, pair stages and the root
+    } elseif {[regexp {^u_sum_tree\.gen_foot\[(\d+)\]\.} $name -> column]} {
+      target $inst [column_foot $column $column_pitch] sum
+    } elseif {[regexp {^u_sum_tree\.gen_side\[(\d+)\]\.gen_level\[(\d+)\]\.gen_node\[(\d+)\]\.} $name -> side level node]} {
+      lappend sum_nodes [list $inst $side $level $node]
+    } elseif {[regexp {^u_sum_tree\.root_} $name]} {
+      target $inst $middle sum
 
     # Stamp of the sums, from column 0 to the middle
     } elseif {[regexp {^u_sum_stamp\.gen_stages\.stage_q\[(\d+)\]} $name -> bit]} {
       lappend sum_stamp $inst $bit
+    } elseif {[regexp {^u_sum_stamp\.gen_stages\.gen_carried\.release_q\[(\d+)\]} $name -> release]} {
+      lappend stamp_releases $inst $release
     }
   }
 
@@ -118,7 +140,8 @@ proc place_periphery_stages {} {
     }
   }
 
-  # The fanout has chain stages only where a column lies more than one hop out
+  # The fanout has chain stages only where a column lies more than one hop out.
+  # Each release chain is one bit a stage.
   set far_hops [column_hops 0 $columns $hop_columns]
   if {$far_hops > 1} {
     set chain_width [element_width [dict values $fanout_chain] [expr {2 * $far_hops}] fanout]
@@ -127,32 +150,62 @@ proc place_periphery_stages {} {
       set stage [expr {($bit / $chain_width) % $far_hops}]
       target $inst [expr {$middle + ($side ? 1 : -1) * $stage * $hop_length}] chain
     }
+    foreach {inst bit} $release_chain {
+      set side [expr {$bit / $far_hops}]
+      set stage [expr {$bit % $far_hops}]
+      target $inst [expr {$middle + ($side ? 1 : -1) * $stage * $hop_length}] chain
+    }
   } else {
     dict set found chain 0
   }
 
-  set sum_hops $periphery_hops
-  set part_width [element_width [dict values $sum_groups] [expr {2 * ($sum_hops + 1)}] sum]
-  if {[element_width [dict values $sum_chain] [expr {2 * ($sum_hops - 1)}] sum] != $part_width} {
-    error "periphery stages: the sum tree's groups and chain differ in width"
+  # Sum tree nodes lie between their inputs, and no nearer the feet than an
+  # even share of the far column's way to the middle, so that every stage of
+  # it spans at most that share
+  set far [expr {$middle - [column_foot 0 $column_pitch]}]
+  set levels 0
+  foreach entry $sum_nodes {
+    set levels [expr {max($levels, [lindex $entry 2])}]
   }
-  foreach {inst bit} $sum_groups {
-    set side [expr {$bit / (($sum_hops + 1) * $part_width)}]
-    set hop [expr {($bit / $part_width) % ($sum_hops + 1)}]
-    set distance [expr {max($hop * $hop_length - $hop_length / 2, 0)}]
-    target $inst [expr {$middle + ($side ? 1 : -1) * $distance}] sum
+  array set node_at {}
+  foreach side {0 1} {
+    set side_columns [expr {$side ? $columns / 2 : ($columns + 1) / 2}]
+    for {set index 0} {$index < $side_columns} {incr index} {
+      set column [expr {$side ? $columns - 1 - $index : $index}]
+      set node_at($side,0,$index) [expr {abs([column_foot $column $column_pitch] - $middle)}]
+    }
+    set count $side_columns
+    for {set level 1} {$level <= $levels} {incr level} {
+      set bound [expr {$far * ($levels + 1 - $level) / ($levels + 1)}]
+      set inputs $count
+      set count [expr {($inputs + 1) / 2}]
+      for {set index 0} {$index < $count} {incr index} {
+        set first $node_at($side,[expr {$level - 1}],[expr {2 * $index}])
+        if {2 * $index + 1 < $inputs} {
+          set mean [expr {($first + $node_at($side,[expr {$level - 1}],[expr {2 * $index + 1}])) / 2}]
+        } else {
+          set mean $first
+        }
+        set node_at($side,$level,$index) [expr {min($bound, $mean)}]
+      }
+    }
   }
-  foreach {inst bit} $sum_chain {
-    set side [expr {$bit / (($sum_hops - 1) * $part_width)}]
-    set hop [expr {($bit / $part_width) % ($sum_hops - 1) + 1}]
-    set distance [expr {$hop * $hop_length - $hop_length / 2}]
-    target $inst [expr {$middle + ($side ? 1 : -1) * $distance}] sum
+  foreach entry $sum_nodes {
+    lassign $entry inst side level node
+    if {![info exists node_at($side,$level,$node)]} {
+      error "periphery stages: sum tree node $side $level $node lies outside the tree"
+    }
+    target $inst [expr {$middle + ($side ? 1 : -1) * $node_at($side,$level,$node)}] sum
   }
 
-  set stamp_stages [expr {$sum_hops + 1}]
+  set stamp_stages [expr {$levels + 2}]
   set stamp_width [element_width [dict values $sum_stamp] $stamp_stages stamp]
   foreach {inst bit} $sum_stamp {
     set stage [expr {$bit / $stamp_width}]
+    target $inst [between [column_foot 0 $column_pitch] $middle [expr {($stage + 0.5) / ($stamp_stages + 0.5)}]] stamp
+  }
+  foreach {inst release} $stamp_releases {
+    set stage [expr {$release - 1}]
     target $inst [between [column_foot 0 $column_pitch] $middle [expr {($stage + 0.5) / ($stamp_stages + 0.5)}]] stamp
   }
 
