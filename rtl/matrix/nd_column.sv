@@ -143,7 +143,7 @@ module nd_column
   logic [CORE_ROWS-1:0] core_hitor;
   logic [CORE_ROWS-1:0][CountWidth-1:0] core_stored;
   logic [CORE_ROWS-1:0][CountWidth-1:0] core_lost;
-  logic [CORE_ROWS-1:0][CoreDropCountWidth-1:0] core_hits_dropped;
+  logic [CORE_ROWS-1:0][CoreDropParts-1:0][CoreDropCountWidth-1:0] core_hits_dropped;
   logic [CORE_ROWS-1:0][CoreReadDropWidth-1:0] core_drop;
 
   assign chain_valid[0] = 1'b0;
@@ -324,7 +324,9 @@ module nd_column
         hitor_group |= core_hitor[row];
         stored_group += SumWidth'(core_stored[row]);
         lost_group += SumWidth'(core_lost[row]);
-        hits_dropped_group += DropSumWidth'(core_hits_dropped[row]);
+        for (int part = 0; part < CoreDropParts; part++) begin
+          hits_dropped_group += DropSumWidth'(core_hits_dropped[row][part]);
+        end
         drop_group += ReadDropWidth'(core_drop[row]);
       end
     end

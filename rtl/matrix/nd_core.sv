@@ -12,28 +12,28 @@
 module nd_core
   import nd_pkg::*;
 (
-    input  logic                                                   clk_i,
-    input  logic                                                   rst_ni,
-    input  logic                                                   crossing_stb_i,
-    input  nd_bcast_t                                              bcast_i,
-    input  logic           [      CoreRowWidth-1:0]                core_row_i,
-    input  logic           [      CoreColWidth-1:0]                core_col_i,
-    input  logic                                                   is_top_i,
-    input  logic                                                   column_enable_i,
-    input  logic           [ CoreSize*CoreSize-1:0]                disc_i,
-    output logic           [ CoreSize*CoreSize-1:0][TrimWidth-1:0] trim_o,
-    output logic           [ CoreSize*CoreSize-1:0]                inject_o,
-    input  logic                                                   in_valid_i,
-    output logic                                                   in_ready_o,
-    input  nd_chain_item_t                                         in_item_i,
-    output logic                                                   out_valid_o,
-    input  logic                                                   out_ready_i,
-    output nd_chain_item_t                                         out_item_o,
-    output logic                                                   hitor_o,
-    output logic           [ CoreHitCountWidth-1:0]                stored_o,
-    output logic           [ CoreHitCountWidth-1:0]                lost_o,
-    output logic           [CoreDropCountWidth-1:0]                dropped_o,
-    output logic           [ CoreReadDropWidth-1:0]                read_dropped_o
+    input  logic                                                           clk_i,
+    input  logic                                                           rst_ni,
+    input  logic                                                           crossing_stb_i,
+    input  nd_bcast_t                                                      bcast_i,
+    input  logic           [     CoreRowWidth-1:0]                         core_row_i,
+    input  logic           [     CoreColWidth-1:0]                         core_col_i,
+    input  logic                                                           is_top_i,
+    input  logic                                                           column_enable_i,
+    input  logic           [CoreSize*CoreSize-1:0]                         disc_i,
+    output logic           [CoreSize*CoreSize-1:0][         TrimWidth-1:0] trim_o,
+    output logic           [CoreSize*CoreSize-1:0]                         inject_o,
+    input  logic                                                           in_valid_i,
+    output logic                                                           in_ready_o,
+    input  nd_chain_item_t                                                 in_item_i,
+    output logic                                                           out_valid_o,
+    input  logic                                                           out_ready_i,
+    output nd_chain_item_t                                                 out_item_o,
+    output logic                                                           hitor_o,
+    output logic           [CoreHitCountWidth-1:0]                         stored_o,
+    output logic           [CoreHitCountWidth-1:0]                         lost_o,
+    output logic           [    CoreDropParts-1:0][CoreDropCountWidth-1:0] dropped_o,
+    output logic           [CoreReadDropWidth-1:0]                         read_dropped_o
 );
 
   localparam int unsigned RegionCols = CoreSize / RegionSize;
@@ -251,7 +251,7 @@ module nd_core
   logic [CoreRegions-1:0][RegionSlots-1:0][TagCountWidth-1:0] region_advance;
   logic [CoreRegions-1:0][RegionCountWidth-1:0] region_stored;
   logic [CoreRegions-1:0][RegionCountWidth-1:0] region_lost;
-  logic [CoreRegions-1:0][RegionDropCountWidth-1:0] region_owed;
+  logic [CoreRegions-1:0][RegionDropCountWidth-1:0] region_dropped;
   logic [CoreRegions-1:0] region_hitor;
   logic drop_matched;
 
@@ -311,48 +311,47 @@ module nd_core
         .drop_matched_i(drop_matched),
         .stored_o      (region_stored[region]),
         .lost_o        (region_lost[region]),
-        .owed_o        (region_owed[region]),
+        .dropped_o     (region_dropped[region]),
         .hitor_o       (region_hitor[region])
     );
   end
 
   // Per-crossing sums
+  // The dropped hits leave as two partial counts, each of half the regions,
+  // which the column adds with the other cores' counts. The sum of all
+  // sixteen regions on the way to the output had missed its budget.
+  localparam int unsigned PartRegions = CoreRegions / CoreDropParts;
+
   logic [CrossingCountWidth-1:0] stored_sum;
   logic [CrossingCountWidth-1:0] lost_sum;
+  logic [CoreDropParts-1:0][CoreDropCountWidth-1:0] dropped_parts;
   logic [CoreDropCountWidth-1:0] dropped_sum;
-  logic [CoreDropCountWidth-1:0] owed_hits_sum;
-  logic [CoreDropCountWidth-1:0] slots_dropped_q;
-  logic [ CoreHeldHitsWidth-1:0] queue_dropped;
-  logic [ CoreHeldHitsWidth-1:0] queue_dropped_q;
+  logic [CoreHeldHitsWidth-1:0] queue_dropped;
+  logic [CoreHeldHitsWidth-1:0] queue_dropped_q;
 
   always_comb begin
     stored_sum = '0;
     lost_sum = '0;
-    owed_hits_sum = '0;
+    dropped_parts = '0;
+    dropped_parts[0] = CoreDropCountWidth'(queue_dropped_q);
     for (int region = 0; region < CoreRegions; region++) begin
       stored_sum = stored_sum + CrossingCountWidth'(region_stored[region]);
       lost_sum = lost_sum + CrossingCountWidth'(region_lost[region]);
-      owed_hits_sum = owed_hits_sum + CoreDropCountWidth'(region_owed[region]);
+      dropped_parts[region/PartRegions] = dropped_parts[region/PartRegions]
+          + CoreDropCountWidth'(region_dropped[region]);
     end
   end
 
-  // Dropped slots
-  // The owed hits of all regions are summed ahead of the crossing edge and
-  // taken into one register there, rather than summed behind sixteen region
-  // registers on the way to the output, whose budget that sum had missed.
-  always_ff @(posedge clk_bx or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slots_dropped_q <= '0;
-    end else begin
-      slots_dropped_q <= drop_matched ? owed_hits_sum : '0;
+  always_comb begin
+    dropped_sum = '0;
+    for (int part = 0; part < CoreDropParts; part++) begin
+      dropped_sum = dropped_sum + dropped_parts[part];
     end
   end
-
-  assign dropped_sum = slots_dropped_q + CoreDropCountWidth'(queue_dropped_q);
 
   assign stored_o  = stored_sum;
   assign lost_o    = lost_sum;
-  assign dropped_o = dropped_sum;
+  assign dropped_o = dropped_parts;
   assign hitor_o   = |region_hitor;
 
   // Hit counters

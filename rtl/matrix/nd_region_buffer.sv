@@ -34,7 +34,7 @@ module nd_region_buffer
     input  logic                                                           drop_matched_i,
     output logic             [ RegionHitCountWidth-1:0]                    stored_o,
     output logic             [ RegionHitCountWidth-1:0]                    lost_o,
-    output logic             [RegionDropCountWidth-1:0]                    owed_o,
+    output logic             [RegionDropCountWidth-1:0]                    dropped_o,
     output logic                                                           hitor_o
 );
 
@@ -239,6 +239,7 @@ module nd_region_buffer
   logic [     PixelCountWidth-1:0] lost_q;
   logic                            hitor_q;
   logic [RegionDropCountWidth-1:0] owed_hits;
+  logic [RegionDropCountWidth-1:0] dropped_q;
 
   always_comb begin
     leading_count = '0;
@@ -267,6 +268,7 @@ module nd_region_buffer
       counting_q <= '0;
       stored_q <= '0;
       lost_q <= '0;
+      dropped_q <= '0;
       hitor_q <= 1'b0;
     end else begin
       sample_q <= sample;
@@ -275,6 +277,8 @@ module nd_region_buffer
       counting_q <= counting_d;
       stored_q <= stored ? leading_count : '0;
       lost_q <= stored ? '0 : leading_count;
+      // The drop comes last, because it arrives late from the column enable
+      dropped_q <= drop_matched_i ? owed_hits : '0;
       hitor_q <= enable_i && |(sample & hitor_enabled);
     end
   end
@@ -299,7 +303,7 @@ module nd_region_buffer
 
   assign stored_o = stored_q;
   assign lost_o = lost_q;
-  assign owed_o = owed_hits;
+  assign dropped_o = dropped_q;
   assign hitor_o = hitor_q;
 
   // Assertions

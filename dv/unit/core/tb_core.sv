@@ -37,6 +37,17 @@ module tb_core;
   logic [Cores-1:0][6:0] stored;
   logic [Cores-1:0][6:0] lost;
   logic [Cores-1:0][CoreDropCountWidth-1:0] dropped;
+  logic [Cores-1:0][CoreDropParts-1:0][CoreDropCountWidth-1:0] dropped_parts;
+
+  // Each core gives its dropped hits as partial counts
+  always_comb begin
+    for (int core = 0; core < Cores; core++) begin
+      dropped[core] = '0;
+      for (int part = 0; part < CoreDropParts; part++) begin
+        dropped[core] = dropped[core] + dropped_parts[core][part];
+      end
+    end
+  end
   logic [Cores-1:0][CoreReadDropWidth-1:0] read_dropped;
   logic link_valid;
   logic link_ready;
@@ -70,7 +81,7 @@ module tb_core;
       .hitor_o        (hitor[0]),
       .stored_o       (stored[0]),
       .lost_o         (lost[0]),
-      .dropped_o      (dropped[0]),
+      .dropped_o      (dropped_parts[0]),
       .read_dropped_o (read_dropped[0])
   );
 
@@ -95,7 +106,7 @@ module tb_core;
       .hitor_o        (hitor[1]),
       .stored_o       (stored[1]),
       .lost_o         (lost[1]),
-      .dropped_o      (dropped[1]),
+      .dropped_o      (dropped_parts[1]),
       .read_dropped_o (read_dropped[1])
   );
 
