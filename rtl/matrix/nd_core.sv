@@ -317,9 +317,10 @@ module nd_core
   end
 
   // Per-crossing sums
-  // The dropped hits leave as two partial counts, each of half the regions,
-  // which the column adds with the other cores' counts. The sum of all
-  // sixteen regions on the way to the output had missed its budget.
+  // The dropped hits leave as partial counts of four regions each, the first
+  // with the records a flush dropped, which the column adds with the other
+  // cores' counts. A sum of eight or sixteen regions on the way to the output
+  // had missed its budget.
   localparam int unsigned PartRegions = CoreRegions / CoreDropParts;
 
   logic [CrossingCountWidth-1:0] stored_sum;

@@ -333,9 +333,10 @@ package nd_pkg;
   localparam int unsigned RegionDropCountWidth = $clog2(RegionDropMax + 1);
   localparam int unsigned CoreHeldHitsWidth = $clog2(CoreHeldHitsMax + 1);
   localparam int unsigned CoreDropCountWidth = $clog2(CoreDropMax + 1);
-  // A core gives its dropped hits as partial counts of its regions, which the
-  // column adds
-  localparam int unsigned CoreDropParts = 2;
+  // A core gives its dropped hits as partial counts of four regions each,
+  // which the column adds, because an output sum of more regions missed the
+  // output budget
+  localparam int unsigned CoreDropParts = 4;
   localparam int unsigned EocDropCountWidth = $clog2(EocDropMax + 1);
   localparam int unsigned HitDropSumWidth = $clog2(
       (MatrixRows / CoreSize) * (MatrixCols / CoreSize) * CoreDropMax + 1
