@@ -29,17 +29,30 @@ depth, so reduced matrices keep the chip's timing.
      - trigger unit, then ``nd_floor_fanout`` in ``nd_periphery`` (a chain to each side, a register at every column foot), then one hop per group of five cores in ``nd_column``
      - 1 + 5 + 9, then the core's own copy
    * - reset release
-     - ``nd_reset_sync``, then the same hops as the broadcast, and 14 local registers for the periphery units
-     - 2 + 14
+     - ``nd_reset_sync``, then ``nd_floor_release`` on the broadcast's hops to each column foot, one release register per hop up the column and one of each core's own. In the periphery 14 shared registers and one of each unit's and each column link's own
+     - 2 + 5 + 9 + 1, or 2 + 14 + 1
    * - crossing sums (stored, lost, dropped hits), dropped-read count, hit-OR
-     - one stage per group of five cores in ``nd_column`` (padded to 10), then ``nd_floor_sum`` in ``nd_periphery``
-     - 1 + 10 + 6
+     - one stage per group of five cores in ``nd_column`` (padded to 10), then ``nd_floor_sum`` in ``nd_periphery``: a register at each column foot, five stages that add pairs of the columns of each half, and the root
+     - 1 + 10 + 7
    * - hits dropped by an end-of-column flush
      - the same ``nd_floor_sum``, as a sum of its own
-     - 6
+     - 7
    * - column link items and credits
      - ``nd_column_link`` beside the event builder, one register per hop from the column foot
      - 1 to 5 hops each way, by the column's distance from the middle (not padded)
+
+Every release register is cleared by the one before it, so a reset reaches
+all of them at once through the chain of clears, and its release moves one
+register a cycle. No release register drives more than one hop of wire or
+more than one unit or core. The pipes along the periphery (the fanout, the
+enables, the column links and the sum stamp) carry a release register beside
+each stage, cleared by the one of the stage before, so their stages leave
+reset in turn from their source end. In the sum tree each node has its own
+release register, cleared by that of its farther input, so the release runs
+inwards from the column feet with the data. Every stage of the tree does at
+most one add, and a node lies between its inputs but no nearer the feet than
+an even share of the far column's way to the middle, so at full width no
+stage spans more than about 1.6 mm.
 
 The core's word copy is the only start point of the twelve-cycle multicycle
 into its region registers (``syn/constraints/nd_core.sdc``). The hop and pad
@@ -192,8 +205,9 @@ What synthesis does not time:
 - The RAM macro has one corner's library, used for both corners.
 - The reset synchronizer's output and the release registers drive only
   asynchronous clears, and their paths are not timed before placement. The
-  synchronizer's output reaches the release registers of all 50 column feet,
-  which only a layout of the chip can time.
+  synchronizer's output reaches only release registers within one hop of the
+  middle of the periphery, and each release register the next one within a
+  hop, which only a layout can time.
 
 Layout
 ------
