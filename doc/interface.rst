@@ -137,9 +137,9 @@ state: trigger table, counters, queues, slots, pixel configuration (every
 byte to 0, so no pixel is masked), registers (to the reset values in the
 register map), scramblers and the phase alignment. The reset reaches every
 unit asynchronously, but its release passes a synchronizer and then a
-pipeline of 14 registers that has the same depth to every core and every
+pipeline of 15 registers that has the same depth to every core and every
 periphery unit, so the whole chip leaves reset on one edge. This internal
-reset is released at the 16th rising edge of ``clk_i`` after ``rst_ni`` rises.
+reset is released at the 17th rising edge of ``clk_i`` after ``rst_ni`` rises.
 Until then ``lane_valid_o`` is low, ``inject_o`` is low, and ``cmd_valid_i``
 is ignored. From the cycle after the release the chip takes every strobe, so
 a symbol in the first cycle after reset is decoded. The first frame is offered
@@ -310,9 +310,9 @@ digital injection and masking) of all pixels with ``hitor_enable`` set in
 enabled columns. For each
 crossing ``h`` in which it is high and was low in ``h-1``, a trigger is made
 for crossing ``t = h + L + W - 1``, so its window is ``h`` to ``h+W-1``.
-The hit-OR of crossing ``h`` reaches the trigger unit 17 cycles after the
-crossing edge of ``h`` (phase 1 of crossing ``h+2``), and the trigger is in the
-table by the end of phase 3 of crossing ``h+2``. Its decision is made for a
+The hit-OR of crossing ``h`` reaches the trigger unit 18 cycles after the
+crossing edge of ``h`` (phase 2 of crossing ``h+2``), and the trigger is in the
+table by the end of phase 4 of crossing ``h+2``. Its decision is made for a
 word that leaves the trigger unit in crossing ``h + L + W - 3 + D_DEC``, so
 the minimum latency of 16 holds in this mode too. A self trigger's extended tag is
 the low 7 bits of the number of self triggers made before it since reset (the
@@ -1013,7 +1013,7 @@ write.
 
 The store of every core holds 4 entries. A read that finds it full is dropped
 at the core. It is never answered and counts ``READBACK_DROPPED`` once, within
-18 cycles of its crossing edge, because the count travels with the crossing
+19 cycles of its crossing edge, because the count travels with the crossing
 sums. The store counts as full at that edge even if
 its oldest entry leaves in the same cycle. The host therefore sees such a drop
 as a missing readback and one more count. Each read is a three-symbol WRITE,
@@ -1037,9 +1037,9 @@ counted once. The count comes where the readback was held:
 ======================================== =====================================
 Readback held in                         Counted within
 ======================================== =====================================
-a core's store or chain stage, resync    18 cycles of the crossing edge that
+a core's store or chain stage, resync    19 cycles of the crossing edge that
                                          applies the resync
-a core's store or chain stage, disable   30 cycles of the first crossing edge
+a core's store or chain stage, disable   31 cycles of the first crossing edge
                                          at which the cores see the disable
 the column's end-of-column buffer        H + 4 cycles of the crossing edge
                                          that applies the resync
@@ -1617,6 +1617,16 @@ core and every column sees the same depth and its figures hold at every
 matrix size. A column's own link, below, is not padded and has H stages. Along
 the periphery a hop covers five columns, and up a column it covers five cores.
 
+The reset release takes the hops of the broadcast out to every column foot
+and up every column. Its last register is one of each core's own and one of
+each periphery unit's own, so no release register reaches further than one
+hop. The crossing sums are registered at every column foot. From there the
+columns of each half of the periphery are added in pairs, the farthest first,
+in five stages of one add each, and a last stage adds the two halves. For
+example, the sums of columns 0 and 1 are added in the first stage, those of
+columns 0 to 3 in the second, and the root adds columns 0 to 24 to columns 25
+to 49.
+
 The hop count H of a column is its foot's distance from the middle divided by
 2 mm and rounded up (``nd_column_hops``). It is 5 for columns 0 to 4 and 45 to
 49, and 1 for columns 20 to 29. A reduced matrix counts hops from its own
@@ -1653,12 +1663,14 @@ strobe and word     trigger unit to  15: 1 at the trigger 15, to each core's cop
                     column
 column enable,      as above         as above             enables sampled in phase 5
 resync                                                    apply two crossings later
-reset release       synchronizer to  2 + 14               16 edges after ``rst_ni``
-                    every core and                        rises
-                    every periphery
-                    unit
-sums and hit-OR     every core to    1 + 10 up the        17 from the crossing edge
-                    the trigger unit column, 6 along the  to the trigger unit, 18 to
+reset release       synchronizer to  2, 5 along the       17 edges after ``rst_ni``
+                    every core and   periphery, 9 up the  rises
+                    every periphery  column and 1 for
+                    unit             each core, or 14 and
+                                     1 for each
+                                     periphery unit
+sums and hit-OR     every core to    1 + 10 up the        18 from the crossing edge
+                    the trigger unit column, 7 along the  to the trigger unit, 19 to
                     and the monitor  periphery            the counters
                     counters
 =================== ================ ==================== ==========================
@@ -1674,16 +1686,16 @@ sampling edge of ``disc_i`` for crossing ``n``                  end of phase 8
                                                                 of ``n``
 first crossing sampled after reset, first strobe in ``s``       ``s+2``
 first crossing defined after lock regain, first strobe in ``s`` ``s+1``
-internal reset release, rising edges after ``rst_ni`` rises     16
+internal reset release, rising edges after ``rst_ni`` rises     17
 close of a tag to its done marker at the builder, empty column  under 100
                                                                 cycles, column
                                                                 link included
 column link, foot register to the buffer's head, cycles         H + 1
 resync edge to the builder's apply, cycles                      H + 2
-hit-OR of crossing ``h`` at the trigger unit                    17 cycles after
+hit-OR of crossing ``h`` at the trigger unit                    18 cycles after
                                                                 the edge of
                                                                 ``h``
-crossing sums counted in the monitor counters                   18 cycles after
+crossing sums counted in the monitor counters                   19 cycles after
                                                                 the edge
 payload buffer                                                  1,024 x 64
 readback queue                                                  16 entries

@@ -12,28 +12,28 @@
 module nd_core
   import nd_pkg::*;
 (
-    input  logic                                                   clk_i,
-    input  logic                                                   rst_ni,
-    input  logic                                                   crossing_stb_i,
-    input  nd_bcast_t                                              bcast_i,
-    input  logic           [      CoreRowWidth-1:0]                core_row_i,
-    input  logic           [      CoreColWidth-1:0]                core_col_i,
-    input  logic                                                   is_top_i,
-    input  logic                                                   column_enable_i,
-    input  logic           [ CoreSize*CoreSize-1:0]                disc_i,
-    output logic           [ CoreSize*CoreSize-1:0][TrimWidth-1:0] trim_o,
-    output logic           [ CoreSize*CoreSize-1:0]                inject_o,
-    input  logic                                                   in_valid_i,
-    output logic                                                   in_ready_o,
-    input  nd_chain_item_t                                         in_item_i,
-    output logic                                                   out_valid_o,
-    input  logic                                                   out_ready_i,
-    output nd_chain_item_t                                         out_item_o,
-    output logic                                                   hitor_o,
-    output logic           [ CoreHitCountWidth-1:0]                stored_o,
-    output logic           [ CoreHitCountWidth-1:0]                lost_o,
-    output logic           [CoreDropCountWidth-1:0]                dropped_o,
-    output logic           [ CoreReadDropWidth-1:0]                read_dropped_o
+    input  logic                                                           clk_i,
+    input  logic                                                           rst_ni,
+    input  logic                                                           crossing_stb_i,
+    input  nd_bcast_t                                                      bcast_i,
+    input  logic           [     CoreRowWidth-1:0]                         core_row_i,
+    input  logic           [     CoreColWidth-1:0]                         core_col_i,
+    input  logic                                                           is_top_i,
+    input  logic                                                           column_enable_i,
+    input  logic           [CoreSize*CoreSize-1:0]                         disc_i,
+    output logic           [CoreSize*CoreSize-1:0][         TrimWidth-1:0] trim_o,
+    output logic           [CoreSize*CoreSize-1:0]                         inject_o,
+    input  logic                                                           in_valid_i,
+    output logic                                                           in_ready_o,
+    input  nd_chain_item_t                                                 in_item_i,
+    output logic                                                           out_valid_o,
+    input  logic                                                           out_ready_i,
+    output nd_chain_item_t                                                 out_item_o,
+    output logic                                                           hitor_o,
+    output logic           [CoreHitCountWidth-1:0]                         stored_o,
+    output logic           [CoreHitCountWidth-1:0]                         lost_o,
+    output logic           [    CoreDropParts-1:0][CoreDropCountWidth-1:0] dropped_o,
+    output logic           [CoreReadDropWidth-1:0]                         read_dropped_o
 );
 
   localparam int unsigned RegionCols = CoreSize / RegionSize;
@@ -205,8 +205,7 @@ module nd_core
   logic [FinePhaseWidth-1:0] fine_phase;
   logic force_cycle;
 
-  assign fine_phase = (word_q.op.row[FinePhaseWidth-1:0] > FinePhaseWidth'(FinePhaseMax)) ?
-      FinePhaseWidth'(FinePhaseMax) : word_q.op.row[FinePhaseWidth-1:0];
+  assign fine_phase  = word_q.op.row[FinePhaseWidth-1:0];
   assign force_cycle = digital_now ? (window_cycle_q >= fine_phase) : force_held;
 
   always_ff @(posedge clk_bx or negedge rst_ni) begin
@@ -318,26 +317,42 @@ module nd_core
   end
 
   // Per-crossing sums
+  // The dropped hits leave as partial counts of four regions each, the first
+  // with the records a flush dropped, which the column adds with the other
+  // cores' counts. A sum of eight or sixteen regions on the way to the output
+  // had missed its budget.
+  localparam int unsigned PartRegions = CoreRegions / CoreDropParts;
+
   logic [CrossingCountWidth-1:0] stored_sum;
   logic [CrossingCountWidth-1:0] lost_sum;
+  logic [CoreDropParts-1:0][CoreDropCountWidth-1:0] dropped_parts;
   logic [CoreDropCountWidth-1:0] dropped_sum;
-  logic [ CoreHeldHitsWidth-1:0] queue_dropped;
-  logic [ CoreHeldHitsWidth-1:0] queue_dropped_q;
+  logic [CoreHeldHitsWidth-1:0] queue_dropped;
+  logic [CoreHeldHitsWidth-1:0] queue_dropped_q;
 
   always_comb begin
     stored_sum = '0;
     lost_sum = '0;
-    dropped_sum = CoreDropCountWidth'(queue_dropped_q);
+    dropped_parts = '0;
+    dropped_parts[0] = CoreDropCountWidth'(queue_dropped_q);
     for (int region = 0; region < CoreRegions; region++) begin
       stored_sum = stored_sum + CrossingCountWidth'(region_stored[region]);
       lost_sum = lost_sum + CrossingCountWidth'(region_lost[region]);
-      dropped_sum = dropped_sum + CoreDropCountWidth'(region_dropped[region]);
+      dropped_parts[region/PartRegions] = dropped_parts[region/PartRegions]
+          + CoreDropCountWidth'(region_dropped[region]);
+    end
+  end
+
+  always_comb begin
+    dropped_sum = '0;
+    for (int part = 0; part < CoreDropParts; part++) begin
+      dropped_sum = dropped_sum + dropped_parts[part];
     end
   end
 
   assign stored_o  = stored_sum;
   assign lost_o    = lost_sum;
-  assign dropped_o = dropped_sum;
+  assign dropped_o = dropped_parts;
   assign hitor_o   = |region_hitor;
 
   // Hit counters
@@ -484,6 +499,11 @@ module nd_core
   `ND_ASSERT(hits_dropped_in_range_a, dropped_sum <= CoreDropCountWidth'(CoreDropMax), clk_i,
              rst_ni)
   `ND_COVER(core_clock_idle_c, !core_enable, clk_i, rst_ni)
+
+  // The configuration limits the fine phase, so an injection never names a
+  // cycle past the window
+  `ND_ASSERT(fine_phase_in_window_a, digital_now |-> (fine_phase <= FinePhaseWidth'(FinePhaseMax)),
+             clk_i, rst_ni)
 
   // Capture clock and fine values
   // The selection changes only at crossing edges, so its check runs on the

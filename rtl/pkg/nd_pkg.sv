@@ -35,14 +35,19 @@ package nd_pkg;
   localparam int unsigned FloorCoreRows = 48;
 
   // Register depths of the links across the floorplan. Every link is padded to
-  // the full-size depth, so reduced matrices keep the timing of the chip.
+  // the full-size depth, so reduced matrices keep the timing of the chip. The
+  // reset release ends in a register of its own for every core and every
+  // periphery unit, one more than the hops. The sums are registered at each
+  // column foot and then added in pairs, one add a stage, so the periphery's
+  // tree is one level per halving of a side and one for the root.
   localparam int unsigned PeripheryHops = (FloorColumns + 2 * HopColumns - 2) / (2 * HopColumns);
   localparam int unsigned ColumnGroupsMax = (FloorCoreRows + HopCores - 1) / HopCores;
   localparam int unsigned ColumnHops = ColumnGroupsMax - 1;
-  localparam int unsigned ResetDepth = PeripheryHops + ColumnHops;
+  localparam int unsigned ResetDepth = PeripheryHops + ColumnHops + 1;
   localparam int unsigned BcastDepth = 1 + PeripheryHops + ColumnHops;
   localparam int unsigned SumColumnStages = ColumnGroupsMax;
-  localparam int unsigned SumPeripheryStages = PeripheryHops + 1;
+  localparam int unsigned SumSideLevels = $clog2((FloorColumns + 1) / 2);
+  localparam int unsigned SumPeripheryStages = SumSideLevels + 2;
 
   // Time
   localparam int unsigned CyclesPerCrossing = 12;
@@ -373,6 +378,10 @@ package nd_pkg;
   localparam int unsigned RegionDropCountWidth = $clog2(RegionDropMax + 1);
   localparam int unsigned CoreHeldHitsWidth = $clog2(CoreHeldHitsMax + 1);
   localparam int unsigned CoreDropCountWidth = $clog2(CoreDropMax + 1);
+  // A core gives its dropped hits as partial counts of four regions each,
+  // which the column adds, because an output sum of more regions missed the
+  // output budget
+  localparam int unsigned CoreDropParts = 4;
   localparam int unsigned EocDropCountWidth = $clog2(EocDropMax + 1);
   localparam int unsigned HitDropSumWidth = $clog2(
       (MatrixRows / CoreSize) * (MatrixCols / CoreSize) * CoreDropMax + 1
