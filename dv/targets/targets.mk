@@ -96,6 +96,10 @@ $(eval $(call target_run,small,target_small,64x64,1))
 $(eval $(call target_run,probe_1,target_tree_probe,384x400,1))
 $(eval $(call target_run,square_small,target_square_small,64x64,1))
 
+# The stand-in's traffic on 64x64 pixels, which shows a long run's memory in a
+# few minutes (TARGET_BUILD_THREADS above)
+$(eval $(call target_run,memory_64,target_tree_proxy_64,64x64,1))
+
 # Stimulus seed that the main simulator draws for run seed 1, at every size. A
 # Verilator run of seed 1 is given the same, so that both see the same hits and
 # triggers. The lanes' pull jitter still comes from each simulator's own
