@@ -89,18 +89,18 @@ indications, not target results. The supporting figures are in
 | Result | Requirement | Figure | Size | Measured by |
 | --- | --- | --- | --- | --- |
 | hits lost to region overflow | below 0.5 % over 1,000 triggers | 0.135 % and 0.138 % over 100 triggers, not rerun on this tree | 384 x 400 | `make target-run/tree_100_1`, `make target-run/tree_100_3` |
-| hits lost to region overflow, stand-in | below 0.5 % over 1,000 triggers | 0.130, 0.150 and 0.139 % over 300 triggers, not rerun on this tree | 384 x 48 | `make target-run/proxy_1` to `proxy_3` |
+| hits lost to region overflow, stand-in | below 0.5 % over 1,000 triggers | 0.141 % over 300 triggers on this tree (seed 1); 0.150 and 0.139 % for seeds 2 and 3, not rerun on this tree | 384 x 48 | `make target-run/proxy_1` to `proxy_3` |
 | rejected triggers | none | none in any of the five runs above, not rerun on this tree | 384 x 400, 384 x 48 | same runs |
 | trigger to last data frame, 99th percentile | 99 % within 10 us | 3.73 and 2.25 us, not rerun on this tree | 384 x 400 | `make target-run/tree_100_1`, `make target-run/tree_100_3` |
-| trigger to last data frame, 99th percentile, stand-in | 99 % within 10 us | 4.42, 5.55 and 4.20 us, not rerun on this tree | 384 x 48 | `make target-run/proxy_1` to `proxy_3` |
+| trigger to last data frame, 99th percentile, stand-in | 99 % within 10 us | 7.78 us on this tree (seed 1); 5.55 and 4.20 us for seeds 2 and 3, not rerun on this tree | 384 x 48 | `make target-run/proxy_1` to `proxy_3` |
 | tree map bits against raw 16-bit maps | at most 65 % | 58.3 and 57.9 %, not rerun on this tree | 384 x 400 | `make target-run/tree_100_1`, `make target-run/tree_100_3` |
-| tree map bits against raw 16-bit maps, stand-in | at most 65 % | 58.6, 58.2 and 58.2 %, not rerun on this tree | 384 x 48 | `make target-run/proxy_1` to `proxy_3` |
+| tree map bits against raw 16-bit maps, stand-in | at most 65 % | 58.3 % on this tree (seed 1); 58.2 and 58.2 % for seeds 2 and 3, not rerun on this tree | 384 x 48 | `make target-run/proxy_1` to `proxy_3` |
 | synthesis, setup at WC | no negative slack at 480 MHz | every block met, chip +393.5 ps by the timer, estimate +1 ps (core) to +351 ps (column), on the RTL before the fine time | 384 x 400 | `make synth` |
 | core synthesis with the fine time, setup at WC | no negative slack at 480 MHz | +193.2 ps by the timer, -3 ps by the synthesis estimate on the dropped-hit counter output (known issues); 54,027 cells, 9,376 registers (+3,052), 7,371 um2 | core | `make build/synth/nd_core/timing.done` |
 | periphery synthesis with the fine time, setup at WC | no negative slack at 480 MHz | +133.8 ps by the timer, +33 ps by the estimate; 507,660 cells, 124,810 registers (+32,912) | full width | `make build/synth/nd_periphery/timing.done` |
 | flops added by the fine time | information | 164 a region (128 values, 16 stamp bits, 20 in the capture), 3,052 a core, about 7.36 M in the chip (2,400 cores and 32,912 in the periphery) | region, core, chip | `make build/synth/nd_core/timing.done`, `make build/synth/nd_periphery/timing.done` |
 | fine time on, one pixel column in 16 selected, 3 GHz/cm2, 1 MHz | information | lane load 0.95, 99th percentile 10.55 us, no rejection, on the RTL before its last matrix changes | 384 x 48 stand-in, one lane | `make target-run/proxy_fine_sparse_1` |
-| fine time on, every pixel selected, same load | information | not measured (known issues) | 384 x 48 stand-in | `make target-run/proxy_fine_all_1` |
+| fine time on, every pixel selected, same load | information | lane load 1.14, 99th percentile 43.65 us, no rejection over 300 triggers, 0.261 % lost, peak memory 5.0 GB, assertions off | 384 x 48 stand-in, one lane | `make target-run/proxy_fine_all_1 TARGET_ASSERTIONS=off` |
 | core layout | routed, no DRC, no negative slack at WC and BC | +149.8 ps setup at WC, +0.7 ps hold at BC, 0 DRC | core | `make pnr/nd_core` |
 | periphery layout | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, setup -880.6 ps at WC, hold -32.3 ps at BC (known issues) | 10 columns | `make pnr/nd_periphery_10` |
 | floorplan hop, 2 mm, 131 bits | routed, no DRC, no negative slack at WC and BC | +607.5 ps on the 2 mm paths at WC, +13.1 ps hold at BC, 0 DRC | 2,000 um die | `make pnr/nd_hop` |
@@ -204,8 +204,8 @@ formal tasks are empty, and so is the list of surviving mutants.
 
 ### Not proved or not tested
 
-- On the tree with the fine time, a long stand-in run's memory grows from about crossing 12,000 (near its 256th trigger) by about 1 GB every 200 to 400 crossings: `make target-run/proxy_1` reached 7.4 GB where release 1.0 peaked at 1.8 GB, and was stopped by the machine's memory limit. The growth needs the new RTL together with the new testbench or C code (either one swapped back for release 1.0's stops it), the cover groups and the RTL's assertions are cleared, and the cause is not found. A full-size 1,000-trigger seed would meet it.
-- The stand-in with every pixel selected and the fine time on (`make target-run/proxy_fine_all_1`) was stopped by the machine's memory limit at crossing 4,000 of about 15,900, so the lane load and latency of a full selection are not measured; the specification's figures for it are estimates.
+- The memory that long runs gained is the simulator's own compiled code. While a run goes on, the simulator compiles the design again in worker threads and keeps what they build, in steps of 50 to 500 MB whose timing differs from run to run of one seed. The model's tables and the C heap stayed under 35 MB, and the testbench holds no queue or map. The target runs now use one compile worker (`TARGET_BUILD_THREADS`), with which `make target-run/proxy_1` passed at 3.9 GB and `make target-run/proxy_fine_all_1` at 5.0 GB, where the stand-in had reached 7.4 GB. One worker still lets memory grow in steps over a run (2.3 to 3.3 GB in `proxy_1` between crossings 10,500 and 11,500), and `TARGET_BUILD_THREADS=0`, which compiles nothing while running, kept a 64 x 64 stand-in flat at 350 MB but ran it about 2.5 times slower (doc/verification.rst, "Memory of long runs").
+- With every pixel selected and the fine time on, the stand-in's lane load is 1.14, so its events fall behind (99th percentile 43.65 us over 300 triggers). A full selection is for lower rates, as the specification's budget says.
 - `make ci` has not been timed on two cores since the fine time added 26 chip runs and ten mutants, so its 80-minute aim is not shown to hold.
 - The idle-core cost of the third clock gate was not measured on a quiet machine (`make speed-cores` not rerun), and no full-size run has been made on the RTL with the fine time.
 - The fine stand-in runs draw random rise phases, so some pixels of a cluster lead a crossing later than the rest, and their loss (0.284 %) is not comparable with the other stand-in runs.
