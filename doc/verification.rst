@@ -820,3 +820,65 @@ assertions off. At about 3 crossings a second a seed of 41,400 crossings
 takes close to four hours on such a machine, and about three and a quarter
 at the 3.6 crossings a second of the quieter drain. The simulator used about
 1.7 CPUs during the four-state run although it was given one thread.
+
+Memory of long runs
+~~~~~~~~~~~~~~~~~~~
+
+A long run's memory is mostly the simulator's own. Besides the threads that
+simulate, the simulator compiles the design again in worker threads while the
+run goes on and keeps what they build, so its resident memory rises in steps
+of 50 to 500 MB at moments that differ from one run of a seed to the next.
+Traced on the 64 x 64 run below, the compile worker mapped 4.07 GB and gave
+back 1.80 GB, while the thread that simulates mapped almost all of its memory
+during elaboration. The model's tables and the C heap stayed under 35 MB in
+every run, and the testbench holds no queue or map. The progress lines of a
+target run give the resident memory, the C heap and the model's tables.
+
+``TARGET_BUILD_THREADS`` sets the number of compile workers of a target run,
+and it is 1 by default. The runs below use the stand-in's traffic, all with
+the RTL's assertions off but ``proxy_1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 16 30
+
+   * - Run
+     - Workers
+     - Peak memory
+     - Measured by
+   * - 64 x 64, 300 triggers, 5.4 minutes
+     - 0
+     - 0.6 GB
+     - ``make target-run/memory_64 TARGET_BUILD_THREADS=0``
+   * - same, 3.7 minutes
+     - 1
+     - 2.1 GB
+     - ``make target-run/memory_64``
+   * - same, 3.3 minutes
+     - 8
+     - 2.9 GB
+     - ``make target-run/memory_64 TARGET_BUILD_THREADS=8``
+   * - 384 x 48, 300 triggers, assertions on, 38.8 minutes
+     - 1
+     - 3.9 GB
+     - ``make target-run/proxy_1``
+   * - 384 x 48, every pixel with the fine time, 30.4 minutes
+     - 1
+     - 5.0 GB
+     - ``make target-run/proxy_fine_all_1``
+
+The same ``proxy_1`` reached 7.4 GB before with the default workers, and one
+worker still let it grow from 2.3 to 3.3 GB between crossings 10,500 and
+11,500. With no worker the memory stays flat, but the run is slower, so a
+run that is short of memory rather than time takes ``TARGET_BUILD_THREADS=0``.
+The machine was loaded by other jobs during every run, so the times compare
+only roughly.
+
+The chip test ``top_long_run_memory`` runs 650 triggers on 16 x 16 pixels
+with the fine time on and checks the model's tables every 1,000 crossings.
+Every table entry stands for one item that the testbench handed to the model,
+so the tables must stay within the bytes of the records that those symbols,
+discriminator changes and frames can make, twice over for the tables' growth.
+The bound is loose (about 22 MB against 0.8 MB held at the end of the run), so
+it catches a table that grows with time rather than with items, not a small
+excess.

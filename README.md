@@ -204,7 +204,7 @@ formal tasks are empty, and so is the list of surviving mutants.
 
 ### Not proved or not tested
 
-- The memory that long runs gained is the simulator's own compiled code. While a run goes on, the simulator compiles the design again in worker threads and keeps what they build, in steps of 50 to 500 MB whose timing differs from run to run of one seed. The model's tables and the C heap stayed under 35 MB, and the testbench holds no queue or map. The target runs now use one compile worker (`TARGET_BUILD_THREADS`), with which `make target-run/proxy_1` passed at 3.9 GB and `make target-run/proxy_fine_all_1` at 5.0 GB, where the stand-in had reached 7.4 GB. One worker still lets memory grow in steps over a run (2.3 to 3.3 GB in `proxy_1` between crossings 10,500 and 11,500), and `TARGET_BUILD_THREADS=0`, which compiles nothing while running, kept a 64 x 64 stand-in flat at 350 MB but ran it about 2.5 times slower (doc/verification.rst, "Memory of long runs").
+- The memory that long runs gained is the simulator's own compiled code. While a run goes on, the simulator compiles the design again in worker threads and keeps what they build, in steps of 50 to 500 MB whose timing differs from run to run of one seed. The model's tables and the C heap stayed under 35 MB, and the testbench holds no queue or map. The target runs now use one compile worker (`TARGET_BUILD_THREADS`), with which `make target-run/proxy_1` passed at 3.9 GB and `make target-run/proxy_fine_all_1` at 5.0 GB, where the stand-in had reached 7.4 GB. One worker still lets memory grow in steps over a run (2.3 to 3.3 GB in `proxy_1` between crossings 10,500 and 11,500), and `TARGET_BUILD_THREADS=0`, which compiles nothing while the run goes on, kept the 64 x 64 run of the same traffic at 0.6 GB against 2.1 GB, in 5.4 minutes against 3.7 (`make target-run/memory_64`, doc/verification.rst, "Memory of long runs").
 - With every pixel selected and the fine time on, the stand-in's lane load is 1.14, so its events fall behind (99th percentile 43.65 us over 300 triggers). A full selection is for lower rates, as the specification's budget says.
 - `make ci` has not been timed on two cores since the fine time added 26 chip runs and ten mutants, so its 80-minute aim is not shown to hold.
 - The idle-core cost of the third clock gate was not measured on a quiet machine (`make speed-cores` not rerun), and no full-size run has been made on the RTL with the fine time.
