@@ -849,15 +849,15 @@ the RTL's assertions off but ``proxy_1``.
    * - 64 x 64, 300 triggers, 5.4 minutes
      - 0
      - 0.6 GB
-     - ``make target-run/memory_64 TARGET_BUILD_THREADS=0``
+     - ``make target-run/memory_64 TARGET_ASSERTIONS=off TARGET_BUILD_THREADS=0``
    * - same, 3.7 minutes
      - 1
      - 2.1 GB
-     - ``make target-run/memory_64``
+     - ``make target-run/memory_64 TARGET_ASSERTIONS=off``
    * - same, 3.3 minutes
      - 8
      - 2.9 GB
-     - ``make target-run/memory_64 TARGET_BUILD_THREADS=8``
+     - ``make target-run/memory_64 TARGET_ASSERTIONS=off TARGET_BUILD_THREADS=8``
    * - 384 x 48, 300 triggers, assertions on, 38.8 minutes
      - 1
      - 3.9 GB
@@ -865,7 +865,7 @@ the RTL's assertions off but ``proxy_1``.
    * - 384 x 48, every pixel with the fine time, 30.4 minutes
      - 1
      - 5.0 GB
-     - ``make target-run/proxy_fine_all_1``
+     - ``make target-run/proxy_fine_all_1 TARGET_ASSERTIONS=off``
 
 The same ``proxy_1`` reached 7.4 GB before with the default workers, and one
 worker still let it grow from 2.3 to 3.3 GB between crossings 10,500 and
