@@ -65,7 +65,7 @@ void nd_check_drop_balance(const nd_epoch_t *state, const nd_decoder_t *decoder,
   long late, dropped, late_crossing = 0, dropped_crossing = 0;
   const char *reason = NULL;
 
-  if (!nd_options.drop_balance) return;
+  if (!nd_options->drop_balance) return;
   nd_check();
   if (cut) {
     nd_error("drop balance: the run was cut by a reset, so the counters cannot be balanced");

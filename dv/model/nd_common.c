@@ -8,6 +8,7 @@
 
 static long error_total;
 static long check_total;
+static int error_chip = -1;
 
 void *nd_realloc(void *pointer, size_t bytes) {
   void *result = realloc(pointer, bytes);
@@ -26,7 +27,11 @@ void nd_error(const char *format, ...) {
     if (error_total == ND_MAX_REPORTS + 1) printf("nd_model: further errors not printed\n");
     return;
   }
-  printf("nd_model ERROR: ");
+  if (error_chip >= 0) {
+    printf("nd_model ERROR: chip %d: ", error_chip);
+  } else {
+    printf("nd_model ERROR: ");
+  }
   va_start(args, format);
   vprintf(format, args);
   va_end(args);
@@ -41,6 +46,8 @@ void nd_note(const char *format, ...) {
   va_end(args);
   printf("\n");
 }
+
+void nd_error_chip(int chip) { error_chip = chip; }
 
 long nd_error_count(void) { return error_total; }
 

@@ -67,102 +67,95 @@ static const unsigned field_mask[REG_INJECT_COL_MASK + 1] = {
     [REG_CAL_CONTROL] = 0x01FF,   [REG_INJECT_ROW_MASK] = 0x00FF, [REG_INJECT_COL_MASK] = 0x00FF,
 };
 
-static nd_epoch_t epoch;
-static nd_decoder_t decoder;
-static int initialized;
-static ND_VEC(long) lock_changes; /* pairs: crossing, level */
-static ND_VEC(long) lock_actual;  /* crossing in which each change was made */
-static long lock_next;
-static ND_VEC(long) late_strobes; /* pairs: crossing of a late strobe, its delay in cycles */
-static unsigned char *disc_level;  /* disc_i of every pixel, across resets */
-static int lock_level = 1;
-static unsigned monitor_holding[ND_MONITORS];
-static long latest_crossing;
+/* Every chip's state, and the chip that the current call works on */
+static nd_model_t chips[ND_CHIPS];
+static nd_model_t *model = &chips[0];
+nd_options_t *nd_options = &chips[0].options;
 
 static void seen_crossing(long crossing) {
-  if (crossing > latest_crossing) latest_crossing = crossing;
+  if (crossing > model->latest_crossing) model->latest_crossing = crossing;
 }
 
 static long monitor_count(int counter, long before) {
   long count = 0;
-  for (long i = 0; i < epoch.counted[counter].size; i++) {
-    if (epoch.counted[counter].data[i] < before) count++;
+  for (long i = 0; i < model->epoch.counted[counter].size; i++) {
+    if (model->epoch.counted[counter].data[i] < before) count++;
   }
   return count;
 }
 
-static void count_monitor(int counter, long crossing) { ND_PUSH(epoch.counted[counter], crossing); }
+static void count_monitor(int counter, long crossing) { ND_PUSH(model->epoch.counted[counter], crossing); }
 
 /* Epochs */
 
 static void free_epoch(void) {
-  free(epoch.config);
-  free(epoch.config_written);
-  free(epoch.config_before);
-  ND_FREE(epoch.pixel_events);
-  ND_FREE(epoch.column_changes);
-  ND_FREE(epoch.triggers);
-  ND_FREE(epoch.ecr);
-  ND_FREE(epoch.settles);
-  ND_FREE(epoch.self_mode_changes);
-  ND_FREE(epoch.reads);
-  ND_FREE(epoch.injections_expected);
-  ND_FREE(epoch.injections_seen);
-  ND_FREE(epoch.unaligned);
-  ND_FREE(epoch.upsets);
-  for (int k = 0; k < ND_MONITORS; k++) ND_FREE(epoch.counted[k]);
-  ND_FREE(epoch.edges);
-  ND_FREE(epoch.groups);
-  ND_FREE(epoch.selects);
-  ND_FREE(epoch.select_seen);
-  ND_FREE(epoch.expects);
-  ND_FREE(epoch.mode_writes);
-  ND_FREE(epoch.ratio_writes);
-  ND_FREE(epoch.monitor_clears);
+  free(model->epoch.config);
+  free(model->epoch.config_written);
+  free(model->epoch.config_before);
+  ND_FREE(model->epoch.pixel_events);
+  ND_FREE(model->epoch.column_changes);
+  ND_FREE(model->epoch.triggers);
+  ND_FREE(model->epoch.ecr);
+  ND_FREE(model->epoch.settles);
+  ND_FREE(model->epoch.self_mode_changes);
+  ND_FREE(model->epoch.reads);
+  ND_FREE(model->epoch.injections_expected);
+  ND_FREE(model->epoch.injections_seen);
+  ND_FREE(model->epoch.unaligned);
+  ND_FREE(model->epoch.upsets);
+  for (int k = 0; k < ND_MONITORS; k++) ND_FREE(model->epoch.counted[k]);
+  ND_FREE(model->epoch.edges);
+  ND_FREE(model->epoch.groups);
+  ND_FREE(model->epoch.selects);
+  ND_FREE(model->epoch.select_seen);
+  ND_FREE(model->epoch.expects);
+  ND_FREE(model->epoch.mode_writes);
+  ND_FREE(model->epoch.ratio_writes);
+  ND_FREE(model->epoch.monitor_clears);
 }
 
 static void start_epoch(int rows, int cols, unsigned chip_id, int index, long crossing) {
-  memset(&epoch, 0, sizeof(epoch));
-  epoch.rows = rows;
-  epoch.cols = cols;
-  epoch.chip_id = chip_id & 7;
-  epoch.index = index;
-  epoch.start = crossing;
-  epoch.release = crossing;
-  epoch.aligned_from = LONG_MAX;
-  epoch.end = LONG_MAX;
-  epoch.config = calloc((size_t)rows * (size_t)cols, 1);
-  epoch.config_before = calloc((size_t)rows * (size_t)cols, 1);
-  epoch.config_written = malloc((size_t)rows * (size_t)cols * sizeof(long));
-  for (long p = 0; p < (long)rows * cols; p++) epoch.config_written[p] = LONG_MIN;
-  epoch.registers[REG_CHIP_INFO] = 0x0100 | epoch.chip_id;
-  epoch.registers[REG_TRIG_LATENCY] = 500;
-  epoch.registers[REG_OUTPUT_MODE] = 0x0060;
-  epoch.registers[REG_STREAM_EVENTS] = 16;
-  epoch.registers[REG_SERVICE_RATIO] = 50;
-  epoch.registers[REG_BUILD_TIMEOUT] = 4095;
-  epoch.registers[REG_RESYNC_BOUND] = 1024;
-  epoch.registers[REG_COL_ENABLE_0] = 0xFFFF;
-  epoch.registers[REG_COL_ENABLE_0 + 1] = 0xFFFF;
-  epoch.registers[REG_COL_ENABLE_0 + 2] = 0xFFFF;
-  epoch.registers[REG_COL_ENABLE_3] = 0x0003;
-  epoch.registers[REG_CAL_CONTROL] = 0x0001;
-  epoch.registers[REG_INJECT_ROW_MASK] = 0x00FF;
-  epoch.registers[REG_INJECT_COL_MASK] = 0x00FF;
-  epoch.row_mask = 0xFF;
-  epoch.col_mask = 0xFF;
-  epoch.command_code = -1;
-  epoch.bcr = LONG_MIN;
-  epoch.unaligned_from = -1;
-  epoch.monitor_clear = LONG_MAX;
-  epoch.bound_off_from = LONG_MAX;
-  memset(monitor_holding, 0, sizeof(monitor_holding));
+  memset(&model->epoch, 0, sizeof(model->epoch));
+  model->epoch.rows = rows;
+  model->epoch.cols = cols;
+  model->epoch.chip_id = chip_id & 7;
+  model->epoch.index = index;
+  model->epoch.start = crossing;
+  model->epoch.release = crossing;
+  model->epoch.aligned_from = LONG_MAX;
+  model->epoch.end = LONG_MAX;
+  model->epoch.config = calloc((size_t)rows * (size_t)cols, 1);
+  model->epoch.config_before = calloc((size_t)rows * (size_t)cols, 1);
+  model->epoch.config_written = malloc((size_t)rows * (size_t)cols * sizeof(long));
+  for (long p = 0; p < (long)rows * cols; p++) model->epoch.config_written[p] = LONG_MIN;
+  model->epoch.registers[REG_CHIP_INFO] = 0x0100 | model->epoch.chip_id;
+  model->epoch.registers[REG_TRIG_LATENCY] = 500;
+  model->epoch.registers[REG_OUTPUT_MODE] = 0x0060;
+  model->epoch.registers[REG_STREAM_EVENTS] = 16;
+  model->epoch.registers[REG_SERVICE_RATIO] = 50;
+  model->epoch.registers[REG_BUILD_TIMEOUT] = 4095;
+  model->epoch.registers[REG_RESYNC_BOUND] = 1024;
+  model->epoch.registers[REG_COL_ENABLE_0] = 0xFFFF;
+  model->epoch.registers[REG_COL_ENABLE_0 + 1] = 0xFFFF;
+  model->epoch.registers[REG_COL_ENABLE_0 + 2] = 0xFFFF;
+  model->epoch.registers[REG_COL_ENABLE_3] = 0x0003;
+  model->epoch.registers[REG_CAL_CONTROL] = 0x0001;
+  model->epoch.registers[REG_INJECT_ROW_MASK] = 0x00FF;
+  model->epoch.registers[REG_INJECT_COL_MASK] = 0x00FF;
+  model->epoch.row_mask = 0xFF;
+  model->epoch.col_mask = 0xFF;
+  model->epoch.command_code = -1;
+  model->epoch.bcr = LONG_MIN;
+  model->epoch.unaligned_from = -1;
+  model->epoch.monitor_clear = LONG_MAX;
+  model->epoch.bound_off_from = LONG_MAX;
+  memset(model->monitor_holding, 0, sizeof(model->monitor_holding));
 }
 
 /* Column enables and parameters */
 
 static int column_enabled_now(int column) {
-  return (epoch.registers[REG_COL_ENABLE_0 + column / 16] >> (column % 16)) & 1;
+  return (model->epoch.registers[REG_COL_ENABLE_0 + column / 16] >> (column % 16)) & 1;
 }
 
 int nd_model_params_at(const nd_epoch_t *state, long crossing, int *latency, int *window) {
@@ -186,37 +179,37 @@ int nd_model_params_at(const nd_epoch_t *state, long crossing, int *latency, int
 /* An injection in crossing f reads inject_enable at the edge of f-1, so it sees a write in the
    word of x only from f = x+2 on */
 static unsigned char injection_config(int pixel) {
-  long word = epoch.config_written[pixel];
-  if (word != LONG_MIN && word + 2 > epoch.cal_fire) return epoch.config_before[pixel];
-  return epoch.config[pixel];
+  long word = model->epoch.config_written[pixel];
+  if (word != LONG_MIN && word + 2 > model->epoch.cal_fire) return model->epoch.config_before[pixel];
+  return model->epoch.config[pixel];
 }
 
 static void fire_injection(void) {
-  int width = (int)(epoch.registers[REG_CAL_CONTROL] & 0xF);
-  int fine_phase = (int)((epoch.registers[REG_CAL_CONTROL] >> 5) & 0xF);
+  int width = (int)(model->epoch.registers[REG_CAL_CONTROL] & 0xF);
+  int fine_phase = (int)((model->epoch.registers[REG_CAL_CONTROL] >> 5) & 0xF);
   if (width == 0) width = 1;
   if (fine_phase > FINE_PHASE_LAST) fine_phase = FINE_PHASE_LAST;
-  for (int row = 0; row < epoch.rows; row++) {
-    if (!((epoch.row_mask >> (row % 8)) & 1)) continue;
-    for (int col = 0; col < epoch.cols; col++) {
-      int pixel = row * epoch.cols + col;
-      if (!((epoch.col_mask >> (col % 8)) & 1)) continue;
+  for (int row = 0; row < model->epoch.rows; row++) {
+    if (!((model->epoch.row_mask >> (row % 8)) & 1)) continue;
+    for (int col = 0; col < model->epoch.cols; col++) {
+      int pixel = row * model->epoch.cols + col;
+      if (!((model->epoch.col_mask >> (col % 8)) & 1)) continue;
       if (!((injection_config(pixel) >> 5) & 1)) continue;
-      if (epoch.cal_digital) {
-        nd_pixel_event_t start = {epoch.cal_fire, pixel, 1, 0, fine_phase};
-        nd_pixel_event_t end = {epoch.cal_fire + width, pixel, 2, 0, 0};
-        ND_PUSH(epoch.pixel_events, start);
-        ND_PUSH(epoch.pixel_events, end);
+      if (model->epoch.cal_digital) {
+        nd_pixel_event_t start = {model->epoch.cal_fire, pixel, 1, 0, fine_phase};
+        nd_pixel_event_t end = {model->epoch.cal_fire + width, pixel, 2, 0, 0};
+        ND_PUSH(model->epoch.pixel_events, start);
+        ND_PUSH(model->epoch.pixel_events, end);
       } else {
-        nd_injection_t injection = {epoch.cal_fire - 1, pixel};
-        ND_PUSH(epoch.injections_expected, injection);
+        nd_injection_t injection = {model->epoch.cal_fire - 1, pixel};
+        ND_PUSH(model->epoch.injections_expected, injection);
       }
     }
   }
-  if ((epoch.registers[REG_CAL_CONTROL] >> 4) & 1) {
-    epoch.row_mask = ((epoch.row_mask << 1) | (epoch.row_mask >> 7)) & 0xFF;
+  if ((model->epoch.registers[REG_CAL_CONTROL] >> 4) & 1) {
+    model->epoch.row_mask = ((model->epoch.row_mask << 1) | (model->epoch.row_mask >> 7)) & 0xFF;
   }
-  epoch.cal_pending = 0;
+  model->epoch.cal_pending = 0;
 }
 
 /* Register commands */
@@ -226,26 +219,26 @@ static void fire_injection(void) {
 static void pixel_write(long crossing, unsigned data) {
   long word = crossing + WORD_DELAY;
   long apply;
-  int row = (int)(epoch.registers[REG_PIX_ROW] & 0x1FF);
-  int pair = (int)(epoch.registers[REG_PIX_PAIR] & 0xFF);
-  int all_rows = (int)((epoch.registers[REG_PIX_PAIR] >> 15) & 1);
-  if (epoch.cal_pending && epoch.cal_fire == word) word++;
+  int row = (int)(model->epoch.registers[REG_PIX_ROW] & 0x1FF);
+  int pair = (int)(model->epoch.registers[REG_PIX_PAIR] & 0xFF);
+  int all_rows = (int)((model->epoch.registers[REG_PIX_PAIR] >> 15) & 1);
+  if (model->epoch.cal_pending && model->epoch.cal_fire == word) word++;
   apply = word + 1;
-  for (int r = all_rows ? 0 : row; r < (all_rows ? epoch.rows : row + 1); r++) {
+  for (int r = all_rows ? 0 : row; r < (all_rows ? model->epoch.rows : row + 1); r++) {
     for (int j = 0; j < 2; j++) {
       int col = 2 * pair + j;
       unsigned char value = (unsigned char)((data >> (8 * j)) & 0xFF);
       int pixel;
-      if (r >= epoch.rows || col >= epoch.cols) continue;
-      pixel = r * epoch.cols + col;
+      if (r >= model->epoch.rows || col >= model->epoch.cols) continue;
+      pixel = r * model->epoch.cols + col;
       /* Only the mask, hit-OR and fine enables change what the pixel sends */
-      if (((epoch.config[pixel] ^ value) & 0xD0) != 0) {
+      if (((model->epoch.config[pixel] ^ value) & 0xD0) != 0) {
         nd_pixel_event_t event = {apply, pixel, 3, value, 0};
-        ND_PUSH(epoch.pixel_events, event);
+        ND_PUSH(model->epoch.pixel_events, event);
       }
-      epoch.config_before[pixel] = epoch.config[pixel];
-      epoch.config_written[pixel] = word;
-      epoch.config[pixel] = value;
+      model->epoch.config_before[pixel] = model->epoch.config[pixel];
+      model->epoch.config_written[pixel] = word;
+      model->epoch.config[pixel] = value;
     }
   }
 }
@@ -254,7 +247,7 @@ static void push_read(long crossing, unsigned source, unsigned address, unsigned
                       unsigned mask) {
   nd_readback_t read = {.crossing = crossing, .source = source, .address = address,
                         .data = data & mask, .mask = mask};
-  ND_PUSH(epoch.reads, read);
+  ND_PUSH(model->epoch.reads, read);
 }
 
 /* A matrix read of a disabled column never reaches the matrix. It counts READBACK_DROPPED
@@ -262,22 +255,22 @@ static void push_read(long crossing, unsigned source, unsigned address, unsigned
 static void push_disabled_read(long crossing, unsigned source, unsigned address) {
   nd_readback_t read = {.crossing = crossing, .source = source, .address = address,
                         .dropped = 1, .proof = crossing + 1, .disabled = 1};
-  ND_PUSH(epoch.reads, read);
+  ND_PUSH(model->epoch.reads, read);
 }
 
 static void register_read(long crossing, unsigned address) {
   unsigned data = 0, mask = 0xFFFF;
   if (address <= REG_INJECT_COL_MASK) {
-    data = epoch.registers[address];
+    data = model->epoch.registers[address];
     mask = address == REG_CHIP_INFO ? 0xFFFF : field_mask[address];
   } else if (address == REG_PIX_ROW) {
-    data = epoch.registers[address];
+    data = model->epoch.registers[address];
     mask = 0x01FF;
   } else if (address == REG_PIX_PAIR) {
-    data = epoch.registers[address];
+    data = model->epoch.registers[address];
     mask = 0x80FF;
   } else if (address == REG_CORE_SELECT) {
-    data = epoch.registers[address];
+    data = model->epoch.registers[address];
     mask = 0x0FFF;
   } else if (address == REG_STATUS) {
     mask = 0;
@@ -289,12 +282,12 @@ static void register_read(long crossing, unsigned address) {
                 counter == MON_TMR_CORRECTIONS || counter == MON_IGNORED_TRIGGERS;
     unsigned long value = (unsigned long)monitor_count(counter, crossing);
     if (!high) {
-      monitor_holding[counter] = (unsigned)(value >> 16) & 0xFFFF;
+      model->monitor_holding[counter] = (unsigned)(value >> 16) & 0xFFFF;
       data = (unsigned)value & 0xFFFF;
     } else {
-      data = monitor_holding[counter];
+      data = model->monitor_holding[counter];
     }
-    mask = exact && !epoch.monitor_cleared ? 0xFFFF : 0;
+    mask = exact && !model->epoch.monitor_cleared ? 0xFFFF : 0;
   }
   push_read(crossing, 0, address, data, mask);
 }
@@ -302,21 +295,21 @@ static void register_read(long crossing, unsigned address) {
 static void register_write(long crossing, unsigned address, unsigned data) {
   data &= 0xFFFF;
   if (address >= 1 && address <= REG_INJECT_COL_MASK) {
-    epoch.registers[address] = data;
+    model->epoch.registers[address] = data;
   } else if (address == REG_PIX_ROW || address == REG_PIX_PAIR || address == REG_CORE_SELECT) {
-    epoch.registers[address] = data;
+    model->epoch.registers[address] = data;
   }
   if (address == REG_RESYNC_BOUND) {
     if (data != 0xFFFF) {
-      epoch.bound_off_from = LONG_MAX;
-    } else if (epoch.bound_off_from == LONG_MAX) {
-      epoch.bound_off_from = crossing;
+      model->epoch.bound_off_from = LONG_MAX;
+    } else if (model->epoch.bound_off_from == LONG_MAX) {
+      model->epoch.bound_off_from = crossing;
     }
   }
   if (address == REG_OUTPUT_MODE || address == REG_STREAM_EVENTS) {
-    ND_PUSH(epoch.mode_writes, crossing);
-    ND_PUSH(epoch.mode_writes, (long)epoch.registers[REG_OUTPUT_MODE]);
-    ND_PUSH(epoch.mode_writes, (long)epoch.registers[REG_STREAM_EVENTS]);
+    ND_PUSH(model->epoch.mode_writes, crossing);
+    ND_PUSH(model->epoch.mode_writes, (long)model->epoch.registers[REG_OUTPUT_MODE]);
+    ND_PUSH(model->epoch.mode_writes, (long)model->epoch.registers[REG_STREAM_EVENTS]);
   }
   switch (address) {
     case REG_TRIG_LATENCY:
@@ -324,35 +317,35 @@ static void register_write(long crossing, unsigned address, unsigned data) {
       nd_settle_t settle;
       memset(&settle, 0, sizeof(settle));
       settle.write = crossing;
-      settle.latency = (int)(epoch.registers[REG_TRIG_LATENCY] & 0x3FF);
-      settle.window = (int)(epoch.registers[REG_TRIG_WINDOW] & 3) + 1;
-      ND_PUSH(epoch.settles, settle);
+      settle.latency = (int)(model->epoch.registers[REG_TRIG_LATENCY] & 0x3FF);
+      settle.window = (int)(model->epoch.registers[REG_TRIG_WINDOW] & 3) + 1;
+      ND_PUSH(model->epoch.settles, settle);
       break;
     }
     case REG_TRIG_CONTROL:
-      ND_PUSH(epoch.self_mode_changes, crossing);
-      ND_PUSH(epoch.self_mode_changes, (long)(data & 1));
+      ND_PUSH(model->epoch.self_mode_changes, crossing);
+      ND_PUSH(model->epoch.self_mode_changes, (long)(data & 1));
       break;
     case REG_SERVICE_RATIO:
-      ND_PUSH(epoch.ratio_writes, crossing);
-      ND_PUSH(epoch.ratio_writes, (long)(data & 0xFF));
+      ND_PUSH(model->epoch.ratio_writes, crossing);
+      ND_PUSH(model->epoch.ratio_writes, (long)(data & 0xFF));
       break;
     case REG_INJECT_ROW_MASK:
-      epoch.row_mask = data & 0xFF;
+      model->epoch.row_mask = data & 0xFF;
       break;
     case REG_INJECT_COL_MASK:
-      epoch.col_mask = data & 0xFF;
+      model->epoch.col_mask = data & 0xFF;
       break;
     case REG_PIX_WRITE:
       pixel_write(crossing, data);
       break;
     case REG_PIX_READ: {
-      int row = (int)(epoch.registers[REG_PIX_ROW] & 0x1FF);
-      int pair = (int)(epoch.registers[REG_PIX_PAIR] & 0xFF);
+      int row = (int)(model->epoch.registers[REG_PIX_ROW] & 0x1FF);
+      int pair = (int)(model->epoch.registers[REG_PIX_PAIR] & 0xFF);
       unsigned value = 0;
-      if (row < epoch.rows && 2 * pair + 1 < epoch.cols) {
-        int pixel = row * epoch.cols + 2 * pair;
-        value = (unsigned)epoch.config[pixel] | (unsigned)epoch.config[pixel + 1] << 8;
+      if (row < model->epoch.rows && 2 * pair + 1 < model->epoch.cols) {
+        int pixel = row * model->epoch.cols + 2 * pair;
+        value = (unsigned)model->epoch.config[pixel] | (unsigned)model->epoch.config[pixel + 1] << 8;
       }
       if (pair / 4 < CORE_COLUMNS && !column_enabled_now(pair / 4)) {
         push_disabled_read(crossing, 1, (unsigned)row << 8 | (unsigned)pair);
@@ -362,7 +355,7 @@ static void register_write(long crossing, unsigned address, unsigned data) {
       break;
     }
     case REG_CORE_READ: {
-      unsigned select = epoch.registers[REG_CORE_SELECT];
+      unsigned select = model->epoch.registers[REG_CORE_SELECT];
       unsigned address20 = (select & 0x3F) << 6 | ((select >> 6) & 0x3F);
       unsigned counter = (data & 3) == 3 ? 2 : data & 3;
 
@@ -375,9 +368,9 @@ static void register_write(long crossing, unsigned address, unsigned data) {
       break;
     }
     case REG_MON_CONTROL:
-      if ((data & 1) && !epoch.monitor_cleared) epoch.monitor_clear = crossing;
-      if (data & 1) epoch.monitor_cleared = 1;
-      if (data & 1) ND_PUSH(epoch.monitor_clears, crossing);
+      if ((data & 1) && !model->epoch.monitor_cleared) model->epoch.monitor_clear = crossing;
+      if (data & 1) model->epoch.monitor_cleared = 1;
+      if (data & 1) ND_PUSH(model->epoch.monitor_clears, crossing);
       break;
     default:
       break;
@@ -385,138 +378,183 @@ static void register_write(long crossing, unsigned address, unsigned data) {
   if (address >= REG_COL_ENABLE_0 && address <= REG_COL_ENABLE_3) {
     for (int column = 0; column < CORE_COLUMNS; column++) {
       nd_column_change_t change = {crossing + WORD_DELAY, column, column_enabled_now(column)};
-      ND_PUSH(epoch.column_changes, change);
+      ND_PUSH(model->epoch.column_changes, change);
     }
   }
 }
 
 static void execute_command(long crossing) {
-  unsigned first = epoch.command_data[0];
+  unsigned first = model->epoch.command_data[0];
   unsigned chip = (first >> 6) & 7;
   unsigned broadcast = (first >> 5) & 1;
-  if (chip != epoch.chip_id && !broadcast) return;
-  if (epoch.command_code == 5) {
-    unsigned address = (first & 0x1F) << 2 | ((epoch.command_data[1] >> 7) & 3);
-    unsigned data = (epoch.command_data[1] & 0x7F) << 9 | (epoch.command_data[2] & 0x1FF);
+  if (chip != model->epoch.chip_id && !broadcast) return;
+  if (model->epoch.command_code == 5) {
+    unsigned address = (first & 0x1F) << 2 | ((model->epoch.command_data[1] >> 7) & 3);
+    unsigned data = (model->epoch.command_data[1] & 0x7F) << 9 | (model->epoch.command_data[2] & 0x1FF);
     register_write(crossing, address, data);
-  } else if (epoch.command_code == 6) {
-    unsigned address = (first & 0x1F) << 2 | ((epoch.command_data[1] >> 7) & 3);
+  } else if (model->epoch.command_code == 6) {
+    unsigned address = (first & 0x1F) << 2 | ((model->epoch.command_data[1] >> 7) & 3);
     register_read(crossing, address);
   } else {
-    unsigned delay = epoch.command_data[1] & 0x1FF;
-    epoch.cal_pending = 1;
-    epoch.cal_digital = (int)((first >> 4) & 1);
-    epoch.cal_fire = crossing + (delay < 2 ? 2 : (long)delay);
+    unsigned delay = model->epoch.command_data[1] & 0x1FF;
+    model->epoch.cal_pending = 1;
+    model->epoch.cal_digital = (int)((first >> 4) & 1);
+    model->epoch.cal_fire = crossing + (delay < 2 ? 2 : (long)delay);
   }
 }
 
 static void break_command(long crossing) {
-  if (epoch.command_code >= 0) count_monitor(MON_BROKEN_COMMAND, crossing);
-  epoch.command_code = -1;
+  if (model->epoch.command_code >= 0) count_monitor(MON_BROKEN_COMMAND, crossing);
+  model->epoch.command_code = -1;
 }
 
 /* Lock changes up to and including this crossing */
 static void apply_lock(long upto) {
-  while (lock_next < lock_changes.size && lock_changes.data[lock_next] <= upto) {
-    long crossing = lock_changes.data[lock_next];
-    int level = (int)lock_changes.data[lock_next + 1];
-    if (lock_level && !level && crossing >= epoch.release) {
+  while (model->lock_next < model->lock_changes.size && model->lock_changes.data[model->lock_next] <= upto) {
+    long crossing = model->lock_changes.data[model->lock_next];
+    int level = (int)model->lock_changes.data[model->lock_next + 1];
+    if (model->lock_level && !level && crossing >= model->epoch.release) {
       count_monitor(MON_LOCK_LOSS, crossing);
       break_command(crossing);
-      epoch.unaligned_from =
-          lock_next / 2 < lock_actual.size ? lock_actual.data[lock_next / 2] : crossing;
+      model->epoch.unaligned_from =
+          model->lock_next / 2 < model->lock_actual.size ? model->lock_actual.data[model->lock_next / 2] : crossing;
     }
-    lock_level = level;
-    lock_next += 2;
+    model->lock_level = level;
+    model->lock_next += 2;
   }
+}
+
+/* Instances */
+
+static int chips_in_use(void) {
+  int count = 0;
+  for (int chip = 0; chip < ND_CHIPS; chip++) count += chips[chip].initialized;
+  return count;
+}
+
+/* A bad index goes to chip 0, so that the report reaches a live instance */
+static void select_chip(int chip) {
+  if (chip < 0 || chip >= ND_CHIPS) {
+    model = &chips[0];
+    nd_error("chip index %d, where 0 to %d are defined", chip, ND_CHIPS - 1);
+    return;
+  }
+  model = &chips[chip];
+  model->index = chip;
+  nd_options = &model->options;
+  nd_scoreboard_select(model->stats);
+  nd_error_chip(chips_in_use() > 1 ? chip : -1);
+}
+
+static void release_chip(nd_model_t *chip) {
+  if (!chip->initialized) return;
+  model = chip;
+  free_epoch();
+  nd_decoder_free(&chip->decoder);
+  nd_scoreboard_delete(chip->stats);
+  chip->stats = NULL;
+  chip->initialized = 0;
 }
 
 /* Public interface */
 
-void nd_model_init(int rows, int cols, unsigned chip_id) {
-  if (initialized) {
-    free_epoch();
-    nd_decoder_free(&decoder);
+/* Chip 0 starts a new run, so it also clears the errors and every other chip */
+void nd_model_chip_init(int chip, int rows, int cols, unsigned chip_id) {
+  if (chip == 0) {
+    for (int other = 0; other < ND_CHIPS; other++) release_chip(&chips[other]);
+    nd_error_clear();
   }
-  initialized = 1;
-  nd_error_clear();
-  memset(&nd_options, 0, sizeof(nd_options));
-  nd_decoder_init(&decoder);
-  free(disc_level);
-  disc_level = calloc((size_t)rows * (size_t)cols, 1);
-  lock_actual.size = 0;
-  lock_changes.size = 0;
-  lock_next = 0;
-  lock_level = 1;
-  late_strobes.size = 0;
-  latest_crossing = 0;
+  select_chip(chip);
+  release_chip(model);
+  model->initialized = 1;
+  model->stats = nd_scoreboard_new();
+  select_chip(chip);
+  memset(&model->options, 0, sizeof(model->options));
+  nd_decoder_init(&model->decoder);
+  free(model->disc_level);
+  model->disc_level = calloc((size_t)rows * (size_t)cols, 1);
+  model->lock_actual.size = 0;
+  model->lock_changes.size = 0;
+  model->lock_next = 0;
+  model->lock_level = 1;
+  model->late_strobes.size = 0;
+  model->latest_crossing = 0;
   start_epoch(rows, cols, chip_id, 0, 0);
 }
 
 static void close_epoch(long crossing, int cut) {
   apply_lock(crossing);
-  if (epoch.cal_pending && epoch.cal_fire <= crossing) fire_injection();
-  epoch.end = crossing;
-  nd_decoder_parse(&decoder, !cut);
-  nd_scoreboard_epoch(&epoch, &decoder, cut);
+  if (model->epoch.cal_pending && model->epoch.cal_fire <= crossing) fire_injection();
+  model->epoch.end = crossing;
+  nd_decoder_parse(&model->decoder, !cut);
+  nd_scoreboard_epoch(&model->epoch, &model->decoder, cut);
 }
 
-void nd_model_reset(long crossing) {
+void nd_model_chip_reset(int chip, long crossing) {
+  select_chip(chip);
   seen_crossing(crossing);
-  int rows = epoch.rows, cols = epoch.cols, index = epoch.index;
-  unsigned chip_id = epoch.chip_id;
-  if (!initialized) return;
+  int rows = model->epoch.rows, cols = model->epoch.cols, index = model->epoch.index;
+  unsigned chip_id = model->epoch.chip_id;
+  if (!model->initialized) return;
   close_epoch(crossing, 1);
-  nd_decoder_reset(&decoder);
+  nd_decoder_reset(&model->decoder);
   free_epoch();
   start_epoch(rows, cols, chip_id, index + 1, crossing);
 
   /* Pixels still high go on into the new epoch */
-  for (int pixel = 0; disc_level && pixel < rows * cols; pixel++) {
-    if (!disc_level[pixel]) continue;
+  for (int pixel = 0; model->disc_level && pixel < rows * cols; pixel++) {
+    if (!model->disc_level[pixel]) continue;
     nd_pixel_event_t event = {crossing, pixel, 0, 1, 0};
-    ND_PUSH(epoch.pixel_events, event);
+    ND_PUSH(model->epoch.pixel_events, event);
   }
 }
 
-void nd_model_reset_release(long crossing) { epoch.release = crossing; }
+void nd_model_chip_reset_release(int chip, long crossing) {
+  select_chip(chip);
+  model->epoch.release = crossing;
+}
 
-void nd_model_lock(long crossing, int lock) { nd_model_lock_exact(crossing, crossing, lock); }
+void nd_model_chip_lock(int chip, long crossing, int lock) {
+  nd_model_chip_lock_exact(chip, crossing, crossing, lock);
+}
 
-void nd_model_lock_exact(long crossing, long effect, int lock) {
+void nd_model_chip_lock_exact(int chip, long crossing, long effect, int lock) {
+  select_chip(chip);
   seen_crossing(crossing);
-  ND_PUSH(lock_changes, effect);
-  ND_PUSH(lock_changes, (long)(lock != 0));
-  ND_PUSH(lock_actual, crossing);
+  ND_PUSH(model->lock_changes, effect);
+  ND_PUSH(model->lock_changes, (long)(lock != 0));
+  ND_PUSH(model->lock_actual, crossing);
 }
 
 /* The testbench tells of a late strobe ahead of time, so its crossing does not count as seen */
-void nd_model_strobe_late(long crossing, int cycles) {
+void nd_model_chip_strobe_late(int chip, long crossing, int cycles) {
+  select_chip(chip);
   if (cycles < 1 || cycles >= CROSSING_CYCLES) {
     nd_error("crossing %ld: strobe %d cycles late, where 1 to 11 are defined", crossing, cycles);
     return;
   }
-  ND_PUSH(late_strobes, crossing);
-  ND_PUSH(late_strobes, (long)cycles);
+  ND_PUSH(model->late_strobes, crossing);
+  ND_PUSH(model->late_strobes, (long)cycles);
 }
 
-void nd_model_symbol(long crossing, unsigned symbol) {
+void nd_model_chip_symbol(int chip, long crossing, unsigned symbol) {
+  select_chip(chip);
   seen_crossing(crossing);
   unsigned code = (symbol >> 13) & 7;
   unsigned data = (symbol >> 4) & 0x1FF;
 
-  if (crossing < epoch.release) return;
-  if (epoch.cal_pending && epoch.cal_fire <= crossing) fire_injection();
+  if (crossing < model->epoch.release) return;
+  if (model->epoch.cal_pending && model->epoch.cal_fire <= crossing) fire_injection();
 
   /* The synchronizer shows the level of the crossing before the strobe */
   apply_lock(crossing - 1);
-  if (!lock_level) return;
-  epoch.symbols_taken++;
-  if (epoch.aligned_from == LONG_MAX) epoch.aligned_from = crossing;
-  if (epoch.unaligned_from >= 0) {
-    ND_PUSH(epoch.unaligned, epoch.unaligned_from);
-    ND_PUSH(epoch.unaligned, crossing);
-    epoch.unaligned_from = -1;
+  if (!model->lock_level) return;
+  model->epoch.symbols_taken++;
+  if (model->epoch.aligned_from == LONG_MAX) model->epoch.aligned_from = crossing;
+  if (model->epoch.unaligned_from >= 0) {
+    ND_PUSH(model->epoch.unaligned, model->epoch.unaligned_from);
+    ND_PUSH(model->epoch.unaligned, crossing);
+    model->epoch.unaligned_from = -1;
   }
 
   if (nd_symbol_crc(symbol >> 4) != (symbol & 0xF)) {
@@ -527,21 +565,21 @@ void nd_model_symbol(long crossing, unsigned symbol) {
 
   switch (code) {
     case 0:
-      if (epoch.command_code < 0) {
+      if (model->epoch.command_code < 0) {
         count_monitor(MON_UNEXPECTED_DATA, crossing);
         break;
       }
-      epoch.command_data[epoch.command_symbols++] = data;
-      if (epoch.command_symbols == epoch.command_length) {
+      model->epoch.command_data[model->epoch.command_symbols++] = data;
+      if (model->epoch.command_symbols == model->epoch.command_length) {
         execute_command(crossing);
-        epoch.command_code = -1;
+        model->epoch.command_code = -1;
       }
       break;
     case 1:
       for (int bit = 3; bit >= 0; bit--) {
         nd_trigger_t trigger;
         if (!((data >> (5 + bit)) & 1)) continue;
-        if (epoch.registers[REG_TRIG_CONTROL] & 1) {
+        if (model->epoch.registers[REG_TRIG_CONTROL] & 1) {
           count_monitor(MON_IGNORED_TRIGGERS, crossing);
           continue;
         }
@@ -549,132 +587,155 @@ void nd_model_symbol(long crossing, unsigned symbol) {
         trigger.arrival = crossing;
         trigger.crossing = crossing - 1 - bit;
         trigger.ext_tag = (data & 0x1F) << 2 | (unsigned)bit;
-        trigger.bcr = epoch.bcr;
+        trigger.bcr = model->epoch.bcr;
         trigger.item = -1;
-        ND_PUSH(epoch.triggers, trigger);
+        ND_PUSH(model->epoch.triggers, trigger);
       }
       break;
     case 2:
-      epoch.bcr = crossing;
+      model->epoch.bcr = crossing;
       break;
     case 3:
-      ND_PUSH(epoch.ecr, crossing);
+      ND_PUSH(model->epoch.ecr, crossing);
       break;
     case 4:
       break;
     default:
       break_command(crossing);
-      epoch.command_code = (int)code;
-      epoch.command_data[0] = data;
-      epoch.command_symbols = 1;
-      epoch.command_length = code == 5 ? 3 : 2;
+      model->epoch.command_code = (int)code;
+      model->epoch.command_data[0] = data;
+      model->epoch.command_symbols = 1;
+      model->epoch.command_length = code == 5 ? 3 : 2;
       break;
   }
 }
 
-void nd_model_disc(long crossing, int pixel, int value) {
-  nd_model_disc_phase(crossing, 0, pixel, value);
+void nd_model_chip_disc(int chip, long crossing, int pixel, int value) {
+  nd_model_chip_disc_phase(chip, crossing, 0, pixel, value);
 }
 
 /* The crossing that a change is sampled in is worked out with the edges, once every late
    strobe is known */
-void nd_model_disc_phase(long crossing, int phase, int pixel, int value) {
+void nd_model_chip_disc_phase(int chip, long crossing, int phase, int pixel, int value) {
+  select_chip(chip);
   nd_pixel_event_t event = {crossing, pixel, 0, value != 0, phase};
   seen_crossing(crossing);
-  if (pixel < 0 || pixel >= epoch.rows * epoch.cols) {
-    nd_error("disc change for pixel %d outside the %d x %d matrix", pixel, epoch.rows, epoch.cols);
+  if (pixel < 0 || pixel >= model->epoch.rows * model->epoch.cols) {
+    nd_error("disc change for pixel %d outside the %d x %d matrix", pixel, model->epoch.rows, model->epoch.cols);
     return;
   }
   if (phase < 0 || phase >= 2 * CROSSING_CYCLES) {
     nd_error("crossing %ld: disc change of pixel %d at phase %d", crossing, pixel, phase);
     return;
   }
-  ND_PUSH(epoch.pixel_events, event);
-  disc_level[pixel] = (unsigned char)(value != 0);
+  ND_PUSH(model->epoch.pixel_events, event);
+  model->disc_level[pixel] = (unsigned char)(value != 0);
 }
 
-void nd_model_inject_seen(long crossing, int pixel) {
+void nd_model_chip_inject_seen(int chip, long crossing, int pixel) {
+  select_chip(chip);
   seen_crossing(crossing);
   nd_injection_t injection = {crossing, pixel};
-  ND_PUSH(epoch.injections_seen, injection);
+  ND_PUSH(model->epoch.injections_seen, injection);
 }
 
-void nd_model_frame(int lane, unsigned sync, unsigned long long payload, long crossing) {
+void nd_model_chip_frame(int chip, int lane, unsigned sync, unsigned long long payload, long crossing) {
+  select_chip(chip);
   seen_crossing(crossing);
-  nd_decoder_frame(&decoder, lane, sync, payload, crossing);
+  nd_decoder_frame(&model->decoder, lane, sync, payload, crossing);
 }
 
-int nd_model_finish(void) {
-  if (!initialized) {
+/* Every chip's last epoch, then the checks across chips */
+int nd_model_finish_all(void) {
+  int any = 0;
+  for (int chip = 0; chip < ND_CHIPS; chip++) {
+    if (!chips[chip].initialized) continue;
+    any = 1;
+    select_chip(chip);
+    close_epoch(model->latest_crossing + 1, 0);
+    nd_scoreboard_final();
+  }
+  if (!any) {
     printf("nd_model: finish without init\n");
     return 1;
   }
-  close_epoch(latest_crossing + 1, 0);
-  nd_scoreboard_final();
+  nd_error_chip(-1);
   printf("nd_model: %ld checks, %ld errors\n", nd_check_count(), nd_error_count());
   return (int)nd_error_count();
 }
 
+int nd_model_finish(void) { return nd_model_finish_all(); }
+
 long nd_model_checks(void) { return nd_check_count(); }
 
-void nd_model_stats(FILE *out) { nd_scoreboard_stats(out); }
+void nd_model_chip_stats(int chip, FILE *out) {
+  select_chip(chip);
+  nd_scoreboard_stats(out);
+}
 
-void nd_model_report(void) { nd_scoreboard_stats(stdout); }
+void nd_model_chip_report(int chip) { nd_model_chip_stats(chip, stdout); }
 
-void nd_model_trim(long crossing, int pixel, unsigned value) {
+void nd_model_stats(FILE *out) { nd_model_chip_stats(0, out); }
+
+void nd_model_report(void) { nd_model_chip_stats(0, stdout); }
+
+void nd_model_chip_trim(int chip, long crossing, int pixel, unsigned value) {
+  select_chip(chip);
   unsigned expected, before;
   long written;
   seen_crossing(crossing);
-  if (crossing < epoch.release) return;
-  if (pixel < 0 || pixel >= epoch.rows * epoch.cols) {
-    nd_error("trim_o of pixel %d outside the %d x %d matrix", pixel, epoch.rows, epoch.cols);
+  if (crossing < model->epoch.release) return;
+  if (pixel < 0 || pixel >= model->epoch.rows * model->epoch.cols) {
+    nd_error("trim_o of pixel %d outside the %d x %d matrix", pixel, model->epoch.rows, model->epoch.cols);
     return;
   }
-  expected = epoch.config[pixel] & 0xFu;
-  before = epoch.config_before[pixel] & 0xFu;
-  written = epoch.config_written[pixel];
+  expected = model->epoch.config[pixel] & 0xFu;
+  before = model->epoch.config_before[pixel] & 0xFu;
+  written = model->epoch.config_written[pixel];
   nd_check();
 
   /* trim_o follows a write from the end of the crossing of its word */
   if (written != LONG_MIN && crossing < written) expected = before;
   if (value == expected) return;
   nd_error("crossing %ld: trim_o of pixel %d (row %d col %d) is %u, expected %u", crossing, pixel,
-           pixel / epoch.cols, pixel % epoch.cols, value, expected);
+           pixel / model->epoch.cols, pixel % model->epoch.cols, value, expected);
 }
 
-nd_options_t nd_options;
 
-void nd_model_option(const char *name, long value) {
+void nd_model_chip_option(int chip, const char *name, long value) {
+  select_chip(chip);
   int counter;
   if (strcmp(name, "no_timeouts") == 0) {
-    nd_options.no_timeouts = value != 0;
+    model->options.no_timeouts = value != 0;
   } else if (strcmp(name, "status_held_floor") == 0) {
-    nd_options.status_held_floor = value;
+    model->options.status_held_floor = value;
   } else if (strcmp(name, "overtake_floor") == 0) {
-    nd_options.overtake_floor = value;
+    model->options.overtake_floor = value;
   } else if (strcmp(name, "exact_counters") == 0) {
-    nd_options.exact_counters = value != 0;
+    model->options.exact_counters = value != 0;
   } else if (strcmp(name, "drop_balance") == 0) {
-    nd_options.drop_balance = value != 0;
+    model->options.drop_balance = value != 0;
   } else if (strcmp(name, "settled_drops") == 0) {
-    nd_options.settled_drops = value != 0;
+    model->options.settled_drops = value != 0;
   } else if (strcmp(name, "free_service_positions") == 0) {
-    nd_options.free_service_positions = value != 0;
+    model->options.free_service_positions = value != 0;
   } else if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 &&
              counter < ND_MONITORS) {
-    nd_options.counter_floor[counter] = value;
+    model->options.counter_floor[counter] = value;
   } else {
     nd_error("unknown model option '%s'", name);
   }
 }
 
-void nd_model_upset(long crossing, int column) {
+void nd_model_chip_upset(int chip, long crossing, int column) {
+  select_chip(chip);
   seen_crossing(crossing);
-  ND_PUSH(epoch.upsets, crossing);
-  ND_PUSH(epoch.upsets, (long)column);
+  ND_PUSH(model->epoch.upsets, crossing);
+  ND_PUSH(model->epoch.upsets, (long)column);
 }
 
-void nd_model_register_upset(long crossing) {
+void nd_model_chip_register_upset(int chip, long crossing) {
+  select_chip(chip);
   seen_crossing(crossing);
   count_monitor(MON_TMR_CORRECTIONS, crossing);
 }
@@ -704,8 +765,8 @@ unsigned nd_model_make_symbol(unsigned code, unsigned data) {
    crossing before it longer by its delay. */
 static long crossing_start(long crossing) {
   long cycle = CROSSING_CYCLES * crossing;
-  for (long i = 0; i + 1 < late_strobes.size; i += 2) {
-    if (late_strobes.data[i] <= crossing) cycle += late_strobes.data[i + 1];
+  for (long i = 0; i + 1 < model->late_strobes.size; i += 2) {
+    if (model->late_strobes.data[i] <= crossing) cycle += model->late_strobes.data[i + 1];
   }
   return cycle;
 }
@@ -715,8 +776,8 @@ static long crossing_start(long crossing) {
    old grid, so they keep its place. */
 static long edge_cycle(long crossing) {
   long cycle = crossing_start(crossing) + SAMPLE_PHASE;
-  for (long i = 0; i + 1 < late_strobes.size; i += 2) {
-    long late = late_strobes.data[i], cycles = late_strobes.data[i + 1];
+  for (long i = 0; i + 1 < model->late_strobes.size; i += 2) {
+    long late = model->late_strobes.data[i], cycles = model->late_strobes.data[i + 1];
     if (crossing == late || (crossing == late + 1 && cycles >= 4)) cycle -= cycles;
   }
   return cycle;
@@ -800,8 +861,6 @@ static int fine_value(long crossing, long rise, int config) {
   return (int)value;
 }
 
-/* Hit-OR intervals, used for self triggers */
-static ND_VEC(long) hitor_intervals;
 
 /*
  * Every pixel's events are taken in cycle order, and each crossing's are those up to its
@@ -813,7 +872,7 @@ void nd_model_edges(nd_epoch_t *state) {
   long count = state->pixel_events.size;
   event_key_t *keys = malloc((size_t)(count + 1) * sizeof(event_key_t));
   long i = 0;
-  hitor_intervals.size = 0;
+  model->hitor_intervals.size = 0;
   for (long j = 0; j < count; j++) {
     keys[j].cycle = event_cycle(&events[j]);
     keys[j].index = j;
@@ -863,8 +922,8 @@ void nd_model_edges(nd_epoch_t *state) {
       } else if (!next && level) {
         add_edge(state, pixel, high_from, crossing, 0, high_fine);
         if ((hitor_config >> 6) & 1 && column_enabled_at(state, pixel % state->cols / 8, high_from)) {
-          ND_PUSH(hitor_intervals, high_from);
-          ND_PUSH(hitor_intervals, crossing);
+          ND_PUSH(model->hitor_intervals, high_from);
+          ND_PUSH(model->hitor_intervals, crossing);
         }
       }
       level = next;
@@ -872,8 +931,8 @@ void nd_model_edges(nd_epoch_t *state) {
     if (level) {
       add_edge(state, pixel, high_from, state->end, 1, high_fine);
       if ((hitor_config >> 6) & 1 && column_enabled_at(state, pixel % state->cols / 8, high_from)) {
-        ND_PUSH(hitor_intervals, high_from);
-        ND_PUSH(hitor_intervals, state->end);
+        ND_PUSH(model->hitor_intervals, high_from);
+        ND_PUSH(model->hitor_intervals, state->end);
       }
     }
   }
@@ -901,14 +960,14 @@ static int compare_arrival(const void *a, const void *b) {
 
 /* Self triggers from rising edges of the global hit-OR, then L1IDs in table order */
 void nd_model_self_triggers(nd_epoch_t *state) {
-  long pairs = hitor_intervals.size / 2;
+  long pairs = model->hitor_intervals.size / 2;
   long merged_end = LONG_MIN;
   unsigned self_count = 0;
   long ecr_index = 0;
   unsigned l1id = 0;
-  if (pairs > 1) qsort(hitor_intervals.data, (size_t)pairs, 2 * sizeof(long), compare_interval);
+  if (pairs > 1) qsort(model->hitor_intervals.data, (size_t)pairs, 2 * sizeof(long), compare_interval);
   for (long i = 0; i < pairs; i++) {
-    long start = hitor_intervals.data[2 * i], stop = hitor_intervals.data[2 * i + 1];
+    long start = model->hitor_intervals.data[2 * i], stop = model->hitor_intervals.data[2 * i + 1];
     if (start > merged_end) {
       int latency, window;
       if (self_mode_at(state, start + HIT_OR_DELAY)) {
@@ -1198,3 +1257,21 @@ void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
   }
   free(windows);
 }
+
+/* Chip 0, for the single-chip testbench */
+
+void nd_model_init(int rows, int cols, unsigned chip_id) { nd_model_chip_init(0, rows, cols, chip_id); }
+void nd_model_reset(long crossing) { nd_model_chip_reset(0, crossing); }
+void nd_model_reset_release(long crossing) { nd_model_chip_reset_release(0, crossing); }
+void nd_model_lock(long crossing, int lock) { nd_model_chip_lock(0, crossing, lock); }
+void nd_model_lock_exact(long crossing, long effect, int lock) { nd_model_chip_lock_exact(0, crossing, effect, lock); }
+void nd_model_strobe_late(long crossing, int cycles) { nd_model_chip_strobe_late(0, crossing, cycles); }
+void nd_model_symbol(long crossing, unsigned symbol) { nd_model_chip_symbol(0, crossing, symbol); }
+void nd_model_disc(long crossing, int pixel, int value) { nd_model_chip_disc(0, crossing, pixel, value); }
+void nd_model_disc_phase(long crossing, int phase, int pixel, int value) { nd_model_chip_disc_phase(0, crossing, phase, pixel, value); }
+void nd_model_inject_seen(long crossing, int pixel) { nd_model_chip_inject_seen(0, crossing, pixel); }
+void nd_model_frame(int lane, unsigned sync, unsigned long long payload, long crossing) { nd_model_chip_frame(0, lane, sync, payload, crossing); }
+void nd_model_trim(long crossing, int pixel, unsigned value) { nd_model_chip_trim(0, crossing, pixel, value); }
+void nd_model_option(const char *name, long value) { nd_model_chip_option(0, name, value); }
+void nd_model_upset(long crossing, int column) { nd_model_chip_upset(0, crossing, column); }
+void nd_model_register_upset(long crossing) { nd_model_chip_register_upset(0, crossing); }

@@ -92,6 +92,34 @@ void nd_model_option(const char *name, long value);
 /* Symbol with its check field, code in bits 2:0 and data in bits 8:0 */
 unsigned nd_model_make_symbol(unsigned code, unsigned data);
 
+/*
+ * Several chips in one run, numbered 0 to 3. Each call above is the one below for chip 0.
+ * Initializing chip 0 starts a new run, so it clears the errors and every other chip, and
+ * the other chips are initialized after it.
+ */
+void nd_model_chip_init(int chip, int rows, int cols, unsigned chip_id);
+void nd_model_chip_reset(int chip, long crossing);
+void nd_model_chip_reset_release(int chip, long crossing);
+void nd_model_chip_lock(int chip, long crossing, int lock);
+void nd_model_chip_lock_exact(int chip, long crossing, long effect, int lock);
+void nd_model_chip_strobe_late(int chip, long crossing, int cycles);
+void nd_model_chip_symbol(int chip, long crossing, unsigned symbol);
+void nd_model_chip_disc(int chip, long crossing, int pixel, int value);
+void nd_model_chip_disc_phase(int chip, long crossing, int phase, int pixel, int value);
+void nd_model_chip_inject_seen(int chip, long crossing, int pixel);
+void nd_model_chip_frame(int chip, int lane, unsigned sync, unsigned long long payload,
+                         long crossing);
+void nd_model_chip_trim(int chip, long crossing, int pixel, unsigned value);
+void nd_model_chip_upset(int chip, long crossing, int column);
+void nd_model_chip_register_upset(int chip, long crossing);
+void nd_model_chip_option(int chip, const char *name, long value);
+void nd_model_chip_stats(int chip, FILE *out);
+void nd_model_chip_report(int chip);
+
+/* Every chip's comparison and summary, then the checks across chips; returns the number of
+   errors. nd_model_finish is the same call. */
+int nd_model_finish_all(void);
+
 #ifdef __cplusplus
 }
 #endif

@@ -43,7 +43,8 @@ enum {
   ND_BLOCK_READBACK = 0x4B,
   ND_BLOCK_MONITOR = 0x2D,
   ND_MONITORS = 21,
-  ND_MAX_REPORTS = 20
+  ND_MAX_REPORTS = 20,
+  ND_CHIPS = 4
 };
 
 /* Stream header fields, in the order they are sent */
@@ -158,6 +159,8 @@ void nd_prefix_codes(unsigned table, unsigned code[4], unsigned length[4]);
 void nd_error(const char *format, ...) __attribute__((format(printf, 1, 2)));
 void nd_note(const char *format, ...) __attribute__((format(printf, 1, 2)));
 long nd_error_count(void);
+/* Chip named in the error reports, -1 for none */
+void nd_error_chip(int chip);
 void nd_error_clear(void);
 void nd_check(void);
 long nd_check_count(void);
@@ -352,8 +355,34 @@ typedef struct {
   int free_service_positions;
 } nd_options_t;
 
-extern nd_options_t nd_options;
+/* Options of the chip being worked on */
+extern nd_options_t *nd_options;
 void nd_scoreboard_final(void);
+
+/* Scoreboard figures of one chip over its whole run */
+typedef struct nd_stats nd_stats_t;
+nd_stats_t *nd_scoreboard_new(void);
+void nd_scoreboard_delete(nd_stats_t *stats);
+void nd_scoreboard_select(nd_stats_t *stats);
+
+/* One chip: the model's inputs across resets, its current epoch and its decoder */
+typedef struct {
+  int index;
+  int initialized;
+  nd_epoch_t epoch;
+  nd_decoder_t decoder;
+  ND_VEC(long) lock_changes;  /* pairs: crossing, level */
+  ND_VEC(long) lock_actual;   /* crossing in which each change was made */
+  long lock_next;
+  ND_VEC(long) late_strobes;  /* pairs: crossing of a late strobe, its delay in cycles */
+  unsigned char *disc_level;  /* disc_i of every pixel, across resets */
+  int lock_level;
+  unsigned monitor_holding[ND_MONITORS];
+  long latest_crossing;
+  ND_VEC(long) hitor_intervals;  /* used for self triggers */
+  nd_options_t options;
+  nd_stats_t *stats;
+} nd_model_t;
 
 /* Crossings after a timed-out event in which its column may still be resynced by the owed
    bound, 0 when the bound was off before the first timeout */

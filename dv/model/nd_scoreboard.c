@@ -51,7 +51,7 @@ enum { COUNT_MARGIN = 64 };
 enum { CUT_READ_AGE = 400 };
 
 /* Figures over the whole run */
-static struct {
+struct nd_stats {
   long hits_offered;
   long hits_stored;
   long hits_lost;
@@ -94,7 +94,9 @@ static struct {
   ND_VEC(long) arrival_latency;
   unsigned register_value[128];
   int register_seen[128];
-} stats;
+};
+
+static nd_stats_t *stats;
 
 static int compare_hit(const void *a, const void *b) {
   const nd_hit_t *x = a, *y = b;
@@ -131,9 +133,9 @@ static void match_items(nd_epoch_t *state, nd_decoder_t *decoder, long first, lo
       for (unsigned c = 0; c < item->count && t < count; c++, t++) {
         state->triggers.data[t].accepted = 0;
         state->triggers.data[t].item = i;
-        stats.rejected++;
+        stats->rejected++;
       }
-      stats.markers++;
+      stats->markers++;
       continue;
     }
 
@@ -170,7 +172,7 @@ static void match_items(nd_epoch_t *state, nd_decoder_t *decoder, long first, lo
       nd_trigger_t *trigger = &state->triggers.data[t];
       trigger->accepted = 1;
       trigger->item = i;
-      stats.events++;
+      stats->events++;
       nd_check();
       if (item->flags & 1) nd_error("item %ld: reserved flag set", i - first);
       if (trigger->self) {
@@ -198,8 +200,8 @@ static void match_items(nd_epoch_t *state, nd_decoder_t *decoder, long first, lo
                    item->ext_tag, item->bcid, expected, trigger->crossing);
         }
       }
-      ND_PUSH(stats.latency, item->last_crossing - trigger->crossing);
-      ND_PUSH(stats.arrival_latency, item->last_crossing - trigger->arrival);
+      ND_PUSH(stats->latency, item->last_crossing - trigger->crossing);
+      ND_PUSH(stats->arrival_latency, item->last_crossing - trigger->arrival);
       t++;
     }
   }
@@ -347,8 +349,8 @@ static void compare_event(const nd_epoch_t *state, long event_index, const nd_tr
         used[k] = 1;
         hit->used = 1;
         if (fine_time && hit->fine_known && pass <= HIT_OPTIONAL) {
-          stats.fine_compared++;
-          if (hit->fine >= 0) stats.fine_values++;
+          stats->fine_compared++;
+          if (hit->fine >= 0) stats->fine_values++;
         }
         break;
       }
@@ -467,14 +469,14 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
   memset(&timed_out, 0, sizeof(timed_out));
   for (long g = 0; g < state->groups.size; g++) {
     const nd_group_t *group = &state->groups.data[g];
-    if (group->status == ND_GROUP_STORED) stats.hits_stored += group->edge_count;
-    if (group->status == ND_GROUP_LOST) stats.hits_lost += group->edge_count;
-    if (group->status == ND_GROUP_UNKNOWN) stats.hits_unknown += group->edge_count;
+    if (group->status == ND_GROUP_STORED) stats->hits_stored += group->edge_count;
+    if (group->status == ND_GROUP_LOST) stats->hits_lost += group->edge_count;
+    if (group->status == ND_GROUP_UNKNOWN) stats->hits_unknown += group->edge_count;
     for (int s = 0; s < group->select_count; s++) {
       first[state->selects.data[group->first_select + s]] += group->edge_count;
     }
   }
-  stats.hits_offered += state->edges.size;
+  stats->hits_offered += state->edges.size;
   for (long j = 0; j < triggers; j++) {
     long size = first[j];
     first[j] = total;
@@ -522,7 +524,7 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
       int kind = expected[first[j] + e].optional;
       if (kind == HIT_REQUIRED && ((relaxed >> (expected[first[j] + e].col / 8)) & 1))
         kind = HIT_OPTIONAL;
-      stats.expected_kind[kind]++;
+      stats->expected_kind[kind]++;
     }
     compare_event(state, event_number, trigger, item, &expected[first[j]], fill[j], relaxed);
     {
@@ -532,20 +534,20 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
         ND_PUSH(timed_out, item->last_crossing);
         ND_PUSH(timed_out, (long)columns);
       }
-      stats.timeouts += item->timeouts.size;
+      stats->timeouts += item->timeouts.size;
       nd_check();
-      if (nd_options.no_timeouts && item->timeouts.size > 0) {
+      if (nd_options->no_timeouts && item->timeouts.size > 0) {
         nd_error("event %ld (tag 0x%02x, trigger crossing %ld): column-timeout token for column "
                  "%d, where the scenario expects none",
                  event_number, item->ext_tag, trigger->crossing, item->timeouts.data[0]);
       }
     }
-    stats.records += item->records;
-    stats.address_bits += item->address_bits;
-    stats.fine_bits += item->fine_bits;
+    stats->records += item->records;
+    stats->address_bits += item->address_bits;
+    stats->fine_bits += item->fine_bits;
     if (!item->mode.raw_map) {
-      stats.tree_records += item->records;
-      stats.tree_bits += item->map_bits;
+      stats->tree_records += item->records;
+      stats->tree_bits += item->map_bits;
     }
     event_number++;
   }
@@ -628,7 +630,7 @@ static void predict_hit_counters(nd_epoch_t *state) {
       }
       if (known[c]) {
         read->mask = 0xFFFF;
-        stats.hit_counter_reads++;
+        stats->hit_counter_reads++;
       }
     }
   }
@@ -738,7 +740,7 @@ static void predict_column_counters(nd_epoch_t *state, nd_decoder_t *decoder, in
         if (known[c]) {
           read->data = holding[c];
           read->mask = 0xFFFF;
-          stats.column_counter_reads++;
+          stats->column_counter_reads++;
         }
         continue;
       }
@@ -785,7 +787,7 @@ static void predict_column_counters(nd_epoch_t *state, nd_decoder_t *decoder, in
         read->data = (unsigned)value & 0xFFFF;
         read->mask = 0xFFFF;
         holding[c] = (unsigned)(value >> 16) & 0xFFFF;
-        stats.column_counter_reads++;
+        stats->column_counter_reads++;
       }
     }
   }
@@ -795,7 +797,7 @@ static void predict_column_counters(nd_epoch_t *state, nd_decoder_t *decoder, in
 /* Reads of the counters the scenario needs exact */
 static void require_exact_counters(const nd_epoch_t *state) {
   const int counters[3] = {MON_HITS_LOST, MON_COLUMN_TIMEOUTS, MON_COLUMN_RESYNCS};
-  if (!nd_options.exact_counters) return;
+  if (!nd_options->exact_counters) return;
   for (long k = 0; k < state->reads.size; k++) {
     const nd_readback_t *read = &state->reads.data[k];
     for (int c = 0; c < 3; c++) {
@@ -850,7 +852,7 @@ static int add_ratio_state(ratio_state_t *states, int count, int ratio, long pos
 }
 
 static void check_service_positions(const nd_epoch_t *state, const nd_decoder_t *decoder) {
-  if (nd_options.free_service_positions) {
+  if (nd_options->free_service_positions) {
     nd_note("service frame positions not checked in this run");
     return;
   }
@@ -988,8 +990,8 @@ static void check_trigger_counters(nd_epoch_t *state, const nd_decoder_t *decode
         nd_error("read of monitor counter %d in crossing %ld: low half %ld, expected %ld to %ld",
                  trigger_counters[c], read->crossing, value, low[c], high[c]);
       }
-      stats.trigger_counter_reads++;
-      if (low[c] == high[c]) stats.trigger_counter_exact++;
+      stats->trigger_counter_reads++;
+      if (low[c] == high[c]) stats->trigger_counter_exact++;
       if (k + 1 < state->reads.size && state->reads.data[k + 1].source == 0 &&
           state->reads.data[k + 1].address == address + 1 && state->reads.data[k + 1].answered &&
           low[c] >> 16 == high[c] >> 16) {
@@ -1019,8 +1021,8 @@ static void check_trigger_counters(nd_epoch_t *state, const nd_decoder_t *decode
                  service->lane, service->crossing, counter, value, low[c], high[c],
                  service->chosen_crossing);
       }
-      stats.trigger_counter_frames++;
-      if (low[c] == high[c]) stats.trigger_counter_exact++;
+      stats->trigger_counter_frames++;
+      if (low[c] == high[c]) stats->trigger_counter_exact++;
     }
   }
   free(certain);
@@ -1069,7 +1071,7 @@ static void predict_core_counters(nd_epoch_t *state) {
     if (!known) continue;
     read->data = (unsigned)value & 0xFFFF;
     read->mask = 0xFFFF;
-    stats.core_counter_reads++;
+    stats->core_counter_reads++;
   }
 }
 
@@ -1220,8 +1222,8 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
                  service->lane, service->crossing, payload);
         continue;
       }
-      stats.monitor[counter] = (long)(payload & 0xFFFFFFFFULL);
-      stats.monitor_seen[counter] = 1;
+      stats->monitor[counter] = (long)(payload & 0xFFFFFFFFULL);
+      stats->monitor_seen[counter] = 1;
       continue;
     }
     {
@@ -1230,10 +1232,10 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       unsigned data = (unsigned)payload & 0xFFFF;
       int class = read_class(state, source, address);
       long k;
-      stats.readbacks++;
+      stats->readbacks++;
       if (source == 0 && address < 128) {
-        stats.register_value[address] = data;
-        stats.register_seen[address] = 1;
+        stats->register_value[address] = data;
+        stats->register_seen[address] = 1;
       }
       if (((payload >> 16) & 0xFFFF) != 0) {
         nd_error("lane %d crossing %ld: readback frame 0x%016llx with nonzero bits 31:16",
@@ -1271,10 +1273,10 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
         nd_note("STATUS read in crossing %ld: %u table entries held, settling %u, aligned %u",
                 state->reads.data[k].crossing, data & 0x3F, (data >> 6) & 1, (data >> 7) & 1);
         nd_check();
-        if ((long)(data & 0x3F) < nd_options.status_held_floor) {
+        if ((long)(data & 0x3F) < nd_options->status_held_floor) {
           nd_error("STATUS read in crossing %ld shows %u table entries held, the scenario needs "
                    "at least %ld",
-                   state->reads.data[k].crossing, data & 0x3F, nd_options.status_held_floor);
+                   state->reads.data[k].crossing, data & 0x3F, nd_options->status_held_floor);
         }
       }
       if ((data & state->reads.data[k].mask) != state->reads.data[k].data) {
@@ -1313,9 +1315,9 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       int earlier = read_class(state, state->reads.data[j].source, state->reads.data[j].address);
       if (!answered[j] || earlier == 0 || earlier == class || rank[j] < rank[k]) continue;
       if (class == 0) {
-        stats.register_overtakes++;
+        stats->register_overtakes++;
       } else {
-        stats.core_overtakes++;
+        stats->core_overtakes++;
       }
       break;
     }
@@ -1449,10 +1451,10 @@ static void check_core_counters(nd_epoch_t *state, int any_timeout) {
     core_range(state, core, (int)read->source, read->crossing, read->crossing, trust_absent, &low,
                &span);
     nd_check();
-    stats.core_reads++;
-    stats.core_read_span += span;
-    stats.core_read_low += low;
-    if (span == 0) stats.core_reads_exact++;
+    stats->core_reads++;
+    stats->core_read_span += span;
+    stats->core_read_low += low;
+    if (span == 0) stats->core_reads_exact++;
     if ((long)((value - (unsigned long)low) & 0xFFFF) > span) {
       nd_error("core column %u row %u: %s counter read in crossing %ld is %u, expected %ld to %ld "
                "(mod 65536)",
@@ -1668,8 +1670,8 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
     }
     check_drop_value("HITS_DROPPED in a monitor frame chosen", service->chosen_crossing, value, low,
                      high);
-    stats.drop_checks++;
-    if (low == high) stats.drop_checks_exact++;
+    stats->drop_checks++;
+    if (low == high) stats->drop_checks_exact++;
   }
 
   /* HITS_DROPPED and LATE_DISCARDS register reads */
@@ -1711,12 +1713,12 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       final_dropped = value;
       final_dropped_at = read->crossing;
     }
-    stats.drop_checks++;
-    if (low == high) stats.drop_checks_exact++;
+    stats->drop_checks++;
+    if (low == high) stats->drop_checks_exact++;
   }
 
   /* Drops and late discards together */
-  if (nd_options.settled_drops && !cut) {
+  if (nd_options->settled_drops && !cut) {
     nd_check();
     if (final_dropped < 0 || final_late < 0) {
       nd_error("HITS_DROPPED or LATE_DISCARDS was not seen after crossing %ld, when no further "
@@ -1754,8 +1756,8 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       high += source->core_high[above * columns + column];
     }
     nd_check();
-    stats.drop_core_reads++;
-    if (high == 0) stats.drop_core_reads_exact++;
+    stats->drop_core_reads++;
+    if (high == 0) stats->drop_core_reads_exact++;
     if ((long)read->value > high && high < 65536) {
       nd_error("core column %d row %d: dropped counter read in crossing %ld is %u, expected 0 "
                "to %ld, the possible misses of the core and the cores above it",
@@ -1769,7 +1771,7 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   for (int core = 0; core < cores; core++) {
     if (core_value[core]) core_sum += core_value[core] - 1;
   }
-  if (nd_options.settled_drops && !cut) {
+  if (nd_options->settled_drops && !cut) {
     nd_check();
     if (cores_read < cores) {
       nd_error("the dropped counters of %ld of %d cores were read after crossing %ld, when no "
@@ -1870,13 +1872,13 @@ static void check_modes(nd_epoch_t *state, nd_decoder_t *decoder) {
                item->mode.l1id_enable, item->mode.fine_time);
     } else {
       floor = match;
-      stats.mode_checks++;
+      stats->mode_checks++;
       unsigned lanes = nd_mode_lane_count(item->mode.lanes);
-      stats.modes_seen |= 1UL << (lanes == 4 ? 2 : lanes - 1);
-      stats.modes_seen |= 1UL << (3 + item->mode.raw_map);
-      stats.modes_seen |= 1UL << (5 + item->mode.tot_off);
-      stats.modes_seen |= 1UL << (7 + item->mode.prefix_table);
-      stats.modes_seen |= (unsigned long)item->mode.fine_time << 15;
+      stats->modes_seen |= 1UL << (lanes == 4 ? 2 : lanes - 1);
+      stats->modes_seen |= 1UL << (3 + item->mode.raw_map);
+      stats->modes_seen |= 1UL << (5 + item->mode.tot_off);
+      stats->modes_seen |= 1UL << (7 + item->mode.prefix_table);
+      stats->modes_seen |= (unsigned long)item->mode.fine_time << 15;
     }
   }
 }
@@ -1932,46 +1934,46 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
 }
 
 void nd_scoreboard_stats(FILE *out) {
-  long count = stats.latency.size;
-  fprintf(out, "hits offered           %ld\n", stats.hits_offered);
-  fprintf(out, "hits stored            %ld\n", stats.hits_stored);
-  fprintf(out, "hits lost              %ld (%.3f %%)\n", stats.hits_lost,
-          stats.hits_offered ? 100.0 * (double)stats.hits_lost / (double)stats.hits_offered : 0.0);
-  fprintf(out, "hits never selected    %ld (slot outcome not observable)\n", stats.hits_unknown);
-  fprintf(out, "events                 %ld\n", stats.events);
-  fprintf(out, "markers                %ld for %ld rejected triggers\n", stats.markers,
-          stats.rejected);
-  fprintf(out, "column timeout tokens  %ld\n", stats.timeouts);
+  long count = stats->latency.size;
+  fprintf(out, "hits offered           %ld\n", stats->hits_offered);
+  fprintf(out, "hits stored            %ld\n", stats->hits_stored);
+  fprintf(out, "hits lost              %ld (%.3f %%)\n", stats->hits_lost,
+          stats->hits_offered ? 100.0 * (double)stats->hits_lost / (double)stats->hits_offered : 0.0);
+  fprintf(out, "hits never selected    %ld (slot outcome not observable)\n", stats->hits_unknown);
+  fprintf(out, "events                 %ld\n", stats->events);
+  fprintf(out, "markers                %ld for %ld rejected triggers\n", stats->markers,
+          stats->rejected);
+  fprintf(out, "column timeout tokens  %ld\n", stats->timeouts);
   fprintf(out, "hits expected          %ld required, %ld optional, %ld lost, %ld after a disable\n",
-          stats.expected_kind[HIT_REQUIRED], stats.expected_kind[HIT_OPTIONAL],
-          stats.expected_kind[HIT_FULL_REGION], stats.expected_kind[HIT_COLUMN_OFF]);
-  if (stats.tree_records > 0) {
+          stats->expected_kind[HIT_REQUIRED], stats->expected_kind[HIT_OPTIONAL],
+          stats->expected_kind[HIT_FULL_REGION], stats->expected_kind[HIT_COLUMN_OFF]);
+  if (stats->tree_records > 0) {
     fprintf(out, "tree map bits          %ld for %ld records, %.1f %% of raw maps\n",
-            stats.tree_bits, stats.tree_records,
-            100.0 * (double)stats.tree_bits / (16.0 * (double)stats.tree_records));
+            stats->tree_bits, stats->tree_records,
+            100.0 * (double)stats->tree_bits / (16.0 * (double)stats->tree_records));
   }
-  if (stats.fine_compared > 0) {
+  if (stats->fine_compared > 0) {
     fprintf(out, "fine fields compared   %ld hits, %ld of them with a value, %ld bits\n",
-            stats.fine_compared, stats.fine_values, stats.fine_bits);
+            stats->fine_compared, stats->fine_values, stats->fine_bits);
   }
-  if (stats.records > 0) {
+  if (stats->records > 0) {
     fprintf(out, "address bits a record  %.2f\n",
-            (double)stats.address_bits / (double)stats.records);
+            (double)stats->address_bits / (double)stats->records);
   }
   if (count > 0) {
     long *sorted = malloc((size_t)count * sizeof(long));
-    memcpy(sorted, stats.latency.data, (size_t)count * sizeof(long));
+    memcpy(sorted, stats->latency.data, (size_t)count * sizeof(long));
     qsort(sorted, (size_t)count, sizeof(long), compare_long);
     fprintf(out, "event latency          median %ld, 99 %% %ld, max %ld crossings\n",
             sorted[count / 2], sorted[(count * 99) / 100 < count ? (count * 99) / 100 : count - 1],
             sorted[count - 1]);
     free(sorted);
   }
-  if (stats.arrival_latency.size > 0) {
-    long total = stats.arrival_latency.size;
+  if (stats->arrival_latency.size > 0) {
+    long total = stats->arrival_latency.size;
     long *sorted = malloc((size_t)total * sizeof(long));
     long bins[21] = {0};
-    memcpy(sorted, stats.arrival_latency.data, (size_t)total * sizeof(long));
+    memcpy(sorted, stats->arrival_latency.data, (size_t)total * sizeof(long));
     qsort(sorted, (size_t)total, sizeof(long), compare_long);
     fprintf(out, "arrival to last frame  median %ld, 99 %% %ld, max %ld crossings of %ld events\n",
             sorted[total / 2], sorted[(total * 99) / 100 < total ? (total * 99) / 100 : total - 1],
@@ -1987,68 +1989,79 @@ void nd_scoreboard_stats(FILE *out) {
     }
     free(sorted);
   }
-  fprintf(out, "readback frames        %ld\n", stats.readbacks);
-  fprintf(out, "hit counter reads      %ld compared exactly\n", stats.hit_counter_reads);
-  fprintf(out, "core counter reads     %ld compared exactly\n", stats.core_counter_reads);
-  fprintf(out, "timeout, resync reads  %ld compared exactly\n", stats.column_counter_reads);
+  fprintf(out, "readback frames        %ld\n", stats->readbacks);
+  fprintf(out, "hit counter reads      %ld compared exactly\n", stats->hit_counter_reads);
+  fprintf(out, "core counter reads     %ld compared exactly\n", stats->core_counter_reads);
+  fprintf(out, "timeout, resync reads  %ld compared exactly\n", stats->column_counter_reads);
   fprintf(out, "readbacks ahead of an earlier matrix read  %ld register, %ld of another core\n",
-          stats.register_overtakes, stats.core_overtakes);
+          stats->register_overtakes, stats->core_overtakes);
   fprintf(out, "trigger counters       %ld reads and %ld monitor frames, %ld of them exact\n",
-          stats.trigger_counter_reads, stats.trigger_counter_frames, stats.trigger_counter_exact);
-  fprintf(out, "core counter ranges    %ld reads, %ld of them exact\n", stats.core_reads,
-          stats.core_reads_exact);
-  fprintf(out, "HITS_DROPPED values    %ld checked, %ld of them exact\n", stats.drop_checks,
-          stats.drop_checks_exact);
-  fprintf(out, "core dropped reads     %ld checked, %ld of them exact\n", stats.drop_core_reads,
-          stats.drop_core_reads_exact);
-  if (stats.core_reads > 0)
-    fprintf(out, "core counter bounds    %ld hits known, %ld either way\n", stats.core_read_low,
-            stats.core_read_span);
-  if (stats.mode_checks > 0) {
-    fprintf(out, "event modes checked    %ld against OUTPUT_MODE writes\n", stats.mode_checks);
+          stats->trigger_counter_reads, stats->trigger_counter_frames, stats->trigger_counter_exact);
+  fprintf(out, "core counter ranges    %ld reads, %ld of them exact\n", stats->core_reads,
+          stats->core_reads_exact);
+  fprintf(out, "HITS_DROPPED values    %ld checked, %ld of them exact\n", stats->drop_checks,
+          stats->drop_checks_exact);
+  fprintf(out, "core dropped reads     %ld checked, %ld of them exact\n", stats->drop_core_reads,
+          stats->drop_core_reads_exact);
+  if (stats->core_reads > 0)
+    fprintf(out, "core counter bounds    %ld hits known, %ld either way\n", stats->core_read_low,
+            stats->core_read_span);
+  if (stats->mode_checks > 0) {
+    fprintf(out, "event modes checked    %ld against OUTPUT_MODE writes\n", stats->mode_checks);
     fprintf(out, "event modes seen      ");
     for (int lanes = 0; lanes < 3; lanes++)
-      if ((stats.modes_seen >> lanes) & 1) fprintf(out, " %d-lane", 1 << lanes);
-    if ((stats.modes_seen >> 3) & 1) fprintf(out, " tree");
-    if ((stats.modes_seen >> 4) & 1) fprintf(out, " raw");
-    if ((stats.modes_seen >> 5) & 1) fprintf(out, " tot-on");
-    if ((stats.modes_seen >> 6) & 1) fprintf(out, " tot-off");
+      if ((stats->modes_seen >> lanes) & 1) fprintf(out, " %d-lane", 1 << lanes);
+    if ((stats->modes_seen >> 3) & 1) fprintf(out, " tree");
+    if ((stats->modes_seen >> 4) & 1) fprintf(out, " raw");
+    if ((stats->modes_seen >> 5) & 1) fprintf(out, " tot-on");
+    if ((stats->modes_seen >> 6) & 1) fprintf(out, " tot-off");
     for (int table = 0; table < 8; table++)
-      if ((stats.modes_seen >> (7 + table)) & 1) fprintf(out, " prefix-%d", table);
-    if ((stats.modes_seen >> 15) & 1) fprintf(out, " fine-time");
+      if ((stats->modes_seen >> (7 + table)) & 1) fprintf(out, " prefix-%d", table);
+    if ((stats->modes_seen >> 15) & 1) fprintf(out, " fine-time");
     fprintf(out, "\n");
   }
   for (int k = 0; k < ND_MONITORS; k++) {
-    if (stats.monitor_seen[k]) fprintf(out, "monitor %-2d last value %ld\n", k, stats.monitor[k]);
+    if (stats->monitor_seen[k]) fprintf(out, "monitor %-2d last value %ld\n", k, stats->monitor[k]);
   }
   for (int k = 0; k < ND_MONITORS; k++) {
     unsigned low = MONITOR_BASE + 2 * (unsigned)k;
-    if (stats.register_seen[low] && stats.register_seen[low + 1]) {
+    if (stats->register_seen[low] && stats->register_seen[low + 1]) {
       fprintf(out, "counter %-2d read %lu\n", k,
-              (unsigned long)stats.register_value[low] | (unsigned long)stats.register_value[low + 1] << 16);
+              (unsigned long)stats->register_value[low] | (unsigned long)stats->register_value[low + 1] << 16);
     }
   }
 }
 
+nd_stats_t *nd_scoreboard_new(void) { return calloc(1, sizeof(nd_stats_t)); }
+
+void nd_scoreboard_delete(nd_stats_t *figures) {
+  if (figures == NULL) return;
+  ND_FREE(figures->latency);
+  ND_FREE(figures->arrival_latency);
+  free(figures);
+}
+
+void nd_scoreboard_select(nd_stats_t *figures) { stats = figures; }
+
 /* Counters the scenario must have moved, from the last monitor frame of each */
 void nd_scoreboard_final(void) {
-  if (nd_options.overtake_floor > 0) {
+  if (nd_options->overtake_floor > 0) {
     nd_check();
-    if (stats.register_overtakes < nd_options.overtake_floor ||
-        stats.core_overtakes < nd_options.overtake_floor) {
+    if (stats->register_overtakes < nd_options->overtake_floor ||
+        stats->core_overtakes < nd_options->overtake_floor) {
       nd_error("%ld register and %ld matrix readbacks left ahead of an earlier matrix read of "
                "another core, the scenario expects at least %ld of each",
-               stats.register_overtakes, stats.core_overtakes, nd_options.overtake_floor);
+               stats->register_overtakes, stats->core_overtakes, nd_options->overtake_floor);
     }
   }
   for (int k = 0; k < ND_MONITORS; k++) {
-    if (nd_options.counter_floor[k] <= 0) continue;
+    if (nd_options->counter_floor[k] <= 0) continue;
     nd_check();
-    if (!stats.monitor_seen[k]) {
+    if (!stats->monitor_seen[k]) {
       nd_error("monitor counter %d was never seen in a service frame", k);
-    } else if (stats.monitor[k] < nd_options.counter_floor[k]) {
+    } else if (stats->monitor[k] < nd_options->counter_floor[k]) {
       nd_error("monitor counter %d ends at %ld, the scenario expects at least %ld", k,
-               stats.monitor[k], nd_options.counter_floor[k]);
+               stats->monitor[k], nd_options->counter_floor[k]);
     }
   }
 }
