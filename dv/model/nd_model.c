@@ -31,6 +31,8 @@ enum {
   REG_CORE_READ = 0x15,
   REG_MON_CONTROL = 0x16,
   REG_STATUS = 0x17,
+  REG_MERGE_CONTROL = 0x18,
+  REG_DATA_PACE = 0x19,
   REG_MONITOR_BASE = 0x40
 };
 
@@ -61,7 +63,7 @@ enum { COLUMN_REACH = 16 };
 /* Read-write registers and the bits they define */
 static const unsigned field_mask[REG_INJECT_COL_MASK + 1] = {
     [REG_TRIG_LATENCY] = 0x03FF,  [REG_TRIG_WINDOW] = 0x0003,     [REG_TRIG_CONTROL] = 0x0001,
-    [REG_OUTPUT_MODE] = 0x03FF,   [REG_STREAM_EVENTS] = 0x00FF,   [REG_SERVICE_RATIO] = 0x00FF,
+    [REG_OUTPUT_MODE] = 0x07FF,   [REG_STREAM_EVENTS] = 0x00FF,   [REG_SERVICE_RATIO] = 0x00FF,
     [REG_BUILD_TIMEOUT] = 0xFFFF, [REG_RESYNC_BOUND] = 0xFFFF,    [REG_COL_ENABLE_0] = 0xFFFF,
     [REG_COL_ENABLE_0 + 1] = 0xFFFF, [REG_COL_ENABLE_0 + 2] = 0xFFFF, [REG_COL_ENABLE_3] = 0x0003,
     [REG_CAL_CONTROL] = 0x01FF,   [REG_INJECT_ROW_MASK] = 0x00FF, [REG_INJECT_COL_MASK] = 0x00FF,
@@ -103,7 +105,13 @@ static void free_epoch(void) {
   ND_FREE(model->epoch.injections_seen);
   ND_FREE(model->epoch.unaligned);
   ND_FREE(model->epoch.upsets);
-  for (int k = 0; k < ND_MONITORS; k++) ND_FREE(model->epoch.counted[k]);
+  for (int k = 0; k < ND_MONITORS_ALL; k++) ND_FREE(model->epoch.counted[k]);
+  ND_FREE(model->epoch.merge_writes);
+  ND_FREE(model->epoch.pace_writes);
+  for (int k = 0; k < ND_INPUTS; k++) {
+    ND_FREE(model->epoch.inputs[k]);
+    ND_FREE(model->epoch.input_locks[k]);
+  }
   ND_FREE(model->epoch.edges);
   ND_FREE(model->epoch.groups);
   ND_FREE(model->epoch.selects);
@@ -150,6 +158,13 @@ static void start_epoch(int rows, int cols, unsigned chip_id, int index, long cr
   model->epoch.monitor_clear = LONG_MAX;
   model->epoch.bound_off_from = LONG_MAX;
   memset(model->monitor_holding, 0, sizeof(model->monitor_holding));
+
+  /* Input lock levels go on across resets, and the descramblers start from ones */
+  for (int k = 0; k < ND_INPUTS; k++) {
+    ND_PUSH(model->epoch.input_locks[k], crossing);
+    ND_PUSH(model->epoch.input_locks[k], (long)model->input_lock[k]);
+    model->input_scrambler[k] = (1ULL << 58) - 1;
+  }
 }
 
 /* Column enables and parameters */
@@ -272,9 +287,15 @@ static void register_read(long crossing, unsigned address) {
   } else if (address == REG_CORE_SELECT) {
     data = model->epoch.registers[address];
     mask = 0x0FFF;
+  } else if (address == REG_MERGE_CONTROL) {
+    data = model->epoch.registers[address];
+    mask = 0x01FF;
+  } else if (address == REG_DATA_PACE) {
+    data = model->epoch.registers[address];
+    mask = 0x000F;
   } else if (address == REG_STATUS) {
     mask = 0;
-  } else if (address >= REG_MONITOR_BASE && address < REG_MONITOR_BASE + 2 * ND_MONITORS) {
+  } else if (address >= REG_MONITOR_BASE && address < REG_MONITOR_BASE + 2 * ND_MONITORS_ALL) {
     int counter = (int)(address - REG_MONITOR_BASE) / 2;
     int high = (int)(address - REG_MONITOR_BASE) % 2;
     int exact = counter == MON_BAD_CHECK || counter == MON_BROKEN_COMMAND ||
@@ -296,8 +317,17 @@ static void register_write(long crossing, unsigned address, unsigned data) {
   data &= 0xFFFF;
   if (address >= 1 && address <= REG_INJECT_COL_MASK) {
     model->epoch.registers[address] = data;
-  } else if (address == REG_PIX_ROW || address == REG_PIX_PAIR || address == REG_CORE_SELECT) {
+  } else if (address == REG_PIX_ROW || address == REG_PIX_PAIR || address == REG_CORE_SELECT ||
+             address == REG_MERGE_CONTROL || address == REG_DATA_PACE) {
     model->epoch.registers[address] = data;
+  }
+  if (address == REG_MERGE_CONTROL) {
+    ND_PUSH(model->epoch.merge_writes, crossing);
+    ND_PUSH(model->epoch.merge_writes, (long)(data & 0x01FF));
+  }
+  if (address == REG_DATA_PACE) {
+    ND_PUSH(model->epoch.pace_writes, crossing);
+    ND_PUSH(model->epoch.pace_writes, (long)(data & 0xF));
   }
   if (address == REG_RESYNC_BOUND) {
     if (data != 0xFFFF) {
@@ -470,6 +500,10 @@ void nd_model_chip_init(int chip, int rows, int cols, unsigned chip_id) {
   model->stats = nd_scoreboard_new();
   select_chip(chip);
   memset(&model->options, 0, sizeof(model->options));
+  for (int k = 0; k < ND_INPUTS; k++) {
+    model->options.input_chip[k] = -1;
+    model->input_lock[k] = 0;
+  }
   nd_decoder_init(&model->decoder);
   free(model->disc_level);
   model->disc_level = calloc((size_t)rows * (size_t)cols, 1);
@@ -645,6 +679,33 @@ void nd_model_chip_frame(int chip, int lane, unsigned sync, unsigned long long p
   nd_decoder_frame(&model->decoder, lane, sync, payload, crossing);
 }
 
+void nd_model_chip_input_frame(int chip, int input, unsigned sync, unsigned long long payload,
+                               long crossing) {
+  nd_input_frame_t frame;
+  select_chip(chip);
+  seen_crossing(crossing);
+  if (input < 0 || input >= ND_INPUTS) {
+    nd_error("frame on input %d, which does not exist", input);
+    return;
+  }
+  frame.crossing = crossing;
+  frame.sync = sync & 3;
+  frame.plain = nd_descramble(&model->input_scrambler[input], payload);
+  ND_PUSH(model->epoch.inputs[input], frame);
+}
+
+void nd_model_chip_input_lock(int chip, int input, long crossing, int lock) {
+  select_chip(chip);
+  seen_crossing(crossing);
+  if (input < 0 || input >= ND_INPUTS) {
+    nd_error("lock of input %d, which does not exist", input);
+    return;
+  }
+  model->input_lock[input] = lock != 0;
+  ND_PUSH(model->epoch.input_locks[input], crossing);
+  ND_PUSH(model->epoch.input_locks[input], (long)(lock != 0));
+}
+
 /* Every chip's last epoch, then the checks across chips */
 int nd_model_finish_all(void) {
   int any = 0;
@@ -720,8 +781,13 @@ void nd_model_chip_option(int chip, const char *name, long value) {
   } else if (strcmp(name, "free_service_positions") == 0) {
     model->options.free_service_positions = value != 0;
   } else if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 &&
-             counter < ND_MONITORS) {
+             counter < ND_MONITORS_ALL) {
     model->options.counter_floor[counter] = value;
+  } else if (strcmp(name, "forward_all") == 0) {
+    model->options.forward_all = value != 0;
+  } else if (sscanf(name, "input_chip_%d", &counter) == 1 && counter >= 0 &&
+             counter < ND_INPUTS) {
+    model->options.input_chip[counter] = (int)value;
   } else {
     nd_error("unknown model option '%s'", name);
   }

@@ -116,6 +116,13 @@ void nd_model_chip_option(int chip, const char *name, long value);
 void nd_model_chip_stats(int chip, FILE *out);
 void nd_model_chip_report(int chip);
 
+/* Frame on merge_frame_i of one input in a cycle with its valid high, payload as on the port */
+void nd_model_chip_input_frame(int chip, int input, unsigned sync, unsigned long long payload,
+                               long crossing);
+
+/* merge_lock_i of one input holds this level from this crossing on (inputs start unlocked) */
+void nd_model_chip_input_lock(int chip, int input, long crossing, int lock);
+
 /* Every chip's comparison and summary, then the checks across chips; returns the number of
    errors. nd_model_finish is the same call. */
 int nd_model_finish_all(void);

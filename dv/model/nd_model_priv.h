@@ -42,7 +42,11 @@ enum {
   ND_BLOCK_IDLE = 0x1E,
   ND_BLOCK_READBACK = 0x4B,
   ND_BLOCK_MONITOR = 0x2D,
+  ND_BLOCK_CUT = 0x55,
   ND_MONITORS = 21,
+  ND_MONITORS_ALL = 33,
+  ND_INPUTS = 3,
+  ND_SOURCES = 4,
   ND_MAX_REPORTS = 20,
   ND_CHIPS = 4
 };
@@ -56,6 +60,7 @@ typedef struct {
   unsigned bcid_enable;
   unsigned l1id_enable;
   unsigned fine_time;  /* from the extended header, 0 without one */
+  unsigned source_field;  /* from the extended header of a lane whose layout has it */
 } nd_mode_t;
 
 unsigned nd_mode_lane_count(unsigned code);
@@ -77,6 +82,7 @@ typedef struct {
   int kind;
   long stream;
   int epoch;
+  int source;  /* 0 own, k+1 forwarded from input k */
   nd_mode_t mode;
 
   /* Event */
@@ -97,6 +103,8 @@ typedef struct {
   unsigned count;
 } nd_item_t;
 
+typedef ND_VEC(nd_item_t) nd_item_list_t;
+
 typedef struct {
   int lane;
   unsigned type;
@@ -110,7 +118,39 @@ typedef struct {
 typedef struct {
   unsigned long long payload;
   long crossing;
+  long take;   /* take number over all lanes */
+  int layout;  /* 1: the payload has the source field */
+  int cut;     /* a cut frame, in the lists of forwarded payloads */
 } nd_lane_word_t;
+
+/* A stream of the chip's own in dealing order, for the lane count in force */
+typedef struct {
+  int epoch;
+  unsigned lanes;
+  long first_crossing;
+  long last_crossing;
+  nd_mode_t mode;
+} nd_stream_span_t;
+
+/* A forwarded stream as seen on one lane. Its payloads are entries first to first + payloads - 1
+   of the source's list on that lane. */
+enum { ND_STREAM_OPEN, ND_STREAM_ENDED, ND_STREAM_CUT, ND_STREAM_BAD };
+
+typedef struct {
+  int epoch;
+  int source;
+  int lane;
+  unsigned number;
+  long first;
+  long payloads;
+  int status;
+  long first_crossing;
+  long last_crossing;
+  long unwrapped;  /* stream number counted on over the wraps, for the order of one source */
+  long first_item;
+  long item_count;
+  long input_first;  /* data payload of the input it came from, -1 before matching */
+} nd_forward_stream_t;
 
 typedef struct {
   /* Descramblers and frame counts, per lane */
@@ -118,19 +158,31 @@ typedef struct {
   long frames[ND_LANES];
   int epoch;
 
-  /* Data payloads waiting to be parsed, per lane */
+  /* Data payloads of the chip's own waiting to be parsed, per lane */
   ND_VEC(nd_lane_word_t) words[ND_LANES];
   long next_word[ND_LANES];
   unsigned next_stream_number;
   int synchronized;
 
+  /* Layout of each lane from its last idle or service frame, 1 with the source field */
+  int layout[ND_LANES];
+
+  /* Forwarded payloads and cut frames per source (index k for source k+1) and lane */
+  ND_VEC(nd_lane_word_t) forwarded[ND_INPUTS][ND_LANES];
+  long next_forwarded[ND_INPUTS][ND_LANES];
+  ND_VEC(nd_forward_stream_t) forward_streams;
+  nd_item_list_t forward_items;
+  ND_VEC(nd_stream_span_t) spans;
+  ND_VEC(long) layout_idles;  /* crossings of idle frames with the layout bit set */
+
   /* Results */
-  ND_VEC(nd_item_t) items;
+  nd_item_list_t items;
   ND_VEC(nd_service_t) services;
   long streams;
   long bad_frames;
 
-  /* Every frame of each lane in take order, as crossing * 2 + 1 for a service frame */
+  /* Every frame of each lane in take order, as crossing * 4, plus 1 for a service frame and 2
+     for a data frame of the chip's own */
   ND_VEC(long) lane_frames[ND_LANES];
 
   /* Takes numbered over all lanes in the order they happened */
@@ -142,6 +194,8 @@ typedef struct {
 /* Descrambles one payload, bit 0 first, with a 58-bit state */
 unsigned long long nd_descramble(unsigned long long *state, unsigned long long payload);
 unsigned long long nd_scramble(unsigned long long *state, unsigned long long payload);
+
+int nd_monitor_index(unsigned long long payload);
 
 void nd_decoder_init(nd_decoder_t *decoder);
 void nd_decoder_free(nd_decoder_t *decoder);
@@ -239,6 +293,12 @@ typedef struct {
 } nd_injection_t;
 
 typedef struct {
+  long crossing;
+  unsigned sync;
+  unsigned long long plain;
+} nd_input_frame_t;
+
+typedef struct {
   int pixel;
   long crossing;
   int tot;
@@ -313,7 +373,7 @@ typedef struct {
   ND_VEC(nd_injection_t) injections_seen;
   ND_VEC(long) unaligned;  /* pairs: from, to */
   ND_VEC(long) upsets;  /* pairs: crossing, core column of a forced token loss */
-  ND_VEC(long) counted[ND_MONITORS];
+  ND_VEC(long) counted[ND_MONITORS_ALL];
   ND_VEC(nd_edge_t) edges;
   ND_VEC(nd_group_t) groups;
   ND_VEC(long) selects;
@@ -328,6 +388,13 @@ typedef struct {
   ND_VEC(long) mode_writes;  /* triples: crossing, OUTPUT_MODE, STREAM_EVENTS after it */
   ND_VEC(long) ratio_writes;  /* pairs: crossing, SERVICE_RATIO after it */
   ND_VEC(long) monitor_clears;
+
+  /* Merging: MERGE_CONTROL and DATA_PACE writes as pairs of crossing and value, the frames
+     each input received, descrambled, and its lock changes as pairs of crossing and level */
+  ND_VEC(long) merge_writes;
+  ND_VEC(long) pace_writes;
+  ND_VEC(nd_input_frame_t) inputs[ND_INPUTS];
+  ND_VEC(long) input_locks[ND_INPUTS];
 } nd_epoch_t;
 
 /* Scoreboard over one finished epoch, with the decoder's items of it */
@@ -346,7 +413,9 @@ long nd_model_column_change_after(const nd_epoch_t *epoch, int column, long from
 /* Scenario expectations set through nd_model_option */
 typedef struct {
   int no_timeouts;
-  long counter_floor[ND_MONITORS];
+  long counter_floor[ND_MONITORS_ALL];
+  int forward_all;
+  int input_chip[ND_INPUTS];  /* chip whose lane 0 feeds each input, -1 for none */
   long status_held_floor;
   long overtake_floor;
   int exact_counters;
@@ -377,9 +446,11 @@ typedef struct {
   ND_VEC(long) late_strobes;  /* pairs: crossing of a late strobe, its delay in cycles */
   unsigned char *disc_level;  /* disc_i of every pixel, across resets */
   int lock_level;
-  unsigned monitor_holding[ND_MONITORS];
+  unsigned monitor_holding[ND_MONITORS_ALL];
   long latest_crossing;
   ND_VEC(long) hitor_intervals;  /* used for self triggers */
+  int input_lock[ND_INPUTS];
+  unsigned long long input_scrambler[ND_INPUTS];
   nd_options_t options;
   nd_stats_t *stats;
 } nd_model_t;

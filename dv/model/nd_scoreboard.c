@@ -65,8 +65,8 @@ struct nd_stats {
   long address_bits;
   long timeouts;
   ND_VEC(long) latency;
-  long monitor[ND_MONITORS];
-  int monitor_seen[ND_MONITORS];
+  long monitor[ND_MONITORS_ALL];
+  int monitor_seen[ND_MONITORS_ALL];
   long readbacks;
   long hit_counter_reads;
   long core_counter_reads;
@@ -861,7 +861,7 @@ static void check_service_positions(const nd_epoch_t *state, const nd_decoder_t 
     int count = 1;
     long chosen = -1;
     for (long f = 0; f < decoder->lane_frames[lane].size; f++) {
-      long crossing = decoder->lane_frames[lane].data[f] >> 1;
+      long crossing = decoder->lane_frames[lane].data[f] >> 2;
       int service = (int)(decoder->lane_frames[lane].data[f] & 1);
       ratio_state_t next[RATIO_STATES];
       int next_count = 0, values[2], choices;
@@ -888,6 +888,79 @@ static void check_service_positions(const nd_epoch_t *state, const nd_decoder_t 
       memcpy(states, next, sizeof(states));
       count = next_count;
       chosen = crossing;
+    }
+  }
+}
+
+/* A layout bit of 1 says that source_field is active, which it can be only after a write that
+   sets it. The bits are 0 while the field is off, so frames are then as without merging. */
+static int source_field_possible(const nd_epoch_t *state, long crossing) {
+  for (long i = 0; i + 2 < state->mode_writes.size; i += 3) {
+    if (state->mode_writes.data[i] <= crossing && ((state->mode_writes.data[i + 1] >> 10) & 1))
+      return 1;
+  }
+  return 0;
+}
+
+static void check_layout_bits(const nd_epoch_t *state, const nd_decoder_t *decoder) {
+  for (long n = 0; n < decoder->services.size; n++) {
+    const nd_service_t *service = &decoder->services.data[n];
+    int layout;
+    if (service->epoch != decoder->epoch) continue;
+    layout = (int)(service->type == ND_BLOCK_MONITOR ? (service->payload >> 32) & 1
+                                                     : (service->payload >> 18) & 1);
+    nd_check();
+    if (layout && !source_field_possible(state, service->crossing)) {
+      nd_error("lane %d crossing %ld: service frame 0x%016llx states the source field layout, "
+               "which OUTPUT_MODE never set",
+               service->lane, service->crossing, service->payload);
+    }
+  }
+  for (long n = 0; n < decoder->layout_idles.size; n++) {
+    long crossing = decoder->layout_idles.data[n];
+    if (crossing < state->start || crossing > state->end) continue;
+    nd_check();
+    if (!source_field_possible(state, crossing)) {
+      nd_error("crossing %ld: idle frame states the source field layout, which OUTPUT_MODE never "
+               "set",
+               crossing);
+    }
+  }
+}
+
+/* DATA_PACE values a lane may use when it chooses a frame in this crossing; the smaller one
+   bounds the gap between two data frames of the chip's own */
+static int pace_at(const nd_epoch_t *state, long crossing) {
+  int pace = 0, smallest;
+  for (long i = 0; i + 1 < state->pace_writes.size; i += 2) {
+    if (state->pace_writes.data[i] < crossing) pace = (int)state->pace_writes.data[i + 1];
+  }
+  smallest = pace;
+  for (long i = 0; i + 1 < state->pace_writes.size; i += 2) {
+    if (state->pace_writes.data[i] == crossing && state->pace_writes.data[i + 1] < smallest)
+      smallest = (int)state->pace_writes.data[i + 1];
+  }
+  return smallest < 2 ? 0 : smallest;
+}
+
+static void check_pace(const nd_epoch_t *state, const nd_decoder_t *decoder) {
+  if (state->pace_writes.size == 0) return;
+  for (int lane = 0; lane < ND_LANES; lane++) {
+    long previous = -1;
+    for (long f = 0; f < decoder->lane_frames[lane].size; f++) {
+      long frame = decoder->lane_frames[lane].data[f];
+      long chosen;
+      int pace;
+      if (!((frame >> 1) & 1)) continue;
+      chosen = f > 0 ? decoder->lane_frames[lane].data[f - 1] >> 2 : state->start;
+      pace = pace_at(state, chosen);
+      nd_check();
+      if (previous >= 0 && pace > 0 && f - previous < pace) {
+        nd_error("lane %d crossing %ld: data frame of the chip's own %ld frames after the one "
+                 "before, with DATA_PACE %d",
+                 lane, frame >> 2, f - previous, pace);
+      }
+      previous = f;
     }
   }
 }
@@ -1008,7 +1081,7 @@ static void check_trigger_counters(nd_epoch_t *state, const nd_decoder_t *decode
   /* Monitor frames, valued when the lane chose them */
   for (long n = 0; n < decoder->services.size; n++) {
     const nd_service_t *service = &decoder->services.data[n];
-    int counter = (int)((service->payload >> 51) & 0x1F);
+    int counter = nd_monitor_index(service->payload);
     long value = (long)(service->payload & 0xFFFFFFFFULL);
     if (service->type != ND_BLOCK_MONITOR || service->epoch != decoder->epoch) continue;
     for (int c = 0; c < TRIGGER_COUNTERS; c++) {
@@ -1085,7 +1158,7 @@ static void check_dropped_count(nd_epoch_t *state, nd_decoder_t *decoder, const 
     if (service->type != ND_BLOCK_MONITOR || service->epoch != decoder->epoch ||
         service->crossing >= state->monitor_clear)
       continue;
-    if (((service->payload >> 51) & 0x1F) != MON_READBACK_DROPPED) continue;
+    if (nd_monitor_index(service->payload) != MON_READBACK_DROPPED) continue;
     value = (long)(service->payload & 0xFFFFFFFFULL);
     for (long d = 0; d < state->reads.size; d++) {
       const nd_readback_t *read = &state->reads.data[d];
@@ -1161,24 +1234,43 @@ static int core_store_may_be_full(const nd_epoch_t *state, const nd_decoder_t *d
   return waiting >= CORE_READBACK_STORE;
 }
 
+/* Whether an input may be enabled in the active MERGE_CONTROL from this crossing on. A write
+   becomes active only at the input's next new-stream payload, so we take any write of an
+   enable before the crossing as a possible one. */
+static int merging_possible(const nd_epoch_t *state, long crossing) {
+  for (long i = 0; i + 1 < state->merge_writes.size; i += 2) {
+    if (state->merge_writes.data[i] <= crossing && (state->merge_writes.data[i + 1] & 0x49))
+      return 1;
+  }
+  return 0;
+}
+
 /* The monitor rotation, in choice order from counter 0 at the reset. The frame that a lane chose
    at its last take is never seen, so a gap is allowed of at most one counter for every lane whose
-   last take falls in it. */
-static void check_rotation(const nd_decoder_t *decoder, const long *order, long count) {
+   last take falls in it. The rotation runs over counters 0 to 20, or 0 to 32 while an input is
+   enabled, so after counter 20 either wrap may come once merging was possible. */
+static void check_rotation(const nd_epoch_t *state, const nd_decoder_t *decoder,
+                           const long *order, long count) {
   int expected = 0;
   long base = -1;
   for (long n = 0; n < count; n++) {
     const nd_service_t *service = &decoder->services.data[order[n]];
-    int counter = (int)((service->payload >> 51) & 0x1F);
+    int counter = nd_monitor_index(service->payload);
     int lost = 0, gap;
+    int length = merging_possible(state, service->chosen_crossing) ? ND_MONITORS_ALL : ND_MONITORS;
     if (service->type != ND_BLOCK_MONITOR || service->epoch != decoder->epoch ||
-        counter >= ND_MONITORS)
+        counter >= length)
       continue;
     for (int lane = 0; lane < ND_LANES; lane++) {
       if (decoder->last_take[lane] > base && decoder->last_take[lane] < service->chosen) lost++;
     }
     nd_check();
-    gap = (counter - expected + ND_MONITORS) % ND_MONITORS;
+    gap = (counter - expected + length) % length;
+    if (length == ND_MONITORS_ALL && expected <= ND_MONITORS && counter < ND_MONITORS) {
+      int short_gap = expected == ND_MONITORS ? counter
+                                              : (counter - expected + ND_MONITORS) % ND_MONITORS;
+      if (short_gap < gap) gap = short_gap;
+    }
     if (gap > lost) {
       nd_error("lane %d crossing %ld: monitor frame of counter %d where counter %d was due, with "
                "%d lanes that may have lost a frame since",
@@ -1188,8 +1280,66 @@ static void check_rotation(const nd_decoder_t *decoder, const long *order, long 
               "chosen at a lane's last take",
               service->lane, service->crossing, counter, gap, expected);
     }
-    expected = (counter + 1) % ND_MONITORS;
+    expected = (counter + 1) % length;
     base = service->chosen;
+  }
+}
+
+/*
+ * Lanes that carry data: every lane of the lane count in force, and every lane that an enabled
+ * input names. The framer takes a new lane count when it deals the first payload of a stream,
+ * which is after the last payload of the stream before was taken and before its own first
+ * payload is taken, so between those takes both counts are allowed. An input's lane counts from
+ * the first write that names it with its enable set, since the write becomes active at the
+ * input's next new-stream payload, which we do not see.
+ */
+static unsigned data_lanes_possible(const nd_epoch_t *state, const nd_decoder_t *decoder,
+                                    long crossing) {
+  unsigned lanes = 0, widest = 1;
+  long previous_last = state->start;
+  int any = 0;
+  for (long i = 0; i < decoder->spans.size; i++) {
+    const nd_stream_span_t *span = &decoder->spans.data[i];
+    const nd_stream_span_t *next = NULL;
+    if (span->epoch != state->index) continue;
+    if (!any && crossing <= span->first_crossing) lanes |= 1;
+    any = 1;
+    for (long j = i + 1; j < decoder->spans.size; j++) {
+      if (decoder->spans.data[j].epoch == state->index) {
+        next = &decoder->spans.data[j];
+        break;
+      }
+    }
+    if (crossing >= previous_last && (next == NULL || crossing <= next->first_crossing))
+      lanes |= (1u << span->lanes) - 1;
+    previous_last = span->last_crossing;
+  }
+  if (!any) lanes |= 1;
+  for (unsigned lane = 0; lane < ND_LANES; lane++) {
+    if ((lanes >> lane) & 1) widest = lane + 1;
+  }
+  lanes = (1u << widest) - 1;
+  for (long i = 0; i + 1 < state->merge_writes.size; i += 2) {
+    unsigned value = (unsigned)state->merge_writes.data[i + 1];
+    if (state->merge_writes.data[i] > crossing) break;
+    for (int input = 0; input < ND_INPUTS; input++) {
+      if ((value >> (3 * input)) & 1) lanes |= 1u << ((value >> (3 * input + 1)) & 3);
+    }
+  }
+  return lanes;
+}
+
+/* A readback entry leaves only on a lane that carries data, so an answer never goes out on a
+   lane that may not be connected */
+static void check_readback_lane(const nd_epoch_t *state, const nd_decoder_t *decoder,
+                                const nd_service_t *service) {
+  unsigned lanes = data_lanes_possible(state, decoder, service->chosen_crossing);
+  nd_check();
+  if (!((lanes >> service->lane) & 1)) {
+    nd_error("lane %d crossing %ld: readback frame 0x%016llx on a lane that carries no data "
+             "(data lanes 0x%x when it was chosen in crossing %ld)",
+             service->lane, service->crossing, service->payload, lanes,
+             service->chosen_crossing);
   }
 }
 
@@ -1206,7 +1356,7 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   for (long i = 0; i < count; i++) order[i] = i;
   sort_services = decoder->services.data;
   if (count > 1) qsort(order, (size_t)count, sizeof(long), compare_choice);
-  check_rotation(decoder, order, count);
+  check_rotation(state, decoder, order, count);
   for (long n = 0; n < count; n++) {
     const nd_service_t *service = &decoder->services.data[order[n]];
     unsigned long long payload = service->payload;
@@ -1215,8 +1365,9 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
     if (service->epoch != decoder->epoch) continue;
     nd_check();
     if (service->type == ND_BLOCK_MONITOR) {
-      int counter = (int)((payload >> 51) & 0x1F);
-      if (counter >= ND_MONITORS || ((payload >> 32) & 0x7FFFF) != 0) {
+      int counter = nd_monitor_index(payload);
+      if (counter >= ND_MONITORS_ALL || ((payload >> 33) & 0x1FFFF) != 0 ||
+          (counter >= ND_MONITORS && !merging_possible(state, service->chosen_crossing))) {
         nd_error("lane %d crossing %ld: monitor frame 0x%016llx with a bad counter index or "
                  "nonzero field",
                  service->lane, service->crossing, payload);
@@ -1237,10 +1388,12 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
         stats->register_value[address] = data;
         stats->register_seen[address] = 1;
       }
-      if (((payload >> 16) & 0xFFFF) != 0) {
-        nd_error("lane %d crossing %ld: readback frame 0x%016llx with nonzero bits 31:16",
+      if (((payload >> 19) & 0x1FFF) != 0) {
+        nd_error("lane %d crossing %ld: readback frame 0x%016llx with nonzero bits 31:19",
                  service->lane, service->crossing, payload);
       }
+      check_readback_lane(state, decoder, service);
+      if (((payload >> 16) & 3) != 0) continue;
 
       /* Register reads leave in command order, and so do the reads of one core. A skipped
          read was dropped with the queue full, or lost in a resync of its column. */
@@ -1807,6 +1960,7 @@ static int mode_matches(const nd_mode_t *mode, unsigned value) {
   return mode->raw_map == (value & 1) && mode->tot_off == ((value >> 1) & 1) &&
          seen_prefix == prefix && mode->bcid_enable == ((value >> 5) & 1) &&
          mode->l1id_enable == ((value >> 6) & 1) && mode->fine_time == ((value >> 9) & 1) &&
+         mode->source_field == ((value >> 10) & 1) &&
          nd_mode_lane_count(mode->lanes) == nd_mode_lane_count((value >> 7) & 3);
 }
 
@@ -1926,6 +2080,8 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   require_exact_counters(state);
   check_services(state, decoder, cut);
   check_service_positions(state, decoder);
+  check_layout_bits(state, decoder);
+  check_pace(state, decoder);
   check_trigger_counters(state, decoder, any_timeout);
   nd_check_drop_balance(state, decoder, cut);
   check_core_counters(state, any_timeout);
@@ -2020,10 +2176,10 @@ void nd_scoreboard_stats(FILE *out) {
     if ((stats->modes_seen >> 15) & 1) fprintf(out, " fine-time");
     fprintf(out, "\n");
   }
-  for (int k = 0; k < ND_MONITORS; k++) {
+  for (int k = 0; k < ND_MONITORS_ALL; k++) {
     if (stats->monitor_seen[k]) fprintf(out, "monitor %-2d last value %ld\n", k, stats->monitor[k]);
   }
-  for (int k = 0; k < ND_MONITORS; k++) {
+  for (int k = 0; k < ND_MONITORS_ALL; k++) {
     unsigned low = MONITOR_BASE + 2 * (unsigned)k;
     if (stats->register_seen[low] && stats->register_seen[low + 1]) {
       fprintf(out, "counter %-2d read %lu\n", k,
@@ -2054,7 +2210,7 @@ void nd_scoreboard_final(void) {
                stats->register_overtakes, stats->core_overtakes, nd_options->overtake_floor);
     }
   }
-  for (int k = 0; k < ND_MONITORS; k++) {
+  for (int k = 0; k < ND_MONITORS_ALL; k++) {
     if (nd_options->counter_floor[k] <= 0) continue;
     nd_check();
     if (!stats->monitor_seen[k]) {

@@ -213,12 +213,18 @@ static int run_scenario(int fault) {
 /*
  * Readback order over two lanes: lane 1 chooses its service frame before lane 0
  * does, but lane 0's is taken first. Reads of TRIG_LATENCY (500) and
- * TRIG_WINDOW (0) are queued, so lane 1 carries TRIG_LATENCY.
+ * TRIG_WINDOW (0) are queued, so lane 1 carries TRIG_LATENCY. An OUTPUT_MODE
+ * write at crossing 40 sets two lanes, and the event of a trigger at crossing
+ * 20 goes out as a two-lane stream at crossing 150, so lane 1 carries data from
+ * then on. Without that stream lane 1 carries no data and may send no readback.
  */
-enum { ORDER_CLEAN, ORDER_BY_TAKE, ORDER_DROP_COUNT, ORDER_COUNT };
+enum { ORDER_CLEAN, ORDER_BY_TAKE, ORDER_DROP_COUNT, ORDER_ONE_LANE, ORDER_COUNT };
 
 static const char *const order_name[ORDER_COUNT] = {
-    "none", "readbacks in take order", "drop counted with none dropped"};
+    "none", "readbacks in take order", "drop counted with none dropped",
+    "readback on a lane that carries no data"};
+
+static void queue_write(unsigned *symbols, int *count, unsigned address, unsigned value);
 
 static int run_readback_order(int fault) {
   unsigned long long state[2] = {(1ULL << 58) - 1, (1ULL << 58) - 1};
@@ -226,12 +232,20 @@ static int run_readback_order(int fault) {
   unsigned long long latency = (unsigned long long)ND_BLOCK_READBACK << 56 | 1ULL << 32 | 500;
   unsigned long long window = (unsigned long long)ND_BLOCK_READBACK << 56 | 2ULL << 32;
   unsigned long long dropped = (unsigned long long)ND_BLOCK_MONITOR << 56 | 19ULL << 51 | 1;
-  int errors;
+  unsigned long long payloads[8];
+  unsigned symbols[4];
+  int count = 0, errors;
+  test_item_t item;
   nd_model_init(ROWS, COLS, CHIP);
   nd_model_option("free_service_positions", 1);
 
+  queue_write(symbols, &count, 0x04, fault == ORDER_ONE_LANE ? 0x0060 : 0x00E0);
   for (long s = 4; s < 400; s += 4) {
-    if (s == 100 || s == 108) {
+    if (s == 24) {
+      symbol(s, 1, 0x8 << 5 | 5);
+    } else if (s >= 40 && s <= 48) {
+      nd_model_symbol(s, symbols[(s - 40) / 4]);
+    } else if (s == 100 || s == 108) {
       symbol(s, 6, CHIP << 6);
     } else if (s == 104) {
       symbol(s, 0, 1 << 7);
@@ -242,6 +256,15 @@ static int run_readback_order(int fault) {
     }
   }
 
+  /* The event, BCID counted from the first strobe at crossing 4 */
+  event_header(&item, 5 << 2 | 3, 20 - 4, 0);
+  item.mode.lanes = fault == ORDER_ONE_LANE ? 0 : 1;
+  count = (int)stream_payloads(&item.mode, 0, &item, 1, payloads);
+  for (int k = 0; k < count; k++) {
+    int lane = fault == ORDER_ONE_LANE ? 0 : k % 2;
+    nd_model_frame(lane, ND_SYNC_DATA, nd_scramble(&state[lane], payloads[k]), 150 + k);
+  }
+
   /* Choices at the idle takes: lane 1 first, then lane 0 */
   nd_model_frame(1, ND_SYNC_CONTROL, nd_scramble(&state[1], idle), 200);
   nd_model_frame(0, ND_SYNC_CONTROL, nd_scramble(&state[0], idle), 201);
@@ -250,7 +273,7 @@ static int run_readback_order(int fault) {
   nd_model_frame(1, ND_SYNC_CONTROL,
                  nd_scramble(&state[1], fault == ORDER_BY_TAKE ? window : latency), 203);
   if (fault == ORDER_DROP_COUNT) {
-    send_monitor_lead(1, &state[1], 19, 280, 0);
+    send_monitor_lead(1, &state[1], 19, 280, 1);
     nd_model_frame(1, ND_SYNC_CONTROL, nd_scramble(&state[1], dropped), 300);
   }
   nd_model_frame(0, ND_SYNC_CONTROL, nd_scramble(&state[0], idle), 390);
