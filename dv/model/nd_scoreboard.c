@@ -92,8 +92,14 @@ struct nd_stats {
   unsigned long modes_seen;  /* lanes 1, 2, 4; tree, raw; ToT on, off; prefix tables 0 to 7;
                                fine_time */
   ND_VEC(long) arrival_latency;
-  unsigned register_value[128];
-  int register_seen[128];
+  unsigned register_value[256];
+  int register_seen[256];
+  long merge_counter_checks;
+  long merge_counter_exact;
+  long forwarded_streams;
+  long cut_streams;
+  long forwarded_payloads;
+  long forwarded_readbacks;
 };
 
 static nd_stats_t *stats;
@@ -1148,9 +1154,430 @@ static void predict_core_counters(nd_epoch_t *state) {
   }
 }
 
+/* Whether an input may be enabled in the active MERGE_CONTROL from this crossing on. A write
+   becomes active only at the input's next new-stream payload, so we take any write of an
+   enable before the crossing as a possible one. */
+static int merging_possible(const nd_epoch_t *state, long crossing) {
+  for (long i = 0; i + 1 < state->merge_writes.size; i += 2) {
+    if (state->merge_writes.data[i] <= crossing && (state->merge_writes.data[i + 1] & 0x49))
+      return 1;
+  }
+  return 0;
+}
+
+/* Merging of neighbor chips' streams */
+
+/* Crossings after a lock change in which the synchronized lock may still show the old level */
+enum { INPUT_LOCK_REACH = 1 };
+
+/* Crossings before the end of a run in which a received payload may still wait to be forwarded */
+enum { FORWARD_DRAIN = 64 };
+
+enum { MON_FORWARDED = 21, MON_FORWARD_DISCARDS = 24, MON_INPUT_ERRORS = 27, MON_INPUT_LOCK_LOSS = 30 };
+
+/* What the model knows of each frame an input received */
+typedef struct {
+  int used;      /* 0 ignored, 1 used, 2 either */
+  int layout;    /* layout of the input after this frame */
+  int error;     /* bad sync header or unknown block type */
+  int enabled;   /* 0, 1, or 2 for either, data frames only */
+  long matched;  /* forwarded stream that took it, -1 for none */
+  long taken;    /* crossing it was taken on a lane when forwarded */
+} input_state_t;
+
+/* Lock level of an input at a crossing, 2 while the synchronizer may show either */
+static int input_lock_at(const nd_epoch_t *state, int input, long crossing) {
+  int level = 0, either = 0;
+  for (long i = 0; i + 1 < state->input_locks[input].size; i += 2) {
+    long change = state->input_locks[input].data[i];
+    int value = (int)state->input_locks[input].data[i + 1];
+    if (change > crossing) break;
+    if (value != level && crossing <= change + INPUT_LOCK_REACH) either = 1;
+    if (crossing > change + INPUT_LOCK_REACH) either = 0;
+    level = value;
+  }
+  return either ? 2 : level;
+}
+
+/* Used frames: received while locked and out of reset, less the first one after the reset and
+   after each rise of the synchronized lock */
+static void classify_inputs(const nd_epoch_t *state, int input, input_state_t *frames) {
+  long count = state->inputs[input].size;
+  int pending = 1, either = 0, layout = 0;
+  for (long f = 0; f < count; f++) {
+    const nd_input_frame_t *frame = &state->inputs[input].data[f];
+    unsigned type = (unsigned)(frame->plain >> 56);
+    int lock = input_lock_at(state, input, frame->crossing);
+    input_state_t *seen = &frames[f];
+    memset(seen, 0, sizeof(*seen));
+    seen->matched = -1;
+    if (frame->crossing < state->release - 1) {
+      lock = 0;
+    } else if (frame->crossing <= state->release + 1 && lock == 1) {
+      lock = 2;
+    }
+    if (lock == 0) {
+      seen->used = 0;
+      pending = 1;
+      either = 0;
+    } else if (lock == 2) {
+      seen->used = 2;
+      pending = 1;
+      either = 1;
+    } else if (pending) {
+      seen->used = either ? 2 : 0;
+      pending = 0;
+      either = 0;
+    } else {
+      seen->used = 1;
+    }
+    if (frame->sync != ND_SYNC_DATA && frame->sync != ND_SYNC_CONTROL) {
+      seen->error = 1;
+    } else if (frame->sync == ND_SYNC_CONTROL) {
+      if (type == ND_BLOCK_IDLE) {
+        layout = (int)(frame->plain & 1);
+      } else if (type == ND_BLOCK_MONITOR) {
+        layout = (int)((frame->plain >> 32) & 1);
+      } else if (type == ND_BLOCK_READBACK) {
+        layout = (int)((frame->plain >> 18) & 1);
+      } else if (type != ND_BLOCK_CUT) {
+        seen->error = 1;
+      }
+    }
+    seen->layout = layout;
+  }
+}
+
+/* MERGE_CONTROL enable of an input held at a crossing, 2 when a write changed it near there */
+static int input_enable_written(const nd_epoch_t *state, int input, long crossing) {
+  int value = 0;
+  for (long i = 0; i + 1 < state->merge_writes.size; i += 2) {
+    long write = state->merge_writes.data[i];
+    int enable = (int)(state->merge_writes.data[i + 1] >> (3 * input)) & 1;
+    if (write > crossing + 1) break;
+    if (write >= crossing - 1 && enable != value) return 2;
+    value = enable;
+  }
+  return value;
+}
+
+/* The active enable changes only at a new-stream payload of the input, so each data payload
+   goes with the enable written when the last new-stream payload before it arrived */
+static void input_enables(const nd_epoch_t *state, int input, input_state_t *frames) {
+  int active = 0;
+  for (long f = 0; f < state->inputs[input].size; f++) {
+    const nd_input_frame_t *frame = &state->inputs[input].data[f];
+    if (frame->sync != ND_SYNC_DATA) continue;
+    if ((frame->plain >> 63) && frames[f].used != 0) {
+      int written = input_enable_written(state, input, frame->crossing);
+      active = frames[f].used == 2 && written != active ? 2 : written;
+    }
+    frames[f].enabled = active;
+  }
+}
+
+static int find_input_data(const nd_epoch_t *state, int input, const input_state_t *frames,
+                           long from, unsigned long long payload, long before) {
+  for (long f = from; f < state->inputs[input].size; f++) {
+    const nd_input_frame_t *frame = &state->inputs[input].data[f];
+    if (frame->crossing > before) return -1;
+    if (frame->sync != ND_SYNC_DATA || frames[f].matched >= 0) continue;
+    if (frame->plain == payload) return (int)f;
+  }
+  return -1;
+}
+
+/* Next data frame of an input after frame f, -1 for none */
+static long next_input_data(const nd_epoch_t *state, int input, long f) {
+  for (long g = f + 1; g < state->inputs[input].size; g++) {
+    if (state->inputs[input].data[g].sync == ND_SYNC_DATA) return g;
+  }
+  return -1;
+}
+
+/*
+ * Every forwarded stream must be a run of consecutive data payloads of its input, starting at
+ * a new-stream payload, received while the input was used, in the source field layout and with
+ * source bits 0. On each lane one source's streams come in arrival order.
+ */
+static void match_forwarded(const nd_epoch_t *state, nd_decoder_t *decoder, int input,
+                            input_state_t *frames) {
+  long from[ND_LANES] = {0, 0, 0, 0};
+  for (long n = 0; n < decoder->forward_streams.size; n++) {
+    nd_forward_stream_t *stream = &decoder->forward_streams.data[n];
+    const nd_lane_word_t *list;
+    unsigned long long first;
+    long f;
+    if (stream->epoch != decoder->epoch || stream->source != input + 1) continue;
+    list = decoder->forwarded[input][stream->lane].data + stream->first;
+    first = list[0].payload & ~(3ULL << 61);
+    nd_check();
+    f = find_input_data(state, input, frames, from[stream->lane], first, list[0].crossing);
+    if (f < 0) {
+      nd_error("lane %d crossing %ld: forwarded stream %u of source %d starts with payload "
+               "0x%016llx, which input %d did not receive before then after its last stream on "
+               "that lane",
+               stream->lane, list[0].crossing, stream->number, input + 1, list[0].payload, input);
+      continue;
+    }
+    stream->input_first = f;
+    for (long k = 0; k < stream->payloads; k++) {
+      const nd_input_frame_t *frame = &state->inputs[input].data[f];
+      unsigned long long payload = list[k].payload & ~(3ULL << 61);
+      if (k > 0) f = next_input_data(state, input, f);
+      if (f < 0) {
+        nd_error("lane %d crossing %ld: forwarded payload 0x%016llx of source %d after the last "
+                 "data frame of input %d",
+                 stream->lane, list[k].crossing, list[k].payload, input + 1, input);
+        break;
+      }
+      frame = &state->inputs[input].data[f];
+      nd_check();
+      if (frame->plain != payload || frames[f].matched >= 0 || frame->crossing > list[k].crossing) {
+        nd_error("lane %d crossing %ld: forwarded payload %ld of stream %u of source %d is "
+                 "0x%016llx, where the next data payload of input %d (crossing %ld) is 0x%016llx",
+                 stream->lane, list[k].crossing, k, stream->number, input + 1, list[k].payload,
+                 input, frame->crossing, frame->plain);
+        break;
+      }
+      if (frames[f].used == 0 || !frames[f].layout || ((frame->plain >> 61) & 3) != 0) {
+        nd_error("lane %d crossing %ld: forwarded payload 0x%016llx of input %d was received "
+                 "unlocked, in reset, as the first frame after a lock rise, outside the source "
+                 "field layout or with source bits set",
+                 stream->lane, list[k].crossing, list[k].payload, input);
+      }
+      frames[f].matched = n;
+      frames[f].taken = list[k].crossing;
+      from[stream->lane] = f + 1;
+    }
+  }
+}
+
+/* With forward_all, every payload received once forwarding runs must be forwarded */
+static void require_forwarded(const nd_epoch_t *state, const nd_decoder_t *decoder, int input,
+                              const input_state_t *frames) {
+  long started = LONG_MAX;
+  if (!nd_options->forward_all) return;
+  for (long f = 0; f < state->inputs[input].size; f++) {
+    if (frames[f].matched >= 0) {
+      started = state->inputs[input].data[f].crossing;
+      break;
+    }
+  }
+  for (long f = 0; f < state->inputs[input].size; f++) {
+    const nd_input_frame_t *frame = &state->inputs[input].data[f];
+    if (frame->sync != ND_SYNC_DATA || frame->crossing < started) continue;
+    if (frame->crossing + FORWARD_DRAIN > state->end) break;
+    if (frames[f].used != 1 || !frames[f].layout || frames[f].enabled != 1 ||
+        ((frame->plain >> 61) & 3) != 0)
+      continue;
+    nd_check();
+    if (frames[f].matched < 0) {
+      nd_error("input %d crossing %ld: data payload 0x%016llx never forwarded, where the "
+               "scenario allows no discard",
+               input, frame->crossing, frame->plain);
+      return;
+    }
+  }
+  (void)decoder;
+}
+
+/* Something counted between crossings earliest and latest, for sure or maybe */
+typedef struct {
+  long earliest;
+  long latest;
+  int certain;
+} count_event_t;
+
+typedef ND_VEC(count_event_t) count_list_t;
+
+static void add_count(count_list_t *list, long earliest, long latest, int certain) {
+  count_event_t event = {earliest, latest, certain};
+  ND_PUSH(*list, event);
+}
+
+static void count_bounds(const nd_epoch_t *state, const count_list_t *list, long seen, long *low,
+                         long *high) {
+  *low = *high = 0;
+  for (long i = 0; i < list->size; i++) {
+    const count_event_t *event = &list->data[i];
+    int surely = event->certain && event->latest < seen, maybe = event->earliest <= seen;
+    for (long c = 0; c < state->monitor_clears.size; c++) {
+      long clear = state->monitor_clears.data[c];
+      if (clear >= event->earliest && clear <= seen) surely = 0;
+      if (clear > event->latest && clear < seen) maybe = 0;
+    }
+    *low += surely;
+    *high += maybe;
+  }
+}
+
+/* Counters 21 to 32 in monitor frames and register reads */
+static void check_input_counters(const nd_epoch_t *state, const nd_decoder_t *decoder, int input,
+                                 const count_list_t *lists) {
+  for (int kind = 0; kind < 4; kind++) {
+    int counter = MON_FORWARDED + 3 * kind + input;
+    long low, high;
+    for (long n = 0; n < decoder->services.size; n++) {
+      const nd_service_t *service = &decoder->services.data[n];
+      long value = (long)(service->payload & 0xFFFFFFFFULL);
+      if (service->type != ND_BLOCK_MONITOR || service->epoch != decoder->epoch ||
+          nd_monitor_index(service->payload) != counter)
+        continue;
+      count_bounds(state, &lists[kind], service->chosen_crossing, &low, &high);
+      nd_check();
+      if (value < low || value > high) {
+        nd_error("lane %d crossing %ld: monitor frame of counter %d shows %ld, expected %ld to "
+                 "%ld as chosen in crossing %ld",
+                 service->lane, service->crossing, counter, value, low, high,
+                 service->chosen_crossing);
+      }
+      stats->merge_counter_checks++;
+      if (low == high) stats->merge_counter_exact++;
+    }
+    for (long k = 0; k < state->reads.size; k++) {
+      const nd_readback_t *read = &state->reads.data[k];
+      if (read->source != 0 || read->address != MONITOR_BASE + 2 * (unsigned)counter ||
+          !read->answered)
+        continue;
+      count_bounds(state, &lists[kind], read->crossing, &low, &high);
+      nd_check();
+      if (high < 0x10000 && ((long)read->value < low || (long)read->value > high)) {
+        nd_error("read of monitor counter %d in crossing %ld: low half %u, expected %ld to %ld",
+                 counter, read->crossing, read->value, low, high);
+      }
+      stats->merge_counter_checks++;
+      if (low == high) stats->merge_counter_exact++;
+    }
+  }
+}
+
+/*
+ * The counts of one input. A forwarded payload is counted by the take that sends it. A discard
+ * is counted by the time a later payload of the input is taken on a lane, because the forward
+ * FIFO keeps arrival order, and otherwise is only a maybe. Errors and lock losses are counted
+ * as they arrive, give or take the synchronizer.
+ */
+static void input_counts(const nd_epoch_t *state, int input, const input_state_t *frames,
+                         count_list_t *lists) {
+  long count = state->inputs[input].size;
+  long later_take = LONG_MAX;
+  int level = 0;
+  for (long f = count - 1; f >= 0; f--) {
+    const nd_input_frame_t *frame = &state->inputs[input].data[f];
+    const input_state_t *seen = &frames[f];
+    if (seen->matched >= 0) {
+      add_count(&lists[0], frame->crossing, seen->taken, 1);
+      if (seen->taken < later_take) later_take = seen->taken;
+      continue;
+    }
+    if (seen->error && seen->used != 0) {
+      add_count(&lists[2], frame->crossing, frame->crossing + INPUT_LOCK_REACH, seen->used == 1);
+    }
+    if (frame->sync == ND_SYNC_DATA && seen->used != 0 && seen->enabled != 0) {
+      int certain = seen->used == 1 && seen->enabled == 1 && later_take != LONG_MAX;
+      add_count(&lists[1], frame->crossing, certain ? later_take : LONG_MAX / 4, certain);
+    }
+  }
+
+  /* A low level at the release may count as a fall, since we do not know the synchronizer's
+     reset state */
+  for (long i = 0; i + 1 < state->input_locks[input].size; i += 2) {
+    long change = state->input_locks[input].data[i];
+    int value = (int)state->input_locks[input].data[i + 1];
+    if (i == 0) {
+      if (!value) add_count(&lists[3], change, LONG_MAX / 4, 0);
+    } else if (level && !value) {
+      add_count(&lists[3], change, change + INPUT_LOCK_REACH, change > state->release + 1);
+    }
+    level = value;
+  }
+}
+
+/* Forwarded readbacks against the readback frames of their input, in order within one origin.
+   The ones that never came out are returned, for the READBACK_DROPPED bounds. */
+static void match_forwarded_readbacks(const nd_epoch_t *state, const nd_decoder_t *decoder,
+                                      const long *order, long count, int input,
+                                      const input_state_t *frames, count_list_t *missing) {
+  long next = 0;
+  char *taken = calloc((size_t)state->inputs[input].size + 1, 1);
+  for (long n = 0; n < count; n++) {
+    const nd_service_t *service = &decoder->services.data[order[n]];
+    unsigned long long key = service->payload & 0x00FFFFFF0000FFFFULL;
+    long f;
+    if (service->type != ND_BLOCK_READBACK || service->epoch != decoder->epoch ||
+        ((service->payload >> 16) & 3) != (unsigned long long)input + 1)
+      continue;
+    nd_check();
+    for (f = next; f < state->inputs[input].size; f++) {
+      const nd_input_frame_t *frame = &state->inputs[input].data[f];
+      if (frame->crossing > service->chosen_crossing) {
+        f = state->inputs[input].size;
+        break;
+      }
+      if (frame->sync != ND_SYNC_CONTROL || (frame->plain >> 56) != ND_BLOCK_READBACK ||
+          frames[f].used == 0)
+        continue;
+      if ((frame->plain & 0x00FFFFFF0000FFFFULL) == key) break;
+    }
+    if (f >= state->inputs[input].size) {
+      nd_error("lane %d crossing %ld: readback 0x%016llx with origin %d matches no readback "
+               "frame of input %d after the one before it",
+               service->lane, service->crossing, service->payload, input + 1, input);
+      continue;
+    }
+    taken[f] = 1;
+    next = f + 1;
+    stats->forwarded_readbacks++;
+  }
+  for (long f = 0; f < state->inputs[input].size; f++) {
+    const nd_input_frame_t *frame = &state->inputs[input].data[f];
+    if (taken[f] || frames[f].used == 0 || frame->sync != ND_SYNC_CONTROL ||
+        (frame->plain >> 56) != ND_BLOCK_READBACK ||
+        input_enable_written(state, input, frame->crossing) == 0 ||
+        !merging_possible(state, frame->crossing))
+      continue;
+    add_count(missing, frame->crossing, LONG_MAX / 4, 0);
+  }
+  free(taken);
+}
+
+/* What each input received in this epoch, worked out once for the service and merge checks */
+static input_state_t *input_view[ND_INPUTS];
+
+static void prepare_inputs(const nd_epoch_t *state, nd_decoder_t *decoder) {
+  for (int input = 0; input < ND_INPUTS; input++) {
+    input_view[input] = calloc((size_t)state->inputs[input].size + 1, sizeof(input_state_t));
+    classify_inputs(state, input, input_view[input]);
+    input_enables(state, input, input_view[input]);
+    match_forwarded(state, decoder, input, input_view[input]);
+  }
+}
+
+static void check_merge(const nd_epoch_t *state, nd_decoder_t *decoder) {
+  for (int input = 0; input < ND_INPUTS; input++) {
+    input_state_t *frames = input_view[input];
+    count_list_t lists[4];
+    memset(lists, 0, sizeof(lists));
+    require_forwarded(state, decoder, input, frames);
+    input_counts(state, input, frames, lists);
+    check_input_counters(state, decoder, input, lists);
+    for (long n = 0; n < decoder->forward_streams.size; n++) {
+      const nd_forward_stream_t *stream = &decoder->forward_streams.data[n];
+      if (stream->epoch != decoder->epoch || stream->source != input + 1) continue;
+      stats->forwarded_streams++;
+      if (stream->status == ND_STREAM_CUT) stats->cut_streams++;
+      stats->forwarded_payloads += stream->payloads;
+    }
+    for (int kind = 0; kind < 4; kind++) ND_FREE(lists[kind]);
+    free(frames);
+    input_view[input] = NULL;
+  }
+}
+
 /* READBACK_DROPPED in monitor frames against the reads that never came back */
 static void check_dropped_count(nd_epoch_t *state, nd_decoder_t *decoder, const long *order,
-                                long count) {
+                                long count, const count_list_t *forwarded_missing) {
   for (long n = 0; n < count; n++) {
     const nd_service_t *service = &decoder->services.data[order[n]];
     long low = 0, high = 0;
@@ -1165,6 +1592,9 @@ static void check_dropped_count(nd_epoch_t *state, nd_decoder_t *decoder, const 
       if (read->dropped == 0 || read->crossing > service->crossing) continue;
       high++;
       if (read->dropped > 0 && read->proof < service->chosen_crossing) low++;
+    }
+    for (long m = 0; m < forwarded_missing->size; m++) {
+      if (forwarded_missing->data[m].earliest <= service->crossing) high++;
     }
     nd_check();
     if (value < low || value > high) {
@@ -1232,17 +1662,6 @@ static int core_store_may_be_full(const nd_epoch_t *state, const nd_decoder_t *d
     if (decoder->services.data[order[rank[j]]].chosen_crossing > read->crossing) waiting++;
   }
   return waiting >= CORE_READBACK_STORE;
-}
-
-/* Whether an input may be enabled in the active MERGE_CONTROL from this crossing on. A write
-   becomes active only at the input's next new-stream payload, so we take any write of an
-   enable before the crossing as a possible one. */
-static int merging_possible(const nd_epoch_t *state, long crossing) {
-  for (long i = 0; i + 1 < state->merge_writes.size; i += 2) {
-    if (state->merge_writes.data[i] <= crossing && (state->merge_writes.data[i + 1] & 0x49))
-      return 1;
-  }
-  return 0;
 }
 
 /* The monitor rotation, in choice order from counter 0 at the reset. The frame that a lane chose
@@ -1384,7 +1803,7 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       int class = read_class(state, source, address);
       long k;
       stats->readbacks++;
-      if (source == 0 && address < 128) {
+      if (source == 0 && address < 256) {
         stats->register_value[address] = data;
         stats->register_seen[address] = 1;
       }
@@ -1518,7 +1937,14 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
               read->address, read->crossing);
     }
   }
-  check_dropped_count(state, decoder, order, count);
+  {
+    count_list_t missing = {0};
+    for (int input = 0; input < ND_INPUTS; input++) {
+      match_forwarded_readbacks(state, decoder, order, count, input, input_view[input], &missing);
+    }
+    check_dropped_count(state, decoder, order, count, &missing);
+    ND_FREE(missing);
+  }
   nd_check();
   if (unanswered > 0) {
     nd_error("%ld reads never came back (first: source %u address 0x%05x in crossing %ld)",
@@ -2072,6 +2498,7 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
     trigger->window = window;
   }
   nd_model_groups(state, decoder);
+  prepare_inputs(state, decoder);
   check_events(state, decoder);
   check_injections(state);
   predict_hit_counters(state);
@@ -2087,6 +2514,7 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   check_core_counters(state, any_timeout);
   check_drops(state, decoder, cut);
   check_modes(state, decoder);
+  check_merge(state, decoder);
 }
 
 void nd_scoreboard_stats(FILE *out) {
@@ -2175,6 +2603,13 @@ void nd_scoreboard_stats(FILE *out) {
       if ((stats->modes_seen >> (7 + table)) & 1) fprintf(out, " prefix-%d", table);
     if ((stats->modes_seen >> 15) & 1) fprintf(out, " fine-time");
     fprintf(out, "\n");
+  }
+  if (stats->forwarded_streams > 0 || stats->merge_counter_checks > 0) {
+    fprintf(out, "forwarded streams      %ld (%ld cut), %ld payloads, %ld readbacks\n",
+            stats->forwarded_streams, stats->cut_streams, stats->forwarded_payloads,
+            stats->forwarded_readbacks);
+    fprintf(out, "input counters         %ld checked, %ld of them exact\n",
+            stats->merge_counter_checks, stats->merge_counter_exact);
   }
   for (int k = 0; k < ND_MONITORS_ALL; k++) {
     if (stats->monitor_seen[k]) fprintf(out, "monitor %-2d last value %ld\n", k, stats->monitor[k]);
