@@ -144,21 +144,24 @@ static void put_event(bit_string_t *string, const test_item_t *event) {
   put_code(string, "000");
 }
 
-/* Payloads of one stream in dealing order */
+/* Payloads of one stream in dealing order. With the source field, bits 62:61 are left 0 for
+   the chip's own data. */
 static long stream_payloads(const nd_mode_t *mode, unsigned number, const test_item_t *items,
                             int count, unsigned long long *payloads) {
   bit_string_t string = {0};
   unsigned lanes = nd_mode_lane_count(mode->lanes);
   long position = 0, total = 0;
-  put_bits(&string, mode->fine_time ? 3 : mode->lanes, 2);
+  int extended = mode->fine_time || mode->source_field;
+  put_bits(&string, extended ? 3 : mode->lanes, 2);
   put_bits(&string, mode->raw_map, 1);
   put_bits(&string, mode->tot_off, 1);
   put_bits(&string, mode->prefix_table, 3);
   put_bits(&string, mode->bcid_enable, 1);
   put_bits(&string, mode->l1id_enable, 1);
-  if (mode->fine_time) {
+  if (extended) {
     put_bits(&string, mode->lanes, 2);
-    put_bits(&string, 1, 1);
+    put_bits(&string, mode->fine_time, 1);
+    if (mode->source_field) put_bits(&string, 1, 1);
   }
   for (int i = 0; i < count; i++) {
     if (items[i].is_marker) {
@@ -172,10 +175,10 @@ static long stream_payloads(const nd_mode_t *mode, unsigned number, const test_i
   put_code(&string, "00");
   while (position < string.size || total % lanes != 0) {
     unsigned long long word = 0;
-    int room = 63;
+    int room = mode->source_field ? 61 : 63;
     if (total < lanes) {
-      word = 1ULL << 63 | (unsigned long long)number << 59;
-      room = 59;
+      room -= 4;
+      word = 1ULL << 63 | (unsigned long long)number << room;
     }
     for (int bit = room - 1; bit >= 0; bit--) {
       if (position < string.size && string.bits[position]) word |= 1ULL << bit;

@@ -16,3 +16,8 @@ TESTS += model_fine
 model_fine_KIND := c
 model_fine_C := dv/model/test/nd_fine_test.c $(ND_MODEL_LIBRARY)
 model_fine_SEEDS := 1
+
+TESTS += model_merge
+model_merge_KIND := c
+model_merge_C := dv/model/test/nd_merge_test.c $(ND_MODEL_LIBRARY)
+model_merge_SEEDS := 1

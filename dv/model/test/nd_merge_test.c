@@ -1,0 +1,514 @@
+/* Unit tests of the merging rules in the stream decoder and the reference model */
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "../nd_model.h"
+#include "../nd_model_priv.h"
+#include "nd_test_encoder.h"
+
+enum { ROWS = 16, COLS = 16, CHIP = 2 };
+
+#define SCRAMBLER_START ((1ULL << 58) - 1)
+#define IDLE ((unsigned long long)ND_BLOCK_IDLE << 56)
+#define LAYOUT_IDLE (IDLE | 1)
+
+static long failures;
+
+static void expect(int condition, const char *what) {
+  if (!condition) {
+    failures++;
+    printf("FAIL: %s\n", what);
+  }
+}
+
+/* The event of the data format's example: tag 4 in bit position 3, BCID 0x123, L1ID 7, one hit
+   at row 5 column 10 with ToT 3 */
+static void example_event(test_item_t *item, int source_field) {
+  memset(item, 0, sizeof(*item));
+  item->mode.bcid_enable = 1;
+  item->mode.l1id_enable = 1;
+  item->mode.source_field = (unsigned)source_field;
+  item->ext_tag = 0x13;
+  item->bcid = 0x123;
+  item->l1id = 7;
+  item->record_count = 1;
+  item->records[0].column = 1;
+  item->records[0].quarter_row = 1;
+  item->records[0].map = 1u << 6;
+  item->records[0].tot[6] = 3;
+}
+
+/* An event of several records, so that its stream takes a few payloads */
+static void long_event(test_item_t *item, unsigned ext_tag, int records) {
+  memset(item, 0, sizeof(*item));
+  item->mode.bcid_enable = 1;
+  item->mode.l1id_enable = 1;
+  item->mode.source_field = 1;
+  item->ext_tag = ext_tag;
+  item->bcid = 0x200 + ext_tag;
+  item->l1id = ext_tag;
+  item->record_count = records;
+  for (int r = 0; r < records; r++) {
+    item->records[r].column = r;
+    item->records[r].quarter_row = r % 4;
+    item->records[r].half = r % 2;
+    item->records[r].map = 0x8421u >> (r % 4);
+    for (int pixel = 0; pixel < 16; pixel++) item->records[r].tot[pixel] = 1 + (unsigned)(r + pixel) % 15;
+  }
+}
+
+static long item_stream(test_item_t *item, unsigned number, unsigned long long *payloads) {
+  return stream_payloads(&item->mode, number, item, 1, payloads);
+}
+
+static int same_event(const nd_item_t *seen, const test_item_t *sent) {
+  if (seen->kind != ND_ITEM_EVENT || seen->ext_tag != sent->ext_tag || seen->bcid != sent->bcid ||
+      seen->l1id != sent->l1id)
+    return 0;
+  long hits = 0;
+  for (int r = 0; r < sent->record_count; r++) hits += __builtin_popcount(sent->records[r].map);
+  return seen->hits.size == hits;
+}
+
+/*
+ * Source field layout, worked by hand from the data format. The example event as stream 0 of
+ * the chip's own data with source_field on: new-stream 1, source 00, stream number 0000, then
+ * the extended header 11 0 0 000 1 1 00 0 1 (lane code 0, fine_time 0, source_field 1) and the
+ * event as in the example. The first payload gives 57 bits to the stream and the second 61:
+ * 0x8183193048C1D820 and 0x0A23000000000000. Forwarded from input 0 the same payloads carry
+ * source 1 in bits 62:61.
+ */
+static void test_layout_example(void) {
+  unsigned long long own[2] = {0x8183193048C1D820ULL, 0x0A23000000000000ULL};
+  unsigned long long payloads[4];
+  test_item_t item;
+  nd_decoder_t decoder;
+  unsigned long long state = SCRAMBLER_START;
+  long errors, count;
+
+  example_event(&item, 1);
+  count = item_stream(&item, 0, payloads);
+  expect(count == 2 && payloads[0] == own[0] && payloads[1] == own[1],
+         "the test encoder must give the hand-worked source field payloads");
+
+  nd_error_clear();
+  nd_decoder_init(&decoder);
+  nd_decoder_frame(&decoder, 0, ND_SYNC_CONTROL, nd_scramble(&state, LAYOUT_IDLE), 10);
+  nd_decoder_frame(&decoder, 0, ND_SYNC_DATA, nd_scramble(&state, own[0]), 11);
+  nd_decoder_frame(&decoder, 0, ND_SYNC_DATA, nd_scramble(&state, own[1]), 12);
+  nd_decoder_frame(&decoder, 0, ND_SYNC_DATA, nd_scramble(&state, own[0] | 1ULL << 61), 13);
+  nd_decoder_frame(&decoder, 0, ND_SYNC_DATA, nd_scramble(&state, own[1] | 1ULL << 61), 14);
+  nd_decoder_parse(&decoder, 1);
+  errors = nd_error_count();
+  expect(errors == 0, "the source field example must decode without errors");
+  expect(decoder.items.size == 1 && same_event(&decoder.items.data[0], &item) &&
+             decoder.items.data[0].mode.source_field == 1 &&
+             decoder.items.data[0].hits.data[0].row == 5 &&
+             decoder.items.data[0].hits.data[0].col == 10 &&
+             decoder.items.data[0].hits.data[0].tot == 3,
+         "the source field example must give the example's event as the chip's own");
+  expect(decoder.forward_items.size == 1 && decoder.forward_items.data[0].source == 1 &&
+             same_event(&decoder.forward_items.data[0], &item),
+         "the forwarded copy must give the same event from source 1");
+  expect(decoder.forward_streams.size == 1 &&
+             decoder.forward_streams.data[0].status == ND_STREAM_ENDED,
+         "the forwarded copy must be one stream closed at its end item");
+  nd_decoder_free(&decoder);
+
+  /* Without the layout idle frame the lane is read as 63-bit payloads, which must not pass */
+  nd_error_clear();
+  state = SCRAMBLER_START;
+  nd_decoder_init(&decoder);
+  nd_decoder_frame(&decoder, 0, ND_SYNC_CONTROL, nd_scramble(&state, IDLE), 10);
+  nd_decoder_frame(&decoder, 0, ND_SYNC_DATA, nd_scramble(&state, own[0]), 11);
+  nd_decoder_frame(&decoder, 0, ND_SYNC_DATA, nd_scramble(&state, own[1]), 12);
+  nd_decoder_parse(&decoder, 1);
+  expect(nd_error_count() > 0 || decoder.items.size != 1 ||
+             !same_event(&decoder.items.data[0], &item),
+         "source field payloads on a lane whose layout is off must be reported");
+  nd_decoder_free(&decoder);
+}
+
+/* Frames of one lane as the decoder sees them */
+typedef struct {
+  nd_decoder_t *decoder;
+  int lane;
+  unsigned long long state;
+} lane_t;
+
+static void send(lane_t *lane, unsigned sync, unsigned long long plain, long crossing) {
+  nd_decoder_frame(lane->decoder, lane->lane, sync, nd_scramble(&lane->state, plain), crossing);
+}
+
+/*
+ * A cut stream: source 1's stream 0 is forwarded up to its second payload, then a cut frame
+ * for source 1 closes it, and stream 1 follows whole. Only stream 1's event counts. Without
+ * the cut frame the next stream's new-stream payload stands inside stream 0.
+ */
+static long run_cut_stream(int with_cut, long *cut_streams, long *events) {
+  nd_decoder_t decoder;
+  lane_t lane = {&decoder, 0, SCRAMBLER_START};
+  unsigned long long first[16], second[16];
+  test_item_t item;
+  long count_first, count_second, crossing = 20;
+  nd_error_clear();
+  nd_decoder_init(&decoder);
+  long_event(&item, 0x21, 8);
+  count_first = item_stream(&item, 0, first);
+  long_event(&item, 0x22, 3);
+  count_second = item_stream(&item, 1, second);
+
+  send(&lane, ND_SYNC_CONTROL, LAYOUT_IDLE, 10);
+  for (long k = 0; k < 2 && k < count_first; k++)
+    send(&lane, ND_SYNC_DATA, first[k] | 1ULL << 61, crossing++);
+  if (with_cut) send(&lane, ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_CUT << 56 | 1, crossing++);
+  send(&lane, ND_SYNC_CONTROL, LAYOUT_IDLE, crossing++);
+  for (long k = 0; k < count_second; k++)
+    send(&lane, ND_SYNC_DATA, second[k] | 1ULL << 61, crossing++);
+  nd_decoder_parse(&decoder, 1);
+  *cut_streams = 0;
+  for (long n = 0; n < decoder.forward_streams.size; n++)
+    *cut_streams += decoder.forward_streams.data[n].status == ND_STREAM_CUT;
+  *events = decoder.forward_items.size;
+  expect(count_first > 3, "the long event must take more than three payloads");
+  nd_decoder_free(&decoder);
+  return nd_error_count();
+}
+
+/*
+ * Two sources and the chip's own data interleaved payload by payload on lane 0. Each source's
+ * stream is followed on its own, and the chip's own stream is rebuilt from source 0 alone.
+ * The fault sends one payload of source 1 with source 2. The decoder alone cannot always tell,
+ * but neither source's event may then come out whole (the chip-level check compares each
+ * forwarded payload with its input).
+ */
+static long run_interleaved(int fault, long *own, long *forwarded) {
+  nd_decoder_t decoder;
+  lane_t lane = {&decoder, 0, SCRAMBLER_START};
+  unsigned long long streams[3][16];
+  long counts[3], crossing = 20, left = 1;
+  test_item_t item[3];
+  nd_error_clear();
+  nd_decoder_init(&decoder);
+  long_event(&item[0], 0x30, 5);
+  long_event(&item[1], 0x31, 6);
+  long_event(&item[2], 0x32, 7);
+  for (int s = 0; s < 3; s++) counts[s] = item_stream(&item[s], s == 0 ? 0 : (unsigned)s + 3, streams[s]);
+
+  send(&lane, ND_SYNC_CONTROL, LAYOUT_IDLE, 10);
+  for (long k = 0; left; k++) {
+    left = 0;
+    for (int s = 0; s < 3; s++) {
+      unsigned long long source = (unsigned long long)s;
+      if (k >= counts[s]) continue;
+      left = 1;
+      if (fault && s == 1 && k == 1) source = 2;
+      send(&lane, ND_SYNC_DATA, streams[s][k] | source << 61, crossing++);
+    }
+  }
+  nd_decoder_parse(&decoder, 1);
+  *own = decoder.items.size == 1 && same_event(&decoder.items.data[0], &item[0]);
+  *forwarded = 0;
+  for (long i = 0; i < decoder.forward_items.size; i++) {
+    const nd_item_t *seen = &decoder.forward_items.data[i];
+    *forwarded += seen->source >= 1 && seen->source <= 2 && same_event(seen, &item[seen->source]);
+  }
+  nd_decoder_free(&decoder);
+  return nd_error_count();
+}
+
+/*
+ * A lane move: source 1's stream 5 goes on lane 1 and stream 6 on lane 2, whose link to the
+ * receiver is shorter, so stream 6 is taken first. Each stream is closed by its end item alone,
+ * and the source's streams come out in stream number order. The fault leaves off stream 5's
+ * last payload with no cut frame, so the stream is never closed.
+ */
+static long run_lane_move(int fault, long *ordered) {
+  nd_decoder_t decoder;
+  lane_t lanes[3] = {{&decoder, 0, SCRAMBLER_START}, {&decoder, 1, SCRAMBLER_START},
+                     {&decoder, 2, SCRAMBLER_START}};
+  unsigned long long early[16], late[16];
+  long count_early, count_late;
+  test_item_t item;
+  nd_error_clear();
+  nd_decoder_init(&decoder);
+  long_event(&item, 0x40, 6);
+  count_early = item_stream(&item, 5, early);
+  long_event(&item, 0x41, 2);
+  count_late = item_stream(&item, 6, late);
+
+  for (int l = 0; l < 3; l++) send(&lanes[l], ND_SYNC_CONTROL, LAYOUT_IDLE, 10);
+  for (long k = 0; k < count_late; k++) send(&lanes[2], ND_SYNC_DATA, late[k] | 1ULL << 61, 20 + k);
+  for (long k = 0; k < count_early - (fault ? 1 : 0); k++)
+    send(&lanes[1], ND_SYNC_DATA, early[k] | 1ULL << 61, 30 + k);
+  nd_decoder_parse(&decoder, 1);
+  *ordered = decoder.forward_streams.size == 2 && decoder.forward_streams.data[0].number == 5 &&
+             decoder.forward_streams.data[1].number == 6 &&
+             decoder.forward_streams.data[0].status == ND_STREAM_ENDED &&
+             decoder.forward_streams.data[1].status == ND_STREAM_ENDED;
+  nd_decoder_free(&decoder);
+  return nd_error_count();
+}
+
+/* Chip-level scenarios through the model's interface */
+
+static void symbol(long crossing, unsigned code, unsigned data) {
+  nd_model_symbol(crossing, nd_model_make_symbol(code, data));
+}
+
+static int queue_write(unsigned *symbols, int count, unsigned address, unsigned value) {
+  symbols[count++] = nd_model_make_symbol(5, CHIP << 6 | address >> 2);
+  symbols[count++] = nd_model_make_symbol(0, (address & 3) << 7 | (value >> 9 & 0x7F));
+  symbols[count++] = nd_model_make_symbol(0, value & 0x1FF);
+  return count;
+}
+
+static int queue_read(unsigned *symbols, int count, unsigned address) {
+  symbols[count++] = nd_model_make_symbol(6, CHIP << 6 | address >> 2);
+  symbols[count++] = nd_model_make_symbol(0, (address & 3) << 7);
+  return count;
+}
+
+/* Symbols from crossing 4 on, every 4 crossings, the queued ones first and SYNC after them */
+static void send_symbols(const unsigned *symbols, int count, long until) {
+  long crossing = 4;
+  for (int i = 0; i < count; i++, crossing += 4) nd_model_symbol(crossing, symbols[i]);
+  for (; crossing < until; crossing += 4) symbol(crossing, 4, 0);
+}
+
+static unsigned long long monitor(unsigned counter, unsigned long value, int layout) {
+  return (unsigned long long)ND_BLOCK_MONITOR << 56 | (unsigned long long)(counter & 0x1F) << 51 |
+         (unsigned long long)(counter >> 5) << 50 | (unsigned long long)layout << 32 | value;
+}
+
+static unsigned long long readback(unsigned source, unsigned address, unsigned data, int layout,
+                                   unsigned origin) {
+  return (unsigned long long)ND_BLOCK_READBACK << 56 | (unsigned long long)source << 52 |
+         (unsigned long long)address << 32 | (unsigned long long)layout << 18 |
+         (unsigned long long)origin << 16 | data;
+}
+
+static unsigned long long primary_state[ND_LANES], input_state[ND_INPUTS];
+
+static void primary(int lane, unsigned sync, unsigned long long plain, long crossing) {
+  nd_model_frame(lane, sync, nd_scramble(&primary_state[lane], plain), crossing);
+}
+
+static void input(int index, unsigned sync, unsigned long long plain, long crossing) {
+  nd_model_chip_input_frame(0, index, sync, nd_scramble(&input_state[index], plain), crossing);
+}
+
+static void start_chip(void) {
+  nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("free_service_positions", 1);
+  for (int l = 0; l < ND_LANES; l++) primary_state[l] = SCRAMBLER_START;
+  for (int k = 0; k < ND_INPUTS; k++) input_state[k] = SCRAMBLER_START;
+  nd_model_chip_input_lock(0, 0, 0, 1);
+}
+
+/*
+ * A cut stream through the primary. OUTPUT_MODE sets source_field and MERGE_CONTROL enables
+ * input 0 on lane 0. Input 0 receives a layout idle frame (the first frame, never used), then
+ * the first four payloads A0 to A3 of a stream 0 and then the whole stream 1 (B0 on). The
+ * primary forwards A0 and A1, sends a cut frame for source 1, and forwards stream 1, so
+ * FORWARDED_0 is 2 more than stream 1's payloads and FORWARD_DISCARDS_0 is 2 once B0 has been
+ * taken. Monitor frames of counters 0 to 32 follow.
+ */
+enum {
+  FORWARD_CLEAN,
+  FORWARD_DISCARDS_SHORT,
+  FORWARDED_LONG,
+  FORWARD_ALTERED,
+  FORWARD_SKIPPED,
+  FORWARD_ALL,
+  FORWARD_ERRORS_COUNTED,
+  FORWARD_COUNT
+};
+
+static const char *const forward_name[FORWARD_COUNT] = {
+    "none", "FORWARD_DISCARDS_0 one short", "FORWARDED_0 one too many",
+    "forwarded payload altered", "payload skipped inside a forwarded stream",
+    "discard where the scenario allows none", "input error counted with none received"};
+
+static long run_forward(int fault) {
+  unsigned symbols[16];
+  unsigned long long first[16], second[16];
+  unsigned long values[ND_MONITORS_ALL] = {0};
+  test_item_t item;
+  long count_first, count_second, crossing;
+  int count = 0;
+  start_chip();
+  if (fault == FORWARD_ALL) nd_model_option("forward_all", 1);
+  count = queue_write(symbols, count, 0x04, 0x0460);
+  count = queue_write(symbols, count, 0x18, 0x0001);
+  send_symbols(symbols, count, 800);
+
+  long_event(&item, 0x21, 8);
+  count_first = item_stream(&item, 0, first);
+  long_event(&item, 0x22, 3);
+  count_second = item_stream(&item, 1, second);
+  expect(count_first >= 4 && count_second >= 2, "the input streams must be long enough");
+
+  input(0, ND_SYNC_CONTROL, LAYOUT_IDLE, 40);
+  input(0, ND_SYNC_CONTROL, LAYOUT_IDLE, 42);
+  crossing = 44;
+  for (long k = 0; k < 4; k++) input(0, ND_SYNC_DATA, first[k], crossing++);
+  for (long k = 0; k < count_second; k++) input(0, ND_SYNC_DATA, second[k], crossing++);
+
+  primary(0, ND_SYNC_CONTROL, IDLE, 30);
+  primary(0, ND_SYNC_CONTROL, LAYOUT_IDLE, 46);
+  primary(0, ND_SYNC_DATA, first[0] | 1ULL << 61, 47);
+  if (fault == FORWARD_SKIPPED) {
+    primary(0, ND_SYNC_DATA, first[2] | 1ULL << 61, 48);
+  } else {
+    primary(0, ND_SYNC_DATA, (first[1] ^ (fault == FORWARD_ALTERED ? 4 : 0)) | 1ULL << 61, 48);
+  }
+  primary(0, ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_CUT << 56 | 1, 49);
+  for (long k = 0; k < count_second; k++) primary(0, ND_SYNC_DATA, second[k] | 1ULL << 61, 54 + k);
+
+  values[21] = (unsigned long)(2 + count_second + (fault == FORWARDED_LONG));
+  values[24] = fault == FORWARD_DISCARDS_SHORT ? 1 : 2;
+  values[27] = fault == FORWARD_ERRORS_COUNTED ? 1 : 0;
+  for (unsigned k = 0; k < ND_MONITORS_ALL; k++) primary(0, ND_SYNC_CONTROL, monitor(k, values[k], 1), 100 + k);
+  primary(0, ND_SYNC_CONTROL, LAYOUT_IDLE, 790);
+
+  long errors = nd_model_finish();
+  printf("forwarding with fault '%s': %ld errors, %ld checks\n", forward_name[fault], errors,
+         nd_model_checks());
+  return errors;
+}
+
+/*
+ * A readback with its origin. The primary reads its TRIG_LATENCY, and input 0 receives the
+ * answer of a secondary's CHIP_INFO read (chip 3, 0x0103). The forwarded answer leaves first,
+ * with origin 1 and the primary's layout bit, and the primary's own answer after it, which is
+ * allowed because order holds only within one origin.
+ */
+enum {
+  ORIGIN_CLEAN,
+  ORIGIN_DATA,
+  ORIGIN_LANE,
+  ORIGIN_WRONG,
+  ORIGIN_OWN_LANE,
+  ORIGIN_COUNT
+};
+
+static const char *const origin_name[ORIGIN_COUNT] = {
+    "none", "forwarded readback with other data", "forwarded readback on a lane without data",
+    "readback with the origin of an input that received nothing",
+    "own readback on a lane without data"};
+
+static long run_origin(int fault) {
+  unsigned symbols[16];
+  int count = 0;
+  int forward_lane = fault == ORIGIN_LANE ? 1 : 0;
+  int own_lane = fault == ORIGIN_OWN_LANE ? 2 : 0;
+  start_chip();
+  count = queue_write(symbols, count, 0x04, 0x0460);
+  count = queue_write(symbols, count, 0x18, 0x0001);
+  count = queue_read(symbols, count, 0x01);
+  send_symbols(symbols, count, 400);
+
+  input(0, ND_SYNC_CONTROL, LAYOUT_IDLE, 40);
+  input(0, ND_SYNC_CONTROL, LAYOUT_IDLE, 42);
+  input(0, ND_SYNC_CONTROL, readback(0, 0x00, 0x0103, 1, 0), 70);
+
+  for (int l = 0; l < 3; l++) primary(l, ND_SYNC_CONTROL, l == 0 ? LAYOUT_IDLE : IDLE, 75);
+  primary(forward_lane, ND_SYNC_CONTROL,
+          readback(0, 0x00, fault == ORIGIN_DATA ? 0x0104 : 0x0103, forward_lane == 0, fault == ORIGIN_WRONG ? 2 : 1),
+          80);
+  primary(own_lane, ND_SYNC_CONTROL, readback(0, 0x01, 500, own_lane == 0, 0), 82);
+  primary(0, ND_SYNC_CONTROL, LAYOUT_IDLE, 390);
+
+  long errors = nd_model_finish();
+  printf("readback origin with fault '%s': %ld errors, %ld checks\n", origin_name[fault], errors,
+         nd_model_checks());
+  return errors;
+}
+
+/*
+ * DATA_PACE of 3: two events of the chip's own, one stream each, leave on lane 0 with two idle
+ * frames between them. The fault sends them back to back.
+ */
+static long run_pace(int fault) {
+  unsigned symbols[16];
+  unsigned long long payloads[8];
+  test_item_t item;
+  long crossing = 150;
+  int count = 0;
+  start_chip();
+  count = queue_write(symbols, count, 0x19, 3);
+  for (int i = 0; i < count; i++) nd_model_symbol(4 + 4 * i, symbols[i]);
+  for (long s = 4 + 4 * count; s < 400; s += 4) {
+    if (s == 24 || s == 28) {
+      symbol(s, 1, 0x8 << 5 | (unsigned)(s / 4 - 1));
+    } else {
+      symbol(s, 4, 0);
+    }
+  }
+  primary(0, ND_SYNC_CONTROL, IDLE, 100);
+  for (unsigned e = 0; e < 2; e++) {
+    long total;
+    memset(&item, 0, sizeof(item));
+    item.mode.bcid_enable = 1;
+    item.mode.l1id_enable = 1;
+    item.ext_tag = (5 + e) << 2 | 3;
+    item.bcid = 16 + 4 * e;
+    item.l1id = e;
+    total = item_stream(&item, e, payloads);
+    for (long k = 0; k < total; k++) primary(0, ND_SYNC_DATA, payloads[k], crossing++);
+    if (fault == 0 && e == 0) {
+      primary(0, ND_SYNC_CONTROL, IDLE, crossing++);
+      primary(0, ND_SYNC_CONTROL, IDLE, crossing++);
+    }
+  }
+  primary(0, ND_SYNC_CONTROL, IDLE, 390);
+  long errors = nd_model_finish();
+  printf("data pace with fault %d: %ld errors, %ld checks\n", fault, errors, nd_model_checks());
+  return errors;
+}
+
+int main(void) {
+  long cut, events, own, forwarded, ordered;
+
+  test_layout_example();
+
+  expect(run_cut_stream(1, &cut, &events) == 0, "a cut stream closed by its cut frame must pass");
+  expect(cut == 1 && events == 1, "the cut stream must count as cut, and only the whole one's event");
+  expect(run_cut_stream(0, &cut, &events) > 0, "a stream with no cut frame before the next must be reported");
+
+  expect(run_interleaved(0, &own, &forwarded) == 0, "two sources interleaved with own data must pass");
+  expect(own == 1 && forwarded == 2, "each source's event must come out of the interleaved lane");
+  expect(run_interleaved(1, &own, &forwarded) > 0 || forwarded != 2,
+         "a payload with the wrong source must not give both sources' events whole");
+
+  expect(run_lane_move(0, &ordered) == 0, "a lane move with the later stream seen first must pass");
+  expect(ordered == 1, "the moved streams must close at their end items, in stream number order");
+  expect(run_lane_move(1, &ordered) > 0, "a stream with neither end item nor cut frame must be reported");
+
+  expect(run_forward(FORWARD_CLEAN) == 0, "a cut forwarded stream with exact counters must pass");
+  for (int fault = 1; fault < FORWARD_COUNT; fault++) {
+    char what[96];
+    snprintf(what, sizeof(what), "forwarding fault '%s' must be reported", forward_name[fault]);
+    expect(run_forward(fault) > 0, what);
+  }
+
+  expect(run_origin(ORIGIN_CLEAN) == 0, "readbacks of two origins in either order must pass");
+  for (int fault = 1; fault < ORIGIN_COUNT; fault++) {
+    char what[96];
+    snprintf(what, sizeof(what), "readback origin fault '%s' must be reported", origin_name[fault]);
+    expect(run_origin(fault) > 0, what);
+  }
+
+  expect(run_pace(0) == 0, "own data frames three frames apart with DATA_PACE 3 must pass");
+  expect(run_pace(1) > 0, "own data frames back to back with DATA_PACE 3 must be reported");
+
+  if (failures == 0) {
+    printf("TEST PASSED\n");
+    return 0;
+  }
+  printf("TEST FAILED\n");
+  return 1;
+}
