@@ -706,6 +706,69 @@ void nd_model_chip_input_lock(int chip, int input, long crossing, int lock) {
   ND_PUSH(model->epoch.input_locks[input], (long)(lock != 0));
 }
 
+/*
+ * Link check: the data payloads that an input received must be consecutive data payloads of
+ * the lane 0 of the chip that feeds it. Both lists hold only the last reset period, so the
+ * check is made only where neither chip was reset.
+ */
+static void check_links(void) {
+  for (int chip = 0; chip < ND_CHIPS; chip++) {
+    const nd_model_t *primary = &chips[chip];
+    if (!primary->initialized) continue;
+    for (int input = 0; input < ND_INPUTS; input++) {
+      int source = primary->options.input_chip[input];
+      const nd_model_t *secondary;
+      long start = -1, next = 0, matched = 0;
+      if (source < 0) continue;
+      select_chip(chip);
+      if (source >= ND_CHIPS || !chips[source].initialized || source == chip) {
+        nd_error("input %d is fed by chip %d, which is not another initialized chip", input,
+                 source);
+        continue;
+      }
+      secondary = &chips[source];
+      if (primary->epoch.index != 0 || secondary->epoch.index != 0) {
+        nd_note("input %d: link from chip %d not compared, since a chip was reset", input, source);
+        continue;
+      }
+      for (long f = 0; f < primary->epoch.inputs[input].size; f++) {
+        const nd_input_frame_t *frame = &primary->epoch.inputs[input].data[f];
+        const nd_lane_word_t *words = secondary->decoder.words[0].data;
+        long size = secondary->decoder.words[0].size;
+        if (frame->sync != ND_SYNC_DATA) continue;
+        /* The first frame may meet a descrambler that is not yet in step */
+        if (start < 0) {
+          for (start = 0; start < size && words[start].payload != frame->plain; start++) {
+          }
+          next = start;
+          if (start == size && f == 0) {
+            start = -1;
+            continue;
+          }
+        }
+        nd_check();
+        if (start == size) {
+          nd_error("input %d crossing %ld: first data payload 0x%016llx is none that chip %d's "
+                   "lane 0 sent",
+                   input, frame->crossing, frame->plain, source);
+          break;
+        }
+        if (next >= size || words[next].payload != frame->plain) {
+          nd_error("input %d crossing %ld: data payload 0x%016llx, where chip %d's lane 0 sent "
+                   "0x%016llx as payload %ld",
+                   input, frame->crossing, frame->plain, source,
+                   next < size ? words[next].payload : 0ULL, next);
+          break;
+        }
+        next++;
+        matched++;
+      }
+      nd_note("input %d: %ld data payloads compared with chip %d's lane 0", input, matched,
+              source);
+    }
+  }
+}
+
 /* Every chip's last epoch, then the checks across chips */
 int nd_model_finish_all(void) {
   int any = 0;
@@ -720,6 +783,7 @@ int nd_model_finish_all(void) {
     printf("nd_model: finish without init\n");
     return 1;
   }
+  check_links();
   nd_error_chip(-1);
   printf("nd_model: %ld checks, %ld errors\n", nd_check_count(), nd_error_count());
   return (int)nd_error_count();

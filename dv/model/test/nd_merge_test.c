@@ -470,6 +470,103 @@ static long run_pace(int fault) {
   return errors;
 }
 
+/*
+ * Two chips in one run. Chip 0 (ID 2) is the primary and chip 1 (ID 3) feeds its input 0 with
+ * two crossings of delay. Both take the shared command stream: each gets source_field, the
+ * primary gets input 0 enabled on lane 0, both see one trigger, and a read of CHIP_INFO goes
+ * to chip 3 only. Each chip's own lane is checked by its own instance, and the link check
+ * compares what input 0 received with chip 1's lane 0.
+ */
+enum { TWO_CLEAN, TWO_SECONDARY_DATA, TWO_LINK, TWO_WRONG_CHIP, TWO_COUNT };
+
+static const char *const two_name[TWO_COUNT] = {
+    "none", "secondary answers with a wrong CHIP_INFO", "link alters a data payload",
+    "secondary answers a read addressed to the primary"};
+
+static void chip_write(long crossing, unsigned chip_id, unsigned address, unsigned value) {
+  unsigned symbols[3] = {nd_model_make_symbol(5, chip_id << 6 | address >> 2),
+                         nd_model_make_symbol(0, (address & 3) << 7 | (value >> 9 & 0x7F)),
+                         nd_model_make_symbol(0, value & 0x1FF)};
+  for (int chip = 0; chip < 2; chip++) {
+    for (int i = 0; i < 3; i++) nd_model_chip_symbol(chip, crossing + 4 * i, symbols[i]);
+  }
+}
+
+static long run_two_chips(int fault) {
+  unsigned long long secondary_state = SCRAMBLER_START;
+  unsigned long long own[8], forwarded[8];
+  test_item_t item;
+  long own_count, forwarded_count, crossing;
+  unsigned read_chip = fault == TWO_WRONG_CHIP ? 2 : 3;
+
+  start_chip();
+  nd_model_chip_init(1, ROWS, COLS, 3);
+  nd_model_chip_option(1, "free_service_positions", 1);
+  nd_model_option("input_chip_0", 1);
+
+  chip_write(4, 3, 0x04, 0x0460);
+  chip_write(16, 2, 0x04, 0x0460);
+  chip_write(28, 2, 0x18, 0x0001);
+  for (int chip = 0; chip < 2; chip++) {
+    nd_model_chip_symbol(chip, 40, nd_model_make_symbol(1, 0x8 << 5 | 10));
+    nd_model_chip_symbol(chip, 44, nd_model_make_symbol(6, read_chip << 6));
+    nd_model_chip_symbol(chip, 48, nd_model_make_symbol(0, 0));
+    for (long s = 52; s < 400; s += 4) nd_model_chip_symbol(chip, s, nd_model_make_symbol(4, 0));
+  }
+
+  /* The same empty event from each chip, BCID counted from the first strobe at crossing 4 */
+  memset(&item, 0, sizeof(item));
+  item.mode.bcid_enable = 1;
+  item.mode.l1id_enable = 1;
+  item.mode.source_field = 1;
+  item.ext_tag = 10 << 2 | 3;
+  item.bcid = 36 - 4;
+  own_count = item_stream(&item, 0, own);
+  forwarded_count = item_stream(&item, 0, forwarded);
+
+  /* Chip 1's lane 0, and the same line bits into chip 0's input 0 two crossings later */
+  {
+    unsigned long long frames[16];
+    unsigned syncs[16];
+    long crossings[16];
+    int count = 0;
+    frames[count] = IDLE, syncs[count] = ND_SYNC_CONTROL, crossings[count++] = 30;
+    frames[count] = LAYOUT_IDLE, syncs[count] = ND_SYNC_CONTROL, crossings[count++] = 50;
+    for (long k = 0; k < forwarded_count; k++)
+      frames[count] = forwarded[k], syncs[count] = ND_SYNC_DATA, crossings[count++] = 52 + k;
+    frames[count] = readback(0, 0x00, fault == TWO_SECONDARY_DATA ? 0x0102 : 0x0103, 1, 0);
+    syncs[count] = ND_SYNC_CONTROL, crossings[count++] = 100;
+    frames[count] = LAYOUT_IDLE, syncs[count] = ND_SYNC_CONTROL, crossings[count++] = 390;
+    for (int f = 0; f < count; f++) {
+      unsigned long long line = nd_scramble(&secondary_state, frames[f]);
+      unsigned long long delivered = line;
+      nd_model_chip_frame(1, 0, syncs[f], line, crossings[f]);
+      if (fault == TWO_LINK && syncs[f] == ND_SYNC_DATA) delivered ^= 1ULL << 5;
+      nd_model_chip_input_frame(0, 0, syncs[f], delivered, crossings[f] + 2);
+    }
+  }
+
+  /* Chip 0's lane 0: its own stream, then chip 1's stream and answer */
+  crossing = 60;
+  primary(0, ND_SYNC_CONTROL, IDLE, 30);
+  primary(0, ND_SYNC_CONTROL, LAYOUT_IDLE, crossing++);
+  for (long k = 0; k < own_count; k++) primary(0, ND_SYNC_DATA, own[k], crossing++);
+  for (long k = 0; k < forwarded_count; k++)
+    primary(0, ND_SYNC_DATA, forwarded[k] | 1ULL << 61, crossing++);
+  primary(0, ND_SYNC_CONTROL, LAYOUT_IDLE, 105);
+  if (fault == TWO_WRONG_CHIP) {
+    primary(0, ND_SYNC_CONTROL, readback(0, 0x00, 0x0102, 1, 0), 110);
+  } else {
+    primary(0, ND_SYNC_CONTROL, readback(0, 0x00, 0x0103, 1, 1), 110);
+  }
+  primary(0, ND_SYNC_CONTROL, LAYOUT_IDLE, 395);
+
+  long errors = nd_model_finish_all();
+  printf("two chips with fault '%s': %ld errors, %ld checks\n", two_name[fault], errors,
+         nd_model_checks());
+  return errors;
+}
+
 int main(void) {
   long cut, events, own, forwarded, ordered;
 
@@ -504,6 +601,13 @@ int main(void) {
 
   expect(run_pace(0) == 0, "own data frames three frames apart with DATA_PACE 3 must pass");
   expect(run_pace(1) > 0, "own data frames back to back with DATA_PACE 3 must be reported");
+
+  expect(run_two_chips(TWO_CLEAN) == 0, "a primary and a secondary in one run must pass");
+  for (int fault = 1; fault < TWO_COUNT; fault++) {
+    char what[96];
+    snprintf(what, sizeof(what), "two-chip fault '%s' must be reported", two_name[fault]);
+    expect(run_two_chips(fault) > 0, what);
+  }
 
   if (failures == 0) {
     printf("TEST PASSED\n");
