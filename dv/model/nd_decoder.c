@@ -139,6 +139,21 @@ void nd_decoder_frame(nd_decoder_t *decoder, int lane, unsigned sync, unsigned l
   service.type = type;
   service.payload = plain;
   service.crossing = crossing;
+
+  /* A change of the lane's layout closes every forwarded stream open on it, as a cut would */
+  {
+    int layout = type == ND_BLOCK_IDLE       ? (int)(plain & 1)
+                 : type == ND_BLOCK_READBACK ? (int)((plain >> 18) & 1)
+                 : type == ND_BLOCK_MONITOR  ? (int)((plain >> 32) & 1)
+                                             : decoder->layout[lane];
+    if (layout != decoder->layout[lane]) {
+      word.payload = plain;
+      word.crossing = crossing;
+      word.layout = layout;
+      word.cut = 1;
+      for (int input = 0; input < ND_INPUTS; input++) ND_PUSH(decoder->forwarded[input][lane], word);
+    }
+  }
   switch (type) {
     case ND_BLOCK_IDLE:
       if (plain & ((1ULL << 56) - 2)) {
@@ -642,23 +657,9 @@ static int parse_forwarded(nd_decoder_t *decoder, int input, int lane, int final
   if (*next >= size) return 0;
   first = &list[*next];
   snprintf(where, sizeof(where), "lane %d source %d", lane, input + 1);
-  /* The receiver finds stream ends only at the next new-stream payload, so a stream that ended
-     whole may still be followed by a cut frame */
+  /* A cut frame for a source with no open stream on the lane is ignored. The receiver finds
+     stream ends only at the next new-stream payload, so one may follow a whole stream. */
   if (first->cut) {
-    long count = decoder->forward_streams.size;
-    int after_end = 0;
-    for (long i = count - 1; i >= 0; i--) {
-      const nd_forward_stream_t *stream = &decoder->forward_streams.data[i];
-      if (stream->epoch != decoder->epoch) break;
-      if (stream->source != input + 1 || stream->lane != lane) continue;
-      after_end = stream->first + stream->payloads == *next && stream->status != ND_STREAM_CUT;
-      break;
-    }
-    nd_check();
-    if (!after_end) {
-      nd_error("%s crossing %ld: cut frame with no stream of its source open", where,
-               first->crossing);
-    }
     (*next)++;
     return 1;
   }
@@ -701,8 +702,7 @@ static int parse_forwarded(nd_decoder_t *decoder, int input, int lane, int final
   stream.last_crossing = list[*next + stream.payloads - 1].crossing;
   stream.input_first = -1;
   if (reader.cut_frame || reader.cut) {
-    /* A cut stream's items are dropped: only whole streams count as forwarded events */
-    drop_items(&decoder->forward_items, item_start);
+    /* The events that ended before the cut are whole */
     stream.status = reader.cut_frame ? ND_STREAM_CUT : ND_STREAM_OPEN;
     *next += stream.payloads + reader.cut_frame;
     if (reader.cut) {

@@ -33,6 +33,7 @@ enum {
   REG_STATUS = 0x17,
   REG_MERGE_CONTROL = 0x18,
   REG_DATA_PACE = 0x19,
+  REG_MONITOR_LAST = 0x3E,
   REG_MONITOR_BASE = 0x40
 };
 
@@ -295,9 +296,12 @@ static void register_read(long crossing, unsigned address) {
     mask = 0x000F;
   } else if (address == REG_STATUS) {
     mask = 0;
-  } else if (address >= REG_MONITOR_BASE && address < REG_MONITOR_BASE + 2 * ND_MONITORS_ALL) {
-    int counter = (int)(address - REG_MONITOR_BASE) / 2;
-    int high = (int)(address - REG_MONITOR_BASE) % 2;
+  } else if ((address >= REG_MONITOR_BASE && address < REG_MONITOR_BASE + 2 * (ND_MONITORS_ALL - 1)) ||
+             address == REG_MONITOR_LAST || address == REG_MONITOR_LAST + 1) {
+    /* Counter 32 would be at 0x80, past the 7-bit address, so it sits at 0x3E */
+    int counter = address >= REG_MONITOR_BASE ? (int)(address - REG_MONITOR_BASE) / 2
+                                              : ND_MONITORS_ALL - 1;
+    int high = (int)(address & 1);
     int exact = counter == MON_BAD_CHECK || counter == MON_BROKEN_COMMAND ||
                 counter == MON_UNEXPECTED_DATA || counter == MON_LOCK_LOSS ||
                 counter == MON_TMR_CORRECTIONS || counter == MON_IGNORED_TRIGGERS;

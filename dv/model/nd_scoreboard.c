@@ -1167,8 +1167,9 @@ static int merging_possible(const nd_epoch_t *state, long crossing) {
 
 /* Merging of neighbor chips' streams */
 
-/* Crossings after a lock change in which the synchronized lock may still show the old level */
-enum { INPUT_LOCK_REACH = 1 };
+/* Crossings after a lock change in which the synchronized lock may still show the old level,
+   and crossings from the release of rst_ni to the internal release (16 cycles) */
+enum { INPUT_LOCK_REACH = 1, INTERNAL_RELEASE = 2 };
 
 /* Crossings before the end of a run in which a received payload may still wait to be forwarded */
 enum { FORWARD_DRAIN = 64 };
@@ -1213,13 +1214,14 @@ static void classify_inputs(const nd_epoch_t *state, int input, input_state_t *f
     seen->matched = -1;
     if (frame->crossing < state->release - 1) {
       lock = 0;
-    } else if (frame->crossing <= state->release + 1 && lock == 1) {
+    } else if (frame->crossing <= state->release + INTERNAL_RELEASE && lock == 1) {
       lock = 2;
     }
     if (lock == 0) {
       seen->used = 0;
       pending = 1;
       either = 0;
+      layout = 0;
     } else if (lock == 2) {
       seen->used = 2;
       pending = 1;
@@ -1233,7 +1235,7 @@ static void classify_inputs(const nd_epoch_t *state, int input, input_state_t *f
     }
     if (frame->sync != ND_SYNC_DATA && frame->sync != ND_SYNC_CONTROL) {
       seen->error = 1;
-    } else if (frame->sync == ND_SYNC_CONTROL) {
+    } else if (frame->sync == ND_SYNC_CONTROL && seen->used != 0) {
       if (type == ND_BLOCK_IDLE) {
         layout = (int)(frame->plain & 1);
       } else if (type == ND_BLOCK_MONITOR) {
@@ -1437,8 +1439,8 @@ static void check_input_counters(const nd_epoch_t *state, const nd_decoder_t *de
     }
     for (long k = 0; k < state->reads.size; k++) {
       const nd_readback_t *read = &state->reads.data[k];
-      if (read->source != 0 || read->address != MONITOR_BASE + 2 * (unsigned)counter ||
-          !read->answered)
+      unsigned address = counter == ND_MONITORS_ALL - 1 ? 0x3E : MONITOR_BASE + 2 * (unsigned)counter;
+      if (read->source != 0 || read->address != address || !read->answered)
         continue;
       count_bounds(state, &lists[kind], read->crossing, &low, &high);
       nd_check();
@@ -1452,12 +1454,22 @@ static void check_input_counters(const nd_epoch_t *state, const nd_decoder_t *de
   }
 }
 
-/*
- * The counts of one input. A forwarded payload is counted by the take that sends it. A discard
- * is counted by the time a later payload of the input is taken on a lane, because the forward
- * FIFO keeps arrival order, and otherwise is only a maybe. Errors and lock losses are counted
- * as they arrive, give or take the synchronizer.
- */
+/* A payload that never went into the FIFO counts within 20 cycles of its arrival. One that the
+   FIFO lost when source_field turned off counts then, which we do not see, so after such a
+   write it counts for sure only once a later payload of the input has been taken, because the
+   FIFO keeps arrival order. */
+enum { DISCARD_REACH = 2 };
+
+static int source_field_off_after(const nd_epoch_t *state, long crossing) {
+  for (long i = 0; i + 2 < state->mode_writes.size; i += 3) {
+    if (state->mode_writes.data[i] >= crossing - 1 && !((state->mode_writes.data[i + 1] >> 10) & 1))
+      return 1;
+  }
+  return 0;
+}
+
+/* The counts of one input. A forwarded payload counts when a lane chooses it, so by its take.
+   Errors and lock losses count as they arrive, give or take the synchronizer. */
 static void input_counts(const nd_epoch_t *state, int input, const input_state_t *frames,
                          count_list_t *lists) {
   long count = state->inputs[input].size;
@@ -1475,20 +1487,21 @@ static void input_counts(const nd_epoch_t *state, int input, const input_state_t
       add_count(&lists[2], frame->crossing, frame->crossing + INPUT_LOCK_REACH, seen->used == 1);
     }
     if (frame->sync == ND_SYNC_DATA && seen->used != 0 && seen->enabled != 0) {
-      int certain = seen->used == 1 && seen->enabled == 1 && later_take != LONG_MAX;
-      add_count(&lists[1], frame->crossing, certain ? later_take : LONG_MAX / 4, certain);
+      int certain = seen->used == 1 && seen->enabled == 1;
+      long latest = frame->crossing + DISCARD_REACH;
+      if (source_field_off_after(state, frame->crossing)) latest = later_take;
+      if (latest == LONG_MAX) certain = 0;
+      add_count(&lists[1], frame->crossing, certain ? latest : LONG_MAX / 4, certain);
     }
   }
 
-  /* A low level at the release may count as a fall, since we do not know the synchronizer's
-     reset state */
+  /* The synchronizer leaves reset unlocked, so only falls after the internal release count */
   for (long i = 0; i + 1 < state->input_locks[input].size; i += 2) {
     long change = state->input_locks[input].data[i];
     int value = (int)state->input_locks[input].data[i + 1];
-    if (i == 0) {
-      if (!value) add_count(&lists[3], change, LONG_MAX / 4, 0);
-    } else if (level && !value) {
-      add_count(&lists[3], change, change + INPUT_LOCK_REACH, change > state->release + 1);
+    if (i > 0 && level && !value && change >= state->release - 1) {
+      add_count(&lists[3], change, change + INPUT_LOCK_REACH,
+                change > state->release + INTERNAL_RELEASE);
     }
     level = value;
   }

@@ -78,7 +78,8 @@ static int same_event(const nd_item_t *seen, const test_item_t *sent) {
  * the extended header 11 0 0 000 1 1 00 0 1 (lane code 0, fine_time 0, source_field 1) and the
  * event as in the example. The first payload gives 57 bits to the stream and the second 61:
  * 0x8183193048C1D820 and 0x0A23000000000000. Forwarded from input 0 the same payloads carry
- * source 1 in bits 62:61.
+ * source 1 in bits 62:61. As stream 2 forwarded from input 1 they are 0xC583193048C1D820 and
+ * 0x4A23000000000000.
  */
 static void test_layout_example(void) {
   unsigned long long own[2] = {0x8183193048C1D820ULL, 0x0A23000000000000ULL};
@@ -115,6 +116,25 @@ static void test_layout_example(void) {
   expect(decoder.forward_streams.size == 1 &&
              decoder.forward_streams.data[0].status == ND_STREAM_ENDED,
          "the forwarded copy must be one stream closed at its end item");
+  nd_decoder_free(&decoder);
+
+  /* The same event as stream 2, forwarded from input 1 with source 2 */
+  nd_error_clear();
+  state = SCRAMBLER_START;
+  nd_decoder_init(&decoder);
+  nd_decoder_frame(&decoder, 0, ND_SYNC_CONTROL, nd_scramble(&state, LAYOUT_IDLE), 10);
+  nd_decoder_frame(&decoder, 0, ND_SYNC_DATA, nd_scramble(&state, 0xC583193048C1D820ULL), 11);
+  nd_decoder_frame(&decoder, 0, ND_SYNC_DATA, nd_scramble(&state, 0x4A23000000000000ULL), 12);
+  nd_decoder_parse(&decoder, 1);
+  expect(nd_error_count() == 0 && decoder.forward_items.size == 1 &&
+             decoder.forward_items.data[0].source == 2 &&
+             same_event(&decoder.forward_items.data[0], &item) &&
+             decoder.forward_streams.data[0].number == 2,
+         "stream 2 forwarded with source 2 must decode to the example's event");
+  count = item_stream(&item, 2, payloads);
+  expect(count == 2 && (payloads[0] | 2ULL << 61) == 0xC583193048C1D820ULL &&
+             (payloads[1] | 2ULL << 61) == 0x4A23000000000000ULL,
+         "the test encoder must give the forwarded payloads of stream 2");
   nd_decoder_free(&decoder);
 
   /* Without the layout idle frame the lane is read as 63-bit payloads, which must not pass */
