@@ -1555,6 +1555,63 @@ static void match_forwarded_readbacks(const nd_epoch_t *state, const nd_decoder_
   free(taken);
 }
 
+/*
+ * STATUS bits [12:10] (synchronized lock of each input) where the lock held still around the
+ * read, and bits [15:13] (forwarding): set while the input is inside a stream that it
+ * forwarded, from the arrival of its second payload to that of its last, and clear while no
+ * input was ever enabled.
+ */
+static void check_status_bits(const nd_epoch_t *state, const nd_decoder_t *decoder,
+                              const input_state_t *const *views) {
+  for (long k = 0; k < state->reads.size; k++) {
+    const nd_readback_t *read = &state->reads.data[k];
+    if (read->source != 0 || read->address != 0x17 || !read->answered) continue;
+    for (int input = 0; input < ND_INPUTS; input++) {
+      int lock = input_lock_at(state, input, read->crossing);
+      int bit = (int)(read->value >> (10 + input)) & 1;
+      int forwarding = (int)(read->value >> (13 + input)) & 1;
+      if (lock != 2 && lock == input_lock_at(state, input, read->crossing + 1) &&
+          read->crossing > state->release + INTERNAL_RELEASE) {
+        nd_check();
+        if (bit != lock) {
+          nd_error("STATUS read in crossing %ld shows lock %d for input %d, whose lock was %d",
+                   read->crossing, bit, input, lock);
+        }
+      }
+      if (!merging_possible(state, read->crossing)) {
+        nd_check();
+        if (forwarding) {
+          nd_error("STATUS read in crossing %ld shows input %d forwarding with no input ever "
+                   "enabled",
+                   read->crossing, input);
+        }
+        continue;
+      }
+      for (long n = 0; n < decoder->forward_streams.size; n++) {
+        const nd_forward_stream_t *stream = &decoder->forward_streams.data[n];
+        long first, last, f;
+        if (stream->epoch != decoder->epoch || stream->source != input + 1 ||
+            stream->input_first < 0 || stream->payloads < 3)
+          continue;
+        f = next_input_data(state, input, stream->input_first);
+        first = f >= 0 ? state->inputs[input].data[f].crossing : LONG_MAX;
+        for (last = stream->input_first; f >= 0; f = next_input_data(state, input, f)) {
+          if (views[input][f].matched != n) break;
+          last = f;
+        }
+        if (read->crossing <= first || read->crossing >= state->inputs[input].data[last].crossing)
+          continue;
+        nd_check();
+        if (!forwarding) {
+          nd_error("STATUS read in crossing %ld shows input %d not forwarding inside its "
+                   "forwarded stream %u",
+                   read->crossing, input, stream->number);
+        }
+      }
+    }
+  }
+}
+
 /* What each input received in this epoch, worked out once for the service and merge checks */
 static input_state_t *input_view[ND_INPUTS];
 
@@ -1568,6 +1625,7 @@ static void prepare_inputs(const nd_epoch_t *state, nd_decoder_t *decoder) {
 }
 
 static void check_merge(const nd_epoch_t *state, nd_decoder_t *decoder) {
+  check_status_bits(state, decoder, (const input_state_t *const *)input_view);
   for (int input = 0; input < ND_INPUTS; input++) {
     input_state_t *frames = input_view[input];
     count_list_t lists[4];
