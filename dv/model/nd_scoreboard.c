@@ -100,6 +100,7 @@ struct nd_stats {
   long cut_streams;
   long forwarded_payloads;
   long forwarded_readbacks;
+  long readbacks_off_lane;
 };
 
 static nd_stats_t *stats;
@@ -1826,6 +1827,7 @@ static void check_readback_lane(const nd_epoch_t *state, const nd_decoder_t *dec
   unsigned lanes = data_lanes_possible(state, decoder, service->chosen_crossing);
   nd_check();
   if (!((lanes >> service->lane) & 1)) {
+    stats->readbacks_off_lane++;
     nd_error("lane %d crossing %ld: readback frame 0x%016llx on a lane that carries no data "
              "(data lanes 0x%x when it was chosen in crossing %ld)",
              service->lane, service->crossing, service->payload, lanes,
@@ -2644,7 +2646,8 @@ void nd_scoreboard_stats(FILE *out) {
     }
     free(sorted);
   }
-  fprintf(out, "readback frames        %ld\n", stats->readbacks);
+  fprintf(out, "readback frames        %ld, %ld of them on lanes without data\n", stats->readbacks,
+          stats->readbacks_off_lane);
   fprintf(out, "hit counter reads      %ld compared exactly\n", stats->hit_counter_reads);
   fprintf(out, "core counter reads     %ld compared exactly\n", stats->core_counter_reads);
   fprintf(out, "timeout, resync reads  %ld compared exactly\n", stats->column_counter_reads);
