@@ -100,6 +100,10 @@ void nd_decoder_frame(nd_decoder_t *decoder, int lane, unsigned sync, unsigned l
     return;
   }
   plain = nd_descramble(&decoder->scrambler[lane], payload);
+  if (decoder->frames[lane] == 0) {
+    decoder->first_sync[lane] = sync;
+    decoder->first_payload[lane] = plain;
+  }
   decoder->frames[lane]++;
   nd_check();
   type = (unsigned)(plain >> 56);

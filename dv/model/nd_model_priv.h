@@ -167,6 +167,10 @@ typedef struct {
   /* Layout of each lane from its last idle or service frame, 1 with the source field */
   int layout[ND_LANES];
 
+  /* First frame of each lane after reset, as sync header and plain payload */
+  unsigned first_sync[ND_LANES];
+  unsigned long long first_payload[ND_LANES];
+
   /* Forwarded payloads and cut frames per source (index k for source k+1) and lane */
   ND_VEC(nd_lane_word_t) forwarded[ND_INPUTS][ND_LANES];
   long next_forwarded[ND_INPUTS][ND_LANES];

@@ -935,6 +935,21 @@ static void check_layout_bits(const nd_epoch_t *state, const nd_decoder_t *decod
   }
 }
 
+/* Every lane's first frame after reset is an idle frame with layout bit 0 */
+static void check_first_frames(const nd_decoder_t *decoder) {
+  if (nd_options->free_service_positions) return;
+  for (int lane = 0; lane < ND_LANES; lane++) {
+    if (decoder->frames[lane] == 0) continue;
+    nd_check();
+    if (decoder->first_sync[lane] != ND_SYNC_CONTROL ||
+        decoder->first_payload[lane] != (unsigned long long)ND_BLOCK_IDLE << 56) {
+      nd_error("lane %d: first frame after reset has sync header %u and payload 0x%016llx, "
+               "where an idle frame with layout 0 is due",
+               lane, decoder->first_sync[lane], decoder->first_payload[lane]);
+    }
+  }
+}
+
 /* DATA_PACE values a lane may use when it chooses a frame in this crossing; the smaller one
    bounds the gap between two data frames of the chip's own */
 static int pace_at(const nd_epoch_t *state, long crossing) {
@@ -2581,6 +2596,7 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   check_services(state, decoder, cut);
   check_service_positions(state, decoder);
   check_layout_bits(state, decoder);
+  check_first_frames(decoder);
   check_pace(state, decoder);
   check_trigger_counters(state, decoder, any_timeout);
   nd_check_drop_balance(state, decoder, cut);
