@@ -334,8 +334,8 @@ static void start_chip(void) {
  * the first four payloads A0 to A3 of a stream 0 and then the whole stream 1 (B0 on). The
  * primary forwards A0 and A1, sends a cut frame for source 1, and forwards stream 1, so
  * FORWARDED_0 is 2 more than stream 1's payloads and FORWARD_DISCARDS_0 is 2 once B0 has been
- * taken. A STATUS read at crossing 32 shows input 0 locked. Monitor frames of counters 0 to 32
- * follow.
+ * taken. A STATUS read at crossing 32 shows input 0 locked, and a read of counter 32
+ * (INPUT_LOCK_LOSS_2, at 0x3E) shows 0. Monitor frames of counters 0 to 32 follow.
  */
 enum {
   FORWARD_CLEAN,
@@ -346,6 +346,7 @@ enum {
   FORWARD_ALL,
   FORWARD_ERRORS_COUNTED,
   FORWARD_STATUS_LOCK,
+  FORWARD_COUNTER_32,
   FORWARD_COUNT
 };
 
@@ -353,7 +354,7 @@ static const char *const forward_name[FORWARD_COUNT] = {
     "none", "FORWARD_DISCARDS_0 one short", "FORWARDED_0 one too many",
     "forwarded payload altered", "payload skipped inside a forwarded stream",
     "discard where the scenario allows none", "input error counted with none received",
-    "STATUS without the lock of input 0"};
+    "STATUS without the lock of input 0", "counter 32 read as 1 with no lock loss"};
 
 static long run_forward(int fault) {
   unsigned symbols[16];
@@ -367,6 +368,7 @@ static long run_forward(int fault) {
   count = queue_write(symbols, count, 0x04, 0x0460);
   count = queue_write(symbols, count, 0x18, 0x0001);
   count = queue_read(symbols, count, 0x17);
+  count = queue_read(symbols, count, 0x3E);
   send_symbols(symbols, count, 800);
 
   long_event(&item, 0x21, 8);
@@ -392,6 +394,7 @@ static long run_forward(int fault) {
   primary(0, ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_CUT << 56 | 1, 49);
   for (long k = 0; k < count_second; k++) primary(0, ND_SYNC_DATA, second[k] | 1ULL << 61, 54 + k);
   primary(0, ND_SYNC_CONTROL, readback(0, 0x17, fault == FORWARD_STATUS_LOCK ? 0 : 1u << 10, 1, 0), 90);
+  primary(0, ND_SYNC_CONTROL, readback(0, 0x3E, fault == FORWARD_COUNTER_32 ? 1 : 0, 1, 0), 91);
 
   values[21] = (unsigned long)(2 + count_second + (fault == FORWARDED_LONG));
   values[24] = fault == FORWARD_DISCARDS_SHORT ? 1 : 2;
