@@ -499,6 +499,47 @@ static long run_pace(int fault) {
 }
 
 /*
+ * A lane move through the primary. Input 0 is enabled on lane 1, and a MERGE_CONTROL write at
+ * crossing 40 moves it to lane 2 before its stream 1 arrives. Stream 0 leaves on lane 1 and is
+ * seen after stream 1, which leaves on lane 2 with a shorter delay. Both lanes carry data, so
+ * a readback may leave on either. The fault forwards stream 0 on both lanes.
+ */
+static long run_lane_move_chip(int fault) {
+  unsigned symbols[16];
+  unsigned long long first[16], second[16];
+  test_item_t item;
+  long count_first, count_second;
+  int count = 0;
+  start_chip();
+  count = queue_write(symbols, count, 0x04, 0x0460);
+  count = queue_write(symbols, count, 0x18, 0x0003);
+  count = queue_write(symbols, count, 0x18, 0x0005);
+  send_symbols(symbols, count, 400);
+
+  long_event(&item, 0x51, 4);
+  count_first = item_stream(&item, 0, first);
+  long_event(&item, 0x52, 2);
+  count_second = item_stream(&item, 1, second);
+
+  input(0, ND_SYNC_CONTROL, LAYOUT_IDLE, 30);
+  input(0, ND_SYNC_CONTROL, LAYOUT_IDLE, 32);
+  for (long k = 0; k < count_first; k++) input(0, ND_SYNC_DATA, first[k], 34 + k);
+  for (long k = 0; k < count_second; k++) input(0, ND_SYNC_DATA, second[k], 44 + k);
+
+  for (int l = 0; l < 3; l++) primary(l, ND_SYNC_CONTROL, l == 0 ? IDLE : LAYOUT_IDLE, 33);
+  for (long k = 0; k < count_second; k++) primary(2, ND_SYNC_DATA, second[k] | 1ULL << 61, 50 + k);
+  if (fault) {
+    for (long k = 0; k < count_first; k++) primary(2, ND_SYNC_DATA, first[k] | 1ULL << 61, 60 + k);
+  }
+  for (long k = 0; k < count_first; k++) primary(1, ND_SYNC_DATA, first[k] | 1ULL << 61, 70 + k);
+  for (int l = 0; l < 3; l++) primary(l, ND_SYNC_CONTROL, l == 0 ? IDLE : LAYOUT_IDLE, 390);
+
+  long errors = nd_model_finish();
+  printf("lane move with fault %d: %ld errors, %ld checks\n", fault, errors, nd_model_checks());
+  return errors;
+}
+
+/*
  * Two chips in one run. Chip 0 (ID 2) is the primary and chip 1 (ID 3) feeds its input 0 with
  * two crossings of delay. Both take the shared command stream: each gets source_field, the
  * primary gets input 0 enabled on lane 0, both see one trigger, and a read of CHIP_INFO goes
@@ -629,6 +670,9 @@ int main(void) {
 
   expect(run_pace(0) == 0, "own data frames three frames apart with DATA_PACE 3 must pass");
   expect(run_pace(1) > 0, "own data frames back to back with DATA_PACE 3 must be reported");
+
+  expect(run_lane_move_chip(0) == 0, "a lane move seen out of order across lanes must pass");
+  expect(run_lane_move_chip(1) > 0, "a stream forwarded on two lanes must be reported");
 
   expect(run_two_chips(TWO_CLEAN) == 0, "a primary and a secondary in one run must pass");
   for (int fault = 1; fault < TWO_COUNT; fault++) {
