@@ -1372,7 +1372,7 @@ static void match_forwarded(const nd_epoch_t *state, nd_decoder_t *decoder, int 
 }
 
 /* With forward_all, every payload received once forwarding runs must be forwarded */
-static void require_forwarded(const nd_epoch_t *state, const nd_decoder_t *decoder, int input,
+static void require_forwarded(const nd_epoch_t *state, int input,
                               const input_state_t *frames) {
   long started = LONG_MAX;
   if (!nd_options->forward_all) return;
@@ -1397,7 +1397,6 @@ static void require_forwarded(const nd_epoch_t *state, const nd_decoder_t *decod
       return;
     }
   }
-  (void)decoder;
 }
 
 /* Something counted between crossings earliest and latest, for sure or maybe */
@@ -1646,7 +1645,7 @@ static void check_merge(const nd_epoch_t *state, nd_decoder_t *decoder) {
     input_state_t *frames = input_view[input];
     count_list_t lists[4];
     memset(lists, 0, sizeof(lists));
-    require_forwarded(state, decoder, input, frames);
+    require_forwarded(state, input, frames);
     input_counts(state, input, frames, lists);
     check_input_counters(state, decoder, input, lists);
     for (long n = 0; n < decoder->forward_streams.size; n++) {
