@@ -517,6 +517,11 @@ void nd_model_chip_init(int chip, int rows, int cols, unsigned chip_id) {
   model->lock_level = 1;
   model->late_strobes.size = 0;
   model->latest_crossing = 0;
+  model->arrivals = 0;
+  for (int lane = 0; lane < ND_LANES; lane++) {
+    model->in_flight[lane].size = 0;
+    model->in_flight_head[lane] = 0;
+  }
   start_epoch(rows, cols, chip_id, 0, 0);
 }
 
@@ -681,6 +686,51 @@ void nd_model_chip_frame(int chip, int lane, unsigned sync, unsigned long long p
   select_chip(chip);
   seen_crossing(crossing);
   nd_decoder_frame(&model->decoder, lane, sync, payload, crossing);
+  if (model->options.lane_arrivals && lane >= 0 && lane < ND_LANES) {
+    ND_PUSH(model->in_flight[lane], (unsigned long long)sync);
+    ND_PUSH(model->in_flight[lane], payload);
+  }
+}
+
+/*
+ * A frame of a lane as it reaches the receiver, after a link delay of its own. The streams are
+ * followed on each lane on its own, so only each lane's order matters, and it must be the order
+ * of the takes: every arrival must be the lane's oldest frame taken and not yet arrived.
+ */
+void nd_model_chip_lane_arrival(int chip, int lane, unsigned sync, unsigned long long payload,
+                                long crossing) {
+  long head;
+  select_chip(chip);
+  seen_crossing(crossing);
+  nd_check();
+  if (!model->options.lane_arrivals || lane < 0 || lane >= ND_LANES) {
+    nd_error("lane %d crossing %ld: arrival reported without the lane_arrivals option or on no "
+             "lane",
+             lane, crossing);
+    return;
+  }
+  head = model->in_flight_head[lane];
+  if (head >= model->in_flight[lane].size) {
+    nd_error("lane %d crossing %ld: frame arrives that the lane has not sent", lane, crossing);
+    return;
+  }
+  if (model->in_flight[lane].data[head] != sync || model->in_flight[lane].data[head + 1] != payload) {
+    nd_error("lane %d crossing %ld: arriving frame %u 0x%016llx, where the lane's next frame "
+             "taken was %llu 0x%016llx",
+             lane, crossing, sync, payload, model->in_flight[lane].data[head],
+             model->in_flight[lane].data[head + 1]);
+  }
+  model->in_flight_head[lane] = head + 2;
+  model->arrivals++;
+
+  /* Arrived frames are dropped now and then, so the list holds only those in flight */
+  if (model->in_flight_head[lane] >= 4096) {
+    long left = model->in_flight[lane].size - model->in_flight_head[lane];
+    memmove(model->in_flight[lane].data, model->in_flight[lane].data + model->in_flight_head[lane],
+            (size_t)left * sizeof(unsigned long long));
+    model->in_flight[lane].size = left;
+    model->in_flight_head[lane] = 0;
+  }
 }
 
 void nd_model_chip_input_frame(int chip, int input, unsigned sync, unsigned long long payload,
@@ -853,6 +903,8 @@ void nd_model_chip_option(int chip, const char *name, long value) {
     model->options.counter_floor[counter] = value;
   } else if (strcmp(name, "forward_all") == 0) {
     model->options.forward_all = value != 0;
+  } else if (strcmp(name, "lane_arrivals") == 0) {
+    model->options.lane_arrivals = value != 0;
   } else if (sscanf(name, "input_chip_%d", &counter) == 1 && counter >= 0 &&
              counter < ND_INPUTS) {
     model->options.input_chip[counter] = (int)value;

@@ -123,6 +123,11 @@ void nd_model_chip_input_frame(int chip, int input, unsigned sync, unsigned long
 /* merge_lock_i of one input holds this level from this crossing on (inputs start unlocked) */
 void nd_model_chip_input_lock(int chip, int input, long crossing, int lock);
 
+/* A frame of a lane as it reaches the receiver, in arrival order, with the option lane_arrivals
+   set; every lane's frames must arrive in the order of their takes */
+void nd_model_chip_lane_arrival(int chip, int lane, unsigned sync, unsigned long long payload,
+                                long crossing);
+
 /* Every chip's comparison and summary, then the checks across chips; returns the number of
    errors. nd_model_finish is the same call. */
 int nd_model_finish_all(void);

@@ -419,6 +419,7 @@ typedef struct {
   int no_timeouts;
   long counter_floor[ND_MONITORS_ALL];
   int forward_all;
+  int lane_arrivals;
   int input_chip[ND_INPUTS];  /* chip whose lane 0 feeds each input, -1 for none */
   long status_held_floor;
   long overtake_floor;
@@ -455,6 +456,12 @@ typedef struct {
   ND_VEC(long) hitor_intervals;  /* used for self triggers */
   int input_lock[ND_INPUTS];
   unsigned long long input_scrambler[ND_INPUTS];
+
+  /* With lane_arrivals, the frames of each lane taken and not yet seen arriving, as pairs of
+     sync header and payload */
+  ND_VEC(unsigned long long) in_flight[ND_LANES];
+  long in_flight_head[ND_LANES];
+  long arrivals;
   nd_options_t options;
   nd_stats_t *stats;
 } nd_model_t;

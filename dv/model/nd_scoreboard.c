@@ -1849,6 +1849,18 @@ static void check_readback_lane(const nd_epoch_t *state, const nd_decoder_t *dec
   }
 }
 
+/* Choice crossing of the first monitor frame of lane 0 chosen after a crossing, -1 for none */
+static long queue_emptied_after(const nd_decoder_t *decoder, long crossing) {
+  for (long n = 0; n < decoder->services.size; n++) {
+    const nd_service_t *service = &decoder->services.data[n];
+    if (service->epoch != decoder->epoch || service->lane != 0 ||
+        service->type != ND_BLOCK_MONITOR || service->chosen_crossing <= crossing)
+      continue;
+    return service->chosen_crossing;
+  }
+  return -1;
+}
+
 static long drop_settled(const nd_epoch_t *state, const nd_decoder_t *decoder);
 
 /* Readback and monitor service frames */
@@ -2017,6 +2029,23 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       nd_note("read of source %u address 0x%05x in crossing %ld not answered, taken as dropped "
               "with its core's readback store full",
               read->source, read->address, read->crossing);
+    } else if (class == 0 && queue_emptied_after(decoder, read->crossing + REGISTER_READ_REACH) <
+                                 0) {
+      /* Lane 0 carries data, so while an entry is queued its service frames carry readbacks.
+         With no monitor frame chosen there since the read, the entry may still be queued at
+         the end of the run, or may have been dropped with the queue full. */
+      read->dropped = -1;
+      nd_note("read of source %u address 0x%05x in crossing %ld not answered, and the readback "
+              "queue may not have drained since",
+              read->source, read->address, read->crossing);
+    } else if (class == 0) {
+      /* Lane 0 then chose a monitor frame, so the queue was empty and the entry was dropped */
+      read->dropped = 1;
+      read->proof = read->crossing + REGISTER_READ_REACH;
+      nd_note("read of source %u address 0x%05x in crossing %ld not answered, taken as dropped "
+              "with the readback queue full, since lane 0 chose a monitor frame in crossing %ld",
+              read->source, read->address, read->crossing,
+              queue_emptied_after(decoder, read->crossing + REGISTER_READ_REACH));
     } else {
       if (first_unanswered < 0) first_unanswered = d;
       unanswered++;

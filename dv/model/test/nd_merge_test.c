@@ -502,8 +502,29 @@ static long run_pace(int fault) {
  * A lane move through the primary. Input 0 is enabled on lane 1, and a MERGE_CONTROL write at
  * crossing 40 moves it to lane 2 before its stream 1 arrives. Stream 0 leaves on lane 1 and is
  * seen after stream 1, which leaves on lane 2 with a shorter delay. Both lanes carry data, so
- * a readback may leave on either. The fault forwards stream 0 on both lanes.
+ * a readback may leave on either. Lane 1 reaches the receiver 150 crossings after its takes, so
+ * its frames are reported arriving after all the others. The first fault forwards stream 0 on
+ * both lanes, and the second swaps two frames of lane 1 on the way to the receiver.
  */
+typedef struct {
+  int lane;
+  unsigned sync;
+  unsigned long long line;
+  long crossing;
+} taken_t;
+
+static taken_t taken[64];
+static int taken_count;
+
+static void primary_taken(int lane, unsigned sync, unsigned long long plain, long crossing) {
+  taken_t *frame = &taken[taken_count++];
+  frame->lane = lane;
+  frame->sync = sync;
+  frame->line = nd_scramble(&primary_state[lane], plain);
+  frame->crossing = crossing;
+  nd_model_frame(lane, sync, frame->line, crossing);
+}
+
 static long run_lane_move_chip(int fault) {
   unsigned symbols[16];
   unsigned long long first[16], second[16];
@@ -511,6 +532,7 @@ static long run_lane_move_chip(int fault) {
   long count_first, count_second;
   int count = 0;
   start_chip();
+  nd_model_option("lane_arrivals", 1);
   count = queue_write(symbols, count, 0x04, 0x0460);
   count = queue_write(symbols, count, 0x18, 0x0003);
   count = queue_write(symbols, count, 0x18, 0x0005);
@@ -526,13 +548,34 @@ static long run_lane_move_chip(int fault) {
   for (long k = 0; k < count_first; k++) input(0, ND_SYNC_DATA, first[k], 34 + k);
   for (long k = 0; k < count_second; k++) input(0, ND_SYNC_DATA, second[k], 44 + k);
 
-  for (int l = 0; l < 3; l++) primary(l, ND_SYNC_CONTROL, l == 0 ? IDLE : LAYOUT_IDLE, 33);
-  for (long k = 0; k < count_second; k++) primary(2, ND_SYNC_DATA, second[k] | 1ULL << 61, 50 + k);
-  if (fault) {
-    for (long k = 0; k < count_first; k++) primary(2, ND_SYNC_DATA, first[k] | 1ULL << 61, 60 + k);
+  taken_count = 0;
+  for (int l = 0; l < 3; l++) primary_taken(l, ND_SYNC_CONTROL, l == 0 ? IDLE : LAYOUT_IDLE, 33);
+  for (long k = 0; k < count_second; k++)
+    primary_taken(2, ND_SYNC_DATA, second[k] | 1ULL << 61, 50 + k);
+  if (fault == 1) {
+    for (long k = 0; k < count_first; k++)
+      primary_taken(2, ND_SYNC_DATA, first[k] | 1ULL << 61, 60 + k);
   }
-  for (long k = 0; k < count_first; k++) primary(1, ND_SYNC_DATA, first[k] | 1ULL << 61, 70 + k);
-  for (int l = 0; l < 3; l++) primary(l, ND_SYNC_CONTROL, l == 0 ? IDLE : LAYOUT_IDLE, 390);
+  for (long k = 0; k < count_first; k++)
+    primary_taken(1, ND_SYNC_DATA, first[k] | 1ULL << 61, 70 + k);
+  for (int l = 0; l < 3; l++) primary_taken(l, ND_SYNC_CONTROL, l == 0 ? IDLE : LAYOUT_IDLE, 390);
+
+  /* Lane 1 reaches the receiver 150 crossings late, so its frames arrive after the others */
+  for (int pass = 0; pass < 2; pass++) {
+    for (int f = 0; f < taken_count; f++) {
+      const taken_t *frame = &taken[f];
+      if ((frame->lane == 1) != pass) continue;
+      if (fault == 2 && frame->lane == 1 && frame->sync == ND_SYNC_DATA && f + 1 < taken_count &&
+          taken[f + 1].lane == 1 && taken[f + 1].sync == ND_SYNC_DATA) {
+        nd_model_chip_lane_arrival(0, 1, taken[f + 1].sync, taken[f + 1].line, frame->crossing + 150);
+        nd_model_chip_lane_arrival(0, 1, frame->sync, frame->line, frame->crossing + 150);
+        f++;
+        continue;
+      }
+      nd_model_chip_lane_arrival(0, frame->lane, frame->sync, frame->line,
+                                 frame->crossing + (frame->lane == 1 ? 150 : 0));
+    }
+  }
 
   long errors = nd_model_finish();
   printf("lane move with fault %d: %ld errors, %ld checks\n", fault, errors, nd_model_checks());
@@ -673,6 +716,7 @@ int main(void) {
 
   expect(run_lane_move_chip(0) == 0, "a lane move seen out of order across lanes must pass");
   expect(run_lane_move_chip(1) > 0, "a stream forwarded on two lanes must be reported");
+  expect(run_lane_move_chip(2) > 0, "frames of one lane arriving out of take order must be reported");
 
   expect(run_two_chips(TWO_CLEAN) == 0, "a primary and a secondary in one run must pass");
   for (int fault = 1; fault < TWO_COUNT; fault++) {
