@@ -1849,6 +1849,18 @@ static void check_readback_lane(const nd_epoch_t *state, const nd_decoder_t *dec
   }
 }
 
+/* Whether a READBACK_DROPPED monitor frame was chosen after a crossing */
+static int dropped_frame_after(const nd_decoder_t *decoder, long crossing) {
+  for (long n = 0; n < decoder->services.size; n++) {
+    const nd_service_t *service = &decoder->services.data[n];
+    if (service->epoch == decoder->epoch && service->type == ND_BLOCK_MONITOR &&
+        nd_monitor_index(service->payload) == MON_READBACK_DROPPED &&
+        service->chosen_crossing > crossing)
+      return 1;
+  }
+  return 0;
+}
+
 /* Choice crossing of the first monitor frame of lane 0 chosen after a crossing, -1 for none */
 static long queue_emptied_after(const nd_decoder_t *decoder, long crossing) {
   for (long n = 0; n < decoder->services.size; n++) {
@@ -2038,8 +2050,9 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       nd_note("read of source %u address 0x%05x in crossing %ld not answered, and the readback "
               "queue may not have drained since",
               read->source, read->address, read->crossing);
-    } else if (class == 0) {
-      /* Lane 0 then chose a monitor frame, so the queue was empty and the entry was dropped */
+    } else if (class == 0 && dropped_frame_after(decoder, read->crossing + REGISTER_READ_REACH)) {
+      /* Lane 0 then chose a monitor frame, so the queue was empty and the entry was dropped.
+         A READBACK_DROPPED frame after it must show the count, or a silent loss would pass. */
       read->dropped = 1;
       read->proof = read->crossing + REGISTER_READ_REACH;
       nd_note("read of source %u address 0x%05x in crossing %ld not answered, taken as dropped "
