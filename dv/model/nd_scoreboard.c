@@ -1371,24 +1371,44 @@ static void match_forwarded(const nd_epoch_t *state, nd_decoder_t *decoder, int 
   }
 }
 
-/* With forward_all, every payload received once forwarding runs must be forwarded */
-static void require_forwarded(const nd_epoch_t *state, int input,
+/* First crossing in which a lane of the chip stated the source field layout, LONG_MAX for none */
+static long layout_on_from(const nd_decoder_t *decoder) {
+  long first = LONG_MAX;
+  for (long n = 0; n < decoder->services.size; n++) {
+    const nd_service_t *service = &decoder->services.data[n];
+    int layout = (int)(service->type == ND_BLOCK_MONITOR ? (service->payload >> 32) & 1
+                                                         : (service->payload >> 18) & 1);
+    if (service->epoch == decoder->epoch && layout && service->crossing < first)
+      first = service->crossing;
+  }
+  for (long n = 0; n < decoder->layout_idles.size; n++) {
+    if (decoder->layout_idles.data[n] < first) first = decoder->layout_idles.data[n];
+  }
+  return first;
+}
+
+static int forwardable(const nd_input_frame_t *frame, const input_state_t *seen) {
+  return frame->sync == ND_SYNC_DATA && seen->used == 1 && seen->layout && seen->enabled == 1 &&
+         ((frame->plain >> 61) & 3) == 0;
+}
+
+/*
+ * With forward_all, every data payload must be forwarded from the first new-stream payload that
+ * the input receives used, enabled and in the source field layout after the chip's own lanes
+ * have stated that layout (so its active source_field is on), to the end of the run.
+ */
+static void require_forwarded(const nd_epoch_t *state, const nd_decoder_t *decoder, int input,
                               const input_state_t *frames) {
-  long started = LONG_MAX;
+  long layout_from = layout_on_from(decoder), started = -1;
   if (!nd_options->forward_all) return;
   for (long f = 0; f < state->inputs[input].size; f++) {
-    if (frames[f].matched >= 0) {
-      started = state->inputs[input].data[f].crossing;
-      break;
-    }
-  }
-  for (long f = 0; f < state->inputs[input].size; f++) {
     const nd_input_frame_t *frame = &state->inputs[input].data[f];
-    if (frame->sync != ND_SYNC_DATA || frame->crossing < started) continue;
     if (frame->crossing + FORWARD_DRAIN > state->end) break;
-    if (frames[f].used != 1 || !frames[f].layout || frames[f].enabled != 1 ||
-        ((frame->plain >> 61) & 3) != 0)
+    if (started < 0 && (frame->crossing <= layout_from + 1 || !(frame->plain >> 63) ||
+                        !forwardable(frame, &frames[f])))
       continue;
+    if (started < 0) started = f;
+    if (!forwardable(frame, &frames[f])) continue;
     nd_check();
     if (frames[f].matched < 0) {
       nd_error("input %d crossing %ld: data payload 0x%016llx never forwarded, where the "
@@ -1397,6 +1417,25 @@ static void require_forwarded(const nd_epoch_t *state, int input,
       return;
     }
   }
+}
+
+/* What each input received, for the run's log */
+static void note_input(const nd_epoch_t *state, int input, const input_state_t *frames) {
+  long data = 0, usable = 0, forwarded = 0, starts = 0;
+  if (state->inputs[input].size == 0) return;
+  for (long f = 0; f < state->inputs[input].size; f++) {
+    const nd_input_frame_t *frame = &state->inputs[input].data[f];
+    if (frame->sync != ND_SYNC_DATA) continue;
+    data++;
+    if (forwardable(frame, &frames[f])) {
+      usable++;
+      starts += (int)(frame->plain >> 63);
+    }
+    forwarded += frames[f].matched >= 0;
+  }
+  nd_note("input %d: %ld frames, %ld data payloads, %ld of them received locked, enabled and in "
+          "the source field layout (%ld new-stream), %ld forwarded",
+          input, state->inputs[input].size, data, usable, starts, forwarded);
 }
 
 /* Something counted between crossings earliest and latest, for sure or maybe */
@@ -1645,7 +1684,8 @@ static void check_merge(const nd_epoch_t *state, nd_decoder_t *decoder) {
     input_state_t *frames = input_view[input];
     count_list_t lists[4];
     memset(lists, 0, sizeof(lists));
-    require_forwarded(state, input, frames);
+    require_forwarded(state, decoder, input, frames);
+    note_input(state, input, frames);
     input_counts(state, input, frames, lists);
     check_input_counters(state, decoder, input, lists);
     for (long n = 0; n < decoder->forward_streams.size; n++) {

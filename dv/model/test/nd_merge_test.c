@@ -347,6 +347,7 @@ enum {
   FORWARD_ERRORS_COUNTED,
   FORWARD_STATUS_LOCK,
   FORWARD_COUNTER_32,
+  FORWARD_NOTHING,
   FORWARD_COUNT
 };
 
@@ -354,7 +355,8 @@ static const char *const forward_name[FORWARD_COUNT] = {
     "none", "FORWARD_DISCARDS_0 one short", "FORWARDED_0 one too many",
     "forwarded payload altered", "payload skipped inside a forwarded stream",
     "discard where the scenario allows none", "input error counted with none received",
-    "STATUS without the lock of input 0", "counter 32 read as 1 with no lock loss"};
+    "STATUS without the lock of input 0", "counter 32 read as 1 with no lock loss",
+    "nothing forwarded where the scenario allows no discard"};
 
 static long run_forward(int fault) {
   unsigned symbols[16];
@@ -364,7 +366,7 @@ static long run_forward(int fault) {
   long count_first, count_second, crossing;
   int count = 0;
   start_chip();
-  if (fault == FORWARD_ALL) nd_model_option("forward_all", 1);
+  if (fault == FORWARD_ALL || fault == FORWARD_NOTHING) nd_model_option("forward_all", 1);
   count = queue_write(symbols, count, 0x04, 0x0460);
   count = queue_write(symbols, count, 0x18, 0x0001);
   count = queue_read(symbols, count, 0x17);
@@ -383,8 +385,18 @@ static long run_forward(int fault) {
   for (long k = 0; k < 4; k++) input(0, ND_SYNC_DATA, first[k], crossing++);
   for (long k = 0; k < count_second; k++) input(0, ND_SYNC_DATA, second[k], crossing++);
 
-  primary(0, ND_SYNC_CONTROL, IDLE, 30);
+  primary(0, ND_SYNC_CONTROL, LAYOUT_IDLE, 30);
   primary(0, ND_SYNC_CONTROL, LAYOUT_IDLE, 46);
+  if (fault == FORWARD_NOTHING) {
+    /* Counters as if the input had discarded everything */
+    for (unsigned k = 0; k < ND_MONITORS_ALL; k++)
+      primary(0, ND_SYNC_CONTROL, monitor(k, k == 24 ? (unsigned long)(4 + count_second) : 0, 1), 100 + k);
+    primary(0, ND_SYNC_CONTROL, LAYOUT_IDLE, 790);
+    long errors = nd_model_finish();
+    printf("forwarding with fault '%s': %ld errors, %ld checks\n", forward_name[fault], errors,
+           nd_model_checks());
+    return errors;
+  }
   primary(0, ND_SYNC_DATA, first[0] | 1ULL << 61, 47);
   if (fault == FORWARD_SKIPPED) {
     primary(0, ND_SYNC_DATA, first[2] | 1ULL << 61, 48);
