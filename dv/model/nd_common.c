@@ -40,7 +40,11 @@ void nd_error(const char *format, ...) {
 
 void nd_note(const char *format, ...) {
   va_list args;
-  printf("nd_model: ");
+  if (error_chip >= 0) {
+    printf("nd_model: chip %d: ", error_chip);
+  } else {
+    printf("nd_model: ");
+  }
   va_start(args, format);
   vprintf(format, args);
   va_end(args);

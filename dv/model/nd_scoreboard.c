@@ -1628,8 +1628,8 @@ static void check_status_bits(const nd_epoch_t *state, const nd_decoder_t *decod
           read->crossing > state->release + INTERNAL_RELEASE) {
         nd_check();
         if (bit != lock) {
-          nd_error("STATUS read in crossing %ld shows lock %d for input %d, whose lock was %d",
-                   read->crossing, bit, input, lock);
+          nd_error("STATUS read in crossing %ld is 0x%04x, lock %d for input %d, whose lock was %d",
+                   read->crossing, read->value, bit, input, lock);
         }
       }
       if (!merging_possible(state, read->crossing)) {
