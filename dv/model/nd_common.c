@@ -10,6 +10,7 @@
 static long error_total;
 static long check_total;
 static long long held_bytes;
+static int error_chip = -1;
 
 void *nd_realloc(void *pointer, size_t bytes) {
   size_t before = pointer ? malloc_usable_size(pointer) : 0;
@@ -38,7 +39,11 @@ void nd_error(const char *format, ...) {
     if (error_total == ND_MAX_REPORTS + 1) printf("nd_model: further errors not printed\n");
     return;
   }
-  printf("nd_model ERROR: ");
+  if (error_chip >= 0) {
+    printf("nd_model ERROR: chip %d: ", error_chip);
+  } else {
+    printf("nd_model ERROR: ");
+  }
   va_start(args, format);
   vprintf(format, args);
   va_end(args);
@@ -47,12 +52,18 @@ void nd_error(const char *format, ...) {
 
 void nd_note(const char *format, ...) {
   va_list args;
-  printf("nd_model: ");
+  if (error_chip >= 0) {
+    printf("nd_model: chip %d: ", error_chip);
+  } else {
+    printf("nd_model: ");
+  }
   va_start(args, format);
   vprintf(format, args);
   va_end(args);
   printf("\n");
 }
+
+void nd_error_chip(int chip) { error_chip = chip; }
 
 long nd_error_count(void) { return error_total; }
 

@@ -51,7 +51,7 @@ enum { COUNT_MARGIN = 64 };
 enum { CUT_READ_AGE = 400 };
 
 /* Figures over the whole run */
-static struct {
+struct nd_stats {
   long hits_offered;
   long hits_stored;
   long hits_lost;
@@ -65,8 +65,8 @@ static struct {
   long address_bits;
   long timeouts;
   ND_VEC(long) latency;
-  long monitor[ND_MONITORS];
-  int monitor_seen[ND_MONITORS];
+  long monitor[ND_MONITORS_ALL];
+  int monitor_seen[ND_MONITORS_ALL];
   long readbacks;
   long hit_counter_reads;
   long core_counter_reads;
@@ -92,9 +92,18 @@ static struct {
   unsigned long modes_seen;  /* lanes 1, 2, 4; tree, raw; ToT on, off; prefix tables 0 to 7;
                                fine_time */
   ND_VEC(long) arrival_latency;
-  unsigned register_value[128];
-  int register_seen[128];
-} stats;
+  unsigned register_value[256];
+  int register_seen[256];
+  long merge_counter_checks;
+  long merge_counter_exact;
+  long forwarded_streams;
+  long cut_streams;
+  long forwarded_payloads;
+  long forwarded_readbacks;
+  long readbacks_off_lane;
+};
+
+static nd_stats_t *stats;
 
 static int compare_hit(const void *a, const void *b) {
   const nd_hit_t *x = a, *y = b;
@@ -131,9 +140,9 @@ static void match_items(nd_epoch_t *state, nd_decoder_t *decoder, long first, lo
       for (unsigned c = 0; c < item->count && t < count; c++, t++) {
         state->triggers.data[t].accepted = 0;
         state->triggers.data[t].item = i;
-        stats.rejected++;
+        stats->rejected++;
       }
-      stats.markers++;
+      stats->markers++;
       continue;
     }
 
@@ -170,7 +179,7 @@ static void match_items(nd_epoch_t *state, nd_decoder_t *decoder, long first, lo
       nd_trigger_t *trigger = &state->triggers.data[t];
       trigger->accepted = 1;
       trigger->item = i;
-      stats.events++;
+      stats->events++;
       nd_check();
       if (item->flags & 1) nd_error("item %ld: reserved flag set", i - first);
       if (trigger->self) {
@@ -198,8 +207,8 @@ static void match_items(nd_epoch_t *state, nd_decoder_t *decoder, long first, lo
                    item->ext_tag, item->bcid, expected, trigger->crossing);
         }
       }
-      ND_PUSH(stats.latency, item->last_crossing - trigger->crossing);
-      ND_PUSH(stats.arrival_latency, item->last_crossing - trigger->arrival);
+      ND_PUSH(stats->latency, item->last_crossing - trigger->crossing);
+      ND_PUSH(stats->arrival_latency, item->last_crossing - trigger->arrival);
       t++;
     }
   }
@@ -347,8 +356,8 @@ static void compare_event(const nd_epoch_t *state, long event_index, const nd_tr
         used[k] = 1;
         hit->used = 1;
         if (fine_time && hit->fine_known && pass <= HIT_OPTIONAL) {
-          stats.fine_compared++;
-          if (hit->fine >= 0) stats.fine_values++;
+          stats->fine_compared++;
+          if (hit->fine >= 0) stats->fine_values++;
         }
         break;
       }
@@ -467,14 +476,14 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
   memset(&timed_out, 0, sizeof(timed_out));
   for (long g = 0; g < state->groups.size; g++) {
     const nd_group_t *group = &state->groups.data[g];
-    if (group->status == ND_GROUP_STORED) stats.hits_stored += group->edge_count;
-    if (group->status == ND_GROUP_LOST) stats.hits_lost += group->edge_count;
-    if (group->status == ND_GROUP_UNKNOWN) stats.hits_unknown += group->edge_count;
+    if (group->status == ND_GROUP_STORED) stats->hits_stored += group->edge_count;
+    if (group->status == ND_GROUP_LOST) stats->hits_lost += group->edge_count;
+    if (group->status == ND_GROUP_UNKNOWN) stats->hits_unknown += group->edge_count;
     for (int s = 0; s < group->select_count; s++) {
       first[state->selects.data[group->first_select + s]] += group->edge_count;
     }
   }
-  stats.hits_offered += state->edges.size;
+  stats->hits_offered += state->edges.size;
   for (long j = 0; j < triggers; j++) {
     long size = first[j];
     first[j] = total;
@@ -522,7 +531,7 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
       int kind = expected[first[j] + e].optional;
       if (kind == HIT_REQUIRED && ((relaxed >> (expected[first[j] + e].col / 8)) & 1))
         kind = HIT_OPTIONAL;
-      stats.expected_kind[kind]++;
+      stats->expected_kind[kind]++;
     }
     compare_event(state, event_number, trigger, item, &expected[first[j]], fill[j], relaxed);
     {
@@ -532,20 +541,20 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
         ND_PUSH(timed_out, item->last_crossing);
         ND_PUSH(timed_out, (long)columns);
       }
-      stats.timeouts += item->timeouts.size;
+      stats->timeouts += item->timeouts.size;
       nd_check();
-      if (nd_options.no_timeouts && item->timeouts.size > 0) {
+      if (nd_options->no_timeouts && item->timeouts.size > 0) {
         nd_error("event %ld (tag 0x%02x, trigger crossing %ld): column-timeout token for column "
                  "%d, where the scenario expects none",
                  event_number, item->ext_tag, trigger->crossing, item->timeouts.data[0]);
       }
     }
-    stats.records += item->records;
-    stats.address_bits += item->address_bits;
-    stats.fine_bits += item->fine_bits;
+    stats->records += item->records;
+    stats->address_bits += item->address_bits;
+    stats->fine_bits += item->fine_bits;
     if (!item->mode.raw_map) {
-      stats.tree_records += item->records;
-      stats.tree_bits += item->map_bits;
+      stats->tree_records += item->records;
+      stats->tree_bits += item->map_bits;
     }
     event_number++;
   }
@@ -628,7 +637,7 @@ static void predict_hit_counters(nd_epoch_t *state) {
       }
       if (known[c]) {
         read->mask = 0xFFFF;
-        stats.hit_counter_reads++;
+        stats->hit_counter_reads++;
       }
     }
   }
@@ -738,7 +747,7 @@ static void predict_column_counters(nd_epoch_t *state, nd_decoder_t *decoder, in
         if (known[c]) {
           read->data = holding[c];
           read->mask = 0xFFFF;
-          stats.column_counter_reads++;
+          stats->column_counter_reads++;
         }
         continue;
       }
@@ -785,7 +794,7 @@ static void predict_column_counters(nd_epoch_t *state, nd_decoder_t *decoder, in
         read->data = (unsigned)value & 0xFFFF;
         read->mask = 0xFFFF;
         holding[c] = (unsigned)(value >> 16) & 0xFFFF;
-        stats.column_counter_reads++;
+        stats->column_counter_reads++;
       }
     }
   }
@@ -795,7 +804,7 @@ static void predict_column_counters(nd_epoch_t *state, nd_decoder_t *decoder, in
 /* Reads of the counters the scenario needs exact */
 static void require_exact_counters(const nd_epoch_t *state) {
   const int counters[3] = {MON_HITS_LOST, MON_COLUMN_TIMEOUTS, MON_COLUMN_RESYNCS};
-  if (!nd_options.exact_counters) return;
+  if (!nd_options->exact_counters) return;
   for (long k = 0; k < state->reads.size; k++) {
     const nd_readback_t *read = &state->reads.data[k];
     for (int c = 0; c < 3; c++) {
@@ -850,7 +859,7 @@ static int add_ratio_state(ratio_state_t *states, int count, int ratio, long pos
 }
 
 static void check_service_positions(const nd_epoch_t *state, const nd_decoder_t *decoder) {
-  if (nd_options.free_service_positions) {
+  if (nd_options->free_service_positions) {
     nd_note("service frame positions not checked in this run");
     return;
   }
@@ -859,7 +868,7 @@ static void check_service_positions(const nd_epoch_t *state, const nd_decoder_t 
     int count = 1;
     long chosen = -1;
     for (long f = 0; f < decoder->lane_frames[lane].size; f++) {
-      long crossing = decoder->lane_frames[lane].data[f] >> 1;
+      long crossing = decoder->lane_frames[lane].data[f] >> 2;
       int service = (int)(decoder->lane_frames[lane].data[f] & 1);
       ratio_state_t next[RATIO_STATES];
       int next_count = 0, values[2], choices;
@@ -886,6 +895,94 @@ static void check_service_positions(const nd_epoch_t *state, const nd_decoder_t 
       memcpy(states, next, sizeof(states));
       count = next_count;
       chosen = crossing;
+    }
+  }
+}
+
+/* A layout bit of 1 says that source_field is active, which it can be only after a write that
+   sets it. The bits are 0 while the field is off, so frames are then as without merging. */
+static int source_field_possible(const nd_epoch_t *state, long crossing) {
+  for (long i = 0; i + 2 < state->mode_writes.size; i += 3) {
+    if (state->mode_writes.data[i] <= crossing && ((state->mode_writes.data[i + 1] >> 10) & 1))
+      return 1;
+  }
+  return 0;
+}
+
+static void check_layout_bits(const nd_epoch_t *state, const nd_decoder_t *decoder) {
+  for (long n = 0; n < decoder->services.size; n++) {
+    const nd_service_t *service = &decoder->services.data[n];
+    int layout;
+    if (service->epoch != decoder->epoch) continue;
+    layout = (int)(service->type == ND_BLOCK_MONITOR ? (service->payload >> 32) & 1
+                                                     : (service->payload >> 18) & 1);
+    nd_check();
+    if (layout && !source_field_possible(state, service->crossing)) {
+      nd_error("lane %d crossing %ld: service frame 0x%016llx states the source field layout, "
+               "which OUTPUT_MODE never set",
+               service->lane, service->crossing, service->payload);
+    }
+  }
+  for (long n = 0; n < decoder->layout_idles.size; n++) {
+    long crossing = decoder->layout_idles.data[n];
+    if (crossing < state->start || crossing > state->end) continue;
+    nd_check();
+    if (!source_field_possible(state, crossing)) {
+      nd_error("crossing %ld: idle frame states the source field layout, which OUTPUT_MODE never "
+               "set",
+               crossing);
+    }
+  }
+}
+
+/* Every lane's first frame after reset is an idle frame with layout bit 0 */
+static void check_first_frames(const nd_decoder_t *decoder) {
+  if (nd_options->free_service_positions) return;
+  for (int lane = 0; lane < ND_LANES; lane++) {
+    if (decoder->frames[lane] == 0) continue;
+    nd_check();
+    if (decoder->first_sync[lane] != ND_SYNC_CONTROL ||
+        decoder->first_payload[lane] != (unsigned long long)ND_BLOCK_IDLE << 56) {
+      nd_error("lane %d: first frame after reset has sync header %u and payload 0x%016llx, "
+               "where an idle frame with layout 0 is due",
+               lane, decoder->first_sync[lane], decoder->first_payload[lane]);
+    }
+  }
+}
+
+/* DATA_PACE values a lane may use when it chooses a frame in this crossing; the smaller one
+   bounds the gap between two data frames of the chip's own */
+static int pace_at(const nd_epoch_t *state, long crossing) {
+  int pace = 0, smallest;
+  for (long i = 0; i + 1 < state->pace_writes.size; i += 2) {
+    if (state->pace_writes.data[i] < crossing) pace = (int)state->pace_writes.data[i + 1];
+  }
+  smallest = pace;
+  for (long i = 0; i + 1 < state->pace_writes.size; i += 2) {
+    if (state->pace_writes.data[i] == crossing && state->pace_writes.data[i + 1] < smallest)
+      smallest = (int)state->pace_writes.data[i + 1];
+  }
+  return smallest < 2 ? 0 : smallest;
+}
+
+static void check_pace(const nd_epoch_t *state, const nd_decoder_t *decoder) {
+  if (state->pace_writes.size == 0) return;
+  for (int lane = 0; lane < ND_LANES; lane++) {
+    long previous = -1;
+    for (long f = 0; f < decoder->lane_frames[lane].size; f++) {
+      long frame = decoder->lane_frames[lane].data[f];
+      long chosen;
+      int pace;
+      if (!((frame >> 1) & 1)) continue;
+      chosen = f > 0 ? decoder->lane_frames[lane].data[f - 1] >> 2 : state->start;
+      pace = pace_at(state, chosen);
+      nd_check();
+      if (previous >= 0 && pace > 0 && f - previous < pace) {
+        nd_error("lane %d crossing %ld: data frame of the chip's own %ld frames after the one "
+                 "before, with DATA_PACE %d",
+                 lane, frame >> 2, f - previous, pace);
+      }
+      previous = f;
     }
   }
 }
@@ -988,8 +1085,8 @@ static void check_trigger_counters(nd_epoch_t *state, const nd_decoder_t *decode
         nd_error("read of monitor counter %d in crossing %ld: low half %ld, expected %ld to %ld",
                  trigger_counters[c], read->crossing, value, low[c], high[c]);
       }
-      stats.trigger_counter_reads++;
-      if (low[c] == high[c]) stats.trigger_counter_exact++;
+      stats->trigger_counter_reads++;
+      if (low[c] == high[c]) stats->trigger_counter_exact++;
       if (k + 1 < state->reads.size && state->reads.data[k + 1].source == 0 &&
           state->reads.data[k + 1].address == address + 1 && state->reads.data[k + 1].answered &&
           low[c] >> 16 == high[c] >> 16) {
@@ -1006,7 +1103,7 @@ static void check_trigger_counters(nd_epoch_t *state, const nd_decoder_t *decode
   /* Monitor frames, valued when the lane chose them */
   for (long n = 0; n < decoder->services.size; n++) {
     const nd_service_t *service = &decoder->services.data[n];
-    int counter = (int)((service->payload >> 51) & 0x1F);
+    int counter = nd_monitor_index(service->payload);
     long value = (long)(service->payload & 0xFFFFFFFFULL);
     if (service->type != ND_BLOCK_MONITOR || service->epoch != decoder->epoch) continue;
     for (int c = 0; c < TRIGGER_COUNTERS; c++) {
@@ -1019,8 +1116,8 @@ static void check_trigger_counters(nd_epoch_t *state, const nd_decoder_t *decode
                  service->lane, service->crossing, counter, value, low[c], high[c],
                  service->chosen_crossing);
       }
-      stats.trigger_counter_frames++;
-      if (low[c] == high[c]) stats.trigger_counter_exact++;
+      stats->trigger_counter_frames++;
+      if (low[c] == high[c]) stats->trigger_counter_exact++;
     }
   }
   free(certain);
@@ -1069,13 +1166,544 @@ static void predict_core_counters(nd_epoch_t *state) {
     if (!known) continue;
     read->data = (unsigned)value & 0xFFFF;
     read->mask = 0xFFFF;
-    stats.core_counter_reads++;
+    stats->core_counter_reads++;
+  }
+}
+
+/* Whether an input may be enabled in the active MERGE_CONTROL from this crossing on. A write
+   becomes active only at the input's next new-stream payload, so we take any write of an
+   enable before the crossing as a possible one. */
+static int merging_possible(const nd_epoch_t *state, long crossing) {
+  for (long i = 0; i + 1 < state->merge_writes.size; i += 2) {
+    if (state->merge_writes.data[i] <= crossing && (state->merge_writes.data[i + 1] & 0x49))
+      return 1;
+  }
+  return 0;
+}
+
+/* Merging of neighbor chips' streams */
+
+/* Crossings after a lock change in which the synchronized lock may still show the old level,
+   and crossings from the release of rst_ni to the internal release (16 cycles) */
+enum { INPUT_LOCK_REACH = 1, INTERNAL_RELEASE = 2 };
+
+/* Crossings before the end of a run in which a received payload may still wait to be forwarded */
+enum { FORWARD_DRAIN = 64 };
+
+enum { MON_FORWARDED = 21, MON_FORWARD_DISCARDS = 24, MON_INPUT_ERRORS = 27, MON_INPUT_LOCK_LOSS = 30 };
+
+/* What the model knows of each frame an input received */
+typedef struct {
+  int used;      /* 0 ignored, 1 used, 2 either */
+  int layout;    /* layout of the input after this frame */
+  int error;     /* bad sync header or unknown block type */
+  int enabled;   /* 0, 1, or 2 for either, data frames only */
+  long matched;  /* forwarded stream that took it, -1 for none */
+  long taken;    /* crossing it was taken on a lane when forwarded */
+} input_state_t;
+
+/* Lock level of an input at a crossing, 2 while the synchronizer may show either */
+static int input_lock_at(const nd_epoch_t *state, int input, long crossing) {
+  int level = 0, either = 0;
+  for (long i = 0; i + 1 < state->input_locks[input].size; i += 2) {
+    long change = state->input_locks[input].data[i];
+    int value = (int)state->input_locks[input].data[i + 1];
+    if (change > crossing) break;
+    if (value != level && crossing <= change + INPUT_LOCK_REACH) either = 1;
+    if (crossing > change + INPUT_LOCK_REACH) either = 0;
+    level = value;
+  }
+  return either ? 2 : level;
+}
+
+/* Used frames: received while locked and out of reset, less the first one after the reset and
+   after each rise of the synchronized lock */
+static void classify_inputs(const nd_epoch_t *state, int input, input_state_t *frames) {
+  long count = state->inputs[input].size;
+  int pending = 1, either = 0, layout = 0;
+  for (long f = 0; f < count; f++) {
+    const nd_input_frame_t *frame = &state->inputs[input].data[f];
+    unsigned type = (unsigned)(frame->plain >> 56);
+    int lock = input_lock_at(state, input, frame->crossing);
+    input_state_t *seen = &frames[f];
+    memset(seen, 0, sizeof(*seen));
+    seen->matched = -1;
+    if (frame->crossing < state->release - 1) {
+      lock = 0;
+    } else if (frame->crossing <= state->release + INTERNAL_RELEASE && lock == 1) {
+      lock = 2;
+    }
+    if (lock == 0) {
+      seen->used = 0;
+      pending = 1;
+      either = 0;
+      layout = 0;
+    } else if (lock == 2) {
+      seen->used = 2;
+      pending = 1;
+      either = 1;
+    } else if (pending) {
+      seen->used = either ? 2 : 0;
+      pending = 0;
+      either = 0;
+    } else {
+      seen->used = 1;
+    }
+    if (frame->sync != ND_SYNC_DATA && frame->sync != ND_SYNC_CONTROL) {
+      seen->error = 1;
+    } else if (frame->sync == ND_SYNC_CONTROL && seen->used != 0) {
+      if (type == ND_BLOCK_IDLE) {
+        layout = (int)(frame->plain & 1);
+      } else if (type == ND_BLOCK_MONITOR) {
+        layout = (int)((frame->plain >> 32) & 1);
+      } else if (type == ND_BLOCK_READBACK) {
+        layout = (int)((frame->plain >> 18) & 1);
+      } else if (type != ND_BLOCK_CUT) {
+        seen->error = 1;
+      }
+    }
+    seen->layout = layout;
+  }
+}
+
+/* MERGE_CONTROL enable of an input held at a crossing, 2 when a write changed it near there */
+static int input_enable_written(const nd_epoch_t *state, int input, long crossing) {
+  int value = 0;
+  for (long i = 0; i + 1 < state->merge_writes.size; i += 2) {
+    long write = state->merge_writes.data[i];
+    int enable = (int)(state->merge_writes.data[i + 1] >> (3 * input)) & 1;
+    if (write > crossing + 1) break;
+    if (write >= crossing - 1 && enable != value) return 2;
+    value = enable;
+  }
+  return value;
+}
+
+/* The active enable changes only at a new-stream payload of the input, so each data payload
+   goes with the enable written when the last new-stream payload before it arrived */
+static void input_enables(const nd_epoch_t *state, int input, input_state_t *frames) {
+  int active = 0;
+  for (long f = 0; f < state->inputs[input].size; f++) {
+    const nd_input_frame_t *frame = &state->inputs[input].data[f];
+    if (frame->sync != ND_SYNC_DATA) continue;
+    if ((frame->plain >> 63) && frames[f].used != 0) {
+      int written = input_enable_written(state, input, frame->crossing);
+      active = frames[f].used == 2 && written != active ? 2 : written;
+    }
+    frames[f].enabled = active;
+  }
+}
+
+static int find_input_data(const nd_epoch_t *state, int input, const input_state_t *frames,
+                           long from, unsigned long long payload, long before) {
+  for (long f = from; f < state->inputs[input].size; f++) {
+    const nd_input_frame_t *frame = &state->inputs[input].data[f];
+    if (frame->crossing > before) return -1;
+    if (frame->sync != ND_SYNC_DATA || frames[f].matched >= 0) continue;
+    if (frame->plain == payload) return (int)f;
+  }
+  return -1;
+}
+
+/* Next data frame of an input after frame f, -1 for none */
+static long next_input_data(const nd_epoch_t *state, int input, long f) {
+  for (long g = f + 1; g < state->inputs[input].size; g++) {
+    if (state->inputs[input].data[g].sync == ND_SYNC_DATA) return g;
+  }
+  return -1;
+}
+
+/*
+ * Every forwarded stream must be a run of consecutive data payloads of its input, starting at
+ * a new-stream payload, received while the input was used, in the source field layout and with
+ * source bits 0. On each lane one source's streams come in arrival order.
+ */
+static void match_forwarded(const nd_epoch_t *state, nd_decoder_t *decoder, int input,
+                            input_state_t *frames) {
+  long from[ND_LANES] = {0, 0, 0, 0};
+  for (long n = 0; n < decoder->forward_streams.size; n++) {
+    nd_forward_stream_t *stream = &decoder->forward_streams.data[n];
+    const nd_lane_word_t *list;
+    unsigned long long first;
+    long f;
+    if (stream->epoch != decoder->epoch || stream->source != input + 1) continue;
+    list = decoder->forwarded[input][stream->lane].data + stream->first;
+    first = list[0].payload & ~(3ULL << 61);
+    nd_check();
+    f = find_input_data(state, input, frames, from[stream->lane], first, list[0].crossing);
+    if (f < 0) {
+      nd_error("lane %d crossing %ld: forwarded stream %u of source %d starts with payload "
+               "0x%016llx, which input %d did not receive before then after its last stream on "
+               "that lane",
+               stream->lane, list[0].crossing, stream->number, input + 1, list[0].payload, input);
+      continue;
+    }
+    stream->input_first = f;
+    for (long k = 0; k < stream->payloads; k++) {
+      const nd_input_frame_t *frame = &state->inputs[input].data[f];
+      unsigned long long payload = list[k].payload & ~(3ULL << 61);
+      if (k > 0) f = next_input_data(state, input, f);
+      if (f < 0) {
+        nd_error("lane %d crossing %ld: forwarded payload 0x%016llx of source %d after the last "
+                 "data frame of input %d",
+                 stream->lane, list[k].crossing, list[k].payload, input + 1, input);
+        break;
+      }
+      frame = &state->inputs[input].data[f];
+      nd_check();
+      if (frame->plain != payload || frames[f].matched >= 0 || frame->crossing > list[k].crossing) {
+        nd_error("lane %d crossing %ld: forwarded payload %ld of stream %u of source %d is "
+                 "0x%016llx, where the next data payload of input %d (crossing %ld) is 0x%016llx",
+                 stream->lane, list[k].crossing, k, stream->number, input + 1, list[k].payload,
+                 input, frame->crossing, frame->plain);
+        break;
+      }
+      if (frames[f].used == 0 || !frames[f].layout || ((frame->plain >> 61) & 3) != 0) {
+        nd_error("lane %d crossing %ld: forwarded payload 0x%016llx of input %d was received "
+                 "unlocked, in reset, as the first frame after a lock rise, outside the source "
+                 "field layout or with source bits set",
+                 stream->lane, list[k].crossing, list[k].payload, input);
+      }
+      frames[f].matched = n;
+      frames[f].taken = list[k].crossing;
+      from[stream->lane] = f + 1;
+    }
+  }
+}
+
+/* First crossing in which a lane of the chip stated the source field layout, LONG_MAX for none */
+static long layout_on_from(const nd_decoder_t *decoder) {
+  long first = LONG_MAX;
+  for (long n = 0; n < decoder->services.size; n++) {
+    const nd_service_t *service = &decoder->services.data[n];
+    int layout = (int)(service->type == ND_BLOCK_MONITOR ? (service->payload >> 32) & 1
+                                                         : (service->payload >> 18) & 1);
+    if (service->epoch == decoder->epoch && layout && service->crossing < first)
+      first = service->crossing;
+  }
+  for (long n = 0; n < decoder->layout_idles.size; n++) {
+    if (decoder->layout_idles.data[n] < first) first = decoder->layout_idles.data[n];
+  }
+  return first;
+}
+
+static int forwardable(const nd_input_frame_t *frame, const input_state_t *seen) {
+  return frame->sync == ND_SYNC_DATA && seen->used == 1 && seen->layout && seen->enabled == 1 &&
+         ((frame->plain >> 61) & 3) == 0;
+}
+
+/*
+ * With forward_all, every data payload must be forwarded from the first new-stream payload that
+ * the input receives used, enabled and in the source field layout after the chip's own lanes
+ * have stated that layout (so its active source_field is on), to the end of the run.
+ */
+static void require_forwarded(const nd_epoch_t *state, const nd_decoder_t *decoder, int input,
+                              const input_state_t *frames) {
+  long layout_from = layout_on_from(decoder), started = -1;
+  if (!nd_options->forward_all) return;
+  for (long f = 0; f < state->inputs[input].size; f++) {
+    const nd_input_frame_t *frame = &state->inputs[input].data[f];
+    if (frame->crossing + FORWARD_DRAIN > state->end) break;
+    if (started < 0 && (frame->crossing <= layout_from + 1 || !(frame->plain >> 63) ||
+                        !forwardable(frame, &frames[f])))
+      continue;
+    if (started < 0) started = f;
+    if (!forwardable(frame, &frames[f])) continue;
+    nd_check();
+    if (frames[f].matched < 0) {
+      nd_error("input %d crossing %ld: data payload 0x%016llx never forwarded, where the "
+               "scenario allows no discard",
+               input, frame->crossing, frame->plain);
+      return;
+    }
+  }
+}
+
+/* What each input received, for the run's log */
+static void note_input(const nd_epoch_t *state, int input, const input_state_t *frames) {
+  long data = 0, usable = 0, forwarded = 0, starts = 0;
+  if (state->inputs[input].size == 0) return;
+  for (long f = 0; f < state->inputs[input].size; f++) {
+    const nd_input_frame_t *frame = &state->inputs[input].data[f];
+    if (frame->sync != ND_SYNC_DATA) continue;
+    data++;
+    if (forwardable(frame, &frames[f])) {
+      usable++;
+      starts += (int)(frame->plain >> 63);
+    }
+    forwarded += frames[f].matched >= 0;
+  }
+  nd_note("input %d: %ld frames, %ld data payloads, %ld of them received locked, enabled and in "
+          "the source field layout (%ld new-stream), %ld forwarded",
+          input, state->inputs[input].size, data, usable, starts, forwarded);
+}
+
+/* Something counted between crossings earliest and latest, for sure or maybe */
+typedef struct {
+  long earliest;
+  long latest;
+  int certain;
+} count_event_t;
+
+typedef ND_VEC(count_event_t) count_list_t;
+
+static void add_count(count_list_t *list, long earliest, long latest, int certain) {
+  count_event_t event = {earliest, latest, certain};
+  ND_PUSH(*list, event);
+}
+
+static void count_bounds(const nd_epoch_t *state, const count_list_t *list, long seen, long *low,
+                         long *high) {
+  *low = *high = 0;
+  for (long i = 0; i < list->size; i++) {
+    const count_event_t *event = &list->data[i];
+    int surely = event->certain && event->latest < seen, maybe = event->earliest <= seen;
+    for (long c = 0; c < state->monitor_clears.size; c++) {
+      long clear = state->monitor_clears.data[c];
+      if (clear >= event->earliest && clear <= seen) surely = 0;
+      if (clear > event->latest && clear < seen) maybe = 0;
+    }
+    *low += surely;
+    *high += maybe;
+  }
+}
+
+/* Counters 21 to 32 in monitor frames and register reads */
+static void check_input_counters(const nd_epoch_t *state, const nd_decoder_t *decoder, int input,
+                                 const count_list_t *lists) {
+  for (int kind = 0; kind < 4; kind++) {
+    int counter = MON_FORWARDED + 3 * kind + input;
+    long low, high;
+    for (long n = 0; n < decoder->services.size; n++) {
+      const nd_service_t *service = &decoder->services.data[n];
+      long value = (long)(service->payload & 0xFFFFFFFFULL);
+      if (service->type != ND_BLOCK_MONITOR || service->epoch != decoder->epoch ||
+          nd_monitor_index(service->payload) != counter)
+        continue;
+      count_bounds(state, &lists[kind], service->chosen_crossing, &low, &high);
+      nd_check();
+      if (value < low || value > high) {
+        nd_error("lane %d crossing %ld: monitor frame of counter %d shows %ld, expected %ld to "
+                 "%ld as chosen in crossing %ld",
+                 service->lane, service->crossing, counter, value, low, high,
+                 service->chosen_crossing);
+      }
+      stats->merge_counter_checks++;
+      if (low == high) stats->merge_counter_exact++;
+    }
+    for (long k = 0; k < state->reads.size; k++) {
+      const nd_readback_t *read = &state->reads.data[k];
+      unsigned address = counter == ND_MONITORS_ALL - 1 ? 0x3E : MONITOR_BASE + 2 * (unsigned)counter;
+      if (read->source != 0 || read->address != address || !read->answered)
+        continue;
+      count_bounds(state, &lists[kind], read->crossing, &low, &high);
+      nd_check();
+      if (high < 0x10000 && ((long)read->value < low || (long)read->value > high)) {
+        nd_error("read of monitor counter %d in crossing %ld: low half %u, expected %ld to %ld",
+                 counter, read->crossing, read->value, low, high);
+      }
+      stats->merge_counter_checks++;
+      if (low == high) stats->merge_counter_exact++;
+    }
+  }
+}
+
+/* A payload that never went into the FIFO counts within 20 cycles of its arrival. One that the
+   FIFO lost when source_field turned off counts then, which we do not see, so after such a
+   write it counts for sure only once a later payload of the input has been taken, because the
+   FIFO keeps arrival order. */
+enum { DISCARD_REACH = 2 };
+
+static int source_field_off_after(const nd_epoch_t *state, long crossing) {
+  for (long i = 0; i + 2 < state->mode_writes.size; i += 3) {
+    if (state->mode_writes.data[i] >= crossing - 1 && !((state->mode_writes.data[i + 1] >> 10) & 1))
+      return 1;
+  }
+  return 0;
+}
+
+/* The counts of one input. A forwarded payload counts when a lane chooses it, so by its take.
+   Errors and lock losses count as they arrive, give or take the synchronizer. */
+static void input_counts(const nd_epoch_t *state, int input, const input_state_t *frames,
+                         count_list_t *lists) {
+  long count = state->inputs[input].size;
+  long later_take = LONG_MAX;
+  int level = 0;
+  for (long f = count - 1; f >= 0; f--) {
+    const nd_input_frame_t *frame = &state->inputs[input].data[f];
+    const input_state_t *seen = &frames[f];
+    if (seen->matched >= 0) {
+      add_count(&lists[0], frame->crossing, seen->taken, 1);
+      if (seen->taken < later_take) later_take = seen->taken;
+      continue;
+    }
+    if (seen->error && seen->used != 0) {
+      add_count(&lists[2], frame->crossing, frame->crossing + INPUT_LOCK_REACH, seen->used == 1);
+    }
+    if (frame->sync == ND_SYNC_DATA && seen->used != 0 && seen->enabled != 0) {
+      int certain = seen->used == 1 && seen->enabled == 1;
+      long latest = frame->crossing + DISCARD_REACH;
+      if (source_field_off_after(state, frame->crossing)) latest = later_take;
+      if (latest == LONG_MAX) certain = 0;
+      add_count(&lists[1], frame->crossing, certain ? latest : LONG_MAX / 4, certain);
+    }
+  }
+
+  /* The synchronizer leaves reset unlocked, so only falls after the internal release count */
+  for (long i = 0; i + 1 < state->input_locks[input].size; i += 2) {
+    long change = state->input_locks[input].data[i];
+    int value = (int)state->input_locks[input].data[i + 1];
+    if (i > 0 && level && !value && change >= state->release - 1) {
+      add_count(&lists[3], change, change + INPUT_LOCK_REACH,
+                change > state->release + INTERNAL_RELEASE);
+    }
+    level = value;
+  }
+}
+
+/* Forwarded readbacks against the readback frames of their input, in order within one origin.
+   The ones that never came out are returned, for the READBACK_DROPPED bounds. */
+static void match_forwarded_readbacks(const nd_epoch_t *state, const nd_decoder_t *decoder,
+                                      const long *order, long count, int input,
+                                      const input_state_t *frames, count_list_t *missing) {
+  long next = 0;
+  char *taken = calloc((size_t)state->inputs[input].size + 1, 1);
+  for (long n = 0; n < count; n++) {
+    const nd_service_t *service = &decoder->services.data[order[n]];
+    unsigned long long key = service->payload & 0x00FFFFFF0000FFFFULL;
+    long f;
+    if (service->type != ND_BLOCK_READBACK || service->epoch != decoder->epoch ||
+        ((service->payload >> 16) & 3) != (unsigned long long)input + 1)
+      continue;
+    nd_check();
+    for (f = next; f < state->inputs[input].size; f++) {
+      const nd_input_frame_t *frame = &state->inputs[input].data[f];
+      if (frame->crossing > service->chosen_crossing) {
+        f = state->inputs[input].size;
+        break;
+      }
+      if (frame->sync != ND_SYNC_CONTROL || (frame->plain >> 56) != ND_BLOCK_READBACK ||
+          frames[f].used == 0)
+        continue;
+      if ((frame->plain & 0x00FFFFFF0000FFFFULL) == key) break;
+    }
+    if (f >= state->inputs[input].size) {
+      nd_error("lane %d crossing %ld: readback 0x%016llx with origin %d matches no readback "
+               "frame of input %d after the one before it",
+               service->lane, service->crossing, service->payload, input + 1, input);
+      continue;
+    }
+    taken[f] = 1;
+    next = f + 1;
+    stats->forwarded_readbacks++;
+  }
+  for (long f = 0; f < state->inputs[input].size; f++) {
+    const nd_input_frame_t *frame = &state->inputs[input].data[f];
+    if (taken[f] || frames[f].used == 0 || frame->sync != ND_SYNC_CONTROL ||
+        (frame->plain >> 56) != ND_BLOCK_READBACK ||
+        input_enable_written(state, input, frame->crossing) == 0 ||
+        !merging_possible(state, frame->crossing))
+      continue;
+    add_count(missing, frame->crossing, LONG_MAX / 4, 0);
+  }
+  free(taken);
+}
+
+/*
+ * STATUS bits [12:10] (synchronized lock of each input) where the lock held still around the
+ * read, and bits [15:13] (forwarding): set while the input is inside a stream that it
+ * forwarded, from the arrival of its second payload to that of its last, and clear while no
+ * input was ever enabled.
+ */
+static void check_status_bits(const nd_epoch_t *state, const nd_decoder_t *decoder,
+                              const input_state_t *const *views) {
+  for (long k = 0; k < state->reads.size; k++) {
+    const nd_readback_t *read = &state->reads.data[k];
+    if (read->source != 0 || read->address != 0x17 || !read->answered) continue;
+    for (int input = 0; input < ND_INPUTS; input++) {
+      int lock = input_lock_at(state, input, read->crossing);
+      int bit = (int)(read->value >> (10 + input)) & 1;
+      int forwarding = (int)(read->value >> (13 + input)) & 1;
+      if (lock != 2 && lock == input_lock_at(state, input, read->crossing + 1) &&
+          read->crossing > state->release + INTERNAL_RELEASE) {
+        nd_check();
+        if (bit != lock) {
+          nd_error("STATUS read in crossing %ld is 0x%04x, lock %d for input %d, whose lock was %d",
+                   read->crossing, read->value, bit, input, lock);
+        }
+      }
+      if (!merging_possible(state, read->crossing)) {
+        nd_check();
+        if (forwarding) {
+          nd_error("STATUS read in crossing %ld shows input %d forwarding with no input ever "
+                   "enabled",
+                   read->crossing, input);
+        }
+        continue;
+      }
+      for (long n = 0; n < decoder->forward_streams.size; n++) {
+        const nd_forward_stream_t *stream = &decoder->forward_streams.data[n];
+        long first, last, f;
+        if (stream->epoch != decoder->epoch || stream->source != input + 1 ||
+            stream->input_first < 0 || stream->payloads < 3)
+          continue;
+        f = next_input_data(state, input, stream->input_first);
+        first = f >= 0 ? state->inputs[input].data[f].crossing : LONG_MAX;
+        for (last = stream->input_first; f >= 0; f = next_input_data(state, input, f)) {
+          if (views[input][f].matched != n) break;
+          last = f;
+        }
+        if (read->crossing <= first || read->crossing >= state->inputs[input].data[last].crossing)
+          continue;
+        nd_check();
+        if (!forwarding) {
+          nd_error("STATUS read in crossing %ld shows input %d not forwarding inside its "
+                   "forwarded stream %u",
+                   read->crossing, input, stream->number);
+        }
+      }
+    }
+  }
+}
+
+/* What each input received in this epoch, worked out once for the service and merge checks */
+static input_state_t *input_view[ND_INPUTS];
+
+static void prepare_inputs(const nd_epoch_t *state, nd_decoder_t *decoder) {
+  for (int input = 0; input < ND_INPUTS; input++) {
+    input_view[input] = calloc((size_t)state->inputs[input].size + 1, sizeof(input_state_t));
+    classify_inputs(state, input, input_view[input]);
+    input_enables(state, input, input_view[input]);
+    match_forwarded(state, decoder, input, input_view[input]);
+  }
+}
+
+static void check_merge(const nd_epoch_t *state, nd_decoder_t *decoder) {
+  check_status_bits(state, decoder, (const input_state_t *const *)input_view);
+  for (int input = 0; input < ND_INPUTS; input++) {
+    input_state_t *frames = input_view[input];
+    count_list_t lists[4];
+    memset(lists, 0, sizeof(lists));
+    require_forwarded(state, decoder, input, frames);
+    note_input(state, input, frames);
+    input_counts(state, input, frames, lists);
+    check_input_counters(state, decoder, input, lists);
+    for (long n = 0; n < decoder->forward_streams.size; n++) {
+      const nd_forward_stream_t *stream = &decoder->forward_streams.data[n];
+      if (stream->epoch != decoder->epoch || stream->source != input + 1) continue;
+      stats->forwarded_streams++;
+      if (stream->status == ND_STREAM_CUT) stats->cut_streams++;
+      stats->forwarded_payloads += stream->payloads;
+    }
+    for (int kind = 0; kind < 4; kind++) ND_FREE(lists[kind]);
+    free(frames);
+    input_view[input] = NULL;
   }
 }
 
 /* READBACK_DROPPED in monitor frames against the reads that never came back */
 static void check_dropped_count(nd_epoch_t *state, nd_decoder_t *decoder, const long *order,
-                                long count) {
+                                long count, const count_list_t *forwarded_missing) {
   for (long n = 0; n < count; n++) {
     const nd_service_t *service = &decoder->services.data[order[n]];
     long low = 0, high = 0;
@@ -1083,13 +1711,16 @@ static void check_dropped_count(nd_epoch_t *state, nd_decoder_t *decoder, const 
     if (service->type != ND_BLOCK_MONITOR || service->epoch != decoder->epoch ||
         service->crossing >= state->monitor_clear)
       continue;
-    if (((service->payload >> 51) & 0x1F) != MON_READBACK_DROPPED) continue;
+    if (nd_monitor_index(service->payload) != MON_READBACK_DROPPED) continue;
     value = (long)(service->payload & 0xFFFFFFFFULL);
     for (long d = 0; d < state->reads.size; d++) {
       const nd_readback_t *read = &state->reads.data[d];
       if (read->dropped == 0 || read->crossing > service->crossing) continue;
       high++;
       if (read->dropped > 0 && read->proof < service->chosen_crossing) low++;
+    }
+    for (long m = 0; m < forwarded_missing->size; m++) {
+      if (forwarded_missing->data[m].earliest <= service->crossing) high++;
     }
     nd_check();
     if (value < low || value > high) {
@@ -1161,22 +1792,30 @@ static int core_store_may_be_full(const nd_epoch_t *state, const nd_decoder_t *d
 
 /* The monitor rotation, in choice order from counter 0 at the reset. The frame that a lane chose
    at its last take is never seen, so a gap is allowed of at most one counter for every lane whose
-   last take falls in it. */
-static void check_rotation(const nd_decoder_t *decoder, const long *order, long count) {
+   last take falls in it. The rotation runs over counters 0 to 20, or 0 to 32 while an input is
+   enabled, so after counter 20 either wrap may come once merging was possible. */
+static void check_rotation(const nd_epoch_t *state, const nd_decoder_t *decoder,
+                           const long *order, long count) {
   int expected = 0;
   long base = -1;
   for (long n = 0; n < count; n++) {
     const nd_service_t *service = &decoder->services.data[order[n]];
-    int counter = (int)((service->payload >> 51) & 0x1F);
+    int counter = nd_monitor_index(service->payload);
     int lost = 0, gap;
+    int length = merging_possible(state, service->chosen_crossing) ? ND_MONITORS_ALL : ND_MONITORS;
     if (service->type != ND_BLOCK_MONITOR || service->epoch != decoder->epoch ||
-        counter >= ND_MONITORS)
+        counter >= length)
       continue;
     for (int lane = 0; lane < ND_LANES; lane++) {
       if (decoder->last_take[lane] > base && decoder->last_take[lane] < service->chosen) lost++;
     }
     nd_check();
-    gap = (counter - expected + ND_MONITORS) % ND_MONITORS;
+    gap = (counter - expected + length) % length;
+    if (length == ND_MONITORS_ALL && expected <= ND_MONITORS && counter < ND_MONITORS) {
+      int short_gap = expected == ND_MONITORS ? counter
+                                              : (counter - expected + ND_MONITORS) % ND_MONITORS;
+      if (short_gap < gap) gap = short_gap;
+    }
     if (gap > lost) {
       nd_error("lane %d crossing %ld: monitor frame of counter %d where counter %d was due, with "
                "%d lanes that may have lost a frame since",
@@ -1186,9 +1825,92 @@ static void check_rotation(const nd_decoder_t *decoder, const long *order, long 
               "chosen at a lane's last take",
               service->lane, service->crossing, counter, gap, expected);
     }
-    expected = (counter + 1) % ND_MONITORS;
+    expected = (counter + 1) % length;
     base = service->chosen;
   }
+}
+
+/*
+ * Lanes that carry data: every lane of the lane count in force, and every lane that an enabled
+ * input names. The framer takes a new lane count when it deals the first payload of a stream,
+ * which is after the last payload of the stream before was taken and before its own first
+ * payload is taken, so between those takes both counts are allowed. An input's lane counts from
+ * the first write that names it with its enable set, since the write becomes active at the
+ * input's next new-stream payload, which we do not see.
+ */
+static unsigned data_lanes_possible(const nd_epoch_t *state, const nd_decoder_t *decoder,
+                                    long crossing) {
+  unsigned lanes = 0, widest = 1;
+  long previous_last = state->start;
+  int any = 0;
+  for (long i = 0; i < decoder->spans.size; i++) {
+    const nd_stream_span_t *span = &decoder->spans.data[i];
+    const nd_stream_span_t *next = NULL;
+    if (span->epoch != state->index) continue;
+    if (!any && crossing <= span->first_crossing) lanes |= 1;
+    any = 1;
+    for (long j = i + 1; j < decoder->spans.size; j++) {
+      if (decoder->spans.data[j].epoch == state->index) {
+        next = &decoder->spans.data[j];
+        break;
+      }
+    }
+    if (crossing >= previous_last && (next == NULL || crossing <= next->first_crossing))
+      lanes |= (1u << span->lanes) - 1;
+    previous_last = span->last_crossing;
+  }
+  if (!any) lanes |= 1;
+  for (unsigned lane = 0; lane < ND_LANES; lane++) {
+    if ((lanes >> lane) & 1) widest = lane + 1;
+  }
+  lanes = (1u << widest) - 1;
+  for (long i = 0; i + 1 < state->merge_writes.size; i += 2) {
+    unsigned value = (unsigned)state->merge_writes.data[i + 1];
+    if (state->merge_writes.data[i] > crossing) break;
+    for (int input = 0; input < ND_INPUTS; input++) {
+      if ((value >> (3 * input)) & 1) lanes |= 1u << ((value >> (3 * input + 1)) & 3);
+    }
+  }
+  return lanes;
+}
+
+/* A readback entry leaves only on a lane that carries data, so an answer never goes out on a
+   lane that may not be connected */
+static void check_readback_lane(const nd_epoch_t *state, const nd_decoder_t *decoder,
+                                const nd_service_t *service) {
+  unsigned lanes = data_lanes_possible(state, decoder, service->chosen_crossing);
+  nd_check();
+  if (!((lanes >> service->lane) & 1)) {
+    stats->readbacks_off_lane++;
+    nd_error("lane %d crossing %ld: readback frame 0x%016llx on a lane that carries no data "
+             "(data lanes 0x%x when it was chosen in crossing %ld)",
+             service->lane, service->crossing, service->payload, lanes,
+             service->chosen_crossing);
+  }
+}
+
+/* Whether a READBACK_DROPPED monitor frame was chosen after a crossing */
+static int dropped_frame_after(const nd_decoder_t *decoder, long crossing) {
+  for (long n = 0; n < decoder->services.size; n++) {
+    const nd_service_t *service = &decoder->services.data[n];
+    if (service->epoch == decoder->epoch && service->type == ND_BLOCK_MONITOR &&
+        nd_monitor_index(service->payload) == MON_READBACK_DROPPED &&
+        service->chosen_crossing > crossing)
+      return 1;
+  }
+  return 0;
+}
+
+/* Choice crossing of the first monitor frame of lane 0 chosen after a crossing, -1 for none */
+static long queue_emptied_after(const nd_decoder_t *decoder, long crossing) {
+  for (long n = 0; n < decoder->services.size; n++) {
+    const nd_service_t *service = &decoder->services.data[n];
+    if (service->epoch != decoder->epoch || service->lane != 0 ||
+        service->type != ND_BLOCK_MONITOR || service->chosen_crossing <= crossing)
+      continue;
+    return service->chosen_crossing;
+  }
+  return -1;
 }
 
 static long drop_settled(const nd_epoch_t *state, const nd_decoder_t *decoder);
@@ -1204,7 +1926,7 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   for (long i = 0; i < count; i++) order[i] = i;
   sort_services = decoder->services.data;
   if (count > 1) qsort(order, (size_t)count, sizeof(long), compare_choice);
-  check_rotation(decoder, order, count);
+  check_rotation(state, decoder, order, count);
   for (long n = 0; n < count; n++) {
     const nd_service_t *service = &decoder->services.data[order[n]];
     unsigned long long payload = service->payload;
@@ -1213,15 +1935,16 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
     if (service->epoch != decoder->epoch) continue;
     nd_check();
     if (service->type == ND_BLOCK_MONITOR) {
-      int counter = (int)((payload >> 51) & 0x1F);
-      if (counter >= ND_MONITORS || ((payload >> 32) & 0x7FFFF) != 0) {
+      int counter = nd_monitor_index(payload);
+      if (counter >= ND_MONITORS_ALL || ((payload >> 33) & 0x1FFFF) != 0 ||
+          (counter >= ND_MONITORS && !merging_possible(state, service->chosen_crossing))) {
         nd_error("lane %d crossing %ld: monitor frame 0x%016llx with a bad counter index or "
                  "nonzero field",
                  service->lane, service->crossing, payload);
         continue;
       }
-      stats.monitor[counter] = (long)(payload & 0xFFFFFFFFULL);
-      stats.monitor_seen[counter] = 1;
+      stats->monitor[counter] = (long)(payload & 0xFFFFFFFFULL);
+      stats->monitor_seen[counter] = 1;
       continue;
     }
     {
@@ -1230,15 +1953,17 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       unsigned data = (unsigned)payload & 0xFFFF;
       int class = read_class(state, source, address);
       long k;
-      stats.readbacks++;
-      if (source == 0 && address < 128) {
-        stats.register_value[address] = data;
-        stats.register_seen[address] = 1;
+      stats->readbacks++;
+      if (source == 0 && address < 256) {
+        stats->register_value[address] = data;
+        stats->register_seen[address] = 1;
       }
-      if (((payload >> 16) & 0xFFFF) != 0) {
-        nd_error("lane %d crossing %ld: readback frame 0x%016llx with nonzero bits 31:16",
+      if (((payload >> 19) & 0x1FFF) != 0) {
+        nd_error("lane %d crossing %ld: readback frame 0x%016llx with nonzero bits 31:19",
                  service->lane, service->crossing, payload);
       }
+      check_readback_lane(state, decoder, service);
+      if (((payload >> 16) & 3) != 0) continue;
 
       /* Register reads leave in command order, and so do the reads of one core. A skipped
          read was dropped with the queue full, or lost in a resync of its column. */
@@ -1271,10 +1996,10 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
         nd_note("STATUS read in crossing %ld: %u table entries held, settling %u, aligned %u",
                 state->reads.data[k].crossing, data & 0x3F, (data >> 6) & 1, (data >> 7) & 1);
         nd_check();
-        if ((long)(data & 0x3F) < nd_options.status_held_floor) {
+        if ((long)(data & 0x3F) < nd_options->status_held_floor) {
           nd_error("STATUS read in crossing %ld shows %u table entries held, the scenario needs "
                    "at least %ld",
-                   state->reads.data[k].crossing, data & 0x3F, nd_options.status_held_floor);
+                   state->reads.data[k].crossing, data & 0x3F, nd_options->status_held_floor);
         }
       }
       if ((data & state->reads.data[k].mask) != state->reads.data[k].data) {
@@ -1313,9 +2038,9 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       int earlier = read_class(state, state->reads.data[j].source, state->reads.data[j].address);
       if (!answered[j] || earlier == 0 || earlier == class || rank[j] < rank[k]) continue;
       if (class == 0) {
-        stats.register_overtakes++;
+        stats->register_overtakes++;
       } else {
-        stats.core_overtakes++;
+        stats->core_overtakes++;
       }
       break;
     }
@@ -1356,6 +2081,24 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       nd_note("read of source %u address 0x%05x in crossing %ld not answered, taken as dropped "
               "with its core's readback store full",
               read->source, read->address, read->crossing);
+    } else if (class == 0 && queue_emptied_after(decoder, read->crossing + REGISTER_READ_REACH) <
+                                 0) {
+      /* Lane 0 carries data, so while an entry is queued its service frames carry readbacks.
+         With no monitor frame chosen there since the read, the entry may still be queued at
+         the end of the run, or may have been dropped with the queue full. */
+      read->dropped = -1;
+      nd_note("read of source %u address 0x%05x in crossing %ld not answered, and the readback "
+              "queue may not have drained since",
+              read->source, read->address, read->crossing);
+    } else if (class == 0 && dropped_frame_after(decoder, read->crossing + REGISTER_READ_REACH)) {
+      /* Lane 0 then chose a monitor frame, so the queue was empty and the entry was dropped.
+         A READBACK_DROPPED frame after it must show the count, or a silent loss would pass. */
+      read->dropped = 1;
+      read->proof = read->crossing + REGISTER_READ_REACH;
+      nd_note("read of source %u address 0x%05x in crossing %ld not answered, taken as dropped "
+              "with the readback queue full, since lane 0 chose a monitor frame in crossing %ld",
+              read->source, read->address, read->crossing,
+              queue_emptied_after(decoder, read->crossing + REGISTER_READ_REACH));
     } else {
       if (first_unanswered < 0) first_unanswered = d;
       unanswered++;
@@ -1363,7 +2106,14 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
               read->address, read->crossing);
     }
   }
-  check_dropped_count(state, decoder, order, count);
+  {
+    count_list_t missing = {0};
+    for (int input = 0; input < ND_INPUTS; input++) {
+      match_forwarded_readbacks(state, decoder, order, count, input, input_view[input], &missing);
+    }
+    check_dropped_count(state, decoder, order, count, &missing);
+    ND_FREE(missing);
+  }
   nd_check();
   if (unanswered > 0) {
     nd_error("%ld reads never came back (first: source %u address 0x%05x in crossing %ld)",
@@ -1449,10 +2199,10 @@ static void check_core_counters(nd_epoch_t *state, int any_timeout) {
     core_range(state, core, (int)read->source, read->crossing, read->crossing, trust_absent, &low,
                &span);
     nd_check();
-    stats.core_reads++;
-    stats.core_read_span += span;
-    stats.core_read_low += low;
-    if (span == 0) stats.core_reads_exact++;
+    stats->core_reads++;
+    stats->core_read_span += span;
+    stats->core_read_low += low;
+    if (span == 0) stats->core_reads_exact++;
     if ((long)((value - (unsigned long)low) & 0xFFFF) > span) {
       nd_error("core column %u row %u: %s counter read in crossing %ld is %u, expected %ld to %ld "
                "(mod 65536)",
@@ -1668,8 +2418,8 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
     }
     check_drop_value("HITS_DROPPED in a monitor frame chosen", service->chosen_crossing, value, low,
                      high);
-    stats.drop_checks++;
-    if (low == high) stats.drop_checks_exact++;
+    stats->drop_checks++;
+    if (low == high) stats->drop_checks_exact++;
   }
 
   /* HITS_DROPPED and LATE_DISCARDS register reads */
@@ -1711,12 +2461,12 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       final_dropped = value;
       final_dropped_at = read->crossing;
     }
-    stats.drop_checks++;
-    if (low == high) stats.drop_checks_exact++;
+    stats->drop_checks++;
+    if (low == high) stats->drop_checks_exact++;
   }
 
   /* Drops and late discards together */
-  if (nd_options.settled_drops && !cut) {
+  if (nd_options->settled_drops && !cut) {
     nd_check();
     if (final_dropped < 0 || final_late < 0) {
       nd_error("HITS_DROPPED or LATE_DISCARDS was not seen after crossing %ld, when no further "
@@ -1754,8 +2504,8 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       high += source->core_high[above * columns + column];
     }
     nd_check();
-    stats.drop_core_reads++;
-    if (high == 0) stats.drop_core_reads_exact++;
+    stats->drop_core_reads++;
+    if (high == 0) stats->drop_core_reads_exact++;
     if ((long)read->value > high && high < 65536) {
       nd_error("core column %d row %d: dropped counter read in crossing %ld is %u, expected 0 "
                "to %ld, the possible misses of the core and the cores above it",
@@ -1769,7 +2519,7 @@ static void check_drops(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   for (int core = 0; core < cores; core++) {
     if (core_value[core]) core_sum += core_value[core] - 1;
   }
-  if (nd_options.settled_drops && !cut) {
+  if (nd_options->settled_drops && !cut) {
     nd_check();
     if (cores_read < cores) {
       nd_error("the dropped counters of %ld of %d cores were read after crossing %ld, when no "
@@ -1805,6 +2555,7 @@ static int mode_matches(const nd_mode_t *mode, unsigned value) {
   return mode->raw_map == (value & 1) && mode->tot_off == ((value >> 1) & 1) &&
          seen_prefix == prefix && mode->bcid_enable == ((value >> 5) & 1) &&
          mode->l1id_enable == ((value >> 6) & 1) && mode->fine_time == ((value >> 9) & 1) &&
+         mode->source_field == ((value >> 10) & 1) &&
          nd_mode_lane_count(mode->lanes) == nd_mode_lane_count((value >> 7) & 3);
 }
 
@@ -1870,13 +2621,13 @@ static void check_modes(nd_epoch_t *state, nd_decoder_t *decoder) {
                item->mode.l1id_enable, item->mode.fine_time);
     } else {
       floor = match;
-      stats.mode_checks++;
+      stats->mode_checks++;
       unsigned lanes = nd_mode_lane_count(item->mode.lanes);
-      stats.modes_seen |= 1UL << (lanes == 4 ? 2 : lanes - 1);
-      stats.modes_seen |= 1UL << (3 + item->mode.raw_map);
-      stats.modes_seen |= 1UL << (5 + item->mode.tot_off);
-      stats.modes_seen |= 1UL << (7 + item->mode.prefix_table);
-      stats.modes_seen |= (unsigned long)item->mode.fine_time << 15;
+      stats->modes_seen |= 1UL << (lanes == 4 ? 2 : lanes - 1);
+      stats->modes_seen |= 1UL << (3 + item->mode.raw_map);
+      stats->modes_seen |= 1UL << (5 + item->mode.tot_off);
+      stats->modes_seen |= 1UL << (7 + item->mode.prefix_table);
+      stats->modes_seen |= (unsigned long)item->mode.fine_time << 15;
     }
   }
 }
@@ -1916,6 +2667,7 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
     trigger->window = window;
   }
   nd_model_groups(state, decoder);
+  prepare_inputs(state, decoder);
   check_events(state, decoder);
   check_injections(state);
   predict_hit_counters(state);
@@ -1924,54 +2676,58 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   require_exact_counters(state);
   check_services(state, decoder, cut);
   check_service_positions(state, decoder);
+  check_layout_bits(state, decoder);
+  check_first_frames(decoder);
+  check_pace(state, decoder);
   check_trigger_counters(state, decoder, any_timeout);
   nd_check_drop_balance(state, decoder, cut);
   check_core_counters(state, any_timeout);
   check_drops(state, decoder, cut);
   check_modes(state, decoder);
+  check_merge(state, decoder);
 }
 
 void nd_scoreboard_stats(FILE *out) {
-  long count = stats.latency.size;
-  fprintf(out, "hits offered           %ld\n", stats.hits_offered);
-  fprintf(out, "hits stored            %ld\n", stats.hits_stored);
-  fprintf(out, "hits lost              %ld (%.3f %%)\n", stats.hits_lost,
-          stats.hits_offered ? 100.0 * (double)stats.hits_lost / (double)stats.hits_offered : 0.0);
-  fprintf(out, "hits never selected    %ld (slot outcome not observable)\n", stats.hits_unknown);
-  fprintf(out, "events                 %ld\n", stats.events);
-  fprintf(out, "markers                %ld for %ld rejected triggers\n", stats.markers,
-          stats.rejected);
-  fprintf(out, "column timeout tokens  %ld\n", stats.timeouts);
+  long count = stats->latency.size;
+  fprintf(out, "hits offered           %ld\n", stats->hits_offered);
+  fprintf(out, "hits stored            %ld\n", stats->hits_stored);
+  fprintf(out, "hits lost              %ld (%.3f %%)\n", stats->hits_lost,
+          stats->hits_offered ? 100.0 * (double)stats->hits_lost / (double)stats->hits_offered : 0.0);
+  fprintf(out, "hits never selected    %ld (slot outcome not observable)\n", stats->hits_unknown);
+  fprintf(out, "events                 %ld\n", stats->events);
+  fprintf(out, "markers                %ld for %ld rejected triggers\n", stats->markers,
+          stats->rejected);
+  fprintf(out, "column timeout tokens  %ld\n", stats->timeouts);
   fprintf(out, "hits expected          %ld required, %ld optional, %ld lost, %ld after a disable\n",
-          stats.expected_kind[HIT_REQUIRED], stats.expected_kind[HIT_OPTIONAL],
-          stats.expected_kind[HIT_FULL_REGION], stats.expected_kind[HIT_COLUMN_OFF]);
-  if (stats.tree_records > 0) {
+          stats->expected_kind[HIT_REQUIRED], stats->expected_kind[HIT_OPTIONAL],
+          stats->expected_kind[HIT_FULL_REGION], stats->expected_kind[HIT_COLUMN_OFF]);
+  if (stats->tree_records > 0) {
     fprintf(out, "tree map bits          %ld for %ld records, %.1f %% of raw maps\n",
-            stats.tree_bits, stats.tree_records,
-            100.0 * (double)stats.tree_bits / (16.0 * (double)stats.tree_records));
+            stats->tree_bits, stats->tree_records,
+            100.0 * (double)stats->tree_bits / (16.0 * (double)stats->tree_records));
   }
-  if (stats.fine_compared > 0) {
+  if (stats->fine_compared > 0) {
     fprintf(out, "fine fields compared   %ld hits, %ld of them with a value, %ld bits\n",
-            stats.fine_compared, stats.fine_values, stats.fine_bits);
+            stats->fine_compared, stats->fine_values, stats->fine_bits);
   }
-  if (stats.records > 0) {
+  if (stats->records > 0) {
     fprintf(out, "address bits a record  %.2f\n",
-            (double)stats.address_bits / (double)stats.records);
+            (double)stats->address_bits / (double)stats->records);
   }
   if (count > 0) {
     long *sorted = malloc((size_t)count * sizeof(long));
-    memcpy(sorted, stats.latency.data, (size_t)count * sizeof(long));
+    memcpy(sorted, stats->latency.data, (size_t)count * sizeof(long));
     qsort(sorted, (size_t)count, sizeof(long), compare_long);
     fprintf(out, "event latency          median %ld, 99 %% %ld, max %ld crossings\n",
             sorted[count / 2], sorted[(count * 99) / 100 < count ? (count * 99) / 100 : count - 1],
             sorted[count - 1]);
     free(sorted);
   }
-  if (stats.arrival_latency.size > 0) {
-    long total = stats.arrival_latency.size;
+  if (stats->arrival_latency.size > 0) {
+    long total = stats->arrival_latency.size;
     long *sorted = malloc((size_t)total * sizeof(long));
     long bins[21] = {0};
-    memcpy(sorted, stats.arrival_latency.data, (size_t)total * sizeof(long));
+    memcpy(sorted, stats->arrival_latency.data, (size_t)total * sizeof(long));
     qsort(sorted, (size_t)total, sizeof(long), compare_long);
     fprintf(out, "arrival to last frame  median %ld, 99 %% %ld, max %ld crossings of %ld events\n",
             sorted[total / 2], sorted[(total * 99) / 100 < total ? (total * 99) / 100 : total - 1],
@@ -1987,68 +2743,87 @@ void nd_scoreboard_stats(FILE *out) {
     }
     free(sorted);
   }
-  fprintf(out, "readback frames        %ld\n", stats.readbacks);
-  fprintf(out, "hit counter reads      %ld compared exactly\n", stats.hit_counter_reads);
-  fprintf(out, "core counter reads     %ld compared exactly\n", stats.core_counter_reads);
-  fprintf(out, "timeout, resync reads  %ld compared exactly\n", stats.column_counter_reads);
+  fprintf(out, "readback frames        %ld, %ld of them on lanes without data\n", stats->readbacks,
+          stats->readbacks_off_lane);
+  fprintf(out, "hit counter reads      %ld compared exactly\n", stats->hit_counter_reads);
+  fprintf(out, "core counter reads     %ld compared exactly\n", stats->core_counter_reads);
+  fprintf(out, "timeout, resync reads  %ld compared exactly\n", stats->column_counter_reads);
   fprintf(out, "readbacks ahead of an earlier matrix read  %ld register, %ld of another core\n",
-          stats.register_overtakes, stats.core_overtakes);
+          stats->register_overtakes, stats->core_overtakes);
   fprintf(out, "trigger counters       %ld reads and %ld monitor frames, %ld of them exact\n",
-          stats.trigger_counter_reads, stats.trigger_counter_frames, stats.trigger_counter_exact);
-  fprintf(out, "core counter ranges    %ld reads, %ld of them exact\n", stats.core_reads,
-          stats.core_reads_exact);
-  fprintf(out, "HITS_DROPPED values    %ld checked, %ld of them exact\n", stats.drop_checks,
-          stats.drop_checks_exact);
-  fprintf(out, "core dropped reads     %ld checked, %ld of them exact\n", stats.drop_core_reads,
-          stats.drop_core_reads_exact);
-  if (stats.core_reads > 0)
-    fprintf(out, "core counter bounds    %ld hits known, %ld either way\n", stats.core_read_low,
-            stats.core_read_span);
-  if (stats.mode_checks > 0) {
-    fprintf(out, "event modes checked    %ld against OUTPUT_MODE writes\n", stats.mode_checks);
+          stats->trigger_counter_reads, stats->trigger_counter_frames, stats->trigger_counter_exact);
+  fprintf(out, "core counter ranges    %ld reads, %ld of them exact\n", stats->core_reads,
+          stats->core_reads_exact);
+  fprintf(out, "HITS_DROPPED values    %ld checked, %ld of them exact\n", stats->drop_checks,
+          stats->drop_checks_exact);
+  fprintf(out, "core dropped reads     %ld checked, %ld of them exact\n", stats->drop_core_reads,
+          stats->drop_core_reads_exact);
+  if (stats->core_reads > 0)
+    fprintf(out, "core counter bounds    %ld hits known, %ld either way\n", stats->core_read_low,
+            stats->core_read_span);
+  if (stats->mode_checks > 0) {
+    fprintf(out, "event modes checked    %ld against OUTPUT_MODE writes\n", stats->mode_checks);
     fprintf(out, "event modes seen      ");
     for (int lanes = 0; lanes < 3; lanes++)
-      if ((stats.modes_seen >> lanes) & 1) fprintf(out, " %d-lane", 1 << lanes);
-    if ((stats.modes_seen >> 3) & 1) fprintf(out, " tree");
-    if ((stats.modes_seen >> 4) & 1) fprintf(out, " raw");
-    if ((stats.modes_seen >> 5) & 1) fprintf(out, " tot-on");
-    if ((stats.modes_seen >> 6) & 1) fprintf(out, " tot-off");
+      if ((stats->modes_seen >> lanes) & 1) fprintf(out, " %d-lane", 1 << lanes);
+    if ((stats->modes_seen >> 3) & 1) fprintf(out, " tree");
+    if ((stats->modes_seen >> 4) & 1) fprintf(out, " raw");
+    if ((stats->modes_seen >> 5) & 1) fprintf(out, " tot-on");
+    if ((stats->modes_seen >> 6) & 1) fprintf(out, " tot-off");
     for (int table = 0; table < 8; table++)
-      if ((stats.modes_seen >> (7 + table)) & 1) fprintf(out, " prefix-%d", table);
-    if ((stats.modes_seen >> 15) & 1) fprintf(out, " fine-time");
+      if ((stats->modes_seen >> (7 + table)) & 1) fprintf(out, " prefix-%d", table);
+    if ((stats->modes_seen >> 15) & 1) fprintf(out, " fine-time");
     fprintf(out, "\n");
   }
-  for (int k = 0; k < ND_MONITORS; k++) {
-    if (stats.monitor_seen[k]) fprintf(out, "monitor %-2d last value %ld\n", k, stats.monitor[k]);
+  if (stats->forwarded_streams > 0 || stats->merge_counter_checks > 0) {
+    fprintf(out, "forwarded streams      %ld (%ld cut), %ld payloads, %ld readbacks\n",
+            stats->forwarded_streams, stats->cut_streams, stats->forwarded_payloads,
+            stats->forwarded_readbacks);
+    fprintf(out, "input counters         %ld checked, %ld of them exact\n",
+            stats->merge_counter_checks, stats->merge_counter_exact);
   }
-  for (int k = 0; k < ND_MONITORS; k++) {
+  for (int k = 0; k < ND_MONITORS_ALL; k++) {
+    if (stats->monitor_seen[k]) fprintf(out, "monitor %-2d last value %ld\n", k, stats->monitor[k]);
+  }
+  for (int k = 0; k < ND_MONITORS_ALL; k++) {
     unsigned low = MONITOR_BASE + 2 * (unsigned)k;
-    if (stats.register_seen[low] && stats.register_seen[low + 1]) {
+    if (stats->register_seen[low] && stats->register_seen[low + 1]) {
       fprintf(out, "counter %-2d read %lu\n", k,
-              (unsigned long)stats.register_value[low] | (unsigned long)stats.register_value[low + 1] << 16);
+              (unsigned long)stats->register_value[low] | (unsigned long)stats->register_value[low + 1] << 16);
     }
   }
 }
 
+nd_stats_t *nd_scoreboard_new(void) { return calloc(1, sizeof(nd_stats_t)); }
+
+void nd_scoreboard_delete(nd_stats_t *figures) {
+  if (figures == NULL) return;
+  ND_FREE(figures->latency);
+  ND_FREE(figures->arrival_latency);
+  free(figures);
+}
+
+void nd_scoreboard_select(nd_stats_t *figures) { stats = figures; }
+
 /* Counters the scenario must have moved, from the last monitor frame of each */
 void nd_scoreboard_final(void) {
-  if (nd_options.overtake_floor > 0) {
+  if (nd_options->overtake_floor > 0) {
     nd_check();
-    if (stats.register_overtakes < nd_options.overtake_floor ||
-        stats.core_overtakes < nd_options.overtake_floor) {
+    if (stats->register_overtakes < nd_options->overtake_floor ||
+        stats->core_overtakes < nd_options->overtake_floor) {
       nd_error("%ld register and %ld matrix readbacks left ahead of an earlier matrix read of "
                "another core, the scenario expects at least %ld of each",
-               stats.register_overtakes, stats.core_overtakes, nd_options.overtake_floor);
+               stats->register_overtakes, stats->core_overtakes, nd_options->overtake_floor);
     }
   }
-  for (int k = 0; k < ND_MONITORS; k++) {
-    if (nd_options.counter_floor[k] <= 0) continue;
+  for (int k = 0; k < ND_MONITORS_ALL; k++) {
+    if (nd_options->counter_floor[k] <= 0) continue;
     nd_check();
-    if (!stats.monitor_seen[k]) {
+    if (!stats->monitor_seen[k]) {
       nd_error("monitor counter %d was never seen in a service frame", k);
-    } else if (stats.monitor[k] < nd_options.counter_floor[k]) {
+    } else if (stats->monitor[k] < nd_options->counter_floor[k]) {
       nd_error("monitor counter %d ends at %ld, the scenario expects at least %ld", k,
-               stats.monitor[k], nd_options.counter_floor[k]);
+               stats->monitor[k], nd_options->counter_floor[k]);
     }
   }
 }
