@@ -15,8 +15,10 @@
  * Configuration, written at the start and again after a reset when given:
  *   latency, window       TRIG_LATENCY, TRIG_WINDOW (window 1 to 4)
  *   self_trigger          TRIG_CONTROL
- *   lanes, raw, tot, prefix, bcid, l1id, fine_time
+ *   lanes, raw, tot, prefix, bcid, l1id, fine_time, source_field
  *                         OUTPUT_MODE fields (lanes 1, 2 or 4; tot 1 is on)
+ *   merge_control, data_pace
+ *                         MERGE_CONTROL and DATA_PACE
  *   stream_events, service_ratio, build_timeout, resync_bound
  *   col_enable            column enable mask, hexadecimal, column 0 at bit 0
  *   cal_width, cal_step, cal_fine_phase, inject_row_mask, inject_col_mask
@@ -184,6 +186,8 @@ enum {
   REG_CORE_SELECT = 0x14,
   REG_CORE_READ = 0x15,
   REG_STATUS = 0x17,
+  REG_MERGE_CONTROL = 0x18,
+  REG_DATA_PACE = 0x19,
   REG_MONITOR_BASE = 0x40
 };
 
@@ -252,7 +256,9 @@ static struct {
   int has_latency, latency;
   int has_window, window;
   int has_self_trigger, self_trigger;
-  int has_mode, lanes, raw, tot, prefix, bcid, l1id, fine_time;
+  int has_mode, lanes, raw, tot, prefix, bcid, l1id, fine_time, source_field;
+  int has_merge_control, merge_control;
+  int has_data_pace, data_pace;
   int has_stream_events, stream_events;
   int has_service_ratio, service_ratio;
   int has_build_timeout, build_timeout;
@@ -482,9 +488,12 @@ static int queue_config(long crossing, long order) {
     unsigned lane_code = cfg.lanes == 4 ? 2 : cfg.lanes == 2 ? 1 : 0;
     unsigned mode = (unsigned)cfg.raw | ((unsigned)!cfg.tot << 1) | ((unsigned)cfg.prefix << 2) |
                     ((unsigned)cfg.bcid << 5) | ((unsigned)cfg.l1id << 6) | (lane_code << 7) |
-                    ((unsigned)cfg.fine_time << 9);
+                    ((unsigned)cfg.fine_time << 9) | ((unsigned)cfg.source_field << 10);
     queue_write(crossing, &order, chip, 0, REG_OUTPUT_MODE, mode);
   }
+  if (cfg.has_merge_control)
+    queue_write(crossing, &order, chip, 0, REG_MERGE_CONTROL, cfg.merge_control);
+  if (cfg.has_data_pace) queue_write(crossing, &order, chip, 0, REG_DATA_PACE, cfg.data_pace);
   if (cfg.has_stream_events)
     queue_write(crossing, &order, chip, 0, REG_STREAM_EVENTS, cfg.stream_events);
   if (cfg.has_service_ratio)
@@ -611,6 +620,9 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   SETTING("bcid", cfg.has_mode, cfg.bcid)
   SETTING("l1id", cfg.has_mode, cfg.l1id)
   SETTING("fine_time", cfg.has_mode, cfg.fine_time)
+  SETTING("source_field", cfg.has_mode, cfg.source_field)
+  SETTING("merge_control", cfg.has_merge_control, cfg.merge_control)
+  SETTING("data_pace", cfg.has_data_pace, cfg.data_pace)
   SETTING("stream_events", cfg.has_stream_events, cfg.stream_events)
   SETTING("service_ratio", cfg.has_service_ratio, cfg.service_ratio)
   SETTING("build_timeout", cfg.has_build_timeout, cfg.build_timeout)
@@ -1573,18 +1585,30 @@ int nd_stim_value(const char *name) {
   return -1;
 }
 
-int nd_stim_symbol(int64_t crossing) {
+int nd_stim_trigger(int64_t crossing) {
   int pattern = 0;
   for (int bit = 3; bit >= 0; bit--) {
     long t = (long)crossing - 4 + (3 - bit);
     if (t >= 0 && t < horizon && triggered[t]) pattern |= 1 << bit;
   }
-  if (pattern) {
-    unsigned tag = (unsigned)(trigger_tag++ & 0x1F);
-    return (int)make_symbol(CODE_TRIGGER, ((unsigned)pattern << 5) | tag);
-  }
+  if (!pattern) return -1;
+  unsigned tag = (unsigned)(trigger_tag++ & 0x1F);
+  return (int)make_symbol(CODE_TRIGGER, ((unsigned)pattern << 5) | tag);
+}
+
+int64_t nd_stim_next_command(void) {
+  return command_head < command_count ? commands[command_head].crossing : -1;
+}
+
+int nd_stim_take_command(void) {
+  return command_head < command_count ? (int)commands[command_head++].symbol : -1;
+}
+
+int nd_stim_symbol(int64_t crossing) {
+  int trigger = nd_stim_trigger(crossing);
+  if (trigger >= 0) return trigger;
   if (command_head < command_count && commands[command_head].crossing <= crossing)
-    return (int)commands[command_head++].symbol;
+    return nd_stim_take_command();
   return (int)make_symbol(CODE_SYNC, 0);
 }
 

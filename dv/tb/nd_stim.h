@@ -18,6 +18,13 @@ int nd_stim_value(const char *name);
 /* Symbol for the strobe at phase 0 of a crossing (a multiple of 4) */
 int nd_stim_symbol(int64_t crossing);
 
+/* The same in parts, for a host that sends the commands of several generators on one
+   line: the trigger symbol of this crossing or -1, the crossing of the next queued
+   command or -1 when none is left, and that command's symbol */
+int nd_stim_trigger(int64_t crossing);
+int64_t nd_stim_next_command(void);
+int nd_stim_take_command(void);
+
 /* Lock level from this crossing on */
 int nd_stim_lock(int64_t crossing);
 
