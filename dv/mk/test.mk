@@ -19,7 +19,7 @@
 
 TESTS :=
 include dv/known_failing.mk
-TEST_FRAGMENTS := $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk))
+TEST_FRAGMENTS := $(sort $(filter-out dv/mk/test.mk,$(wildcard dv/*/test.mk)) $(wildcard dv/*/*/test.mk))
 include $(TEST_FRAGMENTS)
 
 T ?=
