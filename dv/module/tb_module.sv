@@ -79,6 +79,12 @@ module tb_module;
   import "DPI-C" function int tb_host_faults();
   import "DPI-C" function void tb_module_summary();
   import "DPI-C" function int tb_lane_delay(input int lane);
+  import "DPI-C" function int tb_link_checked(input int link);
+  import "DPI-C" function void tb_module_model_input_lock(
+    input int     link,
+    input longint crossing,
+    input int     lock
+  );
   import "DPI-C" function int tb_lane_block_type(
     input int              chip,
     input int              lane,
@@ -251,8 +257,13 @@ module tb_module;
           .lane_valid    (lane_valid[chip][lane]),
           .lane_ready    (lane_ready[chip][lane])
       );
-      `ND_ASSERT_HANDSHAKE(frame_held, lane_valid[chip][lane], lane_ready[chip][lane],
-                           lane_frame[chip][lane], clk, rst_n[chip])
+      logic [FrameWidth-1:0] offered;
+      logic offered_valid;
+      logic offered_ready;
+      assign offered = lane_frame[chip][lane];
+      assign offered_valid = lane_valid[chip][lane];
+      assign offered_ready = lane_ready[chip][lane];
+      `ND_ASSERT_HANDSHAKE(frame_held, offered_valid, offered_ready, offered, clk, rst_n[chip])
     end
 
     if (chip > 0) begin : g_link
@@ -601,6 +612,12 @@ module tb_module;
       errors++;
     end
     tb_module_model_lock(0, 1);
+    for (int link = 0; link < Inputs; link++) begin
+      tb_module_model_input_lock(link, 0, 1);
+      if (tb_link_checked(link) != 0)
+        tb_chip_model_option(0, $sformatf("input_chip_%0d", link), link + 1);
+    end
+    if (tb_chip_value(0, "forward_all") > 0) tb_chip_model_option(0, "forward_all", 1);
     for (int chip = 0; chip < Chips; chip++) begin
       foreach (options[index]) begin
         if (tb_chip_value(chip, options[index]) > 0)

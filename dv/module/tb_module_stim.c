@@ -29,6 +29,8 @@
  *                          secondary, 0 for the primary)
  *   lane_delay = L CYCLES  the primary's lane L reaches the receiver this many
  *                          cycles after it is taken (primary only, list)
+ *   forward_all = 1        every data payload that an enabled input receives in a
+ *                          stream it may forward must be forwarded (primary only)
  */
 
 #include <stdint.h>
@@ -112,6 +114,7 @@ static struct {
   long end_crossing;
   int open_lanes[CHIPS];
   int lane_delay[LANES];
+  int forward_all;
   int link_delay[INPUTS];
   event_t header_errors[INPUTS][MAX_EVENTS];
   int header_error_count[INPUTS];
@@ -139,6 +142,11 @@ static int module_key(int chip, const char *key, const char *value, const char *
 
   if (strcmp(key, "open_lanes") == 0) {
     module.open_lanes[chip] = (int)strtol(value, NULL, 0) & 0xF;
+    return 0;
+  }
+  if (strcmp(key, "forward_all") == 0) {
+    if (chip != 0) goto bad;
+    module.forward_all = (int)strtol(value, NULL, 0);
     return 0;
   }
   if (strcmp(key, "lane_delay") == 0) {
@@ -288,6 +296,7 @@ int tb_chip_value(int chip, const char *name) {
   if (strcmp(name, "end_crossing") == 0) return (int)module.end_crossing;
   if (strcmp(name, "traffic_start") == 0) return (int)module.traffic_start;
   if (strcmp(name, "open_lanes") == 0) return module.open_lanes[chip];
+  if (strcmp(name, "forward_all") == 0) return module.forward_all;
   return generator[chip].value(name);
 }
 
@@ -368,6 +377,13 @@ void tb_module_summary(void) {
 int tb_link_delay(int input) { return module.link_delay[input]; }
 
 int tb_lane_delay(int lane) { return module.lane_delay[lane]; }
+
+/* The model compares an input's frames with its secondary's lane 0 unless the
+   link corrupts or drops some of them */
+int tb_link_checked(int input) {
+  return module.header_error_count[input] == 0 && module.bad_type_count[input] == 0 &&
+         module.lock_loss_count[input] == 0;
+}
 
 /* Header error due from this crossing: -1 for none, else the sync header to send */
 int tb_link_header_error(int input, int64_t crossing) {
