@@ -22,6 +22,7 @@ module tb_module;
   localparam longint SymbolCrossings = longint'(CrossingsPerSymbol);
   localparam int unsigned ChangePhaseShift = 20;
   localparam int unsigned TakeLimit = 2000;
+  localparam int unsigned Counters = 33;
   // Rising edges from rst_ni rising to the internal release
   localparam int unsigned ReleaseEdges = 16;
   // A chip's own reset is low from cycle 28 to 32 of the symbol period before
@@ -622,6 +623,12 @@ module tb_module;
       foreach (options[index]) begin
         if (tb_chip_value(chip, options[index]) > 0)
           tb_chip_model_option(chip, options[index], tb_chip_value(chip, options[index]));
+      end
+      for (int counter = 0; counter < Counters; counter++) begin
+        string name;
+        name = $sformatf("counter_floor_%0d", counter);
+        if (tb_chip_value(chip, name) > 0)
+          tb_chip_model_option(chip, name, tb_chip_value(chip, name));
       end
     end
 

@@ -29,6 +29,8 @@
  *                          secondary, 0 for the primary)
  *   lane_delay = L CYCLES  the primary's lane L reaches the receiver this many
  *                          cycles after it is taken (primary only, list)
+ *   counter_floor = K MIN  the chip's last monitor frame of counter K (0 to 32)
+ *                          shows at least MIN (list)
  *   forward_all = 1        every data payload that an enabled input receives in a
  *                          stream it may forward must be forwarded (primary only)
  */
@@ -43,6 +45,7 @@
 #define LANES 4
 #define MAX_LINE 512
 #define MAX_EVENTS 64
+#define COUNTERS 33
 #define SCRAMBLER_MASK ((1ULL << 58) - 1)
 #define SYNC_CONTROL 2u
 
@@ -115,6 +118,7 @@ static struct {
   int open_lanes[CHIPS];
   int lane_delay[LANES];
   int forward_all;
+  long counter_floor[CHIPS][COUNTERS];
   int link_delay[INPUTS];
   event_t header_errors[INPUTS][MAX_EVENTS];
   int header_error_count[INPUTS];
@@ -142,6 +146,13 @@ static int module_key(int chip, const char *key, const char *value, const char *
 
   if (strcmp(key, "open_lanes") == 0) {
     module.open_lanes[chip] = (int)strtol(value, NULL, 0) & 0xF;
+    return 0;
+  }
+  if (strcmp(key, "counter_floor") == 0) {
+    int counter;
+    if (sscanf(value, "%d %ld", &counter, &first) != 2 || counter < 0 || counter >= COUNTERS)
+      goto bad;
+    module.counter_floor[chip][counter] = first;
     return 0;
   }
   if (strcmp(key, "forward_all") == 0) {
@@ -297,6 +308,11 @@ int tb_chip_value(int chip, const char *name) {
   if (strcmp(name, "traffic_start") == 0) return (int)module.traffic_start;
   if (strcmp(name, "open_lanes") == 0) return module.open_lanes[chip];
   if (strcmp(name, "forward_all") == 0) return module.forward_all;
+  {
+    int counter;
+    if (sscanf(name, "counter_floor_%d", &counter) == 1 && counter >= 0 && counter < COUNTERS)
+      return (int)module.counter_floor[chip][counter];
+  }
   return generator[chip].value(name);
 }
 

@@ -17,3 +17,13 @@ endef
 
 $(eval $(call module_test,each_input,1,600))
 $(eval $(call module_test,four_lanes,1,600))
+$(eval $(call module_test,paced_one_lane,1,600))
+$(eval $(call module_test,two_lanes,1,600))
+$(eval $(call module_test,unpaced_one_lane,1,600))
+$(eval $(call module_test,secondary_reset,1,600))
+$(eval $(call module_test,primary_reset,1,600))
+$(eval $(call module_test,readback,1,600))
+$(eval $(call module_test,lane_move,1,600))
+$(eval $(call module_test,enable_midstream,1,600))
+$(eval $(call module_test,mode_changes,1,600))
+$(eval $(call module_test,merge_off,1,600))
