@@ -90,8 +90,10 @@ module tb_module;
     input int              chip,
     input int              lane,
     input int              sync,
-    input longint unsigned payload
+    input longint unsigned payload,
+    input longint          cycle
   );
+  import "DPI-C" function void tb_forwarding_report();
   import "DPI-C" function void tb_lane_restart(input int chip);
 
   // Reference model, one instance a chip
@@ -307,7 +309,7 @@ module tb_module;
                     payload);
 
         // A readback answer must never leave on a lane that goes nowhere
-        block_type = tb_lane_block_type(chip, lane, sync, payload);
+        block_type = tb_lane_block_type(chip, lane, sync, payload, cycle);
         if (block_type == int'(BlockReadbackType)) begin
           lane_readbacks[chip][lane]++;
           if (open_lanes[chip][lane]) begin
@@ -526,6 +528,8 @@ module tb_module;
                frames[0][lane]);
     end
 
+    tb_forwarding_report();
+
     for (int lane = 0; lane < NumLanes; lane++) begin
       if (lane_flight[lane].size() > 0) begin
         $error("tb: %0d frames of lane %0d never reached the receiver", lane_flight[lane].size(),
@@ -582,7 +586,7 @@ module tb_module;
     frame_dump = 0;
     if ($value$plusargs("frame_dump=%s", dump_path)) frame_dump = $fopen(dump_path, "w");
     if (!$value$plusargs("scenario=%s", scenario)) $fatal(1, "tb: no +scenario=FILE given");
-    if (!$value$plusargs("run_dir=%s", run_dir)) run_dir = ".";
+    if (!$value$plusargs("run_dir=%s", run_dir)) $fatal(1, "tb: no +run_dir=DIR given");
     if (!$value$plusargs("stim_seed=%d", run_seed)) run_seed = int'($urandom & 32'h7fff_ffff);
     $display("tb: four chips of %0dx%0d pixels, scenario %s, run seed %0d", Rows, Cols, scenario,
              run_seed);

@@ -48,6 +48,11 @@
 #define COUNTERS 33
 #define SCRAMBLER_MASK ((1ULL << 58) - 1)
 #define SYNC_CONTROL 2u
+#define SOURCE_SHIFT 61
+#define SOURCE_MASK (3ULL << SOURCE_SHIFT)
+#define QUEUE_DEPTH 4096
+#define MATCH_WINDOW 512
+#define DELAY_SAMPLES 200000
 
 /* The generators of the four chips, built from one source under four names */
 #define GENERATOR_DECLARATIONS(chip)                                              \
@@ -111,6 +116,13 @@ typedef struct {
   long end;
 } span_t;
 
+typedef struct {
+  unsigned long long body[QUEUE_DEPTH];
+  long cycle[QUEUE_DEPTH];
+  int head;
+  int count;
+} payload_queue_t;
+
 static struct {
   long offset[CHIPS]; /* run crossing of a generator's crossing 0 */
   long traffic_start;
@@ -128,6 +140,9 @@ static struct {
   int lock_loss_count[INPUTS];
   long secondary_triggers;
   unsigned long long lane_state[CHIPS][LANES];
+  payload_queue_t sent[CHIPS];
+  long delays[CHIPS][DELAY_SAMPLES];
+  int delay_count[CHIPS];
 } module;
 
 static char *trim(char *text) {
@@ -443,10 +458,43 @@ int tb_link_lock(int input, int64_t crossing) {
   return 1;
 }
 
+/* Forwarding delay of a secondary's data payloads, from their take at its lane 0
+   to their take on a lane of the primary, matched by payload without the source
+   bits. It is measured for information only. */
+static void note_forwarding(int chip, int lane, unsigned long long plain, long cycle) {
+  payload_queue_t *queue;
+  int source = (int)((plain >> SOURCE_SHIFT) & 3u);
+  unsigned long long body = plain & ~SOURCE_MASK;
+
+  if (chip > 0) {
+    if (lane != 0) return;
+    queue = &module.sent[chip];
+    if (queue->count == QUEUE_DEPTH) {
+      queue->head = (queue->head + 1) % QUEUE_DEPTH;
+      queue->count--;
+    }
+    queue->body[(queue->head + queue->count) % QUEUE_DEPTH] = body;
+    queue->cycle[(queue->head + queue->count) % QUEUE_DEPTH] = cycle;
+    queue->count++;
+    return;
+  }
+  if (source == 0) return;
+  queue = &module.sent[source];
+  for (int i = 0; i < queue->count && i < MATCH_WINDOW; i++) {
+    int slot = (queue->head + i) % QUEUE_DEPTH;
+    if (queue->body[slot] != body) continue;
+    if (module.delay_count[source] < DELAY_SAMPLES)
+      module.delays[source][module.delay_count[source]++] = cycle - queue->cycle[slot];
+    queue->head = (slot + 1) % QUEUE_DEPTH;
+    queue->count -= i + 1;
+    return;
+  }
+}
+
 /* Block type of a frame taken from a chip's lane, -1 for a data frame and -2 for
    a bad sync header. Each lane is descrambled here on its own, so the check of
    open lanes does not rest on the model. */
-int tb_lane_block_type(int chip, int lane, int sync, uint64_t payload) {
+int tb_lane_block_type(int chip, int lane, int sync, uint64_t payload, int64_t cycle) {
   unsigned long long state = module.lane_state[chip][lane];
   unsigned long long plain = 0;
   for (int i = 0; i < 64; i++) {
@@ -455,9 +503,33 @@ int tb_lane_block_type(int chip, int lane, int sync, uint64_t payload) {
     state = ((state << 1) | line) & SCRAMBLER_MASK;
   }
   module.lane_state[chip][lane] = state;
-  if (sync == 1) return -1;
+  if (sync == 1) {
+    note_forwarding(chip, lane, plain, (long)cycle);
+    return -1;
+  }
   if (sync != SYNC_CONTROL) return -2;
   return (int)(plain >> 56);
+}
+
+static int compare_long(const void *a, const void *b) {
+  long x = *(const long *)a, y = *(const long *)b;
+  return x < y ? -1 : x > y;
+}
+
+void tb_forwarding_report(void) {
+  for (int source = 1; source < CHIPS; source++) {
+    int count = module.delay_count[source];
+    long *delays = module.delays[source];
+    if (count == 0) {
+      printf("tb_module: source %d: no forwarded payload matched\n", source);
+      continue;
+    }
+    qsort(delays, (size_t)count, sizeof(long), compare_long);
+    printf("tb_module: source %d: %d forwarded payloads, delay from the secondary's lane 0 to the "
+           "primary's lane median %ld, 99 %% %ld, max %ld cycles\n",
+           source, count, delays[count / 2], delays[(count * 99) / 100], delays[count - 1]);
+  }
+  fflush(stdout);
 }
 
 /* A lane's descrambler starts again when its chip leaves reset */
