@@ -184,6 +184,8 @@ module tb_module;
   longint frames[Chips][NumLanes];
   longint data_frames[Chips][NumLanes];
   longint lane_readbacks[Chips][NumLanes];
+  longint first_data_frame[NumLanes];
+  longint last_data_frame[NumLanes];
   longint injections;
   int errors;
   int pace_x100[Chips];
@@ -321,6 +323,10 @@ module tb_module;
 
         if (chip == 0) begin
           last_take_cycle = cycle;
+          if (sync == int'(SyncData)) begin
+            if (first_data_frame[lane] < 0) first_data_frame[lane] = frames[0][lane];
+            last_data_frame[lane] = frames[0][lane];
+          end
           if (lane_delay[lane] == 0) tb_module_model_frame(lane, sync, payload, crossing);
           else
             lane_flight[lane].push_back(
@@ -520,12 +526,12 @@ module tb_module;
         $display("tb: chip %0d lane %0d took %0d frames, %0d data, %0d readback", chip, lane,
                  frames[chip][lane], data_frames[chip][lane], lane_readbacks[chip][lane]);
 
-    // Lane loads of the primary, data frames a frame taken
+    // Lane loads of the primary, data frames a frame taken from the lane's
+    // first data frame to its last
     for (int lane = 0; lane < NumLanes; lane++) begin
-      taken = frames[0][lane] > 0 ? frames[0][lane] : 1;
-      $display("tb: primary lane %0d load %0.3f (%0d data frames of %0d)", lane,
-               real'(data_frames[0][lane]) / real'(taken), data_frames[0][lane],
-               frames[0][lane]);
+      taken = first_data_frame[lane] < 0 ? 1 : last_data_frame[lane] - first_data_frame[lane] + 1;
+      $display("tb: primary lane %0d load %0.3f (%0d data frames of %0d from the first to the last)",
+               lane, real'(data_frames[0][lane]) / real'(taken), data_frames[0][lane], taken);
     end
 
     tb_forwarding_report();
@@ -581,6 +587,10 @@ module tb_module;
         data_frames[chip][lane] = 0;
         lane_readbacks[chip][lane] = 0;
       end
+    end
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      first_data_frame[lane] = -1;
+      last_data_frame[lane] = -1;
     end
 
     frame_dump = 0;
