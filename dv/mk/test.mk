@@ -86,7 +86,7 @@ VERILATOR_RUNS := $(foreach test,$(VERILATOR_TESTS),$(foreach seed,$($(test)_SEE
 # once, as a hierarchical block, rather than once an instance. A testbench cannot reach
 # into a block, so a test that forces a register inside a core gets a flat
 # build of its own. The chip testbench refuses the token upset in a block build.
-VERILATOR_BLOCK_TOPS := tb_top tb_column tb_matrix tb_matrix_sums
+VERILATOR_BLOCK_TOPS := tb_top tb_module tb_column tb_matrix tb_matrix_sums
 VERILATOR_BLOCK_ARGS := --hierarchical dv/mk/verilator_core.vlt +define+TB_CORE_BLOCK
 
 # The upset clears the token register of one core
@@ -117,7 +117,7 @@ verilator-skipped:
 
 # A build is redone when any source of any testbench has changed since, and
 # every time after a failed one, which leaves no binary
-VERILATOR_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/* dv/model/*.[ch] \
+VERILATOR_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/* dv/module/* dv/model/*.[ch] \
   dv/unit/*/*.f dv/unit/*/*.sv dv/unit/*/*.svh dv/unit/*/*.c dv/top/*/*.f \
   dv/formal/*/*.f dv/formal/*/*.sv dv/mk/*.vlt) dv/mk/verilator_build.sh dv/mk/verilator_block_start.awk
 
