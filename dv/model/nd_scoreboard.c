@@ -100,6 +100,7 @@ struct nd_stats {
   long cut_streams;
   long forwarded_payloads;
   long forwarded_readbacks;
+  long readbacks_off_lane;
 };
 
 static nd_stats_t *stats;
@@ -934,6 +935,21 @@ static void check_layout_bits(const nd_epoch_t *state, const nd_decoder_t *decod
   }
 }
 
+/* Every lane's first frame after reset is an idle frame with layout bit 0 */
+static void check_first_frames(const nd_decoder_t *decoder) {
+  if (nd_options->free_service_positions) return;
+  for (int lane = 0; lane < ND_LANES; lane++) {
+    if (decoder->frames[lane] == 0) continue;
+    nd_check();
+    if (decoder->first_sync[lane] != ND_SYNC_CONTROL ||
+        decoder->first_payload[lane] != (unsigned long long)ND_BLOCK_IDLE << 56) {
+      nd_error("lane %d: first frame after reset has sync header %u and payload 0x%016llx, "
+               "where an idle frame with layout 0 is due",
+               lane, decoder->first_sync[lane], decoder->first_payload[lane]);
+    }
+  }
+}
+
 /* DATA_PACE values a lane may use when it chooses a frame in this crossing; the smaller one
    bounds the gap between two data frames of the chip's own */
 static int pace_at(const nd_epoch_t *state, long crossing) {
@@ -1167,8 +1183,9 @@ static int merging_possible(const nd_epoch_t *state, long crossing) {
 
 /* Merging of neighbor chips' streams */
 
-/* Crossings after a lock change in which the synchronized lock may still show the old level */
-enum { INPUT_LOCK_REACH = 1 };
+/* Crossings after a lock change in which the synchronized lock may still show the old level,
+   and crossings from the release of rst_ni to the internal release (16 cycles) */
+enum { INPUT_LOCK_REACH = 1, INTERNAL_RELEASE = 2 };
 
 /* Crossings before the end of a run in which a received payload may still wait to be forwarded */
 enum { FORWARD_DRAIN = 64 };
@@ -1213,13 +1230,14 @@ static void classify_inputs(const nd_epoch_t *state, int input, input_state_t *f
     seen->matched = -1;
     if (frame->crossing < state->release - 1) {
       lock = 0;
-    } else if (frame->crossing <= state->release + 1 && lock == 1) {
+    } else if (frame->crossing <= state->release + INTERNAL_RELEASE && lock == 1) {
       lock = 2;
     }
     if (lock == 0) {
       seen->used = 0;
       pending = 1;
       either = 0;
+      layout = 0;
     } else if (lock == 2) {
       seen->used = 2;
       pending = 1;
@@ -1233,7 +1251,7 @@ static void classify_inputs(const nd_epoch_t *state, int input, input_state_t *f
     }
     if (frame->sync != ND_SYNC_DATA && frame->sync != ND_SYNC_CONTROL) {
       seen->error = 1;
-    } else if (frame->sync == ND_SYNC_CONTROL) {
+    } else if (frame->sync == ND_SYNC_CONTROL && seen->used != 0) {
       if (type == ND_BLOCK_IDLE) {
         layout = (int)(frame->plain & 1);
       } else if (type == ND_BLOCK_MONITOR) {
@@ -1437,8 +1455,8 @@ static void check_input_counters(const nd_epoch_t *state, const nd_decoder_t *de
     }
     for (long k = 0; k < state->reads.size; k++) {
       const nd_readback_t *read = &state->reads.data[k];
-      if (read->source != 0 || read->address != MONITOR_BASE + 2 * (unsigned)counter ||
-          !read->answered)
+      unsigned address = counter == ND_MONITORS_ALL - 1 ? 0x3E : MONITOR_BASE + 2 * (unsigned)counter;
+      if (read->source != 0 || read->address != address || !read->answered)
         continue;
       count_bounds(state, &lists[kind], read->crossing, &low, &high);
       nd_check();
@@ -1452,12 +1470,22 @@ static void check_input_counters(const nd_epoch_t *state, const nd_decoder_t *de
   }
 }
 
-/*
- * The counts of one input. A forwarded payload is counted by the take that sends it. A discard
- * is counted by the time a later payload of the input is taken on a lane, because the forward
- * FIFO keeps arrival order, and otherwise is only a maybe. Errors and lock losses are counted
- * as they arrive, give or take the synchronizer.
- */
+/* A payload that never went into the FIFO counts within 20 cycles of its arrival. One that the
+   FIFO lost when source_field turned off counts then, which we do not see, so after such a
+   write it counts for sure only once a later payload of the input has been taken, because the
+   FIFO keeps arrival order. */
+enum { DISCARD_REACH = 2 };
+
+static int source_field_off_after(const nd_epoch_t *state, long crossing) {
+  for (long i = 0; i + 2 < state->mode_writes.size; i += 3) {
+    if (state->mode_writes.data[i] >= crossing - 1 && !((state->mode_writes.data[i + 1] >> 10) & 1))
+      return 1;
+  }
+  return 0;
+}
+
+/* The counts of one input. A forwarded payload counts when a lane chooses it, so by its take.
+   Errors and lock losses count as they arrive, give or take the synchronizer. */
 static void input_counts(const nd_epoch_t *state, int input, const input_state_t *frames,
                          count_list_t *lists) {
   long count = state->inputs[input].size;
@@ -1475,20 +1503,21 @@ static void input_counts(const nd_epoch_t *state, int input, const input_state_t
       add_count(&lists[2], frame->crossing, frame->crossing + INPUT_LOCK_REACH, seen->used == 1);
     }
     if (frame->sync == ND_SYNC_DATA && seen->used != 0 && seen->enabled != 0) {
-      int certain = seen->used == 1 && seen->enabled == 1 && later_take != LONG_MAX;
-      add_count(&lists[1], frame->crossing, certain ? later_take : LONG_MAX / 4, certain);
+      int certain = seen->used == 1 && seen->enabled == 1;
+      long latest = frame->crossing + DISCARD_REACH;
+      if (source_field_off_after(state, frame->crossing)) latest = later_take;
+      if (latest == LONG_MAX) certain = 0;
+      add_count(&lists[1], frame->crossing, certain ? latest : LONG_MAX / 4, certain);
     }
   }
 
-  /* A low level at the release may count as a fall, since we do not know the synchronizer's
-     reset state */
+  /* The synchronizer leaves reset unlocked, so only falls after the internal release count */
   for (long i = 0; i + 1 < state->input_locks[input].size; i += 2) {
     long change = state->input_locks[input].data[i];
     int value = (int)state->input_locks[input].data[i + 1];
-    if (i == 0) {
-      if (!value) add_count(&lists[3], change, LONG_MAX / 4, 0);
-    } else if (level && !value) {
-      add_count(&lists[3], change, change + INPUT_LOCK_REACH, change > state->release + 1);
+    if (i > 0 && level && !value && change >= state->release - 1) {
+      add_count(&lists[3], change, change + INPUT_LOCK_REACH,
+                change > state->release + INTERNAL_RELEASE);
     }
     level = value;
   }
@@ -1542,6 +1571,63 @@ static void match_forwarded_readbacks(const nd_epoch_t *state, const nd_decoder_
   free(taken);
 }
 
+/*
+ * STATUS bits [12:10] (synchronized lock of each input) where the lock held still around the
+ * read, and bits [15:13] (forwarding): set while the input is inside a stream that it
+ * forwarded, from the arrival of its second payload to that of its last, and clear while no
+ * input was ever enabled.
+ */
+static void check_status_bits(const nd_epoch_t *state, const nd_decoder_t *decoder,
+                              const input_state_t *const *views) {
+  for (long k = 0; k < state->reads.size; k++) {
+    const nd_readback_t *read = &state->reads.data[k];
+    if (read->source != 0 || read->address != 0x17 || !read->answered) continue;
+    for (int input = 0; input < ND_INPUTS; input++) {
+      int lock = input_lock_at(state, input, read->crossing);
+      int bit = (int)(read->value >> (10 + input)) & 1;
+      int forwarding = (int)(read->value >> (13 + input)) & 1;
+      if (lock != 2 && lock == input_lock_at(state, input, read->crossing + 1) &&
+          read->crossing > state->release + INTERNAL_RELEASE) {
+        nd_check();
+        if (bit != lock) {
+          nd_error("STATUS read in crossing %ld shows lock %d for input %d, whose lock was %d",
+                   read->crossing, bit, input, lock);
+        }
+      }
+      if (!merging_possible(state, read->crossing)) {
+        nd_check();
+        if (forwarding) {
+          nd_error("STATUS read in crossing %ld shows input %d forwarding with no input ever "
+                   "enabled",
+                   read->crossing, input);
+        }
+        continue;
+      }
+      for (long n = 0; n < decoder->forward_streams.size; n++) {
+        const nd_forward_stream_t *stream = &decoder->forward_streams.data[n];
+        long first, last, f;
+        if (stream->epoch != decoder->epoch || stream->source != input + 1 ||
+            stream->input_first < 0 || stream->payloads < 3)
+          continue;
+        f = next_input_data(state, input, stream->input_first);
+        first = f >= 0 ? state->inputs[input].data[f].crossing : LONG_MAX;
+        for (last = stream->input_first; f >= 0; f = next_input_data(state, input, f)) {
+          if (views[input][f].matched != n) break;
+          last = f;
+        }
+        if (read->crossing <= first || read->crossing >= state->inputs[input].data[last].crossing)
+          continue;
+        nd_check();
+        if (!forwarding) {
+          nd_error("STATUS read in crossing %ld shows input %d not forwarding inside its "
+                   "forwarded stream %u",
+                   read->crossing, input, stream->number);
+        }
+      }
+    }
+  }
+}
+
 /* What each input received in this epoch, worked out once for the service and merge checks */
 static input_state_t *input_view[ND_INPUTS];
 
@@ -1555,6 +1641,7 @@ static void prepare_inputs(const nd_epoch_t *state, nd_decoder_t *decoder) {
 }
 
 static void check_merge(const nd_epoch_t *state, nd_decoder_t *decoder) {
+  check_status_bits(state, decoder, (const input_state_t *const *)input_view);
   for (int input = 0; input < ND_INPUTS; input++) {
     input_state_t *frames = input_view[input];
     count_list_t lists[4];
@@ -1755,6 +1842,7 @@ static void check_readback_lane(const nd_epoch_t *state, const nd_decoder_t *dec
   unsigned lanes = data_lanes_possible(state, decoder, service->chosen_crossing);
   nd_check();
   if (!((lanes >> service->lane) & 1)) {
+    stats->readbacks_off_lane++;
     nd_error("lane %d crossing %ld: readback frame 0x%016llx on a lane that carries no data "
              "(data lanes 0x%x when it was chosen in crossing %ld)",
              service->lane, service->crossing, service->payload, lanes,
@@ -2508,6 +2596,7 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   check_services(state, decoder, cut);
   check_service_positions(state, decoder);
   check_layout_bits(state, decoder);
+  check_first_frames(decoder);
   check_pace(state, decoder);
   check_trigger_counters(state, decoder, any_timeout);
   nd_check_drop_balance(state, decoder, cut);
@@ -2573,7 +2662,8 @@ void nd_scoreboard_stats(FILE *out) {
     }
     free(sorted);
   }
-  fprintf(out, "readback frames        %ld\n", stats->readbacks);
+  fprintf(out, "readback frames        %ld, %ld of them on lanes without data\n", stats->readbacks,
+          stats->readbacks_off_lane);
   fprintf(out, "hit counter reads      %ld compared exactly\n", stats->hit_counter_reads);
   fprintf(out, "core counter reads     %ld compared exactly\n", stats->core_counter_reads);
   fprintf(out, "timeout, resync reads  %ld compared exactly\n", stats->column_counter_reads);
