@@ -149,6 +149,12 @@ module tb_module;
     input longint unsigned payload,
     input longint          crossing
   );
+  import "DPI-C" function int tb_module_model_arrival(
+    input int              lane,
+    input int              sync,
+    input longint unsigned payload,
+    input longint          crossing
+  );
   import "DPI-C" function void tb_chip_model_option(
     input int    chip,
     input string name,
@@ -194,6 +200,9 @@ module tb_module;
   int stall_max[Chips];
   int open_lanes[Chips];
   int lane_delay[NumLanes];
+  // The primary's frames also go to the model in the order in which they reach
+  // the receiver, when a lane reaches it later than the others
+  bit arrivals;
   int max_cycles;
   int quiet;
   int end_crossing;
@@ -327,8 +336,8 @@ module tb_module;
             if (first_data_frame[lane] < 0) first_data_frame[lane] = frames[0][lane];
             last_data_frame[lane] = frames[0][lane];
           end
-          if (lane_delay[lane] == 0) tb_module_model_frame(lane, sync, payload, crossing);
-          else
+          tb_module_model_frame(lane, sync, payload, crossing);
+          if (arrivals)
             lane_flight[lane].push_back(
                 '{due: cycle + longint'(lane_delay[lane]), sync: sync, payload: payload});
         end else begin
@@ -337,13 +346,28 @@ module tb_module;
       end
     end
 
-    // Lanes that reach the receiver later
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      while (lane_flight[lane].size() > 0 && lane_flight[lane][0].due <= cycle) begin
-        tb_module_model_frame(lane, lane_flight[lane][0].sync, lane_flight[lane][0].payload,
-                              crossing);
-        void'(lane_flight[lane].pop_front());
+    // Frames reaching the receiver, a lane's own delay after their take
+    deliver_arrivals(0);
+  endtask
+
+  // Frames due reach the receiver oldest first, and at the end of the run every
+  // frame still on its way does
+  task automatic deliver_arrivals(input bit all);
+    int next;
+    while (arrivals) begin
+      next = -1;
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (lane_flight[lane].size() == 0 || (!all && lane_flight[lane][0].due > cycle)) continue;
+        if (next < 0 || lane_flight[lane][0].due < lane_flight[next][0].due) next = lane;
       end
+      if (next < 0) break;
+      if (tb_module_model_arrival(next, lane_flight[next][0].sync, lane_flight[next][0].payload,
+                                  crossing) != 0) begin
+        $error("tb: the model takes no lane arrivals, which lane delays need");
+        errors++;
+        arrivals = 1'b0;
+      end
+      void'(lane_flight[next].pop_front());
     end
   endtask
 
@@ -536,13 +560,7 @@ module tb_module;
 
     tb_forwarding_report();
 
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      if (lane_flight[lane].size() > 0) begin
-        $error("tb: %0d frames of lane %0d never reached the receiver", lane_flight[lane].size(),
-               lane);
-        errors++;
-      end
-    end
+    deliver_arrivals(1);
     errors += tb_host_faults();
     model_errors = tb_module_model_finish();
     checks = tb_module_model_checks();
@@ -615,7 +633,11 @@ module tb_module;
       stall_max[chip] = tb_chip_value(chip, "stall_max");
       open_lanes[chip] = tb_chip_value(chip, "open_lanes");
     end
-    for (int lane = 0; lane < NumLanes; lane++) lane_delay[lane] = tb_lane_delay(lane);
+    arrivals = 1'b0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      lane_delay[lane] = tb_lane_delay(lane);
+      if (lane_delay[lane] > 0) arrivals = 1'b1;
+    end
     max_cycles = tb_chip_value(0, "max_cycles");
     quiet = tb_chip_value(0, "quiet");
     end_crossing = tb_chip_value(0, "end_crossing");

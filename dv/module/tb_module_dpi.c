@@ -53,6 +53,17 @@ void tb_module_model_frame(int lane, int sync, uint64_t payload, int64_t crossin
                       (long)crossing);
 }
 
+/* A model without the arrival entry links too, and a run with lane delays fails */
+extern void nd_model_chip_lane_arrival(int chip, int lane, unsigned sync, unsigned long long payload,
+                                       long crossing) __attribute__((weak));
+
+int tb_module_model_arrival(int lane, int sync, uint64_t payload, int64_t crossing) {
+  if (!nd_model_chip_lane_arrival) return -1;
+  nd_model_chip_lane_arrival(PRIMARY, lane, (unsigned)sync & 3u, (unsigned long long)payload,
+                             (long)crossing);
+  return 0;
+}
+
 void tb_chip_model_lane_frame(int chip, int lane, int sync, uint64_t payload, int64_t crossing) {
   nd_model_chip_frame(chip, lane, (unsigned)sync & 3u, (unsigned long long)payload,
                       (long)crossing);
