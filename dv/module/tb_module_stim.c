@@ -52,6 +52,8 @@
 #define SOURCE_MASK (3ULL << SOURCE_SHIFT)
 #define QUEUE_DEPTH 4096
 #define MATCH_WINDOW 512
+/* A match further back is a payload that repeats, such as padding, not a forwarded one */
+#define MATCH_CYCLES 4096
 #define DELAY_SAMPLES 200000
 
 /* The generators of the four chips, built from one source under four names */
@@ -482,6 +484,7 @@ static void note_forwarding(int chip, int lane, unsigned long long plain, long c
   queue = &module.sent[source];
   for (int i = 0; i < queue->count && i < MATCH_WINDOW; i++) {
     int slot = (queue->head + i) % QUEUE_DEPTH;
+    if (cycle - queue->cycle[slot] > MATCH_CYCLES) continue;
     if (queue->body[slot] != body) continue;
     if (module.delay_count[source] < DELAY_SAMPLES)
       module.delays[source][module.delay_count[source]++] = cycle - queue->cycle[slot];
