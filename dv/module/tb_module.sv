@@ -31,11 +31,9 @@ module tb_module;
   localparam int unsigned ResetRise = CyclesPerSymbol - ReleaseEdges;
   localparam logic [BlockTypeWidth-1:0] BlockReadbackType = BlockReadback;
 
-`ifdef TB_MERGE_PORTS
   if (Inputs != NumInputs) begin : g_inputs_mismatch
     $error("the module testbench links %0d inputs, the chip has %0d", Inputs, NumInputs);
   end
-`endif
 
   // Scenario
   import "DPI-C" function int tb_module_open(
@@ -249,11 +247,9 @@ module tb_module;
         .disc_i       (disc[chip]),
         .trim_o       (trim[chip]),
         .inject_o     (inject[chip]),
-`ifdef TB_MERGE_PORTS
         .merge_frame_i(chip == 0 ? merge_frame : '0),
         .merge_valid_i(chip == 0 ? merge_valid : '0),
         .merge_lock_i (chip == 0 ? merge_lock : '0),
-`endif
         .lane_frame_o (lane_frame[chip]),
         .lane_valid_o (lane_valid[chip]),
         .lane_ready_i (lane_ready[chip])
