@@ -651,6 +651,7 @@ module tb_module;
         tb_chip_model_option(0, $sformatf("input_chip_%0d", link), link + 1);
     end
     if (tb_chip_value(0, "forward_all") > 0) tb_chip_model_option(0, "forward_all", 1);
+    if (arrivals) tb_chip_model_option(0, "lane_arrivals", 1);
     for (int chip = 0; chip < Chips; chip++) begin
       foreach (options[index]) begin
         if (tb_chip_value(chip, options[index]) > 0)
