@@ -205,6 +205,7 @@ module tb_module;
   int quiet;
   int end_crossing;
   bit started;
+  int run_seed;
   bit hold;
   int cycles_since_release[Chips];
   int frame_dump;
@@ -256,9 +257,12 @@ module tb_module;
     );
 
     for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
-      tb_module_serializer u_serializer (
+      tb_module_serializer #(
+          .Index(chip * NumLanes + lane)
+      ) u_serializer (
           .clk           (clk),
           .started       (started),
+          .run_seed      (run_seed),
           .pace_x100     (pace_x100[chip]),
           .jitter_pct    (jitter_pct[chip]),
           .stall_permille(stall_permille[chip]),
@@ -575,7 +579,6 @@ module tb_module;
     string scenario;
     string run_dir;
     string dump_path;
-    int run_seed;
     int chip_ids;
     longint number;
 

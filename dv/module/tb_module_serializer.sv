@@ -1,8 +1,11 @@
 // Serializer model of one lane: pulls a frame every pace cycles on average
 
-module tb_module_serializer (
+module tb_module_serializer #(
+    parameter int unsigned Index = 0
+) (
     input  logic clk,
     input  logic started,
+    input  int   run_seed,
     input  int   pace_x100,
     input  int   jitter_pct,
     input  int   stall_permille,
@@ -17,11 +20,22 @@ module tb_module_serializer (
   int   stall_left;
   logic want;
 
+  // Every lane draws from a generator of its own, so that no two lanes pull in
+  // step, which one generator shared by copies of this module could give
+  int unsigned random_state;
+
+  function automatic int unsigned next_random(input int unsigned limit);
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    return random_state % limit;
+  endfunction
+
   function automatic int next_threshold();
     int spread;
     spread = pace_x100 * jitter_pct / 100;
     if (spread == 0) return pace_x100;
-    return pace_x100 - spread + int'($urandom_range(2 * spread, 0));
+    return pace_x100 - spread + int'(next_random(2 * spread + 1));
   endfunction
 
   assign lane_ready = lane_valid & want;
@@ -30,6 +44,8 @@ module tb_module_serializer (
     want = 1'b0;
     stall_left = 0;
     wait (started);
+    random_state = 32'h9E37_79B9 * (Index + 1) ^ run_seed;
+    if (random_state == 0) random_state = 1;
     threshold = next_threshold();
     credit = threshold;
   end
@@ -43,8 +59,8 @@ module tb_module_serializer (
       if (credit < threshold) credit += 100;
       if (stall_left > 0) begin
         stall_left--;
-      end else if (stall_permille > 0 && $urandom_range(999, 0) < stall_permille) begin
-        stall_left = 1 + $urandom_range(stall_max - 1, 0);
+      end else if (stall_permille > 0 && next_random(1000) < stall_permille) begin
+        stall_left = 1 + int'(next_random(stall_max));
       end
       want <= !hold && stall_left == 0 && (pace_x100 == 0 || credit + 100 >= threshold);
     end
