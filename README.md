@@ -174,9 +174,15 @@ settings) and `sw/include/nd_regs.h`.
 
 Tests that fail on the design as it stands are listed in
 `dv/known_failing.mk`. They run in every `make test` and are reported apart
-without failing it. The lists of known failing tests, Verilator runs and
-formal tasks are empty, and the list of surviving mutants holds m34, m35 and
-m38 (below).
+without failing it. The lists of known failing Verilator runs and formal tasks
+are empty, and the list of surviving mutants holds m34, m35 and m38 (below).
+
+### Known failing tests
+
+- `module_secondary_reset` and `module_primary_reset` fail in the reference model, which checks an idle frame that a lane of the reset chip took just before `rst_ni` fell, in the same crossing, against the configuration after the reset. The frame is from before the reset and states the layout then in force.
+- `module_enable_midstream` and `module_mode_changes` fail in the reference model, which does not find some forwarded streams among the input's payloads after an input is enabled or moved to another lane, and then expects other `FORWARDED` and `FORWARD_DISCARDS` counts. Each of those streams, descrambled from the frames, is a run of the input's consecutive data payloads with its source written, as the specification asks.
+- `module_mode_changes` also expects one more `INPUT_ERRORS` count after a lock regain of inputs 0 and 2 than the injected header errors and bad block types give. This is not yet traced to the design or the model.
+- A chip at 16 x 16 pixels with latency 100, four-crossing windows, 80 GHz/cm2 and ToT up to 4 (where about 20 % of the hits are lost to region overflow) misses hits that the model expects in a few events, in the chip testbench as well as the module testbench, with the model of release 1.0 too. It was seen while choosing the module tests' load and is not traced. The module tests run at latency 30, where no hit is lost to overflow.
 
 ### Missed targets
 
