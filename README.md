@@ -182,7 +182,6 @@ are empty, and the list of surviving mutants holds m34, m35 and m38 (below).
 - `module_secondary_reset` and `module_primary_reset` fail in the reference model, which checks an idle frame that a lane of the reset chip took just before `rst_ni` fell, in the same crossing, against the configuration after the reset. The frame is from before the reset and states the layout then in force.
 - `module_enable_midstream` and `module_mode_changes` fail in the reference model, which does not find some forwarded streams among the input's payloads after an input is enabled or moved to another lane, and then expects other `FORWARDED` and `FORWARD_DISCARDS` counts. Each of those streams, descrambled from the frames, is a run of the input's consecutive data payloads with its source written, as the specification asks.
 - `module_mode_changes` also expects one more `INPUT_ERRORS` count after a lock regain of inputs 0 and 2 than the injected header errors and bad block types give. This is not yet traced to the design or the model.
-- A chip at 16 x 16 pixels with latency 100, four-crossing windows, 80 GHz/cm2 and ToT up to 4 (where about 20 % of the hits are lost to region overflow) misses hits that the model expects in a few events, in the chip testbench as well as the module testbench, with the model of release 1.0 too. It was seen while choosing the module tests' load and is not traced. The module tests run at latency 30, where no hit is lost to overflow.
 
 ### Missed targets
 
@@ -238,6 +237,7 @@ are empty, and the list of surviving mutants holds m34, m35 and m38 (below).
 - The chip testbench draws its stimulus seed from the simulator's random numbers, so one seed runs different traffic in the two simulators.
 - Verilator's line coverage counts unrolled combinational loops (126 lines) as hit in any run, and the block builds' wrapper edit depends on Verilator 5.052's text.
 - `top_full_matrix` takes up to 14.3 GB and 7 to 15 minutes, and it starts from X rather than a random state.
+- A chip at 16 x 16 pixels with latency 100, four-crossing windows, 80 GHz/cm2 and ToT up to 4 (where about 20 % of the hits are lost to region overflow) misses hits that the model expects in a few events, in the chip testbench as well as the module testbench, with the model of release 1.0 too. It was seen while choosing the module tests' load and is not traced. The module tests run at latency 30, where no hit is lost to overflow.
 
 ### Implementation
 
