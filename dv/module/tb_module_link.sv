@@ -19,7 +19,8 @@ module tb_module_link
   import "DPI-C" function int tb_link_delay(input int link);
   import "DPI-C" function int tb_link_header_error(
     input int     link,
-    input longint crossing
+    input longint crossing,
+    input int     sync
   );
   import "DPI-C" function int tb_link_bad_type(
     input int     link,
@@ -112,7 +113,7 @@ module tb_module_link
         if (lock_level == 0 || lock_before == 0) begin
           suppressed++;
         end else begin
-          sync = tb_link_header_error(Input, crossing);
+          sync = tb_link_header_error(Input, crossing, int'(frame[FrameWidth-1:PayloadWidth]));
           if (sync >= 0) begin
             frame[FrameWidth-1:PayloadWidth] = SyncWidth'(sync);
             header_errors++;

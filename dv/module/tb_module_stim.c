@@ -18,9 +18,10 @@
  * Keys of the links and lanes, read here and not passed to the generators:
  *   link_delay = CYCLES    cycles from the pull of a secondary's lane 0 to the
  *                          frame at the primary's input (default 40)
- *   header_error = X [SYNC]
- *                          the first frame delivered from crossing X on gets sync
- *                          header SYNC, 0 or 3 (default 0) (list)
+ *   header_error = X [SYNC [data]]
+ *                          the first frame delivered from crossing X on, or the
+ *                          first data frame with "data", gets sync header SYNC,
+ *                          0 or 3 (default 0) (list)
  *   bad_type = X           the first control frame delivered from crossing X on
  *                          gets an unknown block type (list)
  *   lock_loss = X Y        the input's lock is low from crossing X to Y (list)
@@ -48,6 +49,8 @@
 #define COUNTERS 33
 #define SCRAMBLER_MASK ((1ULL << 58) - 1)
 #define SYNC_CONTROL 2u
+#define SYNC_DATA 1
+#define DATA_ONLY 0x100
 #define SOURCE_SHIFT 61
 #define SOURCE_MASK (3ULL << SOURCE_SHIFT)
 #define QUEUE_DEPTH 4096
@@ -193,11 +196,12 @@ static int module_key(int chip, const char *key, const char *value, const char *
     module.link_delay[input] = (int)strtol(value, NULL, 0);
     if (module.link_delay[input] < 1) goto bad;
   } else if (strcmp(key, "header_error") == 0) {
+    char kind[8] = "";
     sync = 0;
-    if (sscanf(value, "%ld %d", &first, &sync) < 1 || (sync != 0 && sync != 3) ||
-        module.header_error_count[input] == MAX_EVENTS)
+    if (sscanf(value, "%ld %d %7s", &first, &sync, kind) < 1 || (sync != 0 && sync != 3) ||
+        (kind[0] && strcmp(kind, "data") != 0) || module.header_error_count[input] == MAX_EVENTS)
       goto bad;
-    event_t event = {first, sync};
+    event_t event = {first, sync | (kind[0] ? DATA_ONLY : 0)};
     module.header_errors[input][module.header_error_count[input]++] = event;
   } else if (strcmp(key, "bad_type") == 0) {
     if (sscanf(value, "%ld", &first) != 1 || module.bad_type_count[input] == MAX_EVENTS) goto bad;
@@ -418,14 +422,15 @@ int tb_link_checked(int input) {
          module.lock_loss_count[input] == 0;
 }
 
-/* Header error due from this crossing: -1 for none, else the sync header to send */
-int tb_link_header_error(int input, int64_t crossing) {
+/* Header error due from this crossing for a frame with this sync header: -1 for
+   none, else the sync header to send instead */
+int tb_link_header_error(int input, int64_t crossing, int sync) {
   for (int i = 0; i < module.header_error_count[input]; i++) {
     event_t *event = &module.header_errors[input][i];
-    if (event->crossing >= 0 && module.traffic_start + event->crossing <= crossing) {
-      event->crossing = -1;
-      return event->value;
-    }
+    if (event->crossing < 0 || module.traffic_start + event->crossing > crossing) continue;
+    if ((event->value & DATA_ONLY) && sync != SYNC_DATA) continue;
+    event->crossing = -1;
+    return event->value & 3;
   }
   return -1;
 }
