@@ -20,7 +20,8 @@ module tb_module_link
   import "DPI-C" function int tb_link_header_error(
     input int     link,
     input longint crossing,
-    input int     sync
+    input int     sync,
+    input int     sync_before
   );
   import "DPI-C" function int tb_link_bad_type(
     input int     link,
@@ -65,6 +66,7 @@ module tb_module_link
   longint bad_types;
   logic [FrameWidth-1:0] frame;
   int sync;
+  int sync_before;
 
   initial begin
     merge_frame = '0;
@@ -77,6 +79,7 @@ module tb_module_link
     suppressed = 0;
     header_errors = 0;
     bad_types = 0;
+    sync_before = 0;
     wait (started);
     delay = tb_link_delay(Input);
   end
@@ -113,7 +116,9 @@ module tb_module_link
         if (lock_level == 0 || lock_before == 0) begin
           suppressed++;
         end else begin
-          sync = tb_link_header_error(Input, crossing, int'(frame[FrameWidth-1:PayloadWidth]));
+          sync = tb_link_header_error(Input, crossing, int'(frame[FrameWidth-1:PayloadWidth]),
+                                      sync_before);
+          sync_before = int'(frame[FrameWidth-1:PayloadWidth]);
           if (sync >= 0) begin
             frame[FrameWidth-1:PayloadWidth] = SyncWidth'(sync);
             header_errors++;

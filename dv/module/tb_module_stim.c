@@ -19,9 +19,10 @@
  *   link_delay = CYCLES    cycles from the pull of a secondary's lane 0 to the
  *                          frame at the primary's input (default 40)
  *   header_error = X [SYNC [data]]
- *                          the first frame delivered from crossing X on, or the
- *                          first data frame with "data", gets sync header SYNC,
- *                          0 or 3 (default 0) (list)
+ *                          the first frame delivered from crossing X on gets sync
+ *                          header SYNC, 0 or 3 (default 0). With "data" it is the
+ *                          first data frame right after another one, which is
+ *                          inside a stream (list)
  *   bad_type = X           the first control frame delivered from crossing X on
  *                          gets an unknown block type (list)
  *   lock_loss = X Y        the input's lock is low from crossing X to Y (list)
@@ -422,13 +423,13 @@ int tb_link_checked(int input) {
          module.lock_loss_count[input] == 0;
 }
 
-/* Header error due from this crossing for a frame with this sync header: -1 for
-   none, else the sync header to send instead */
-int tb_link_header_error(int input, int64_t crossing, int sync) {
+/* Header error due from this crossing for a frame with this sync header, after a
+   frame with that one: -1 for none, else the sync header to send instead */
+int tb_link_header_error(int input, int64_t crossing, int sync, int sync_before) {
   for (int i = 0; i < module.header_error_count[input]; i++) {
     event_t *event = &module.header_errors[input][i];
     if (event->crossing < 0 || module.traffic_start + event->crossing > crossing) continue;
-    if ((event->value & DATA_ONLY) && sync != SYNC_DATA) continue;
+    if ((event->value & DATA_ONLY) && (sync != SYNC_DATA || sync_before != SYNC_DATA)) continue;
     event->crossing = -1;
     return event->value & 3;
   }
