@@ -24,7 +24,7 @@ module tb_module;
   localparam int unsigned TakeLimit = 2000;
   localparam int unsigned Counters = 33;
   // Rising edges from rst_ni rising to the internal release
-  localparam int unsigned ReleaseEdges = 16;
+  localparam int unsigned ReleaseEdges = 17;
   // A chip's own reset is low from cycle 28 to 32 of the symbol period before
   // the symbol, so its release ends in the cycle before that symbol's strobe
   localparam int unsigned ResetFall = 28;
