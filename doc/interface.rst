@@ -122,7 +122,7 @@ taken in every cycle in which ``merge_valid_i[k]`` is high and cannot be held
 back. Frames may come in any pattern, every cycle included. At the nominal
 line rate one comes every 24.75 cycles. ``merge_lock_i[k]`` passes a two-flop
 synchronizer like ``cmd_lock_i``, so a frame is received while locked when
-``merge_lock_i[k]`` was high two cycles before it and stayed high. The
+``merge_lock_i[k]`` was high two cycles before it. The
 synchronizer leaves reset unlocked, so no frame in the first two cycles after
 reset is received while locked. A frame received while the input is not
 locked is ignored. What the chip does with
@@ -1135,7 +1135,9 @@ the source ``k+1`` in bits 62:61 and joins the input's forward FIFO of 16
 payloads, from which the lane named for the input takes it (`Frames`_).
 
 Forwarding stops, and the payload in hand is discarded, when the forward FIFO
-is full or the payload's source bits are not 0. A chip never forwards a
+is full or the payload's source bits are not 0. A frame that arrives in cycle
+``t`` is sorted in cycle ``t+1``, and it finds the FIFO full when the FIFO
+holds 16 payloads in that cycle, even if a lane takes one in the same cycle. A chip never forwards a
 payload that was forwarded before, so primaries cannot be chained. Forwarding
 also stops when a frame of the input counts ``INPUT_ERRORS_k``, when the
 synchronized lock falls, when an idle or service frame sets the layout to off,
@@ -1203,8 +1205,11 @@ frames. An input that is enabled in the register ``MERGE_CONTROL`` puts every
 readback frame it receives into the chip's readback queue, with its source,
 address and data and with origin ``k+1``. The origin bits of the received frame
 are ignored. Following the register rather than the active enable, a
-secondary can be read before it has sent any data. A full queue drops the
-entry and counts ``READBACK_DROPPED``. Entries of one origin leave in the
+secondary can be read before it has sent any data. Each input holds one
+entry until the queue takes it, and a readback frame that arrives while the
+input still holds an entry is dropped and counts ``READBACK_DROPPED``. A full
+queue drops the entry and counts ``READBACK_DROPPED`` too. Entries of one
+origin leave in the
 order in which they were queued, and entries of different origins in any
 order.
 
