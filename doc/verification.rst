@@ -421,6 +421,10 @@ in ``dv/formal/``.
      - ``fifo``, depth 2, 3 and 4
      - abc pdr
      - proved
+   * - one input's forwarded payloads leave in arrival order, each once or counted as discarded, and something is offered while payloads are held
+     - ``merge_rx``, forward FIFO of 4 and 8 payloads (the shipped 16 did not finish)
+     - abc pdr
+     - proved
    * - a leading edge takes the lowest free slot, and slots move only from free to waiting, waiting to matched, and either to free
      - ``region_buffer``, 8 slots
      - abc pdr
