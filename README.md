@@ -204,7 +204,7 @@ are empty, and so is the list of surviving mutants.
 - The width-0 branch of `nd_calibration` and the reset-frame function of `nd_framer_lane` are excluded from coverage, because the chip never reaches them at run time, and the `config` and `framer` tests check what they stand for.
 - Verilator ignores the scope of `$assertoff`, so in its run of `top_token_upset` every chip assertion is off from the upset until the upset core's assertions are on again.
 - The column, periphery and 16 x 16 chip netlists are proved equivalent only with the checker's control rule off, because the reset release flops have no partner in the reference, so glitches on those nets go unchecked.
-- Elaboration's race search does not complete above about 64 x 64 pixels, so `make elab` completes every rule at 64 x 64 and reports the incomplete search at full size.
+- Elaboration's race search does not complete above about 48 x 48 pixels (64 x 64 completed before the merging inputs), so `make elab` completes every rule at 48 x 48 and reports the incomplete search at full size.
 - Verilator cannot lint the full matrix in 24 GiB, so it lints `nd_top` at 48 x 48 pixels and a full-height column, and slang reads the full size.
 - Monitor counters 0, 8 and 9 are not predicted by the model and only held to a floor, because the model does not follow the encoder's intake or stalls cycle by cycle.
 - The model's checks are loose in the places listed in doc/verification.rst, each because the quantity is not seen at the chip's ports.
