@@ -271,13 +271,20 @@ module tb_module;
           .lane_valid    (lane_valid[chip][lane]),
           .lane_ready    (lane_ready[chip][lane])
       );
-      logic [FrameWidth-1:0] offered;
-      logic offered_valid;
-      logic offered_ready;
-      assign offered = lane_frame[chip][lane];
-      assign offered_valid = lane_valid[chip][lane];
-      assign offered_ready = lane_ready[chip][lane];
-      `ND_ASSERT_HANDSHAKE(frame_held, offered_valid, offered_ready, offered, clk, rst_n[chip])
+      // A frame not taken stays offered and unchanged. This is checked at the
+      // clock edge rather than as a concurrent assertion, which Verilator 5.052
+      // failed in every cycle here while the values it reads stayed as required.
+      logic [FrameWidth-1:0] held_frame;
+      logic held;
+      always @(posedge clk) begin
+        if (started && held && rst_n[chip] &&
+            (!lane_valid[chip][lane] || lane_frame[chip][lane] != held_frame)) begin
+          $error("chip %0d lane %0d: a frame not taken was withdrawn or changed", chip, lane);
+          errors++;
+        end
+        held_frame <= lane_frame[chip][lane];
+        held <= rst_n[chip] && lane_valid[chip][lane] && !lane_ready[chip][lane];
+      end
     end
 
     if (chip > 0) begin : g_link
