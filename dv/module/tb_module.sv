@@ -323,16 +323,17 @@ module tb_module;
           last_data_cycle = cycle;
         end
         if (frame_dump != 0)
-          $fdisplay(frame_dump, "%0d %0d %0d %0d %0d %h", crossing, cycle, chip, lane, sync,
-                    payload);
+          $fdisplay(
+              frame_dump, "%0d %0d %0d %0d %0d %h", crossing, cycle, chip, lane, sync, payload
+          );
 
         // A readback answer must never leave on a lane that goes nowhere
         block_type = tb_lane_block_type(chip, lane, sync, payload, cycle);
         if (block_type == int'(BlockReadbackType)) begin
           lane_readbacks[chip][lane]++;
           if (open_lanes[chip][lane]) begin
-            $error("chip %0d sent a readback frame on lane %0d, which is not connected",
-                   chip, lane);
+            $error("chip %0d sent a readback frame on lane %0d, which is not connected", chip,
+                   lane);
             errors++;
           end
         end
@@ -345,8 +346,8 @@ module tb_module;
           end
           tb_module_model_frame(lane, sync, payload, crossing);
           if (arrivals)
-            lane_flight[lane].push_back(
-                '{due: cycle + longint'(lane_delay[lane]), sync: sync, payload: payload});
+            lane_flight[lane].push_back('{due: cycle + longint'(lane_delay[lane]), sync: sync,
+                                        payload: payload});
         end else begin
           tb_chip_model_lane_frame(chip, lane, sync, payload, crossing);
         end
@@ -368,8 +369,9 @@ module tb_module;
         if (next < 0 || lane_flight[lane][0].due < lane_flight[next][0].due) next = lane;
       end
       if (next < 0) break;
-      if (tb_module_model_arrival(next, lane_flight[next][0].sync, lane_flight[next][0].payload,
-                                  crossing) != 0) begin
+      if (tb_module_model_arrival(
+              next, lane_flight[next][0].sync, lane_flight[next][0].payload, crossing
+          ) != 0) begin
         $error("tb: the model takes no lane arrivals, which lane delays need");
         errors++;
         arrivals = 1'b0;
@@ -426,8 +428,7 @@ module tb_module;
       if (!rst_n[0] || hold) last_take_cycle = cycle;
       if (cycle - last_take_cycle > longint'(TakeLimit) + longint'(pace_x100[0] / 2 +
                                                                     20 * stall_max[0])) begin
-        $error("watchdog: no frame taken from the primary for %0d cycles",
-               cycle - last_take_cycle);
+        $error("watchdog: no frame taken from the primary for %0d cycles", cycle - last_take_cycle);
         errors++;
         finish_run();
       end
@@ -516,8 +517,9 @@ module tb_module;
     end
     for (int phase = 1; phase < CyclesPerCrossing; phase++) begin
       for (int chip = 0; chip < Chips; chip++) begin
-        if (index[chip] < count[chip] &&
-            (tb_chip_cycle_change(chip, index[chip]) >> ChangePhaseShift) == phase) begin
+        if (index[chip] < count[chip] && (tb_chip_cycle_change(
+                chip, index[chip]
+            ) >> ChangePhaseShift) == phase) begin
           disc_next = disc[chip];
           while (index[chip] < count[chip]) begin
             change = tb_chip_cycle_change(chip, index[chip]);
@@ -554,15 +556,22 @@ module tb_module;
     $display("tb: %0d cycles, %0d crossings, %0d injections seen", cycle, crossing, injections);
     for (int chip = 0; chip < Chips; chip++)
       for (int lane = 0; lane < NumLanes; lane++)
-        $display("tb: chip %0d lane %0d took %0d frames, %0d data, %0d readback", chip, lane,
-                 frames[chip][lane], data_frames[chip][lane], lane_readbacks[chip][lane]);
+        $display(
+            "tb: chip %0d lane %0d took %0d frames, %0d data, %0d readback",
+            chip,
+            lane,
+            frames[chip][lane],
+            data_frames[chip][lane],
+            lane_readbacks[chip][lane]
+        );
 
     // Lane loads of the primary, data frames a frame taken from the lane's
     // first data frame to its last
     for (int lane = 0; lane < NumLanes; lane++) begin
       taken = first_data_frame[lane] < 0 ? 1 : last_data_frame[lane] - first_data_frame[lane] + 1;
-      $display("tb: primary lane %0d load %0.3f (%0d data frames of %0d from the first to the last)",
-               lane, real'(data_frames[0][lane]) / real'(taken), data_frames[0][lane], taken);
+      $display(
+          "tb: primary lane %0d load %0.3f (%0d data frames of %0d from the first to the last)",
+          lane, real'(data_frames[0][lane]) / real'(taken), data_frames[0][lane], taken);
     end
 
     tb_forwarding_report();
@@ -614,7 +623,7 @@ module tb_module;
     end
     for (int lane = 0; lane < NumLanes; lane++) begin
       first_data_frame[lane] = -1;
-      last_data_frame[lane] = -1;
+      last_data_frame[lane]  = -1;
     end
 
     frame_dump = 0;
@@ -630,8 +639,8 @@ module tb_module;
     for (int chip = 0; chip < Chips; chip++) begin
       chip_id[chip] = ChipIdWidth'(tb_chip_value(chip, "chip_id"));
       for (int other = 0; other < chip; other++)
-        if (chip_id[other] == chip_id[chip])
-          $fatal(1, "tb: chips %0d and %0d share chip ID %0d", other, chip, chip_id[chip]);
+      if (chip_id[other] == chip_id[chip])
+        $fatal(1, "tb: chips %0d and %0d share chip ID %0d", other, chip, chip_id[chip]);
       chip_ids |= int'(chip_id[chip]) << (8 * chip);
       pace_x100[chip] = tb_chip_value(chip, "pace_x100");
       jitter_pct[chip] = tb_chip_value(chip, "jitter_pct");

@@ -5,15 +5,15 @@ module tb_module_link
 #(
     parameter int unsigned Input = 0
 ) (
-    input  logic                  clk,
-    input  logic                  started,
-    input  longint                crossing,
-    input  logic [FrameWidth-1:0] lane_frame,
-    input  logic                  lane_valid,
-    input  logic                  lane_ready,
-    output logic [FrameWidth-1:0] merge_frame,
-    output logic                  merge_valid,
-    output logic                  merge_lock
+    input  logic                    clk,
+    input  logic                    started,
+    input  longint                  crossing,
+    input  logic   [FrameWidth-1:0] lane_frame,
+    input  logic                    lane_valid,
+    input  logic                    lane_ready,
+    output logic   [FrameWidth-1:0] merge_frame,
+    output logic                    merge_valid,
+    output logic                    merge_lock
 );
 
   import "DPI-C" function int tb_link_delay(input int link);
@@ -33,10 +33,10 @@ module tb_module_link
     input longint crossing
   );
   import "DPI-C" function void tb_module_model_input_frame(
-    input int               link,
-    input int               sync,
-    input longint unsigned  payload,
-    input longint           crossing
+    input int              link,
+    input int              sync,
+    input longint unsigned payload,
+    input longint          crossing
   );
   import "DPI-C" function void tb_module_model_input_lock(
     input int     link,
@@ -54,8 +54,8 @@ module tb_module_link
   } flight_t;
 
   flight_t flight[$];
-  longint cycle;
-  longint last_crossing;
+  longint link_cycle;
+  longint crossing_before;
   int phase;
   int delay;
   int lock_level;
@@ -72,9 +72,9 @@ module tb_module_link
     merge_frame = '0;
     merge_valid = 1'b0;
     merge_lock = 1'b1;
-    cycle = 0;
+    link_cycle = 0;
     phase = 0;
-    last_crossing = -1;
+    crossing_before = -1;
     delivered = 0;
     suppressed = 0;
     header_errors = 0;
@@ -86,7 +86,7 @@ module tb_module_link
 
   always @(posedge clk) begin
     if (started) begin
-      cycle <= cycle + 1;
+      link_cycle <= link_cycle + 1;
 
       // Frame taken at this edge by the primary
       if (merge_valid)
@@ -95,12 +95,12 @@ module tb_module_link
 
       // Pull of the secondary's lane 0
       if (lane_valid && lane_ready) begin
-        flight.push_back('{due: cycle + longint'(delay), frame: lane_frame});
+        flight.push_back('{due: link_cycle + longint'(delay), frame: lane_frame});
       end
 
       // Lock
-      phase = crossing == last_crossing ? phase + 1 : 0;
-      last_crossing = crossing;
+      phase = crossing == crossing_before ? phase + 1 : 0;
+      crossing_before = crossing;
       lock_level = tb_link_lock(Input, crossing);
       lock_before = tb_link_lock(Input, crossing - 1);
       if (phase == LockPhase && lock_level != int'(merge_lock)) begin
@@ -111,7 +111,7 @@ module tb_module_link
 
       // Delivery
       merge_valid <= 1'b0;
-      if (flight.size() > 0 && flight[0].due <= cycle) begin
+      if (flight.size() > 0 && flight[0].due <= link_cycle) begin
         frame = flight.pop_front().frame;
         if (lock_level == 0 || lock_before == 0) begin
           suppressed++;
@@ -124,8 +124,9 @@ module tb_module_link
             header_errors++;
             $display("tb: input %0d frame with sync header %0d in crossing %0d", Input, sync,
                      crossing);
-          end else if (frame[FrameWidth-1:PayloadWidth] == SyncControl &&
-                       tb_link_bad_type(Input, crossing) != 0) begin
+          end else if (frame[FrameWidth-1:PayloadWidth] == SyncControl && tb_link_bad_type(
+                  Input, crossing
+              ) != 0) begin
             // The first payload bit on the line ends up in bit 58 after the
             // descrambler, so flipping it turns each known block type into an
             // unknown one (0x1E to 0x1A, 0x4B to 0x4F, 0x2D to 0x29, 0x55 to

@@ -15,9 +15,9 @@ module tb_module_serializer #(
     output logic lane_ready
 );
 
-  int   credit;
-  int   threshold;
-  int   stall_left;
+  int credit;
+  int threshold;
+  int stall_left;
   logic want;
 
   // Every lane draws from a generator of its own, so that no two lanes pull in
