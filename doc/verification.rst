@@ -832,7 +832,7 @@ A long run's memory is mostly the simulator's own. Besides the threads that
 simulate, the simulator compiles the design again in worker threads while the
 run goes on and keeps what they build, so its resident memory rises in steps
 of 50 to 500 MB at moments that differ from one run of a seed to the next.
-Traced on the 64 x 64 run below, the compile worker mapped 4.07 GB and gave
+Traced with strace on the 64 x 64 run below with one worker, the compile worker mapped 4.07 GB and gave
 back 1.80 GB, while the thread that simulates mapped almost all of its memory
 during elaboration. The model's tables and the C heap stayed under 35 MB in
 every run, and the testbench holds no queue or map. The progress lines of a
