@@ -336,7 +336,9 @@ the test plan and have not run yet.
        receiver take a lane's layout from its last idle or service frame. An
        input forwards only while that layout is on, and a change of layout
        closes the streams open on the lane.
-     - ``module_secondary_reset``, ``module_primary_reset``, not yet run
+     - ``module_secondary_reset``, ``module_primary_reset``, both failing in
+       the reference model's check of the idle frame taken just before the
+       reset (known issues)
    * - 32
      - Four chips share lane 0 at 100 kHz with 30 payloads an event. They see
        the same trigger, the three secondaries send at line rate together,
@@ -352,7 +354,7 @@ the test plan and have not run yet.
        counted.
      - ``module_paced_one_lane`` (three secondaries on one lane, paced, at the
        specification's rate, nothing discarded), ``module_unpaced_one_lane``
-       (the same unpaced, discards counted), not yet run
+       (the same unpaced, discards counted), both passing
    * - 33
      - A secondary's lane 0 goes to the primary and its lanes 1 to 3 are
        pulled but not connected. A readback entry leaves on the first lane to
@@ -363,8 +365,8 @@ the test plan and have not run yet.
        in the lane count and those named by enabled inputs. Monitor frames
        still go on every lane.
      - ``module_readback`` (register reads of a one-lane chip and of a
-       secondary through the primary, every answer on a connected lane), not
-       yet run
+       secondary through the primary, every answer on a connected lane),
+       passing, and the one- and two-lane chip tests
    * - 34
      - Input 0 moves from lane 1 to lane 2. Stream S ends on lane 1 and S+1
        starts on lane 2 a cycle later. With a shorter link on lane 2 the
@@ -378,7 +380,7 @@ the test plan and have not run yet.
        lane on its own, close a stream only at its end item or a cut frame,
        and order one source's streams by stream number.
      - ``module_lane_move`` (a lane move with a cut around it and link delays
-       that differ per lane), not yet run
+       that differ per lane), passing
    * - 35
      - An input is ignored while disabled, as it is from reset. When it is
        enabled, its first frame is descrambled with the state left from
@@ -391,4 +393,6 @@ the test plan and have not run yet.
        readback. The first frame after reset and after each rise of the lock
        is not used.
      - ``module_enable_midstream`` (an enable in mid-traffic, with a readback
-       and a new-stream payload in the first frames after it), not yet run
+       and a new-stream payload in the first frames after it), failing in the
+       reference model's matching of forwarded streams after the enable (known
+       issues)
