@@ -25,11 +25,13 @@ include tools/tools.mk
 LINT_TOPS ?= nd_top
 LINT_FILES ?= rtl/nd_top.f
 ELAB_TOPS ?= $(LINT_TOPS)
-# The race search of elaboration runs out of work above about 64 x 64 pixels
+# The race search of elaboration runs out of work above about 48 x 48 pixels
 # since every core group and column foot holds its own hop and pad registers,
-# so nd_top is also read at 64 x 64, where every rule completes, and the
-# full-size reading reports the incomplete race search instead of failing.
-ELAB_REDUCED_PARAMS := ROWS=64 COLS=64
+# and every release register clears the next, so nd_top is also read at
+# 48 x 48, where every rule completes, and the full-size reading reports the
+# incomplete race search instead of failing. At 64 x 64 the search completed
+# until the release registers were chained.
+ELAB_REDUCED_PARAMS := ROWS=48 COLS=48
 VERILATOR_LINT_TOPS ?= nd_top nd_column
 VERILATOR_ARGS_nd_top := -GROWS=48 -GCOLS=48
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt

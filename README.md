@@ -96,7 +96,7 @@ indications, not target results. The supporting figures are in
 | tree map bits against raw 16-bit maps | at most 65 % | 58.3 and 57.9 %, not rerun on this tree | 384 x 400 | `make target-run/tree_100_1`, `make target-run/tree_100_3` |
 | tree map bits against raw 16-bit maps, stand-in | at most 65 % | 58.6, 58.2 and 58.2 %, not rerun on this tree | 384 x 48 | `make target-run/proxy_1` to `proxy_3` |
 | synthesis, setup at WC | no negative slack at 480 MHz | every block met, chip +393.5 ps by the timer, estimate +1 ps (core) to +351 ps (column), on the RTL before the fine time | 384 x 400 | `make synth` |
-| core synthesis with the fine time, setup at WC | no negative slack at 480 MHz | +193.2 ps by the timer, -3 ps by the synthesis estimate on the dropped-hit counter output (known issues); 54,027 cells, 9,376 registers (+3,052), 7,371 um2 | core | `make build/synth/nd_core/timing.done` |
+| core synthesis with the fine time, setup at WC | no negative slack at 480 MHz | +195.6 ps by the timer, +33.7 ps by the synthesis estimate, with the dropped hits given as four partial counts; 53,806 cells, 9,376 registers, 7,323 um2 | core | `make build/synth/nd_core/timing.done` |
 | periphery synthesis with the fine time, setup at WC | no negative slack at 480 MHz | +133.8 ps by the timer, +33 ps by the estimate; 507,660 cells, 124,810 registers (+32,912) | full width | `make build/synth/nd_periphery/timing.done` |
 | flops added by the fine time | information | 164 a region (128 values, 16 stamp bits, 20 in the capture), 3,052 a core, about 7.36 M in the chip (2,400 cores and 32,912 in the periphery) | region, core, chip | `make build/synth/nd_core/timing.done`, `make build/synth/nd_periphery/timing.done` |
 | fine time on, one pixel column in 16 selected, 3 GHz/cm2, 1 MHz | information | lane load 0.95, 99th percentile 10.55 us, no rejection, on the RTL before its last matrix changes | 384 x 48 stand-in, one lane | `make target-run/proxy_fine_sparse_1` |
@@ -183,7 +183,6 @@ formal tasks are empty, and so is the list of surviving mutants.
 - The periphery layout at 10 columns (`make pnr/nd_periphery_10`, so `make pnr`) misses timing after two attempts: it routes with no DRC violation, but setup at WC misses by 880.6 ps on the synchronized reset to the column release pipes, 783.8 ps on the sum tree's group adders and 739.5 ps on the unit release, and hold by 32.3 ps at BC on a link pipe. The reset release must be carried along the hops and the column sums registered at each foot, in the RTL.
 - The chip layout with the core as a hard block (`make pnr/nd_top_16x16_blocks`, one attempt) routes clean but stops at the flow's supply check, because the platform's grid for a chip of blocks leaves the macros' M4 supply open, so `make pnr` lays out the 16 x 16 chip flat.
 - No layout of the full-width periphery is made; its long wires are covered by the 2 mm hop layout and the synthesis of the assembled chip.
-- The core with the fine time misses 480 MHz by 3 ps in synthesis's own estimate, on the existing path from the dropped-hit counter to its output, after two attempts; the timer gives +193.2 ps and the core's layout +149.8 ps.
 - The full-matrix figures, `make synth` of the column, matrix and chip, and the periphery and 16 x 16 layouts are of the RTL before the fine time of arrival and were not rerun.
 
 ### Waived and excluded checks
@@ -197,7 +196,7 @@ formal tasks are empty, and so is the list of surviving mutants.
 - The width-0 branch of `nd_calibration` and the reset-frame function of `nd_framer_lane` are excluded from coverage, because the chip never reaches them at run time, and the `config` and `framer` tests check what they stand for.
 - Verilator ignores the scope of `$assertoff`, so in its run of `top_token_upset` every chip assertion is off from the upset until the upset core's assertions are on again.
 - The column, periphery and 16 x 16 chip netlists are proved equivalent only with the checker's control rule off, because the reset release flops have no partner in the reference, so glitches on those nets go unchecked.
-- Elaboration's race search does not complete above about 64 x 64 pixels, so `make elab` completes every rule at 64 x 64 and reports the incomplete search at full size.
+- Elaboration's race search does not complete above about 48 x 48 pixels, so `make elab` completes every rule at 48 x 48 and reports the incomplete search at full size. It completed at 64 x 64 until every reset release register came to clear the next one, and at 64 x 64 it now runs out of work.
 - Verilator cannot lint the full matrix in 24 GiB, so it lints `nd_top` at 48 x 48 pixels and a full-height column, and slang reads the full size.
 - Monitor counters 0, 8 and 9 are not predicted by the model and only held to a floor, because the model does not follow the encoder's intake or stalls cycle by cycle.
 - The model's checks are loose in the places listed in doc/verification.rst, each because the quantity is not seen at the chip's ports.
@@ -233,7 +232,7 @@ formal tasks are empty, and so is the list of surviving mutants.
 ### Implementation
 
 - Hold is negative in every block before layout (ideal clocks), the matrix is a box without a model in the top's synthesis, the column's timing model leaves out its cores, and the core's model leaves out the broadcast multicycle.
-- The periphery's 2 mm link and tree stages, the reset synchronizer's reach to the 50 column feet and the reset release nets are timed only by a layout that has not been routed.
+- At full width, the periphery's 2 mm link, tree and reset release stages are timed only by the 2 mm hop layout and by their placement on the hops, because no full-width periphery is laid out.
 - The RAM macro has one corner's library, used for both corners.
 - Clock skew between blocks is not covered by any layout, because each block's port delays assume the far side has its own insertion delay.
 - The layout power figure uses the flow's default switching activity.
