@@ -24,7 +24,7 @@ LAYOUT_LISTS_nd_core = $(call SYNTH_LIST,nd_core)
 
 # The periphery at 10 columns, synthesized with the constraints of make synth
 nd_periphery_10_TOP := nd_periphery
-nd_periphery_10_PARAMS := NumColumns=10
+nd_periphery_10_PARAMS := NUM_COLUMNS=10
 nd_periphery_10_SDC := syn/constraints/nd_periphery.sdc
 nd_periphery_10_LISTS := syn/lists/nd_periphery.f
 LAYOUT_NETLIST_nd_periphery_10 = $(NETLIST_DIR)/nd_periphery_10/net.v
