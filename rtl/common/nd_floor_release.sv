@@ -1,8 +1,10 @@
 // Equal-depth reset release from the middle of the periphery to every column foot.
-// The release takes the hops of nd_floor_fanout, a chain of release registers
-// to each side and a pad at each foot, so every foot leaves reset exactly DEPTH
+// The release takes the hops of nd_floor_fanout from a root register at the
+// middle, a chain of release registers to each side and a pad at each foot
+// that lies short of the full depth, so every foot leaves reset exactly DEPTH
 // cycles after rst_ni. Each register is cleared by the one before it, so a
-// reset still reaches every foot at once.
+// reset still reaches every foot at once. The root keeps the reset input's
+// own budget off the hop to the nearest feet.
 
 `include "nd_assert.svh"
 
@@ -20,15 +22,26 @@ module nd_floor_release
   localparam int unsigned FarHops = nd_column_hops(0, NUM_COLUMNS);
   localparam int unsigned ChainStages = (FarHops > 1) ? FarHops : 1;
 
-  if (FarHops > DEPTH) begin : gen_depth_check
+  if ((FarHops > DEPTH) || (DEPTH < 1)) begin : gen_depth_check
     $error("nd_floor_release: DEPTH is shorter than the farthest column");
   end
 
-  // Chains, stage 0 is the input
+  // Root at the middle
+  logic root_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      root_q <= 1'b0;
+    end else begin
+      root_q <= 1'b1;
+    end
+  end
+
+  // Chains, stage 0 is the root
   logic [1:0][ChainStages-1:0] chain;
 
   for (genvar side = 0; side < 2; side++) begin : gen_side
-    assign chain[side][0] = rst_ni;
+    assign chain[side][0] = root_q;
 
     for (genvar stage = 1; stage < ChainStages; stage++) begin : gen_stage
       always_ff @(posedge clk_i or negedge chain[side][stage-1]) begin
@@ -46,7 +59,7 @@ module nd_floor_release
     localparam int unsigned Hops = nd_column_hops(column, NUM_COLUMNS);
     localparam int unsigned Side = (2 * column + 1 > NUM_COLUMNS) ? 1 : 0;
     localparam int unsigned Source = (Hops > 0) ? Hops - 1 : 0;
-    localparam int unsigned Pad = (Hops > 0) ? DEPTH - Hops + 1 : DEPTH;
+    localparam int unsigned Pad = (Hops > 0) ? DEPTH - Hops : DEPTH - 1;
 
     nd_release_pipe #(
         .DEPTH(Pad)

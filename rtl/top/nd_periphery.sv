@@ -59,8 +59,9 @@ module nd_periphery
   // Reset release
   // The release runs out to every column foot along the broadcast hops, and
   // the units in the middle take it after the same depth as the cores. Each
-  // unit and each column link has its own last release register, and the
-  // lanes take one as data, so that the outputs do not hang on the reset tree.
+  // unit and each column link has its own last release register. The lanes
+  // take a release pipe of their own as data, so that the outputs do not hang
+  // on the reset tree.
   logic rst_n;
   logic matrix_rst_n;
   logic decoder_rst_n;
@@ -77,7 +78,7 @@ module nd_periphery
   logic monitor_rst_n;
   logic [NUM_COLUMNS-1:0] link_rst_n;
 
-  localparam int unsigned NumUnitReleases = 15;
+  localparam int unsigned NumUnitReleases = 14;
 
   nd_release_pipe #(
       .DEPTH (ResetDepth),
@@ -87,7 +88,6 @@ module nd_periphery
       .rst_ni(rst_ni),
       .rst_no({
         rst_n,
-        lanes_on_o,
         matrix_rst_n,
         decoder_rst_n,
         merge_rst_n,
@@ -103,6 +103,14 @@ module nd_periphery
         monitor_rst_n,
         link_rst_n
       })
+  );
+
+  nd_release_pipe #(
+      .DEPTH(ResetDepth)
+  ) u_lane_release (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(lanes_on_o)
   );
 
   nd_floor_release #(

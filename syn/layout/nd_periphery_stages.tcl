@@ -109,6 +109,8 @@ proc place_periphery_stages {} {
       lappend release_chain $inst $bit
     } elseif {[regexp {^u_column_release\.chain\[(\d+)\]} $name -> bit]} {
       lappend release_chain $inst $bit
+    } elseif {[regexp {^u_column_release\.root_q} $name]} {
+      target $inst $middle foot
     } elseif {[regexp {^u_(?:bcast_fanout|column_release)\.gen_foot\[(\d+)\]\.} $name -> column]} {
       target $inst [column_foot $column $column_pitch] foot
 
