@@ -32,7 +32,11 @@ export PLACE_DENSITY = 0.60
 export PRE_IO_PLACEMENT_TCL = $(LAYOUT_HOME)nd_core_pins.tcl
 
 # Timing
+# Hold is repaired to a margin of 50 ps, because the routed wires of the
+# broadcast word's input took 7 ps more hold slack at BC than placement's
+# estimate had shown when hold was repaired to zero.
 export PRE_CTS_TCL = $(LAYOUT_HOME)reset_timing.tcl
+export HOLD_SLACK_MARGIN = 50
 export REPORT_CLOCK_SKEW = 1
 export SKIP_LAST_GASP = 1
 export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)corner_report.tcl
