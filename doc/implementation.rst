@@ -74,8 +74,10 @@ places as timing models, sets up at the slow corner (WC) and hold at the fast
 corner (BC), and uses no wire parasitics, while synthesis's own estimate adds
 wires by fan-out. The column's model is written with its cores left out, so
 above the column the pixel ports are timed only by the core's and the
-column's own budgets. The run below took 7 minutes 16 seconds on two jobs,
-and no step passed 5.1 GB.
+column's own budgets. The core and periphery rows are of the RTL as it
+stands, synthesized on their own on a loaded machine. The other rows are of
+the RTL before the fine time of arrival, from a run of ``make synth`` that
+took 7 minutes 16 seconds on two jobs, in which no step passed 5.1 GB.
 
 .. list-table::
    :header-rows: 1
@@ -93,15 +95,15 @@ and no step passed 5.1 GB.
      - Measured by
    * - core
      - 2,400
-     - 39,672
-     - 6,324
-     - 5,433.0
-     - +83.0
-     - +1
+     - 53,806
+     - 9,376
+     - 7,322.7
+     - +195.6
+     - +33.7
      - -58.6
-     - 23 s, 0.21 GB
-     - 61 s, 0.51 GB
-     - ``make synth``
+     - 47 s, 0.28 GB
+     - 208 s, 0.65 GB
+     - ``make build/synth/nd_core/timing.done``
    * - column, own logic
      - 50
      - 13,118
@@ -126,15 +128,15 @@ and no step passed 5.1 GB.
      - ``make synth``
    * - periphery
      - 1
-     - 359,561
-     - 91,898
-     - 57,773.0
-     - +133.8
-     - +105
+     - 526,212
+     - 130,004
+     - 80,803.9
+     - +288.3
+     - +8.7
      - -58.6
-     - 145 s, 0.98 GB
-     - 173 s, 1.85 GB
-     - ``make synth``
+     - 216 s, 1.79 GB
+     - 165 s, 2.61 GB
+     - ``make build/synth/nd_periphery/timing.done``
    * - top, own logic
      - 1
      - 8
@@ -158,8 +160,12 @@ and no step passed 5.1 GB.
      -
      - ``make synth``
 
-Every block meets 480 MHz by the timer and by the estimate, the core by only
-1 ps in the estimate. The chip's row is the top's timing, which holds the
+Every block meets 480 MHz by the timer and by the estimate. The core gives
+its dropped hits as four partial counts of four regions each, which the
+column adds, because a sum of all sixteen regions on the way to the output
+missed the estimate by 3 ps, and one of eight regions by 2.1 ps, where the
+last adder drove the port. The periphery's estimate is closest on the lane
+ready inputs into the lane framers (+8.7 ps). The chip's row is the top's timing, which holds the
 top, the matrix and the periphery as netlists and the columns as models.
 Hold is negative everywhere before layout (ideal clocks, 50 ps uncertainty)
 and is repaired in layout. The worst setup paths by the timer, which the
@@ -305,33 +311,33 @@ the sum of the flow's step times on two threads.
      - Measured by
    * - ``nd_core``
      - one core, whole, 400 x 400 um
-     - 62,314
-     - 7,961
-     - 5.1 %
-     - +149.8
-     - +35.0
-     - +672.4
-     - +0.7
-     - 212.6 / 116.9
-     - 7.85 / 12.70
+     - 81,528
+     - 9,691
+     - 6.2 %
+     - +138.2
+     - +77.1
+     - +654.2
+     - +21.4
+     - 246.9 / 140.1
+     - 8.53 / 13.80
      - 0
-     - 0 of 63,513
-     - 7 min
+     - 0 of 82,755
+     - 8 min
      - ``make pnr/nd_core``
    * - ``nd_periphery_10``
      - 10 columns, every unit, 16 macros, 4,000 x 200 um
-     - 173,742
-     - 26,518
-     - 3.4 %
-     - -880.6
-     - -24.3
-     - +46.0
-     - -32.3
-     - 91.1 / 64.1
-     - 85.90 / 112.00
+     - 276,423
+     - 37,053
+     - 4.7 %
+     - -395.1
+     - -28.2
+     - +629.4
+     - -29.9
+     - 67.2 / 51.1
+     - 96.10 / 129.00
      - 0
-     - 0 of 176,814
-     - 17 min
+     - 0 of 279,100
+     - 18 min
      - ``make pnr/nd_periphery_10``
    * - ``nd_hop``
      - one 2 mm hop, 131 bits, 2,000 x 40 um
@@ -364,29 +370,38 @@ the sum of the flow's step times on two threads.
      - 18 min
      - ``make pnr/nd_top_16x16``
 
-The core and the hop are laid out on the RTL with the fine time of arrival,
-the periphery and the 16 x 16 chip on the RTL before it, all on three
-threads. The core meets every target, and so do the hop and the 16 x 16
-chip. The hop carries the column link's valid and item with its fine fields
-(52 bits) beside the broadcast strobe and word (79 bits). Its 2 mm
-register-to-register paths have at least +607.5 ps at WC, and the table's
-+289.4 ps is a reset path from the port. The fine time made the core's
-layout 16 % larger in area, and its setup slack at WC went from +145.4 to
-+149.8 ps. Every port of every
+The core and the periphery are laid out on the RTL as it stands, the hop
+on the RTL with the fine time of arrival and the 16 x 16 chip on the RTL
+before it, all on three threads. The core meets every target, and so do the
+hop and the 16 x 16 chip. Hold in the core and the periphery is repaired to
+a margin of 50 ps, because with a margin of 0 the routed core missed hold by
+7.0 ps at BC on the broadcast word's input. That margin took the core from
+61,125 cells to 81,528. The hop carries the column link's valid and item
+with its fine fields (52 bits) beside the broadcast strobe and word (79
+bits). Its 2 mm register-to-register paths have at least +607.5 ps at WC,
+and the table's +289.4 ps is a reset path from the port. Every port of every
 layout has its delays. The limit on a net's load is 32 fF in the layouts and
 8 fF in synthesis, because at 8 fF the repair cut long wires into stages of
 about 10 um, which cost about 130 ps per 100 um.
 
-The periphery at 10 columns routes clean but misses timing after two
-attempts (the first, at 8 fF, missed setup by 5,278 ps). Three kinds of
-single-cycle path are too long for the RTL as it is: the synchronized reset
-to the clears of the column release pipes (-880.6 ps), the column sum ports
-to the sum tree's group registers, each of which adds up to five columns
-whose feet are up to 800 um away (-783.8 ps), and the unit release to the
-clears of registers up to 1.8 mm away (-739.5 ps). Hold misses by 24.3 ps at
-WC and 32.3 ps at BC from ``link_item_i`` into a link pipe. These need the
-reset release carried along the hops like the broadcast, and a register at
-each column foot before the sum tree's adders.
+The periphery at 10 columns routes clean, and with the reset release on the
+hops and the sums registered at every foot its sum tree and unit releases
+meet setup, but four reset release hops still miss. On the RTL before
+these changes it missed setup by 880.6 ps on the synchronized reset to the
+column release pipes, 783.8 ps on the sum tree's group adders and 739.5 ps
+on the unit release, and hold by 32.3 ps at BC on a link pipe. Now the worst
+setup paths at WC are the recovery checks of the first foot registers of
+the fanout and of the column release at columns 0 and 9, 1.8 mm from the
+middle (-395.1, -312.7, -299.8 and -272.4 ps). The layout buffers these
+asynchronous clear nets with chains of small slew buffers, about 35 ps for
+every 30 um, and its timing repair does not rebuffer them as it does the
+data hops of the same length, which meet. The worst data paths are the
+lane ready inputs (+0.1 ps) and the root of the sum tree (+6.7 ps). Hold
+misses by 29.9 ps at BC from the sum inputs into a foot register of the sum
+tree. In the first attempt on the new RTL the feet nearest the middle took
+their release straight from the reset input, whose 40 % budget left their
+recovery 734 ps short after the clock tree, so the column release now starts
+at a root register in the middle.
 
 What layout does not cover:
 

@@ -97,15 +97,15 @@ indications, not target results. The supporting figures are in
 | tree map bits against raw 16-bit maps, stand-in | at most 65 % | 58.6, 58.2 and 58.2 %, not rerun on this tree | 384 x 48 | `make target-run/proxy_1` to `proxy_3` |
 | synthesis, setup at WC | no negative slack at 480 MHz | every block met, chip +393.5 ps by the timer, estimate +1 ps (core) to +351 ps (column), on the RTL before the fine time | 384 x 400 | `make synth` |
 | core synthesis with the fine time, setup at WC | no negative slack at 480 MHz | +195.6 ps by the timer, +33.7 ps by the synthesis estimate, with the dropped hits given as four partial counts; 53,806 cells, 9,376 registers, 7,323 um2 | core | `make build/synth/nd_core/timing.done` |
-| periphery synthesis with the fine time, setup at WC | no negative slack at 480 MHz | +133.8 ps by the timer, +33 ps by the estimate; 507,660 cells, 124,810 registers (+32,912) | full width | `make build/synth/nd_periphery/timing.done` |
-| flops added by the fine time | information | 164 a region (128 values, 16 stamp bits, 20 in the capture), 3,052 a core, about 7.36 M in the chip (2,400 cores and 32,912 in the periphery) | region, core, chip | `make build/synth/nd_core/timing.done`, `make build/synth/nd_periphery/timing.done` |
+| periphery synthesis with the fine time, setup at WC | no negative slack at 480 MHz | +288.3 ps by the timer, +8.7 ps by the estimate; 526,212 cells, 130,004 registers, 80,804 um2 | full width | `make build/synth/nd_periphery/timing.done` |
+| flops added by the fine time | information | 164 a region (128 values, 16 stamp bits, 20 in the capture), 3,052 a core, about 7.36 M in the chip (2,400 cores and 32,912 in the periphery), on the RTL before the reset release and sum tree changes | region, core, chip | `make build/synth/nd_core/timing.done`, `make build/synth/nd_periphery/timing.done` |
 | fine time on, one pixel column in 16 selected, 3 GHz/cm2, 1 MHz | information | lane load 0.95, 99th percentile 10.55 us, no rejection, on the RTL before its last matrix changes | 384 x 48 stand-in, one lane | `make target-run/proxy_fine_sparse_1` |
 | fine time on, every pixel selected, same load | information | not measured (known issues) | 384 x 48 stand-in | `make target-run/proxy_fine_all_1` |
-| core layout | routed, no DRC, no negative slack at WC and BC | +149.8 ps setup at WC, +0.7 ps hold at BC, 0 DRC | core | `make pnr/nd_core` |
-| periphery layout | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, setup -880.6 ps at WC, hold -32.3 ps at BC (known issues) | 10 columns | `make pnr/nd_periphery_10` |
+| core layout | routed, no DRC, no negative slack at WC and BC | +138.2 ps setup at WC, +21.4 ps hold at BC, 0 DRC, with hold repaired to a margin of 50 ps | core | `make pnr/nd_core` |
+| periphery layout | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, setup -395.1 ps at WC on four reset release hops, hold -29.9 ps at BC (known issues) | 10 columns | `make pnr/nd_periphery_10` |
 | floorplan hop, 2 mm, 131 bits | routed, no DRC, no negative slack at WC and BC | +607.5 ps on the 2 mm paths at WC, +13.1 ps hold at BC, 0 DRC | 2,000 um die | `make pnr/nd_hop` |
 | chip layout | routed, no DRC, no negative slack at WC and BC | +281.9 ps setup at WC, +1.3 ps hold at BC, 0 DRC | 16 x 16, flat | `make pnr/nd_top_16x16` |
-| equivalence of netlists with their RTL | proved | every `make synth` block and the routed core proved | 384 x 400 blocks, core | `make equiv` |
+| equivalence of netlists with their RTL | proved | core and periphery proved on this tree (99 s and 490 s, the periphery with the control rule off); column, matrix and top proved on the RTL before the fine time | 384 x 400 blocks | `make equiv/nd_core`, `make equiv/nd_periphery`, `make equiv` |
 | equivalence of the whole chip netlist | proved | proved, not rerun on this tree | 16 x 16 | `make equiv` |
 | equivalence of the routed netlists | proved | core, hop, periphery and chip proved, the periphery and chip on the RTL before the fine time | core, hop, 10 columns, 16 x 16 | `make equiv` |
 | routed chip netlist from X | outputs known, one scenario passes | 1,319 checks over reset, `single_hit` passes | 16 x 16 | `make netlist-routed-reset`, `make netlist-routed-scenario` |
@@ -180,10 +180,11 @@ formal tasks are empty, and so is the list of surviving mutants.
 ### Missed targets
 
 - No requirement target has a 1,000-trigger run on the full matrix. A seed is about 41,400 crossings, and the full-size speed probe (`make target-run/probe_1 TARGET_ASSERTIONS=off`) ran at about 3 crossings a second with the assertions off and 2.8 in the simulator's two-state mode, whose elaboration alone took 24 minutes, so a seed needs close to four hours and did not fit in the time left. None of `tree_1` to `tree_3`, `tree_100_2`, `square_1`, `window_4`, `raw_1`, `line_1`, the every-pixel runs and `latency_1000_wrap` has completed at full size.
-- The periphery layout at 10 columns (`make pnr/nd_periphery_10`, so `make pnr`) misses timing after two attempts: it routes with no DRC violation, but setup at WC misses by 880.6 ps on the synchronized reset to the column release pipes, 783.8 ps on the sum tree's group adders and 739.5 ps on the unit release, and hold by 32.3 ps at BC on a link pipe. The reset release must be carried along the hops and the column sums registered at each foot, in the RTL.
+- The periphery layout at 10 columns (`make pnr/nd_periphery_10`, so `make pnr`) still misses timing after the RTL changes and two layout attempts, though it routes with no DRC violation. The sum tree and the unit releases now meet setup (the sum tree's root by +6.7 ps). Setup at WC misses by 395.1 ps on four reset release hops of 1.8 mm from the middle to the two outermost column feet (the fanout's and the column release's first foot registers), where the layout buffers the asynchronous clear nets with chains of small slew buffers, about 35 ps for every 30 um, and its timing repair does not rebuffer them as it does the data hops of the same length. Hold misses by 29.9 ps at BC from the sum inputs into a sum tree foot register, although the hold repair worked to a margin of 50 ps. The first attempt, with the nearest feet's release registers cleared straight from the reset input, missed recovery by 734 ps after the clock tree and was stopped there.
 - The chip layout with the core as a hard block (`make pnr/nd_top_16x16_blocks`, one attempt) routes clean but stops at the flow's supply check, because the platform's grid for a chip of blocks leaves the macros' M4 supply open, so `make pnr` lays out the 16 x 16 chip flat.
 - No layout of the full-width periphery is made; its long wires are covered by the 2 mm hop layout and the synthesis of the assembled chip.
-- The full-matrix figures, `make synth` of the column, matrix and chip, and the periphery and 16 x 16 layouts are of the RTL before the fine time of arrival and were not rerun.
+- The full-matrix figures and `make synth` of the column, matrix and chip are of the RTL before the fine time of arrival and were not rerun.
+- The equivalence proof of mutant m25 was not rerun after the broadcast fanout, the column and the core it reads changed, so its waiver rests on a run on the earlier RTL.
 
 ### Waived and excluded checks
 
