@@ -432,14 +432,20 @@ runs any layout that is not built.
    * - Proof
      - Result
      - Measured by
-   * - ``make synth`` netlists of the core, column, matrix, periphery and top
-     - all equivalent, 9 to 212 s each, the column and the periphery with the checker's control rule off
+   * - ``make synth`` netlists of the core and the periphery, on the RTL as it stands
+     - equivalent, 99 and 490 s, the periphery with the checker's control rule off
+     - ``make equiv/nd_core``, ``make equiv/nd_periphery``
+   * - ``make synth`` netlists of the column, matrix and top, on the RTL before the fine time
+     - all equivalent, 9 to 212 s each, the column with the checker's control rule off
      - ``make equiv``
    * - whole 16 x 16 chip netlist
      - equivalent with the control rule off, 205 s, not rerun on this tree
      - ``make equiv``
-   * - routed netlists of the core, the hop, the periphery at 10 columns and the 16 x 16 chip
-     - all equivalent, 94, 3, 67 and 508 s, the periphery and the chip with the control rule off, on the RTL before the fine time of arrival
+   * - routed netlists of the core and the periphery at 10 columns, on the RTL as it stands
+     - equivalent, 81 and 178 s, the periphery with the control rule off
+     - ``make equiv/routed/nd_core``, ``make equiv/routed/nd_periphery_10``
+   * - routed netlists of the hop and the 16 x 16 chip
+     - equivalent, 3 and 508 s, the chip with the control rule off, on the RTL before the fine time of arrival
      - ``make equiv``
 
 The routed 16 x 16 chip also runs as a netlist (``make netlist-routed-reset``
