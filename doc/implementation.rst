@@ -445,7 +445,7 @@ runs any layout that is not built.
      - equivalent, 81 and 178 s, the periphery with the control rule off
      - ``make equiv/routed/nd_core``, ``make equiv/routed/nd_periphery_10``
    * - routed netlists of the hop and the 16 x 16 chip
-     - equivalent, 3 and 508 s, the chip with the control rule off, on the RTL before the fine time of arrival
+     - equivalent, 3 and 508 s, the chip with the control rule off, the hop on the RTL with the fine time of arrival and the chip on the RTL before it
      - ``make equiv``
 
 The routed 16 x 16 chip also runs as a netlist (``make netlist-routed-reset``
