@@ -57,6 +57,12 @@ clocks and (in four states only) unknown controls, and ``regmap`` compares the
 register header, the register package and the specification's tables of
 registers, monitor counters, readback sources and ``nd_top`` ports. A table or
 row of the specification that is missing or cannot be read fails it.
+The ``cells`` test checks the reset release cells (the depth of a release
+pipe and of the column release at 50 columns, a pipe that carries its
+release, and an asynchronous reset of all of them), and the ``matrix_sums``
+test times every crossing sum at the trigger unit's input against the
+specification's 18 cycles. The chip tests check the release edge at the
+lane valids.
 
 The credit count of each column link (column credits, foot register, item
 pipe, far buffer, owed credits and credit pipe) is checked in ``nd_top`` and
