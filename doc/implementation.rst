@@ -370,9 +370,9 @@ the sum of the flow's step times on two threads.
      - 18 min
      - ``make pnr/nd_top_16x16``
 
-The core and the periphery are laid out on the RTL as it stands, the hop
-on the RTL with the fine time of arrival and the 16 x 16 chip on the RTL
-before it, all on three threads. The core meets every target, and so do the
+The core, the periphery and the hop are laid out on the RTL as it stands,
+the 16 x 16 chip on the RTL before the fine time of arrival, all on three
+threads. The hop gave the same figures as on the RTL before. The core meets every target, and so do the
 hop and the 16 x 16 chip. Hold in the core and the periphery is repaired to
 a margin of 50 ps, because with a margin of 0 the routed core missed hold by
 7.0 ps at BC on the broadcast word's input. That margin took the core from
