@@ -629,7 +629,9 @@ its pieces were read, not proved. The matrix piece runs at 8 x 16 pixels and
 the column piece at 6 cores (two groups, one hop register), because larger
 runs held too much memory in the solver, so the chip's 50 columns and 48 cores
 a column are not proved themselves. All ten pieces pass on this tree
-(``make mutants MUTANT_IDS=m25``, 745 s).
+(``make mutants MUTANT_IDS=m25``, 1,025 s with its test on a loaded
+machine). The proofs of m31 and m34 pass as well
+(``make mutants MUTANT_IDS="m31 m34"``).
 
 Protocol models
 ---------------
