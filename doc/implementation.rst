@@ -356,23 +356,23 @@ the sum of the flow's step times on two threads.
      - ``make pnr/nd_hop``
    * - ``nd_top_16x16``
      - 16 x 16 pixels, flat, 800 x 900 um
-     - 253,381
-     - 37,768
-     - 5.3 %
-     - +281.9
-     - +36.8
-     - +759.0
-     - +1.3
-     - 241.1 / 136.7
-     - 79.40 / 102.00
+     - 330,248
+     - 47,506
+     - 6.7 %
+     - +317.5
+     - +63.1
+     - +773.6
+     - +3.6
+     - 278.9 / 144.4
+     - 73.90 / 92.50
      - 0
-     - 0 of 258,347
-     - 18 min
+     - 0 of 335,522
+     - 19 min
      - ``make pnr/nd_top_16x16``
 
-The core, the periphery and the hop are laid out on the RTL as it stands,
-the 16 x 16 chip on the RTL before the fine time of arrival, all on three
-threads. The hop gave the same figures as on the RTL before. The core meets every target, and so do the
+Every layout in the table is of the RTL as it stands, on three threads. The
+hop gave the same figures as on the RTL before. The 16 x 16 chip's routed
+netlist was not proved equivalent again on this tree. The core meets every target, and so do the
 hop and the 16 x 16 chip. Hold in the core and the periphery is repaired to
 a margin of 50 ps, because with a margin of 0 the routed core missed hold by
 7.0 ps at BC on the broadcast word's input. That margin took the core from
@@ -445,7 +445,7 @@ runs any layout that is not built.
      - equivalent, 81 and 178 s, the periphery with the control rule off
      - ``make equiv/routed/nd_core``, ``make equiv/routed/nd_periphery_10``
    * - routed netlists of the hop and the 16 x 16 chip
-     - equivalent, 3 and 508 s, the chip with the control rule off, the hop on the RTL with the fine time of arrival and the chip on the RTL before it
+     - equivalent, 3 and 508 s, the chip with the control rule off, the hop on the RTL with the fine time of arrival and the chip on the RTL before it, not rerun on this tree
      - ``make equiv``
 
 The routed 16 x 16 chip also runs as a netlist (``make netlist-routed-reset``

@@ -104,7 +104,7 @@ indications, not target results. The supporting figures are in
 | core layout | routed, no DRC, no negative slack at WC and BC | +138.2 ps setup at WC, +21.4 ps hold at BC, 0 DRC, with hold repaired to a margin of 50 ps | core | `make pnr/nd_core` |
 | periphery layout | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, setup -395.1 ps at WC on four reset release hops, hold -29.9 ps at BC (known issues) | 10 columns | `make pnr/nd_periphery_10` |
 | floorplan hop, 2 mm, 131 bits | routed, no DRC, no negative slack at WC and BC | +607.5 ps on the 2 mm paths at WC, +13.1 ps hold at BC, 0 DRC, the same on this tree | 2,000 um die | `make pnr/nd_hop` |
-| chip layout | routed, no DRC, no negative slack at WC and BC | +281.9 ps setup at WC, +1.3 ps hold at BC, 0 DRC | 16 x 16, flat | `make pnr/nd_top_16x16` |
+| chip layout | routed, no DRC, no negative slack at WC and BC | +317.5 ps setup at WC, +3.6 ps hold at BC, 0 DRC, on this tree; its routed netlist's equivalence was not rerun | 16 x 16, flat | `make pnr/nd_top_16x16` |
 | equivalence of netlists with their RTL | proved | core and periphery proved on this tree (99 s and 490 s, the periphery with the control rule off); column, matrix and top proved on the RTL before the fine time | 384 x 400 blocks | `make equiv/nd_core`, `make equiv/nd_periphery`, `make equiv` |
 | equivalence of the whole chip netlist | proved | proved, not rerun on this tree | 16 x 16 | `make equiv` |
 | equivalence of the routed netlists | proved | core and periphery proved on this tree (81 s and 178 s, the periphery with the control rule off); hop proved on the RTL with the fine time and chip on the RTL before it | core, hop, 10 columns, 16 x 16 | `make equiv/routed/nd_core`, `make equiv/routed/nd_periphery_10`, `make equiv` |
