@@ -57,6 +57,12 @@ clocks and (in four states only) unknown controls, and ``regmap`` compares the
 register header, the register package and the specification's tables of
 registers, monitor counters, readback sources and ``nd_top`` ports. A table or
 row of the specification that is missing or cannot be read fails it.
+The ``cells`` test checks the reset release cells (the depth of a release
+pipe and of the column release at 50 columns, a pipe that carries its
+release, and an asynchronous reset of all of them), and the ``matrix_sums``
+test times every crossing sum at the trigger unit's input against the
+specification's 18 cycles. The chip tests check the release edge at the
+lane valids.
 
 The credit count of each column link (column credits, foot register, item
 pipe, far buffer, owed credits and credit pipe) is checked in ``nd_top`` and
@@ -627,7 +633,9 @@ its pieces were read, not proved. The matrix piece runs at 8 x 16 pixels and
 the column piece at 6 cores (two groups, one hop register), because larger
 runs held too much memory in the solver, so the chip's 50 columns and 48 cores
 a column are not proved themselves. All ten pieces pass on this tree
-(``make mutants MUTANT_IDS=m25``, 745 s).
+(``make mutants MUTANT_IDS=m25``, 1,025 s with its test on a loaded
+machine). The proofs of m31 and m34 pass as well
+(``make mutants MUTANT_IDS="m31 m34"``).
 
 Protocol models
 ---------------

@@ -97,23 +97,23 @@ indications, not target results. The supporting figures are in
 | tree map bits against raw 16-bit maps | at most 65 % | 58.3 and 57.9 %, not rerun on this tree | 384 x 400 | `make target-run/tree_100_1`, `make target-run/tree_100_3` |
 | tree map bits against raw 16-bit maps, stand-in | at most 65 % | 58.3 % on this tree (seed 1); 58.2 and 58.2 % for seeds 2 and 3, not rerun on this tree | 384 x 48 | `make target-run/proxy_1` to `proxy_3` |
 | synthesis, setup at WC | no negative slack at 480 MHz | every block met, chip +393.5 ps by the timer, estimate +1 ps (core) to +351 ps (column), on the RTL before the fine time | 384 x 400 | `make synth` |
-| core synthesis with the fine time, setup at WC | no negative slack at 480 MHz | +193.2 ps by the timer, -3 ps by the synthesis estimate on the dropped-hit counter output (known issues); 54,027 cells, 9,376 registers (+3,052), 7,371 um2 | core | `make build/synth/nd_core/timing.done` |
-| periphery synthesis with the fine time, setup at WC | no negative slack at 480 MHz | +133.8 ps by the timer, +33 ps by the estimate; 507,660 cells, 124,810 registers (+32,912) | full width | `make build/synth/nd_periphery/timing.done` |
-| flops added by the fine time | information | 164 a region (128 values, 16 stamp bits, 20 in the capture), 3,052 a core, about 7.36 M in the chip (2,400 cores and 32,912 in the periphery) | region, core, chip | `make build/synth/nd_core/timing.done`, `make build/synth/nd_periphery/timing.done` |
+| core synthesis with the fine time, setup at WC | no negative slack at 480 MHz | +195.6 ps by the timer, +33.7 ps by the synthesis estimate, with the dropped hits given as four partial counts; 53,806 cells, 9,376 registers, 7,323 um2 | core | `make build/synth/nd_core/timing.done` |
+| periphery synthesis with the fine time, setup at WC | no negative slack at 480 MHz | +288.3 ps by the timer, +8.7 ps by the estimate; 526,212 cells, 130,004 registers, 80,804 um2, on the RTL before the merging inputs | full width | `make build/synth/nd_periphery/timing.done` |
+| flops added by the fine time | information | 164 a region (128 values, 16 stamp bits, 20 in the capture), 3,052 a core, about 7.36 M in the chip (2,400 cores and 32,912 in the periphery), on the RTL before the reset release and sum tree changes | region, core, chip | `make build/synth/nd_core/timing.done`, `make build/synth/nd_periphery/timing.done` |
 | fine time on, one pixel column in 16 selected, 3 GHz/cm2, 1 MHz | information | lane load 0.95, 99th percentile 10.55 us, no rejection, on the RTL before its last matrix changes | 384 x 48 stand-in, one lane | `make target-run/proxy_fine_sparse_1` |
 | fine time on, every pixel selected, same load | information | lane load 1.14, 99th percentile 43.65 us, no rejection over 300 triggers, 0.261 % lost, peak memory 5.0 GB, assertions off | 384 x 48 stand-in, one lane | `make target-run/proxy_fine_all_1 TARGET_ASSERTIONS=off` |
-| core layout | routed, no DRC, no negative slack at WC and BC | +149.8 ps setup at WC, +0.7 ps hold at BC, 0 DRC | core | `make pnr/nd_core` |
-| periphery layout | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, setup -880.6 ps at WC, hold -32.3 ps at BC (known issues) | 10 columns | `make pnr/nd_periphery_10` |
-| floorplan hop, 2 mm, 131 bits | routed, no DRC, no negative slack at WC and BC | +607.5 ps on the 2 mm paths at WC, +13.1 ps hold at BC, 0 DRC | 2,000 um die | `make pnr/nd_hop` |
-| chip layout | routed, no DRC, no negative slack at WC and BC | +281.9 ps setup at WC, +1.3 ps hold at BC, 0 DRC | 16 x 16, flat | `make pnr/nd_top_16x16` |
-| equivalence of netlists with their RTL | proved | every `make synth` block and the routed core proved | 384 x 400 blocks, core | `make equiv` |
+| core layout | routed, no DRC, no negative slack at WC and BC | +138.2 ps setup at WC, +21.4 ps hold at BC, 0 DRC, with hold repaired to a margin of 50 ps | core | `make pnr/nd_core` |
+| periphery layout | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, setup -395.1 ps at WC on four reset release hops, hold -29.9 ps at BC (known issues), on the RTL before the merging inputs | 10 columns | `make pnr/nd_periphery_10` |
+| floorplan hop, 2 mm, 131 bits | routed, no DRC, no negative slack at WC and BC | +607.5 ps on the 2 mm paths at WC, +13.1 ps hold at BC, 0 DRC, the same on this tree | 2,000 um die | `make pnr/nd_hop` |
+| chip layout | routed, no DRC, no negative slack at WC and BC | +317.5 ps setup at WC, +3.6 ps hold at BC, 0 DRC, on the RTL with the new reset release and sums but before the merging inputs; its routed netlist's equivalence was not rerun | 16 x 16, flat | `make pnr/nd_top_16x16` |
+| equivalence of netlists with their RTL | proved | core on this tree and periphery on the RTL before the merging inputs (99 s and 490 s, the periphery with the control rule off); column, matrix and top proved on the RTL before the fine time | 384 x 400 blocks | `make equiv/nd_core`, `make equiv/nd_periphery`, `make equiv` |
 | equivalence of the whole chip netlist | proved | proved, not rerun on this tree | 16 x 16 | `make equiv` |
-| equivalence of the routed netlists | proved | core, hop, periphery and chip proved, the periphery and chip on the RTL before the fine time | core, hop, 10 columns, 16 x 16 | `make equiv` |
+| equivalence of the routed netlists | proved | core on this tree and periphery on the RTL before the merging inputs (81 s and 178 s, the periphery with the control rule off); hop proved on the RTL with the fine time and chip on the RTL before it | core, hop, 10 columns, 16 x 16 | `make equiv/routed/nd_core`, `make equiv/routed/nd_periphery_10`, `make equiv` |
 | routed chip netlist from X | outputs known, one scenario passes | 1,319 checks over reset, `single_hit` passes | 16 x 16 | `make netlist-routed-reset`, `make netlist-routed-scenario` |
 | synthesized netlists from X | outputs known, scenarios pass | 171 TMR bits in three flops each, 513 of 513 upsets outvoted, reset known, four chip scenarios pass | configuration block, periphery, 16 x 16 | `make netlist-test` |
 | line and branch coverage | 90 % each | 99.7 % of lines, 99.7 % of branches, 54 of 55 cover points (`token_held_c` waived), 121 of 121 bins, 145 runs, in the two-core CI run below | units, 16 x 16, 32 x 32, 16 x 400 | `make coverage` |
 | formal proofs | a bounded proof states its depth | 12 of 12 proved, all unbounded | two regions, two columns, 32 tags | `make formal` |
-| mutants | 30, at most two waived | 28 killed, m25 and m31 waived on equivalence proofs, on the table of 40 rows before the clamp copies and their rows m35 and m38 were removed; m31 is now recorded as equivalent and m25 is the only waiver | unit and chip tests | `make mutants` |
+| mutants | 30, at most two waived | 28 killed, m25 and m31 waived on equivalence proofs, on the table of 40 rows before the clamp copies and their rows m35 and m38 were removed. On this tree m31 and m34 are equivalent with their proofs passing, and m25, the only waiver, has its ten pieces proved; the other rows were not rerun | unit and chip tests | `make mutants`, `make mutants MUTANT_IDS="m31 m34"`, `make mutants MUTANT_IDS=m25` |
 | `make ci` on two cores | under 80 minutes | 69 minutes, 136 minutes of processor time, on release 1.0 before its last two testbench fixes; not rerun with the fine time | every CI stage | `make ci` |
 | `make ci` on eight cores, with the fine time | information | 36 minutes; lint 739 s, elab 377 s, formal 542 s, test 2,118 s (182 runs passed), coverage 2,086 s, mutants 311 s (two rows then failed to find their moved lines, fixed since) | every CI stage | `make ci` |
 
@@ -187,11 +187,10 @@ are empty, and so is the list of surviving mutants.
 ### Missed targets
 
 - No requirement target has a 1,000-trigger run on the full matrix. A seed is about 41,400 crossings, and the full-size speed probe (`make target-run/probe_1 TARGET_ASSERTIONS=off`) ran at about 3 crossings a second with the assertions off and 2.8 in the simulator's two-state mode, whose elaboration alone took 24 minutes, so a seed needs close to four hours and did not fit in the time left. None of `tree_1` to `tree_3`, `tree_100_2`, `square_1`, `window_4`, `raw_1`, `line_1`, the every-pixel runs and `latency_1000_wrap` has completed at full size.
-- The periphery layout at 10 columns (`make pnr/nd_periphery_10`, so `make pnr`) misses timing after two attempts: it routes with no DRC violation, but setup at WC misses by 880.6 ps on the synchronized reset to the column release pipes, 783.8 ps on the sum tree's group adders and 739.5 ps on the unit release, and hold by 32.3 ps at BC on a link pipe. The reset release must be carried along the hops and the column sums registered at each foot, in the RTL.
+- The periphery layout at 10 columns (`make pnr/nd_periphery_10`, so `make pnr`) still misses timing after the RTL changes and two layout attempts, though it routes with no DRC violation. The sum tree and the unit releases now meet setup (the sum tree's root by +6.7 ps). Setup at WC misses by 395.1 ps on four reset release hops of 1.8 mm from the middle to the two outermost column feet (the fanout's and the column release's first foot registers), where the layout buffers the asynchronous clear nets with chains of small slew buffers, about 35 ps for every 30 um, and its timing repair does not rebuffer them as it does the data hops of the same length. Hold misses by 29.9 ps at BC from the sum inputs into a sum tree foot register, although the hold repair worked to a margin of 50 ps. The first attempt, with the nearest feet's release registers cleared straight from the reset input, missed recovery by 734 ps after the clock tree and was stopped there.
 - The chip layout with the core as a hard block (`make pnr/nd_top_16x16_blocks`, one attempt) routes clean but stops at the flow's supply check, because the platform's grid for a chip of blocks leaves the macros' M4 supply open, so `make pnr` lays out the 16 x 16 chip flat.
 - No layout of the full-width periphery is made; its long wires are covered by the 2 mm hop layout and the synthesis of the assembled chip.
-- The core with the fine time misses 480 MHz by 3 ps in synthesis's own estimate, on the existing path from the dropped-hit counter to its output, after two attempts; the timer gives +193.2 ps and the core's layout +149.8 ps.
-- The full-matrix figures, `make synth` of the column, matrix and chip, and the periphery and 16 x 16 layouts are of the RTL before the fine time of arrival and were not rerun.
+- The full-matrix figures and `make synth` of the column, matrix and chip are of the RTL before the fine time of arrival and were not rerun.
 
 ### Waived and excluded checks
 
@@ -204,7 +203,7 @@ are empty, and so is the list of surviving mutants.
 - The width-0 branch of `nd_calibration` and the reset-frame function of `nd_framer_lane` are excluded from coverage, because the chip never reaches them at run time, and the `config` and `framer` tests check what they stand for.
 - Verilator ignores the scope of `$assertoff`, so in its run of `top_token_upset` every chip assertion is off from the upset until the upset core's assertions are on again.
 - The column, periphery and 16 x 16 chip netlists are proved equivalent only with the checker's control rule off, because the reset release flops have no partner in the reference, so glitches on those nets go unchecked.
-- Elaboration's race search does not complete above about 48 x 48 pixels (64 x 64 completed before the merging inputs), so `make elab` completes every rule at 48 x 48 and reports the incomplete search at full size.
+- Elaboration's race search does not complete above about 48 x 48 pixels, so `make elab` completes every rule at 48 x 48 and reports the incomplete search at full size. It completed at 64 x 64 until every reset release register came to clear the next one, and at 64 x 64 it now runs out of work.
 - Verilator cannot lint the full matrix in 24 GiB, so it lints `nd_top` at 48 x 48 pixels and a full-height column, and slang reads the full size.
 - Monitor counters 0, 8 and 9 are not predicted by the model and only held to a floor, because the model does not follow the encoder's intake or stalls cycle by cycle.
 - The model's checks are loose in the places listed in doc/verification.rst, each because the quantity is not seen at the chip's ports.
@@ -241,7 +240,7 @@ are empty, and so is the list of surviving mutants.
 ### Implementation
 
 - Hold is negative in every block before layout (ideal clocks), the matrix is a box without a model in the top's synthesis, the column's timing model leaves out its cores, and the core's model leaves out the broadcast multicycle.
-- The periphery's 2 mm link and tree stages, the reset synchronizer's reach to the 50 column feet and the reset release nets are timed only by a layout that has not been routed.
+- At full width, the periphery's 2 mm link, tree and reset release stages are timed only by the 2 mm hop layout and by their placement on the hops, because no full-width periphery is laid out.
 - The RAM macro has one corner's library, used for both corners.
 - Clock skew between blocks is not covered by any layout, because each block's port delays assume the far side has its own insertion delay.
 - The layout power figure uses the flow's default switching activity.
