@@ -186,7 +186,7 @@ are empty, and so is the list of surviving mutants.
 
 ### Missed targets
 
-- No requirement target has a 1,000-trigger run on the full matrix. A seed is about 41,400 crossings, and the full-size speed probe (`make target-run/probe_1 TARGET_ASSERTIONS=off`) ran at about 3 crossings a second with the assertions off and 2.8 in the simulator's two-state mode, whose elaboration alone took 24 minutes, so a seed needs close to four hours and did not fit in the time left. None of `tree_1` to `tree_3`, `tree_100_2`, `square_1`, `window_4`, `raw_1`, `line_1`, the every-pixel runs and `latency_1000_wrap` has completed at full size.
+- No requirement target has a 1,000-trigger run on the full matrix, after two attempts. A seed is about 41,400 crossings, and the full-size speed probe (`make target-run/probe_1 TARGET_ASSERTIONS=off`) ran at about 3 crossings a second with the assertions off and 2.8 in the simulator's two-state mode, whose elaboration alone took 24 minutes, so a seed needs close to four hours, more than a working session holds beside its other work. On this tree, with one compile worker, the probe peaked at 12.7 GB near crossing 700 and held 9.0 to 9.2 GB from crossing 1,500, and it was ended by the machine's memory at crossing 1,700 of 2,522 when a full-size chip test started beside it, so a seed needs about 13 GB and nothing large next to it. The best figures remain those of the 100-trigger full-size runs and the stand-in above. None of `tree_1` to `tree_3`, `tree_100_2`, `square_1`, `window_4`, `raw_1`, `line_1`, the every-pixel runs and `latency_1000_wrap` has completed at full size.
 - The periphery layout at 10 columns (`make pnr/nd_periphery_10`, so `make pnr`) still misses timing after the RTL changes and two layout attempts, though it routes with no DRC violation. The sum tree and the unit releases now meet setup (the sum tree's root by +6.7 ps). Setup at WC misses by 395.1 ps on four reset release hops of 1.8 mm from the middle to the two outermost column feet (the fanout's and the column release's first foot registers), where the layout buffers the asynchronous clear nets with chains of small slew buffers, about 35 ps for every 30 um, and its timing repair does not rebuffer them as it does the data hops of the same length. Hold misses by 29.9 ps at BC from the sum inputs into a sum tree foot register, although the hold repair worked to a margin of 50 ps. The first attempt, with the nearest feet's release registers cleared straight from the reset input, missed recovery by 734 ps after the clock tree and was stopped there.
 - The chip layout with the core as a hard block (`make pnr/nd_top_16x16_blocks`, one attempt) routes clean but stops at the flow's supply check, because the platform's grid for a chip of blocks leaves the macros' M4 supply open, so `make pnr` lays out the 16 x 16 chip flat.
 - No layout of the full-width periphery is made; its long wires are covered by the 2 mm hop layout and the synthesis of the assembled chip.
@@ -210,6 +210,8 @@ are empty, and so is the list of surviving mutants.
 
 ### Not proved or not tested
 
+- The merging of neighbor chips' streams has no mutant rows yet, its periphery was neither synthesized nor laid out, and its receiver's order proof finished at forward FIFOs of 4 and 8 payloads but not at the shipped 16. The module tests run one seed each at 16 x 16 pixels, where a chip cannot reach the full chip's hit rate, so each chip's share of its lane is matched instead (latency 30, four-crossing windows, ToT up to 4).
+- The module tests' lane loads and latencies (`make test T=module_four_lanes` and the others) are information only: four chips on four lanes loaded the primary's lanes to 0.95 to 0.98 with 99th percentiles of 92 to 126 crossings on each chip's own lanes, and three secondaries paced at 4 on one lane loaded it to 0.82. A secondary's payloads reach the primary's lanes a further 100 to 160 cycles later at the 99th percentile when unloaded, and about 1,300 cycles when unpaced.
 - The memory that long runs gained is the simulator's own compiled code. While a run goes on, the simulator compiles the design again in worker threads and keeps what they build, in steps of 50 to 500 MB whose timing differs from run to run of one seed. The model's tables and the C heap stayed under 35 MB, and the testbench holds no queue or map. The target runs now use one compile worker (`TARGET_BUILD_THREADS`), with which `make target-run/proxy_1` passed at 3.9 GB and `make target-run/proxy_fine_all_1` at 5.0 GB, where the stand-in had reached 7.4 GB. One worker still lets memory grow in steps over a run (2.3 to 3.3 GB in `proxy_1` between crossings 10,500 and 11,500), and `TARGET_BUILD_THREADS=0`, which compiles nothing while the run goes on, kept the 64 x 64 run of the same traffic at 0.6 GB against 2.1 GB, in 5.4 minutes against 3.7 (`make target-run/memory_64`, doc/verification.rst, "Memory of long runs").
 - With every pixel selected and the fine time on, the stand-in's lane load is 1.14, so its events fall behind (99th percentile 43.65 us over 300 triggers). A full selection is for lower rates, as the specification's budget says.
 - `make ci` has not been timed on two cores since the fine time added 26 chip runs and ten mutants, so its 80-minute aim is not shown to hold.
