@@ -296,6 +296,27 @@ the synthesized netlists.
 No chip test fires an injection in the word of a pixel write, or puts a hit
 next to a column enable write.
 
+Module testbench
+----------------
+
+The merging of neighbor chips' streams is tested on a module of four chips
+(``dv/module/``): a primary and three secondaries, each an ``nd_top`` of
+16 x 16 pixels with its own front end, stimulus, chip ID and model instance,
+all on one command stream. Each secondary's lane 0 goes through a link model
+to one input of the primary. The serializer pulls at line rate with jitter of
+its own, the deserializer delivers each frame after a delay of its own per
+link, and the link can put in sync header errors, bad block types and lock
+drops. The model instances predict every chip's events. The decoder sorts the
+primary's lanes by source and checks each chip's events on its own, and each
+forwarded stream must be a run of consecutive payloads of its input. Each
+module test reports the primary's lane loads and every chip's latency as
+information. A 16 x 16 chip cannot reach the full chip's hit rate, so the
+tests give each chip its share of a lane instead (latency 30, four-crossing
+windows, ToT up to 4, triggers at 1 to 4 MHz). The C test ``model_merge``
+checks the model's merging rules on hand-worked cases, each also with a
+planted fault that must be reported, and the ``merge_rx`` unit test checks
+one receiver against a reference of its own.
+
 Coverage
 --------
 

@@ -5,9 +5,10 @@ Naiad-ROC is the digital logic of a 153,600-pixel hybrid pixel readout chip
 layer of a hadron collider. It stores hits in 2x2-pixel regions for up to
 1,000 bunch crossings, selects the hits of every accepted trigger, reads them
 out by tag through 50 core columns, merges, tree-encodes and packs them into
-streams, and sends them on one to four scrambled 64b/66b lanes. Everything
-runs on one 480 MHz clock, twelve cycles per bunch crossing, and targets
-ASAP7.
+streams, and sends them on one to four scrambled 64b/66b lanes. A primary
+chip can also forward the streams of up to three neighbor chips, received on
+three input lanes, beside its own. Everything runs on one 480 MHz clock,
+twelve cycles per bunch crossing, and targets ASAP7.
 
 ```
   disc_i (per pixel)                        cmd_symbol_i, cmd_valid_i, cmd_lock_i
