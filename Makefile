@@ -12,6 +12,10 @@ SHELL := bash
 .DEFAULT_GOAL := help
 
 BUILD_DIR ?= build
+# The full-size chip test and the Verilator lint of the full design take the
+# most memory, so the test takes this lock alone and the lints share it, and
+# they never run side by side
+HEAVY_LOCK = $(BUILD_DIR)/heavy.lock
 NPROC := $(shell nproc 2> /dev/null || echo 2)
 
 include tools/tools.mk
@@ -142,7 +146,8 @@ lint: $(LINT_VERILATOR_TARGETS) $(LINT_SLANG_TARGETS) lint-format
 	@echo "lint: $(words $(LINT_TOPS)) tops clean"
 
 $(LINT_VERILATOR_TARGETS): lint-verilator/%:
-	@verilator --lint-only --quiet -Wall $(VERILATOR_WAIVERS) $(addprefix -f ,$(LINT_FILES)) $(VERILATOR_ARGS_$*) --top-module $*
+	@mkdir -p $(BUILD_DIR)
+	@flock -s $(HEAVY_LOCK) verilator --lint-only --quiet -Wall $(VERILATOR_WAIVERS) $(addprefix -f ,$(LINT_FILES)) $(VERILATOR_ARGS_$*) --top-module $*
 	@echo "verilator lint $*: clean"
 
 $(LINT_SLANG_TARGETS): lint-slang/%:

@@ -14,6 +14,7 @@
 #                main(), and it runs once a seed without the simulator
 #   NAME_VERILATOR_FLAT := 1 for a flat Verilator build where the top would
 #                otherwise keep its cores in blocks (optional)
+#   NAME_HEAVY := 1 for a run that takes the memory lock alone (optional)
 # A run passes when the simulator exits 0 and the log holds "TEST PASSED".
 # Runs start in the repository root and get +run_dir=DIR for files they write.
 
@@ -67,8 +68,9 @@ test: test-check-names $(addprefix sim-run/,$(SIM_FIRST_RUNS)) $(SIM_RUN_TARGETS
 run_kind = $($(call run_test,$(1))_KIND)
 
 $(SIM_RULE_TARGETS): sim-run/%: test-check-names
+	@mkdir -p $(BUILD_DIR)
 	@dv/mk/run_one.sh $(SIM_RESULTS)/$* $(call run_timeout,$*) "$(call run_test,$*) seed $(call run_seed,$*)" -- \
-	  $(if $(filter c,$(call run_kind,$*)),dv/mk/run_c.sh $(SIM_RESULTS)/$* $(call run_seed,$*) $($(call run_test,$*)_C),$(call sim_command,$($(call run_test,$*)_TOP),$($(call run_test,$*)_FILES),$($(call run_test,$*)_C),$(call run_seed,$*),$($(call run_test,$*)_TWOSTATE_DUT),$($(call run_test,$*)_ARGS) +run_dir=$(SIM_RESULTS)/$*))
+	  $(if $($(call run_test,$*)_HEAVY),flock $(HEAVY_LOCK)) $(if $(filter c,$(call run_kind,$*)),dv/mk/run_c.sh $(SIM_RESULTS)/$* $(call run_seed,$*) $($(call run_test,$*)_C),$(call sim_command,$($(call run_test,$*)_TOP),$($(call run_test,$*)_FILES),$($(call run_test,$*)_C),$(call run_seed,$*),$($(call run_test,$*)_TWOSTATE_DUT),$($(call run_test,$*)_ARGS) +run_dir=$(SIM_RESULTS)/$*))
 
 # Verilator
 # Tests that name the same top and file list share one build, and the coverage

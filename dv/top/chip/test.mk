@@ -72,18 +72,18 @@ $(eval $(call top_test,latency_1000_window_3,16x16,1,300))
 $(eval $(call top_test,latency_1000_window_4,16x16,1,300))
 $(eval $(call top_test,output_modes,16x16,1,600))
 $(eval $(call top_test,column_disable,32x32,1,300))
-# It ran in about 7 minutes alone with the simulator's compile workers, and
-# without them it took over 23 minutes beside the CI jobs, so its limit is
-# 3,600 s.
+# It runs in about 7 minutes alone, but it waits for the memory lock and runs
+# beside the other CI jobs, so its limit is 3,600 s.
 $(eval $(call top_test,full_matrix,384x400,1,3600))
 
 # The full-size run starts from X: with a random two-state start its
 # elaboration alone took over 600 s, so the reduced sizes carry that check.
 top_full_matrix_TWOSTATE_DUT :=
-# No compile worker, so the run keeps to the memory of its elaboration while
-# the other CI jobs run beside it. With workers it was killed by the machine's
-# memory at 8.2 GB beside the lint and coverage builds.
-top_full_matrix_ARGS += $(call sim_build_threads_option,0)
+# One compile worker and the memory lock, because with the default workers it
+# was killed by the machine's memory at 8.2 GB beside the lint and coverage
+# builds. Without workers it did not end within 30 minutes beside them.
+top_full_matrix_ARGS += $(call sim_build_threads_option,1)
+top_full_matrix_HEAVY := 1
 
 # Resets and lock drops at cycle offsets of the symbol period, under traffic
 $(eval $(call top_test,reset_phase_0,16x16,1,300))

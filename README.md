@@ -237,7 +237,7 @@ are empty, and so is the list of surviving mutants.
 - The Verilator target build is no faster than the main simulator at 384 x 48, has no full-size build and refuses the 64 x 64 list.
 - The chip testbench draws its stimulus seed from the simulator's random numbers, so one seed runs different traffic in the two simulators.
 - Verilator's line coverage counts unrolled combinational loops (126 lines) as hit in any run, and the block builds' wrapper edit depends on Verilator 5.052's text.
-- `top_full_matrix` takes up to 14.3 GB and 7 to 15 minutes, and it starts from X rather than a random state.
+- `top_full_matrix` takes up to 14.3 GB and 7 to 15 minutes with the simulator's default compile workers, and it starts from X rather than a random state. It now runs with one worker and takes a lock that the full-design Verilator lints share, because beside them and the coverage builds it was killed by the machine's memory. That change was not run in a whole `make ci` before landing.
 - A chip at 16 x 16 pixels with latency 100, four-crossing windows, 80 GHz/cm2 and ToT up to 4 (where about 20 % of the hits are lost to region overflow) misses hits that the model expects in a few events, in the chip testbench as well as the module testbench, with the model of release 1.0 too. It was seen while choosing the module tests' load and is not traced. The module tests run at latency 30, where no hit is lost to overflow.
 
 ### Implementation
