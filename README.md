@@ -176,14 +176,16 @@ settings) and `sw/include/nd_regs.h`.
 
 Tests that fail on the design as it stands are listed in
 `dv/known_failing.mk`. They run in every `make test` and are reported apart
-without failing it. The lists of known failing Verilator runs and formal tasks
-are empty, and so is the list of surviving mutants.
+without failing it. The list of known failing formal tasks is empty, and so is
+the list of surviving mutants.
 
 ### Known failing tests
 
 - `module_secondary_reset` and `module_primary_reset` fail in the reference model, which checks an idle frame that a lane of the reset chip took just before `rst_ni` fell, in the same crossing, against the configuration after the reset. The frame is from before the reset and states the layout then in force.
 - `module_enable_midstream` and `module_mode_changes` fail in the reference model, which does not find some forwarded streams among the input's payloads after an input is enabled or moved to another lane, and then expects other `FORWARDED` and `FORWARD_DISCARDS` counts. Each of those streams, descrambled from the frames, is a run of the input's consecutive data payloads with its source written, as the specification asks.
 - `module_mode_changes` also expects one more `INPUT_ERRORS` count after a lock regain of inputs 0 and 2 than the injected header errors and bad block types give. This is not yet traced to the design or the model.
+
+- Under Verilator only, `cells` fails at its first edge on the assertions of the new reset release cells (`nd_release_pipe`, `nd_floor_release`), which fire from Verilator's random start before the test's reset reaches them, and `module_unpaced_one_lane` fails on one event whose column 0 records come after a row 1 record in the decoder's view. Both pass in the main simulator. Neither is traced yet.
 
 ### Missed targets
 
