@@ -189,7 +189,7 @@ the list of surviving mutants.
 
 ### Missed targets
 
-- No requirement target has a 1,000-trigger run on the full matrix, after two attempts. A seed is about 41,400 crossings, and the full-size speed probe (`make target-run/probe_1 TARGET_ASSERTIONS=off`) ran at about 3 crossings a second with the assertions off and 2.8 in the simulator's two-state mode, whose elaboration alone took 24 minutes, so a seed needs close to four hours, more than a working session holds beside its other work. On this tree, with one compile worker, the probe peaked at 12.7 GB near crossing 700 and held 9.0 to 9.2 GB from crossing 1,500, and it was ended by the machine's memory at crossing 1,700 of 2,522 when a full-size chip test started beside it, so a seed needs about 13 GB and nothing large next to it. The best figures remain those of the 100-trigger full-size runs and the stand-in above. None of `tree_1` to `tree_3`, `tree_100_2`, `square_1`, `window_4`, `raw_1`, `line_1`, the every-pixel runs and `latency_1000_wrap` has completed at full size.
+- No requirement target has a 1,000-trigger run on the full matrix, after two attempts. A seed is about 41,400 crossings, and the full-size speed probe (`make target-run/probe_1 TARGET_ASSERTIONS=off`) ran at about 3 crossings a second with the assertions off and 2.8 in the simulator's two-state mode, whose elaboration alone took 24 minutes, so a seed needs close to four hours of a machine with nothing large beside it. On this tree, with one compile worker, the probe peaked at 12.7 GB near crossing 700 and held 9.0 to 9.2 GB from crossing 1,500, and it was ended by the machine's memory at crossing 1,700 of 2,522 when a full-size chip test started beside it, so a seed needs about 13 GB and nothing large next to it. The best figures remain those of the 100-trigger full-size runs and the stand-in above. None of `tree_1` to `tree_3`, `tree_100_2`, `square_1`, `window_4`, `raw_1`, `line_1`, the every-pixel runs and `latency_1000_wrap` has completed at full size.
 - The periphery layout at 10 columns (`make pnr/nd_periphery_10`, so `make pnr`) still misses timing after the RTL changes and two layout attempts, though it routes with no DRC violation. The sum tree and the unit releases now meet setup (the sum tree's root by +6.7 ps). Setup at WC misses by 395.1 ps on four reset release hops of 1.8 mm from the middle to the two outermost column feet (the fanout's and the column release's first foot registers), where the layout buffers the asynchronous clear nets with chains of small slew buffers, about 35 ps for every 30 um, and its timing repair does not rebuffer them as it does the data hops of the same length. Hold misses by 29.9 ps at BC from the sum inputs into a sum tree foot register, although the hold repair worked to a margin of 50 ps. The first attempt, with the nearest feet's release registers cleared straight from the reset input, missed recovery by 734 ps after the clock tree and was stopped there.
 - The chip layout with the core as a hard block (`make pnr/nd_top_16x16_blocks`, one attempt) routes clean but stops at the flow's supply check, because the platform's grid for a chip of blocks leaves the macros' M4 supply open, so `make pnr` lays out the 16 x 16 chip flat.
 - No layout of the full-width periphery is made; its long wires are covered by the 2 mm hop layout and the synthesis of the assembled chip.
