@@ -185,7 +185,7 @@ the list of surviving mutants.
 - `module_enable_midstream` and `module_mode_changes` fail in the reference model, which does not find some forwarded streams among the input's payloads after an input is enabled or moved to another lane, and then expects other `FORWARDED` and `FORWARD_DISCARDS` counts. Each of those streams, descrambled from the frames, is a run of the input's consecutive data payloads with its source written, as the specification asks.
 - `module_mode_changes` also expects one more `INPUT_ERRORS` count after a lock regain of inputs 0 and 2 than the injected header errors and bad block types give. This is not yet traced to the design or the model.
 
-- Under Verilator only, `cells` fails at its first edge on the assertions of the new reset release cells (`nd_release_pipe`, `nd_floor_release`), which fire from Verilator's random start before the test's reset reaches them, and `module_unpaced_one_lane` fails on one event whose column 0 records come after a row 1 record in the decoder's view. Both pass in the main simulator. Neither is traced yet.
+- Under Verilator only, `cells`, `column`, `matrix` and `matrix_sums` fail at their first edges on the assertions of the new reset release cells (`nd_release_pipe`, `nd_floor_release`) and the column's strobe check, which fire from Verilator's random start before the test's reset reaches them, and `module_unpaced_one_lane` fails on one event whose column 0 records come after a row 1 record in the decoder's view. Both pass in the main simulator. Neither is traced yet.
 
 ### Missed targets
 
@@ -199,7 +199,7 @@ the list of surviving mutants.
 
 - Mutant m25 (a pixel read sent to all rows) survives its test and is waived on a ten-piece equivalence proof, whose matrix and column pieces run at reduced size without the assertions and whose connections between pieces were read, not proved. It is the only waiver.
 - Mutants m31 (a line that drives only a cover point) and m34 (the fine phase clamp's `>` turned into `>=`, which gives 11 for a phase of 11 either way) survive and are recorded as equivalent, not waived, because `make mutants` reruns their complete proofs (`dv/mutants/equivalence/m31.eqy` and `m34.pieces`) whenever they survive.
-- Cover point `token_held_c` is excluded from coverage on a reading of the core's cycle timing, not on a proof.
+- Cover point `token_held_c`, which had been excluded on a reading of the core's cycle timing, was hit five times in the coverage runs of this tree, so that reading was wrong and the exclusion is removed. Why the new reset release or sums make it reachable was not looked into.
 - `readback_follows_send_c` is hit only by the core unit test, and whether it can be reached from the chip's ports is not settled.
 - `make coverage` leaves out the 64 x 64, 384 x 16 and full-size chip tests and `top_token_upset`, to keep CI short, and `make test-verilator`, which runs them, is not in CI.
 - `ram_models_unknown` needs four-state values, so Verilator skips it, and the RAM models' lines for unknown controls are excluded from coverage.
