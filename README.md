@@ -117,6 +117,7 @@ indications, not target results. The supporting figures are in
 | mutants | 30, at most two waived | 28 killed, m25 and m31 waived on equivalence proofs, on the table of 40 rows before the clamp copies and their rows m35 and m38 were removed. On this tree m31 and m34 are equivalent with their proofs passing, and m25, the only waiver, has its ten pieces proved; the other rows were not rerun | unit and chip tests | `make mutants`, `make mutants MUTANT_IDS="m31 m34"`, `make mutants MUTANT_IDS=m25` |
 | `make ci` on two cores | under 80 minutes | 69 minutes, 136 minutes of processor time, on release 1.0 before its last two testbench fixes; not rerun with the fine time | every CI stage | `make ci` |
 | `make ci` on eight cores, with the fine time | information | 36 minutes; lint 739 s, elab 377 s, formal 542 s, test 2,118 s (182 runs passed), coverage 2,086 s, mutants 311 s (two rows then failed to find their moved lines, fixed since) | every CI stage | `make ci` |
+| `make ci` on eight cores, with the merging inputs | information | 48 minutes; lint 1,016 s, elab 405 s, formal 930 s, test 2,865 s (196 runs passed, 4 known failing, `top_full_matrix` killed by the machine's memory), coverage 2,897 s (99.7 % of lines, 99.5 % of branches, 94 of 94 cover points, 158 of 158 bins; the release cells' Verilator start failures and a hit `token_held_c` failed it), mutants 248 s (m25's moved line failed it); each failure was fixed or listed afterwards, and the whole run was not repeated | every CI stage | `make ci` |
 
 ## Building and testing
 
