@@ -42,7 +42,7 @@ endef
 define mutant_rule
 .PHONY: mutant-run/$(1)
 mutant-run/$(1): mutant-baseline/$(2)
-	@dv/mutants/run.sh --step mutant $(MUTANT_BUILD) $(1)
+	@MUTANT_DPI_BUILD=$(DPI_BUILD) dv/mutants/run.sh --step mutant $(MUTANT_BUILD) $(1)
 endef
 $(foreach test,$(sort $(foreach entry,$(MUTANT_PLAN),$(call mutant_field,$(entry),2))),$(eval $(call mutant_baseline_rule,$(test))))
 $(foreach entry,$(MUTANT_PLAN),$(eval $(call mutant_rule,$(call mutant_field,$(entry),1),$(call mutant_field,$(entry),2))))

@@ -79,6 +79,9 @@ for id in "${selected[@]}"; do
 done
 [[ ${#selected[@]} -gt 0 ]] || fail_setup "no row is marked ci=yes"
 
+# DPI libraries of the unchanged tree, which make test has built already
+dpi_build=${MUTANT_DPI_BUILD:+$(realpath -m "$MUTANT_DPI_BUILD")}
+
 # Copy of the repository with its own rtl/ and links to everything else
 make_copy() {
   local copy=$1
@@ -90,6 +93,13 @@ make_copy() {
     [[ $name == rtl || $name == build ]] && continue
     ln -s "$entry" "$copy/$name"
   done
+
+  # A library is built from C sources alone, never from the RTL, so the copy
+  # takes the built ones with their times and make leaves them as they are
+  if [[ -n $dpi_build ]] && compgen -G "$dpi_build/*.so" > /dev/null; then
+    mkdir -p "$copy/build/dpi"
+    cp -p "$dpi_build"/*.so "$copy/build/dpi/"
+  fi
 }
 
 # Top, file list and seeds of a registered test
