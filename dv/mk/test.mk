@@ -11,7 +11,8 @@
 #   NAME_TIMEOUT := wall-clock limit of one run in seconds (optional)
 #   NAME_FOUR_STATE := 1 for a test that needs X values, which Verilator skips
 #   NAME_KIND := c for a standalone C test: NAME_C holds its sources with
-#                main(), and it runs once a seed without the simulator
+#                main(), and it is linked and run once a seed without the
+#                simulator
 #   NAME_VERILATOR_FLAT := 1 for a flat Verilator build where the top would
 #                otherwise keep its cores in blocks (optional)
 #   NAME_HEAVY := 1 for a run that takes the memory lock alone (optional)
@@ -102,10 +103,27 @@ endef
 $(foreach list,$(DPI_LISTS),$(eval $(call dpi_library_rule,$(list))))
 $(foreach run,$(ALL_TEST_RUNS),$(if $(call run_dpi_library,$(run)),$(eval sim-run/$(run): $(call run_dpi_library,$(run)))))
 
+# Standalone C tests
+# Every source is compiled once into an object, so the model's sources that
+# all these tests link are not compiled again for each of them. A failed
+# compile leaves no object and does not stop make, so the runs that need the
+# object fail at their link and are counted.
+C_TEST_BUILD := $(BUILD_DIR)/ctest
+C_TEST_CFLAGS := -O2 -Wall -Wextra -std=gnu11 -Idv/model
+C_TEST_SOURCES := $(sort $(foreach test,$(TESTS),$(if $(filter c,$($(test)_KIND)),$($(test)_C))))
+c_test_objects = $(patsubst %.c,$(C_TEST_BUILD)/%.o,$(1))
+run_c_objects = $(call c_test_objects,$($(call run_test,$(1))_C))
+
+$(call c_test_objects,$(C_TEST_SOURCES)): $(C_TEST_BUILD)/%.o: %.c $(DPI_HEADERS)
+	@mkdir -p $(@D)
+	@rm -f $@
+	-@gcc $(C_TEST_CFLAGS) -c -o $@ $<
+$(foreach run,$(ALL_TEST_RUNS),$(if $(filter c,$(call run_kind,$(run))),$(eval sim-run/$(run): $(call run_c_objects,$(run)))))
+
 $(SIM_RULE_TARGETS): sim-run/%: test-check-names
 	@mkdir -p $(BUILD_DIR)
 	@dv/mk/run_one.sh $(SIM_RESULTS)/$* $(call run_timeout,$*) "$(call run_test,$*) seed $(call run_seed,$*)" -- \
-	  $(if $($(call run_test,$*)_HEAVY),flock $(HEAVY_LOCK)) $(if $(filter c,$(call run_kind,$*)),dv/mk/run_c.sh $(SIM_RESULTS)/$* $(call run_seed,$*) $($(call run_test,$*)_C),$(call sim_command,$($(call run_test,$*)_TOP),$($(call run_test,$*)_FILES),$(if $(call run_dpi_library,$*),$(call sim_dpi_library_option,$(call run_dpi_library,$*))),$(call run_seed,$*),$($(call run_test,$*)_TWOSTATE_DUT),$($(call run_test,$*)_ARGS) $(call run_build_threads,$*) +run_dir=$(SIM_RESULTS)/$*))
+	  $(if $($(call run_test,$*)_HEAVY),flock $(HEAVY_LOCK)) $(if $(filter c,$(call run_kind,$*)),dv/mk/run_c.sh $(SIM_RESULTS)/$* $(call run_seed,$*) $(call run_c_objects,$*),$(call sim_command,$($(call run_test,$*)_TOP),$($(call run_test,$*)_FILES),$(if $(call run_dpi_library,$*),$(call sim_dpi_library_option,$(call run_dpi_library,$*))),$(call run_seed,$*),$($(call run_test,$*)_TWOSTATE_DUT),$($(call run_test,$*)_ARGS) $(call run_build_threads,$*) +run_dir=$(SIM_RESULTS)/$*))
 
 # Verilator
 # Tests that name the same top and file list share one build, and the coverage
