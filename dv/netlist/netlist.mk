@@ -9,8 +9,9 @@
 # make equiv          each block's netlist proved equal to its RTL: the
 #                     blocks of make synth at full size, our own runs of the
 #                     configuration block and the periphery, the whole
-#                     16 x 16 chip, and the routed netlist of every layout
-#                     of make pnr (rules beside the layout targets)
+#                     16 x 16 chip flat and by units, and the routed netlist
+#                     of every layout of make pnr (rules beside the layout
+#                     targets)
 #
 # A block of our own is a synthesis run: NAME_TOP, NAME_PARAMS, NAME_SDC and
 # NAME_LISTS.
@@ -42,6 +43,50 @@ nd_top_16x16_LISTS := rtl/nd_top.f
 nd_top_16x16_JOB_LINES := control_rule: off
 nd_top_16x16_BUDGET_S := 2400
 
+# The 16 x 16 chip by units, built the way make synth builds the full-size
+# chip. Each unit is synthesized at its 16 x 16 parameters with the units
+# below it left as boxes, and its proof takes the same boxes, which eqcheck
+# compares at their pins, so the wiring between units is proved by the unit
+# above. Every box is proved at the parameters its parent gives it.
+SPLIT_16X16_UNITS := core column matrix periphery chip
+
+split_16x16_core_TOP := nd_core
+split_16x16_core_PARAMS :=
+split_16x16_core_SDC := syn/constraints/nd_core.sdc
+split_16x16_core_LISTS := syn/lists/nd_core.f
+split_16x16_core_KEEP :=
+
+# The column's reference reads the core RTL for its box
+split_16x16_column_TOP := nd_column
+split_16x16_column_PARAMS := CORE_ROWS=2
+split_16x16_column_SDC := syn/constraints/nd_column.sdc
+split_16x16_column_LISTS := syn/lists/nd_column.f rtl/matrix_core.f
+split_16x16_column_KEEP :=
+split_16x16_column_BOXES := nd_core
+split_16x16_column_JOB_LINES := control_rule: off
+
+split_16x16_matrix_TOP := nd_matrix
+split_16x16_matrix_PARAMS := ROWS=16 COLS=16
+split_16x16_matrix_SDC := syn/constraints/nd_matrix.sdc
+split_16x16_matrix_LISTS := syn/lists/nd_matrix.f
+split_16x16_matrix_KEEP :=
+split_16x16_matrix_BOXES := nd_column
+
+split_16x16_periphery_TOP := nd_periphery
+split_16x16_periphery_PARAMS := NUM_COLUMNS=2
+split_16x16_periphery_SDC := syn/constraints/nd_periphery.sdc
+split_16x16_periphery_LISTS := syn/lists/nd_periphery.f
+split_16x16_periphery_JOB_LINES := control_rule: off
+
+split_16x16_chip_TOP := nd_top
+split_16x16_chip_PARAMS := ROWS=16 COLS=16
+split_16x16_chip_SDC := syn/constraints/nd_top.sdc
+split_16x16_chip_LISTS := syn/lists/nd_top.f
+split_16x16_chip_KEEP :=
+split_16x16_chip_BOXES := nd_matrix nd_periphery
+
+SPLIT_16X16_BLOCKS := $(addprefix split_16x16_,$(SPLIT_16X16_UNITS))
+
 # Blocks of the full-size hierarchical synthesis (make synth), each proved
 # with the blocks below it as boxes, compared at their pins. The column's
 # synthesis reads the core as a timing model, so its reference reads the core
@@ -58,7 +103,7 @@ equiv_boxes_nd_top := nd_matrix nd_periphery
 equiv_job_lines_nd_column := control_rule: off
 equiv_job_lines_nd_periphery := control_rule: off
 
-OWN_EQUIV_BLOCKS := nd_config nd_periphery_own nd_top_16x16
+OWN_EQUIV_BLOCKS := nd_config nd_periphery_own nd_top_16x16 $(SPLIT_16X16_BLOCKS)
 EQUIV_BLOCKS ?= $(OWN_EQUIV_BLOCKS) $(SHIPPED_EQUIV_BLOCKS)
 
 SCENARIO_TARGETS := $(addprefix netlist-scenario/,$(NETLIST_SCENARIOS))
@@ -128,10 +173,21 @@ $(SCENARIO_TARGETS): netlist-scenario/%: $(CHIP_NETLIST)
 	@$(NETLIST_SIM) $(NETLIST_DIR)/top_$* tb_top $(NETLIST_SEED) dv/netlist/tb_top_netlist.f $< \
 	  $(TOP_TEST_C) +scenario=dv/tests/cases/$*.cfg
 
-# Equivalence of one block of our own synthesis runs
+# Equivalence of one block of our own synthesis runs, with its boxes
 $(OWN_EQUIV_TARGETS): equiv/%: $(NETLIST_DIR)/%/net.v
 	@EQUIV_JOB_LINES="$($*_JOB_LINES)" EQUIV_BUDGET_S=$(or $($*_BUDGET_S),1200) \
-	  $(EQUIV_CHECK) $(NETLIST_DIR)/equiv/$* $($*_TOP) $< "$($*_PARAMS)" "" $($*_LISTS)
+	  $(if $($*_BUDGET_GB),EQUIV_BUDGET_GB=$($*_BUDGET_GB)) \
+	  $(EQUIV_CHECK) $(NETLIST_DIR)/equiv/$* $($*_TOP) $< "$($*_PARAMS)" "$($*_BOXES)" $($*_LISTS)
+
+# Every unit of the 16 x 16 chip
+.PHONY: equiv/split_16x16
+equiv/split_16x16:
+	@failed=""; \
+	for check in $(addprefix equiv/,$(SPLIT_16X16_BLOCKS)); do \
+	  $(MAKE) --no-print-directory $$check || failed="$$failed $$check"; \
+	done; \
+	if [[ -n $$failed ]]; then echo "equiv/split_16x16: FAILED:$$failed"; exit 1; fi; \
+	echo "equiv/split_16x16: $(words $(SPLIT_16X16_BLOCKS)) units equivalent"
 
 # Equivalence of one block of the hierarchical synthesis
 $(SHIPPED_EQUIV_TARGETS): equiv/%: $(SYNTH_DIR)/%/synth.done
