@@ -12,6 +12,8 @@
 # line, for a block whose proof needs a rule set otherwise.
 # EQUIV_BUDGET_S sets the wall budget in seconds (default 1200) and
 # EQUIV_BUDGET_GB the memory budget (default 4); a spent budget fails.
+# EQUIV_STAGES names the stages folder of another synthesis run, for a routed
+# netlist, whose own folder has none.
 set -u -o pipefail
 
 work=$1
@@ -30,7 +32,7 @@ for tool in gatesyn eqcheck; do
   command -v $tool > /dev/null || { echo "equiv: $tool not found" >&2; exit 1; }
 done
 [[ -s $netlist ]] || { echo "equiv: no netlist $netlist" >&2; exit 1; }
-stages=$(dirname "$netlist")/stages
+stages=${EQUIV_STAGES:-$(dirname "$netlist")/stages}
 
 # The same Liberty files as synthesis, macros last
 libs=(

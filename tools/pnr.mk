@@ -70,8 +70,12 @@ ROUTED_EQUIV_TARGETS := $(addprefix equiv/routed/,$(LAYOUTS))
 EXTRA_ROUTED_EQUIV_TARGETS := $(addprefix equiv/routed/,$(LAYOUTS_EXTRA))
 .PHONY: $(ROUTED_EQUIV_TARGETS) $(EXTRA_ROUTED_EQUIV_TARGETS)
 
+# A layout's LAYOUT_EQUIV_STAGES_NAME lends it the stages of the synthesis run
+# of its netlist, and LAYOUT_EQUIV_BUDGET_GB_NAME raises the memory budget.
 $(ROUTED_EQUIV_TARGETS) $(EXTRA_ROUTED_EQUIV_TARGETS): equiv/routed/%: $(PNR_DIR)/%/layout.done
 	@EQUIV_JOB_LINES="$(LAYOUT_EQUIV_LINES_$*)" EQUIV_BUDGET_S=$(or $(LAYOUT_EQUIV_BUDGET_S_$*),1200) \
+	  $(if $(LAYOUT_EQUIV_BUDGET_GB_$*),EQUIV_BUDGET_GB=$(LAYOUT_EQUIV_BUDGET_GB_$*)) \
+	  EQUIV_STAGES="$(LAYOUT_EQUIV_STAGES_$*)" \
 	  $(EQUIV_CHECK) $(NETLIST_DIR)/equiv/routed_$* $(LAYOUT_TOP_$*) $(call routed_netlist,$*) \
 	  "$(LAYOUT_PARAMS_$*)" "$(LAYOUT_EQUIV_BOXES_$*)" $(LAYOUT_LISTS_$*)
 
