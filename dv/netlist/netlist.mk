@@ -43,8 +43,8 @@ nd_top_16x16_LISTS := rtl/nd_top.f
 nd_top_16x16_JOB_LINES := control_rule: off
 nd_top_16x16_BUDGET_S := 2400
 # The proof follows the synthesis stages in about 6.3 GB. With 4 GB the
-# checker dropped the stages and had no answer, so the budget is 10 GB and
-# the proof runs alone on the machine.
+# checker dropped the stages and had no answer, so the budget is 10 GB, and
+# no other large job should run beside it.
 nd_top_16x16_BUDGET_GB := 10
 
 # The 16 x 16 chip by units, built the way make synth builds the full-size
