@@ -57,7 +57,11 @@ LAYOUT_PARAMS_nd_top_16x16 := ROWS=16 COLS=16
 LAYOUT_LISTS_nd_top_16x16 := rtl/nd_top.f
 LAYOUT_CORES_nd_top_16x16 := 3
 LAYOUT_EQUIV_LINES_nd_top_16x16 := control_rule: off
-LAYOUT_EQUIV_BUDGET_S_nd_top_16x16 := 2400
+# The routed chip's proof follows the stages of the synthesis run of its
+# netlist, as the synthesized chip's proof does, with the same memory budget
+LAYOUT_EQUIV_BUDGET_S_nd_top_16x16 := 3600
+LAYOUT_EQUIV_BUDGET_GB_nd_top_16x16 := 10
+LAYOUT_EQUIV_STAGES_nd_top_16x16 = $(NETLIST_DIR)/nd_top_16x16/stages
 
 # The 16 x 16 chip with the core as a block. The chip is synthesized with
 # the core as a black box, timed by the core's model from make synth, and
