@@ -42,7 +42,7 @@ nd_top_16x16_LISTS := rtl/nd_top.f
 # same synchronizer, is proved with the rule on.
 nd_top_16x16_JOB_LINES := control_rule: off
 nd_top_16x16_BUDGET_S := 2400
-# The proof follows the synthesis stages in about 6.3 GB. With 4 GB the
+# The proof follows the synthesis stages in about 6.4 GB. With 4 GB the
 # checker dropped the stages and had no answer, so the budget is 10 GB, and
 # no other large job should run beside it.
 nd_top_16x16_BUDGET_GB := 10
