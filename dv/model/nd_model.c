@@ -52,6 +52,7 @@ enum { DECIDE_DELAY = 7, CORE_COLUMNS = 50 };
    write's last symbol to the broadcast word that carries it, and from the first strobe after
    reset to the first crossing the pixels sample */
 enum { HIT_OR_DELAY = 2, WORD_DELAY = 2, FIRST_SAMPLED = 2 };
+enum { LATENCY_MIN = 16, LATENCY_MAX = 1000 };
 
 /* Cycles of a crossing, the port phase that ends at its crossing edge, and the last window
    cycle a fine phase can name */
@@ -352,6 +353,9 @@ static void register_write(long crossing, unsigned address, unsigned data) {
       memset(&settle, 0, sizeof(settle));
       settle.write = crossing;
       settle.latency = (int)(model->epoch.registers[REG_TRIG_LATENCY] & 0x3FF);
+      /* The register keeps what was written, and the latency is clamped only when applied */
+      if (settle.latency < LATENCY_MIN) settle.latency = LATENCY_MIN;
+      if (settle.latency > LATENCY_MAX) settle.latency = LATENCY_MAX;
       settle.window = (int)(model->epoch.registers[REG_TRIG_WINDOW] & 3) + 1;
       ND_PUSH(model->epoch.settles, settle);
       break;
@@ -1144,6 +1148,21 @@ static int compare_arrival(const void *a, const void *b) {
   return x->crossing < y->crossing ? -1 : x->crossing > y->crossing;
 }
 
+/* Latency and window of the last write before a crossing. The apply bounds of the
+   settles are not known yet when the self triggers are made, and a self trigger that
+   arrives between a write and the end of its settling is rejected, so an accepted one
+   always runs with the values of the last write before it. */
+static void written_params_before(const nd_epoch_t *state, long crossing, int *latency,
+                                  int *window) {
+  *latency = 500;
+  *window = 1;
+  for (long i = 0; i < state->settles.size; i++) {
+    if (state->settles.data[i].write >= crossing) break;
+    *latency = state->settles.data[i].latency;
+    *window = state->settles.data[i].window;
+  }
+}
+
 /* Self triggers from rising edges of the global hit-OR, then L1IDs in table order */
 void nd_model_self_triggers(nd_epoch_t *state) {
   long pairs = model->hitor_intervals.size / 2;
@@ -1159,7 +1178,7 @@ void nd_model_self_triggers(nd_epoch_t *state) {
       if (self_mode_at(state, start + HIT_OR_DELAY)) {
         nd_trigger_t trigger;
         memset(&trigger, 0, sizeof(trigger));
-        nd_model_params_at(state, start, &latency, &window);
+        written_params_before(state, start + HIT_OR_DELAY, &latency, &window);
         trigger.arrival = start + HIT_OR_DELAY;
         trigger.crossing = start + latency + window - 1;
         trigger.self = 1;
@@ -1186,7 +1205,10 @@ void nd_model_self_triggers(nd_epoch_t *state) {
     if (restart) l1id = 0;
     trigger->l1id = l1id & 0xFF;
     l1id++;
-    nd_model_params_at(state, trigger->arrival, &trigger->latency, &trigger->window);
+    if (trigger->self)
+      written_params_before(state, trigger->arrival, &trigger->latency, &trigger->window);
+    else
+      nd_model_params_at(state, trigger->arrival, &trigger->latency, &trigger->window);
   }
 }
 
