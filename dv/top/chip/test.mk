@@ -151,3 +151,6 @@ $(eval $(call top_test,fine_column_toggle,32x32,1 2,300))
 $(eval $(call top_test,fine_random_64_sparse,64x64,1,600))
 $(eval $(call top_test,fine_random_64_all,64x64,1,900))
 $(eval $(call top_test,long_run_memory,16x16,1,900))
+
+# Self triggers at the smallest latency, and a latency below it clamped
+$(eval $(call top_test,self_trigger_min_latency,16x16,1,300))
