@@ -273,6 +273,7 @@ static void push_disabled_read(long crossing, unsigned source, unsigned address)
   nd_readback_t read = {.crossing = crossing, .source = source, .address = address,
                         .dropped = 1, .proof = crossing + 1, .disabled = 1};
   ND_PUSH(model->epoch.reads, read);
+  model->epoch.disabled_reads++;
 }
 
 static void register_read(long crossing, unsigned address) {
@@ -924,6 +925,11 @@ void nd_model_chip_upset(int chip, long crossing, int column) {
   ND_PUSH(model->epoch.upsets, (long)column);
 }
 
+long nd_model_chip_disabled_reads(int chip) {
+  select_chip(chip);
+  return model->epoch.disabled_reads;
+}
+
 void nd_model_chip_register_upset(int chip, long crossing) {
   select_chip(chip);
   seen_crossing(crossing);
@@ -1483,3 +1489,4 @@ void nd_model_trim(long crossing, int pixel, unsigned value) { nd_model_chip_tri
 void nd_model_option(const char *name, long value) { nd_model_chip_option(0, name, value); }
 void nd_model_upset(long crossing, int column) { nd_model_chip_upset(0, crossing, column); }
 void nd_model_register_upset(long crossing) { nd_model_chip_register_upset(0, crossing); }
+long nd_model_disabled_reads(void) { return nd_model_chip_disabled_reads(0); }

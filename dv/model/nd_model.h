@@ -76,6 +76,9 @@ void nd_model_upset(long crossing, int column);
    TMR_CORRECTIONS */
 void nd_model_register_upset(long crossing);
 
+/* Matrix reads of disabled columns taken since the last reset, each dropped at its command */
+long nd_model_disabled_reads(void);
+
 /* Scenario expectations: "no_timeouts" (1: a column-timeout token is an error),
    "counter_floor_K" (the last monitor frame of counter K shows at least this) and
    "status_held_floor" (every STATUS readback shows at least this many entries held) and
@@ -112,6 +115,7 @@ void nd_model_chip_frame(int chip, int lane, unsigned sync, unsigned long long p
 void nd_model_chip_trim(int chip, long crossing, int pixel, unsigned value);
 void nd_model_chip_upset(int chip, long crossing, int column);
 void nd_model_chip_register_upset(int chip, long crossing);
+long nd_model_chip_disabled_reads(int chip);
 void nd_model_chip_option(int chip, const char *name, long value);
 void nd_model_chip_stats(int chip, FILE *out);
 void nd_model_chip_report(int chip);

@@ -380,6 +380,7 @@ typedef struct {
   long unaligned_from;
   int monitor_cleared;
   long monitor_clear;  /* crossing of the first clear, LONG_MAX without one */
+  long disabled_reads; /* matrix reads of disabled columns so far */
   long settle_check_until;
   long bound_off_from;  /* RESYNC_BOUND at 65535 from this crossing on, LONG_MAX while on */
 

@@ -81,6 +81,10 @@
  *                                     the next core SPACING crossings after the last.
  *                                     SERVICE_RATIO is set to 4 first, so that the
  *                                     readback queue keeps up under lane stalls
+ *   matrix_reads = X COUNT            COUNT reads, each a write, of the core that CORE_SELECT
+ *                                     and the pair that PIX_ROW and PIX_PAIR address: the
+ *                                     stored, lost and dropped counters in turn, with a pixel
+ *                                     read after every second one
  *
  * Output modes and trigger parameters at random, one write set every PERIOD
  * crossings from X to Y, drawn from the generator:
@@ -138,6 +142,12 @@
  *                         to the hits missing from their events (window of one crossing)
  *   settled_drops         1: HITS_DROPPED, LATE_DISCARDS and the dropped counter of every
  *                         core must each be read or sent once no further drop can come
+ *   monitor_timing        the testbench times monitor frames to the cycle of their choice,
+ *                         those of HITS_STORED with 1 and of READBACK_DROPPED with 2 (3:
+ *                         both). Every rising edge of disc_i is taken as a stored hit, so
+ *                         the scenario has no reset, mask, injection or region overflow and
+ *                         no hit in a disabled column, and every READBACK_DROPPED count comes
+ *                         from a matrix read of a disabled column
  *
  * Faults:
  *   token_upset = X       from crossing X on, the first time the upset core of the
@@ -185,6 +195,7 @@ enum {
   REG_PIX_ROW = 0x10,
   REG_PIX_PAIR = 0x11,
   REG_PIX_WRITE = 0x12,
+  REG_PIX_READ = 0x13,
   REG_CORE_SELECT = 0x14,
   REG_CORE_READ = 0x15,
   REG_STATUS = 0x17,
@@ -302,6 +313,7 @@ static struct {
   long max_cycles;
   int check_trim;
   int no_timeouts;
+  int monitor_timing;
   long counter_floor[MONITOR_COUNTERS];
   int status_held_floor;
   int overtake_floor;
@@ -651,6 +663,7 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   NUMBER("max_cycles", cfg.max_cycles)
   NUMBER("check_trim", cfg.check_trim)
   NUMBER("no_timeouts", cfg.no_timeouts)
+  NUMBER("monitor_timing", cfg.monitor_timing)
   NUMBER("status_held_floor", cfg.status_held_floor)
   NUMBER("overtake_floor", cfg.overtake_floor)
   NUMBER("exact_counters", cfg.exact_counters)
@@ -866,7 +879,7 @@ static int set_key(const char *key, char *value, const char *path, int line) {
       strcmp(key, "bcr") == 0 || strcmp(key, "ecr") == 0 || strcmp(key, "symbol") == 0 ||
       strcmp(key, "bad_symbol") == 0 || strcmp(key, "read_counters") == 0 ||
       strcmp(key, "read_registers") == 0 || strcmp(key, "read_cores") == 0 ||
-      strcmp(key, "read_after") == 0) {
+      strcmp(key, "read_after") == 0 || strcmp(key, "matrix_reads") == 0) {
     timed_line_t entry;
     snprintf(entry.key, sizeof(entry.key), "%s", key);
     snprintf(entry.text, sizeof(entry.text), "%s", value);
@@ -929,6 +942,16 @@ static int queue_timed_line(const char *key, char *text) {
         queue_write(core_at, &order, cfg.chip_id, 0, REG_CORE_READ, 1);
         queue_write(core_at, &order, cfg.chip_id, 0, REG_CORE_READ, 2);
       }
+  } else if (strcmp(key, "matrix_reads") == 0) {
+    if (count < 2) return -1;
+    long reads = strtol(token[1], NULL, 0);
+    for (long i = 0, counter = 0; i < reads; i++) {
+      if (i % 3 == 2) {
+        queue_write(at, &order, cfg.chip_id, 0, REG_PIX_READ, 0);
+      } else {
+        queue_write(at, &order, cfg.chip_id, 0, REG_CORE_READ, (unsigned)(counter++ % 3));
+      }
+    }
   }
   command_order = order;
   return 0;
@@ -1558,6 +1581,7 @@ int nd_stim_value(const char *name) {
   if (strcmp(name, "inject_tot") == 0) return cfg.inject_tot;
   if (strcmp(name, "check_trim") == 0) return cfg.check_trim;
   if (strcmp(name, "no_timeouts") == 0) return cfg.no_timeouts;
+  if (strcmp(name, "monitor_timing") == 0) return cfg.monitor_timing;
   if (strcmp(name, "status_held_floor") == 0) return cfg.status_held_floor;
   if (strcmp(name, "overtake_floor") == 0) return cfg.overtake_floor;
   if (strcmp(name, "exact_counters") == 0) return cfg.exact_counters;

@@ -37,6 +37,14 @@ module tb_top;
   localparam int unsigned TakeLimit = 2000;
   localparam longint SymbolCrossings = longint'(CrossingsPerSymbol);
   localparam int unsigned ChangePhaseShift = 20;
+  localparam int unsigned SamplePhase = 8;
+  // Crossing edge to the count of its sums in the monitor counters
+  localparam int unsigned SumCountCycles = 19;
+  // Strobe of a matrix read of a disabled column to its READBACK_DROPPED count, at most
+  localparam int unsigned DisabledDropCycles = 16;
+  // Lane scrambler x^58 + x^39 + 1
+  localparam int unsigned ScramblerTapLow = 38;
+  localparam int unsigned ScramblerTapHigh = 57;
 
   // Generator
   import "DPI-C" function int nd_stim_open(
@@ -128,6 +136,7 @@ module tb_top;
     input int column
   );
   import "DPI-C" function void tb_model_register_upset(input longint crossing);
+  import "DPI-C" function int tb_model_disabled_reads();
 
   // Chip ports
   logic clk;
@@ -220,6 +229,24 @@ module tb_top;
   logic [63:0] flipped_value;
   int register_upsets_done;
 
+  // Monitor frames timed to the cycle of their choice
+  int monitor_timing;
+  logic [ScramblerWidth-1:0] descrambler[NumLanes];
+  longint choice_cycle[NumLanes];
+  longint strobe_cycle;
+  logic [Pixels-1:0] sampled_disc;
+  longint edge_cycles[$];
+  int edge_hits[$];
+  longint drop_strobes[$];
+  int drops_known;
+  int stored_frames;
+  int stored_frames_at_count;
+  int stored_frames_after_count;
+  int dropped_frames;
+  int dropped_frames_at_bound;
+  longint drop_latest_missing;
+  longint drop_earliest_seen;
+
   // Serializer models
   int credit[NumLanes];
   int threshold[NumLanes];
@@ -240,9 +267,16 @@ module tb_top;
     if (started) begin
       cycle <= cycle + 1;
 
+      if (monitor_timing != 0) track_timing();
+
       // Frames taken in the cycle that ends here
       for (int lane = 0; lane < NumLanes; lane++) begin
         if (lane_valid[lane] && lane_ready[lane]) begin
+          if (monitor_timing != 0) begin
+            time_monitor_frame(lane, lane_frame[lane][FrameWidth-1:PayloadWidth],
+                               lane_frame[lane][PayloadWidth-1:0]);
+            choice_cycle[lane] = cycle;
+          end
           tb_model_frame(lane, int'(lane_frame[lane][FrameWidth-1:PayloadWidth]),
                          lane_frame[lane][PayloadWidth-1:0], crossing);
           if (frame_dump != 0)
@@ -302,6 +336,11 @@ module tb_top;
         $error("lane_valid_o is %b in the first cycle after reset", lane_valid);
         errors++;
       end
+      if (rst_n && cycles_since_release < ReleaseEdges && inject != '0) begin
+        $error("inject_o is high %0d cycles after rst_ni rose, before the internal release",
+               cycles_since_release);
+        errors++;
+      end
       cycles_since_release <= rst_n ? cycles_since_release + 1 : 0;
       if (rst_n && $isunknown(lane_valid)) begin
         $error("lane_valid_o is unknown: %b", lane_valid);
@@ -322,6 +361,123 @@ module tb_top;
       end
     end
   end
+
+  // Monitor frame timing
+  // A lane fixes the content of a service frame at the take before it, so every
+  // frame is timed by the cycle of that take. Counts made in a cycle show only
+  // in frames chosen after it.
+  task automatic track_timing();
+    int hits;
+    int reads;
+
+    if (!rst_n) begin
+      if (strobe_cycle >= 0) begin
+        $error("tb: monitor_timing needs a run without a reset after the first");
+        errors++;
+      end
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        descrambler[lane]  = '1;
+        choice_cycle[lane] = -1;
+      end
+      strobe_cycle = -1;
+      sampled_disc = disc;
+      edge_cycles.delete();
+      edge_hits.delete();
+      drop_strobes.delete();
+      drops_known = 0;
+      return;
+    end
+
+    // Reads of disabled columns, which the model takes as its symbols arrive
+    if (cmd_valid) begin
+      strobe_cycle = cycle;
+      reads = tb_model_disabled_reads();
+      for (; drops_known < reads; drops_known++) drop_strobes.push_back(cycle);
+    end
+
+    // Leading edges at the crossing sample
+    if (strobe_cycle >= 0 && (cycle - strobe_cycle) % CyclesPerCrossing == SamplePhase) begin
+      hits = $countones(disc & ~sampled_disc);
+      sampled_disc = disc;
+      if (hits > 0) begin
+        edge_cycles.push_back(cycle);
+        edge_hits.push_back(hits);
+      end
+    end
+  endtask
+
+  function automatic logic [PayloadWidth-1:0] descramble(input int lane,
+                                                         input logic [PayloadWidth-1:0] scrambled);
+    logic [PayloadWidth-1:0] plain;
+    for (int b = 0; b < PayloadWidth; b++) begin
+      plain[b] = scrambled[b] ^ descrambler[lane][ScramblerTapLow] ^
+          descrambler[lane][ScramblerTapHigh];
+      descrambler[lane] = {descrambler[lane][ScramblerWidth-2:0], scrambled[b]};
+    end
+    return plain;
+  endfunction
+
+  task automatic time_monitor_frame(input int lane, input logic [SyncWidth-1:0] sync,
+                                    input logic [PayloadWidth-1:0] payload);
+    logic [PayloadWidth-1:0] plain;
+    longint chosen;
+    int index;
+    longint value;
+    longint expected;
+    longint counting;
+    longint low;
+    longint high;
+
+    plain  = descramble(lane, payload);
+    chosen = choice_cycle[lane];
+    if (chosen < 0 || sync != SyncControl || plain[PayloadWidth-1-:BlockTypeWidth] != BlockMonitor)
+      return;
+    index = {plain[MonitorIndexTopBit], plain[MonitorIndexLowBit+:5]};
+    value = longint'(plain[MonitorWidth-1:0]);
+
+    if (index == MonHitsStored && monitor_timing[0]) begin
+      expected = 0;
+      counting = 0;
+      foreach (edge_cycles[i]) begin
+        if (edge_cycles[i] + SumCountCycles < chosen) expected += edge_hits[i];
+        if (edge_cycles[i] + SumCountCycles == chosen) begin
+          stored_frames_at_count++;
+          counting = edge_hits[i];
+        end
+        if (edge_cycles[i] + SumCountCycles + 1 == chosen) stored_frames_after_count++;
+      end
+      stored_frames++;
+      if (value != expected) begin
+        $error(
+            "tb: HITS_STORED %0d on lane %0d chosen in cycle %0d, expected %0d, the hits of the crossing edges more than %0d cycles before (%0d hits are counted in that cycle)",
+            value, lane, chosen, expected, SumCountCycles, counting);
+        errors++;
+      end
+    end else if (index == MonReadbackDropped && monitor_timing[1]) begin
+      low  = 0;
+      high = 0;
+      foreach (drop_strobes[i]) begin
+        if (drop_strobes[i] + DisabledDropCycles < chosen) low++;
+        if (drop_strobes[i] < chosen) high++;
+        if (drop_strobes[i] + DisabledDropCycles + 1 == chosen) dropped_frames_at_bound++;
+      end
+      dropped_frames++;
+      if (value < low || value > high) begin
+        $error(
+            "tb: READBACK_DROPPED %0d on lane %0d chosen in cycle %0d, expected %0d to %0d from the disabled-column reads",
+            value, lane, chosen, low, high);
+        errors++;
+      end
+
+      // Delays seen, for the log only
+      if (value < high && value >= 0 && value < drop_strobes.size() &&
+          chosen - drop_strobes[value] > drop_latest_missing)
+        drop_latest_missing = chosen - drop_strobes[value];
+      if (value > 0 && value <= drop_strobes.size() &&
+          chosen - drop_strobes[value-1] < drop_earliest_seen)
+        drop_earliest_seen = chosen - drop_strobes[value-1];
+    end
+  endtask
 
   // Handshake and reset rules of the lanes
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_check
@@ -687,6 +843,27 @@ module tb_top;
       $error("the token upset of the scenario was never applied: the core held no token");
       errors++;
     end
+    if (monitor_timing[0]) begin
+      $display(
+          "tb: HITS_STORED timed in %0d frames, %0d chosen in the cycle of a count and %0d in the cycle after",
+          stored_frames, stored_frames_at_count, stored_frames_after_count);
+      if (stored_frames_at_count == 0 || stored_frames_after_count == 0) begin
+        $error("tb: no HITS_STORED frame was chosen in the cycle of a count or the cycle after");
+        errors++;
+      end
+    end
+    if (monitor_timing[1]) begin
+      $display(
+          "tb: READBACK_DROPPED timed in %0d frames against %0d dropped reads, %0d chosen %0d cycles after a strobe",
+          dropped_frames, drop_strobes.size(), dropped_frames_at_bound, DisabledDropCycles + 1);
+      $display(
+          "tb: a dropped read was seen counted %0d cycles after its strobe at the earliest, and not yet counted %0d cycles after it at the latest",
+          drop_earliest_seen, drop_latest_missing);
+      if (drop_strobes.size() == 0 || dropped_frames_at_bound == 0) begin
+        $error("tb: no READBACK_DROPPED frame was chosen at the bound after a dropped read");
+        errors++;
+      end
+    end
 `ifndef TB_STANDIN
     if (register_upsets_done != nd_stim_value("register_upsets")) begin
       $error("%0d of the %0d register upsets of the scenario were applied", register_upsets_done,
@@ -762,7 +939,16 @@ module tb_top;
     end
     tb_model_init(Rows, Cols, int'(chip_id));
     tb_model_lock(0, 1);
-    check_trim   = nd_stim_value("check_trim");
+    check_trim = nd_stim_value("check_trim");
+    monitor_timing = nd_stim_value("monitor_timing");
+    strobe_cycle = -1;
+    drops_known = 0;
+    drop_latest_missing = -1;
+    drop_earliest_seen = longint'(TakeLimit);
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      descrambler[lane]  = '1;
+      choice_cycle[lane] = -1;
+    end
     trim_checked = 'x;
     if (nd_stim_value("no_timeouts") != 0) tb_model_option("no_timeouts", 1);
     if (nd_stim_value("status_held_floor") > 0)
