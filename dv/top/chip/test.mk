@@ -155,5 +155,7 @@ $(eval $(call top_test,long_run_memory,16x16,1,900))
 # Self triggers at the smallest latency, and a latency below it clamped
 $(eval $(call top_test,self_trigger_min_latency,16x16,1,300))
 
-# READBACK_DROPPED in monitor frames timed to the cycle of their choice
+# HITS_STORED and READBACK_DROPPED in monitor frames timed to the cycle of
+# their choice
 $(eval $(call top_test,disabled_read_timing,16x16,1,300))
+$(eval $(call top_test,sum_count_timing,16x16,1,300))
