@@ -1200,11 +1200,13 @@ void nd_model_self_triggers(nd_epoch_t *state) {
   if (state->triggers.size > 1)
     qsort(state->triggers.data, (size_t)state->triggers.size, sizeof(nd_trigger_t), compare_arrival);
 
-  /* L1ID counts in table order; an ECR before the arrival restarts it */
+  /* L1ID counts in table order, and an ECR restarts it for the triggers after it. A self
+     trigger is made in phases 2 to 4 of its arrival crossing, so an ECR whose strobe opens
+     that crossing comes first. An external trigger never shares its crossing with an ECR. */
   for (long i = 0; i < state->triggers.size; i++) {
     nd_trigger_t *trigger = &state->triggers.data[i];
     int restart = 0;
-    while (ecr_index < state->ecr.size && state->ecr.data[ecr_index] < trigger->arrival) {
+    while (ecr_index < state->ecr.size && state->ecr.data[ecr_index] <= trigger->arrival) {
       ecr_index++;
       restart = 1;
     }
