@@ -321,6 +321,8 @@ static void register_read(long crossing, unsigned address) {
 
 static void register_write(long crossing, unsigned address, unsigned data) {
   data &= 0xFFFF;
+  if (address >= REG_COL_ENABLE_0 && address <= REG_COL_ENABLE_3) model->epoch.enable_writes++;
+  if (address == REG_PIX_READ || address == REG_CORE_READ) model->epoch.matrix_reads++;
   if (address >= 1 && address <= REG_INJECT_COL_MASK) {
     model->epoch.registers[address] = data;
   } else if (address == REG_PIX_ROW || address == REG_PIX_PAIR || address == REG_CORE_SELECT ||
@@ -930,6 +932,16 @@ long nd_model_chip_disabled_reads(int chip) {
   return model->epoch.disabled_reads;
 }
 
+long nd_model_chip_matrix_reads(int chip) {
+  select_chip(chip);
+  return model->epoch.matrix_reads;
+}
+
+long nd_model_chip_enable_writes(int chip) {
+  select_chip(chip);
+  return model->epoch.enable_writes;
+}
+
 void nd_model_chip_register_upset(int chip, long crossing) {
   select_chip(chip);
   seen_crossing(crossing);
@@ -1492,3 +1504,5 @@ void nd_model_option(const char *name, long value) { nd_model_chip_option(0, nam
 void nd_model_upset(long crossing, int column) { nd_model_chip_upset(0, crossing, column); }
 void nd_model_register_upset(long crossing) { nd_model_chip_register_upset(0, crossing); }
 long nd_model_disabled_reads(void) { return nd_model_chip_disabled_reads(0); }
+long nd_model_matrix_reads(void) { return nd_model_chip_matrix_reads(0); }
+long nd_model_enable_writes(void) { return nd_model_chip_enable_writes(0); }

@@ -76,8 +76,11 @@ void nd_model_upset(long crossing, int column);
    TMR_CORRECTIONS */
 void nd_model_register_upset(long crossing);
 
-/* Matrix reads of disabled columns taken since the last reset, each dropped at its command */
+/* Matrix reads of disabled columns taken since the last reset, each dropped at its command,
+   all pixel and core counter reads, and COL_ENABLE writes */
 long nd_model_disabled_reads(void);
+long nd_model_matrix_reads(void);
+long nd_model_enable_writes(void);
 
 /* Scenario expectations: "no_timeouts" (1: a column-timeout token is an error),
    "counter_floor_K" (the last monitor frame of counter K shows at least this) and
@@ -116,6 +119,8 @@ void nd_model_chip_trim(int chip, long crossing, int pixel, unsigned value);
 void nd_model_chip_upset(int chip, long crossing, int column);
 void nd_model_chip_register_upset(int chip, long crossing);
 long nd_model_chip_disabled_reads(int chip);
+long nd_model_chip_matrix_reads(int chip);
+long nd_model_chip_enable_writes(int chip);
 void nd_model_chip_option(int chip, const char *name, long value);
 void nd_model_chip_stats(int chip, FILE *out);
 void nd_model_chip_report(int chip);

@@ -381,6 +381,8 @@ typedef struct {
   int monitor_cleared;
   long monitor_clear;  /* crossing of the first clear, LONG_MAX without one */
   long disabled_reads; /* matrix reads of disabled columns so far */
+  long matrix_reads;   /* pixel and core counter reads so far */
+  long enable_writes;  /* COL_ENABLE writes so far */
   long settle_check_until;
   long bound_off_from;  /* RESYNC_BOUND at 65535 from this crossing on, LONG_MAX while on */
 

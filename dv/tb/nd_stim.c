@@ -99,7 +99,9 @@
  *   jitter                spread of the pace, fraction (default 0.25)
  *   stall                 chance per cycle and lane of a stall, per mille
  *   stall_max             longest stall in cycles (default 64)
- *   hold = X Y            no frame is taken in crossings X to Y-1 (list)
+ *   hold = X Y [LANES]    no frame is taken in crossings X to Y-1 on the lanes of the
+ *                         hexadecimal mask LANES, lane 0 at bit 0 (default F, every lane)
+ *                         (list)
  *
  * Resets and lock drops at a cycle offset, with hits and triggers running through
  * them. FALL and RISE count cycles from the strobe of the symbol period that
@@ -350,6 +352,8 @@ static span_t *lock_drops;
 static int lock_count, lock_size;
 static span_t *holds;
 static int hold_count, hold_size;
+static unsigned *hold_lanes;
+static int hold_lane_count, hold_lane_size;
 static span_t *blackouts;
 static int blackout_count, blackout_size;
 static int *pixel_entries; /* row, col, byte */
@@ -820,9 +824,15 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   }
   if (strcmp(key, "lock") == 0 || strcmp(key, "hold") == 0) {
     span_t span;
-    if (sscanf(value, "%ld %ld", &span.start, &span.end) != 2) goto bad;
-    if (key[0] == 'l') PUSH(lock_drops, lock_count, lock_size, span);
-    else PUSH(holds, hold_count, hold_size, span);
+    unsigned lanes = 0xF;
+    int fields = sscanf(value, "%ld %ld %x", &span.start, &span.end, &lanes);
+    if (fields < 2 || (key[0] == 'l' && fields != 2) || lanes == 0 || lanes > 0xF) goto bad;
+    if (key[0] == 'l') {
+      PUSH(lock_drops, lock_count, lock_size, span);
+    } else {
+      PUSH(holds, hold_count, hold_size, span);
+      PUSH(hold_lanes, hold_lane_count, hold_lane_size, lanes);
+    }
     return 0;
   }
   if (strcmp(key, "reset_phase") == 0 || strcmp(key, "lock_phase") == 0) {
@@ -1681,9 +1691,10 @@ int nd_stim_phase(int64_t crossing, int what) {
 }
 
 int nd_stim_hold(int64_t crossing) {
+  int lanes = 0;
   for (int i = 0; i < hold_count; i++)
-    if (crossing >= holds[i].start && crossing < holds[i].end) return 1;
-  return 0;
+    if (crossing >= holds[i].start && crossing < holds[i].end) lanes |= (int)hold_lanes[i];
+  return lanes;
 }
 
 int nd_stim_changes(int64_t crossing) {

@@ -83,6 +83,8 @@ void tb_model_upset(int64_t crossing, int column) { nd_model_upset((long)crossin
 void tb_model_register_upset(int64_t crossing) { nd_model_register_upset((long)crossing); }
 
 int tb_model_disabled_reads(void) { return (int)nd_model_disabled_reads(); }
+int tb_model_matrix_reads(void) { return (int)nd_model_matrix_reads(); }
+int tb_model_enable_writes(void) { return (int)nd_model_enable_writes(); }
 
 void tb_model_lock_exact(int64_t crossing, int64_t effect, int lock) {
   nd_model_lock_exact((long)crossing, (long)effect, lock);

@@ -42,6 +42,13 @@ module tb_top;
   localparam int unsigned SumCountCycles = 19;
   // Strobe of a matrix read of a disabled column to its READBACK_DROPPED count, at most
   localparam int unsigned DisabledDropCycles = 16;
+  // Strobe of a matrix read or COL_ENABLE write to the crossing edge that applies its word,
+  // two crossings later, and the last cycle in which the drops it causes may count: 19
+  // cycles after that edge for a full readback store, and 19 cycles after the edge that
+  // applies the resync, at most two crossings later, for an enable change
+  localparam int unsigned WordEdgeCycles = 2 * CyclesPerCrossing + SamplePhase;
+  localparam int unsigned StoreDropCycles = 19;
+  localparam int unsigned ResyncDropCycles = 2 * CyclesPerCrossing + 19;
   // Lane scrambler x^58 + x^39 + 1
   localparam int unsigned ScramblerTapLow = 38;
   localparam int unsigned ScramblerTapHigh = 57;
@@ -137,6 +144,8 @@ module tb_top;
   );
   import "DPI-C" function void tb_model_register_upset(input longint crossing);
   import "DPI-C" function int tb_model_disabled_reads();
+  import "DPI-C" function int tb_model_matrix_reads();
+  import "DPI-C" function int tb_model_enable_writes();
 
   // Chip ports
   logic clk;
@@ -217,7 +226,7 @@ module tb_top;
   int end_crossing;
   bit started;
   bit upset_done;
-  bit hold;
+  logic [NumLanes-1:0] hold;
   int cycles_since_release;
   int frame_dump;
   int check_trim;
@@ -246,6 +255,12 @@ module tb_top;
   int dropped_frames_at_bound;
   longint drop_latest_missing;
   longint drop_earliest_seen;
+  int matrix_reads_known;
+  int enable_writes_known;
+  longint drop_window_start[$];
+  longint drop_window_end[$];
+  string drop_window_kind[$];
+  longint drop_frame_keys[$];
 
   // Serializer models
   int credit[NumLanes];
@@ -309,7 +324,7 @@ module tb_top;
         end else if (stall_permille > 0 && $urandom_range(999, 0) < stall_permille) begin
           stall_left[lane] = 1 + $urandom_range(stall_max - 1, 0);
         end
-        want[lane] <= !hold && stall_left[lane] == 0 &&
+        want[lane] <= !hold[lane] && stall_left[lane] == 0 &&
             (pace_x100 == 0 || credit[lane] + 100 >= threshold[lane]);
       end
 
@@ -353,7 +368,7 @@ module tb_top;
         errors++;
         finish_run();
       end
-      if (!rst_n || hold) last_take_cycle = cycle;
+      if (!rst_n || hold != '0) last_take_cycle = cycle;
       if (cycle - last_take_cycle > longint'(TakeLimit) + longint'(pace_x100 / 2 + 20 * stall_max)) begin
         $error("watchdog: no frame taken for %0d cycles", cycle - last_take_cycle);
         errors++;
@@ -385,12 +400,37 @@ module tb_top;
       edge_hits.delete();
       drop_strobes.delete();
       drops_known = 0;
+      matrix_reads_known = 0;
+      enable_writes_known = 0;
+      drop_window_start.delete();
+      drop_window_end.delete();
+      drop_window_kind.delete();
+      drop_frame_keys.delete();
       return;
     end
 
-    // Reads of disabled columns, which the model takes as its symbols arrive
+    // Matrix reads and enable writes, which the model takes as their symbols arrive
     if (cmd_valid) begin
       strobe_cycle = cycle;
+      reads = tb_model_matrix_reads();
+      if (reads > matrix_reads_known) begin
+        matrix_reads_known = reads;
+        if (tb_model_disabled_reads() > drops_known) begin
+          drop_window_start.push_back(cycle);
+          drop_window_end.push_back(cycle + DisabledDropCycles);
+          drop_window_kind.push_back("read of a disabled column");
+        end else begin
+          drop_window_start.push_back(cycle + WordEdgeCycles);
+          drop_window_end.push_back(cycle + WordEdgeCycles + StoreDropCycles);
+          drop_window_kind.push_back("read at a full store");
+        end
+      end
+      if (tb_model_enable_writes() > enable_writes_known) begin
+        enable_writes_known = tb_model_enable_writes();
+        drop_window_start.push_back(cycle + WordEdgeCycles);
+        drop_window_end.push_back(cycle + WordEdgeCycles + ResyncDropCycles);
+        drop_window_kind.push_back("enable change");
+      end
       reads = tb_model_disabled_reads();
       for (; drops_known < reads; drops_known++) drop_strobes.push_back(cycle);
     end
@@ -453,7 +493,10 @@ module tb_top;
             value, lane, chosen, expected, SumCountCycles, counting);
         errors++;
       end
-    end else if (index == MonReadbackDropped && monitor_timing[1]) begin
+    end
+    if (index == MonReadbackDropped && monitor_timing[2])
+      drop_frame_keys.push_back((chosen << MonitorWidth) | value);
+    if (index == MonReadbackDropped && monitor_timing[1]) begin
       low  = 0;
       high = 0;
       foreach (drop_strobes[i]) begin
@@ -476,6 +519,75 @@ module tb_top;
       if (value > 0 && value <= drop_strobes.size() &&
           chosen - drop_strobes[value-1] < drop_earliest_seen)
         drop_earliest_seen = chosen - drop_strobes[value-1];
+    end
+  endtask
+
+  // READBACK_DROPPED may rise between two frames, in the order of their choices, only where
+  // a drop may count between them
+  task automatic check_drop_windows();
+    longint previous_cycle;
+    longint previous_value;
+    longint chosen;
+    longint value;
+    int rises;
+    longint after;
+    longint after_least;
+    longint after_most;
+    bit allowed;
+
+    drop_frame_keys.sort();
+    previous_cycle = -1;
+    previous_value = 0;
+    rises = 0;
+    foreach (drop_frame_keys[i]) begin
+      chosen = drop_frame_keys[i] >> MonitorWidth;
+      value  = drop_frame_keys[i] & ((longint'(1) << MonitorWidth) - 1);
+      if (value < previous_value) begin
+        $error("tb: READBACK_DROPPED fell from %0d to %0d in frames chosen in cycles %0d and %0d",
+               previous_value, value, previous_cycle, chosen);
+        errors++;
+      end else if (value > previous_value) begin
+        rises++;
+        allowed = 1'b0;
+        foreach (drop_window_start[w]) begin
+          if (drop_window_start[w] < chosen && drop_window_end[w] >= previous_cycle) begin
+            allowed = 1'b1;
+            $display(
+                "tb: READBACK_DROPPED rose to %0d between frames chosen in cycles %0d and %0d, inside the bound of a %s from cycle %0d to %0d",
+                value, previous_cycle, chosen, drop_window_kind[w], drop_window_start[w],
+                drop_window_end[w]);
+          end
+        end
+        if (!allowed || chosen == previous_cycle) begin
+          $error(
+              "tb: READBACK_DROPPED rose from %0d to %0d between frames chosen in cycles %0d and %0d, where no drop may count",
+              previous_value, value, previous_cycle, chosen);
+          errors++;
+        end
+      end
+      previous_cycle = chosen;
+      previous_value = value;
+    end
+
+    // A late count shows only in the first frame chosen after its bound
+    after_least = -1;
+    after_most  = -1;
+    foreach (drop_window_end[w]) begin
+      foreach (drop_frame_keys[i]) begin
+        after = (drop_frame_keys[i] >> MonitorWidth) - drop_window_end[w];
+        if (after > 0) begin
+          if (after_least < 0 || after < after_least) after_least = after;
+          if (after > after_most) after_most = after;
+          break;
+        end
+      end
+    end
+    $display(
+        "tb: READBACK_DROPPED rose %0d times in %0d frames, against %0d drop bounds, each followed by a frame chosen %0d to %0d cycles after its last cycle",
+        rises, drop_frame_keys.size(), drop_window_end.size(), after_least, after_most);
+    if (rises == 0) begin
+      $error("tb: no READBACK_DROPPED count was seen against the bounds");
+      errors++;
     end
   endtask
 
@@ -651,7 +763,7 @@ module tb_top;
     if (number % SymbolCrossings == 0) start_phases(number);
 
     crossing <= number;
-    hold <= nd_stim_hold(number) != 0;
+    hold <= NumLanes'(nd_stim_hold(number));
 
     if (number % SymbolCrossings == 0) begin
       symbol = nd_stim_symbol(number);
@@ -852,6 +964,7 @@ module tb_top;
         errors++;
       end
     end
+    if (monitor_timing[2]) check_drop_windows();
     if (monitor_timing[1]) begin
       $display(
           "tb: READBACK_DROPPED timed in %0d frames against %0d dropped reads, %0d chosen %0d cycles after a strobe",
@@ -902,7 +1015,7 @@ module tb_top;
     late_cycles = 0;
     disc = '0;
     want = '0;
-    hold = 1'b0;
+    hold = '0;
     inject_seen = '0;
     crossing = 0;
     cycle = 0;
@@ -943,6 +1056,8 @@ module tb_top;
     monitor_timing = nd_stim_value("monitor_timing");
     strobe_cycle = -1;
     drops_known = 0;
+    matrix_reads_known = 0;
+    enable_writes_known = 0;
     drop_latest_missing = -1;
     drop_earliest_seen = longint'(TakeLimit);
     for (int lane = 0; lane < NumLanes; lane++) begin
