@@ -162,3 +162,4 @@ $(eval $(call top_test,sum_count_timing,16x16,1,300))
 
 # Self triggers against ECR symbols a crossing either side of their arrival
 $(eval $(call top_test,self_trigger_ecr,16x16,1,300))
+$(eval $(call top_test,store_full_timing,16x16,1,300))
