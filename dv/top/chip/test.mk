@@ -160,6 +160,9 @@ $(eval $(call top_test,self_trigger_min_latency,16x16,1,300))
 $(eval $(call top_test,disabled_read_timing,16x16,1,300))
 $(eval $(call top_test,sum_count_timing,16x16,1,300))
 
-# Self triggers against ECR symbols a crossing either side of their arrival
+# Self triggers against ECR symbols in the crossings around their arrival
 $(eval $(call top_test,self_trigger_ecr,16x16,1,300))
+
+# READBACK_DROPPED of reads at a full store and of a column disable, timed on
+# the lanes that run while lane 0 is held
 $(eval $(call top_test,store_full_timing,16x16,1,300))
