@@ -429,7 +429,7 @@ module tb_top;
         enable_writes_known = tb_model_enable_writes();
         drop_window_start.push_back(cycle + WordEdgeCycles);
         drop_window_end.push_back(cycle + WordEdgeCycles + ResyncDropCycles);
-        drop_window_kind.push_back("enable change");
+        drop_window_kind.push_back("column enable change");
       end
       reads = tb_model_disabled_reads();
       for (; drops_known < reads; drops_known++) drop_strobes.push_back(cycle);
