@@ -550,10 +550,28 @@ module nd_periphery
 
   assign hitor_valid = hits_valid;
   assign hitor = total_flags[0];
-  assign hits_stored = total_sums[0];
-  assign hits_lost = total_sums[1];
-  assign hits_dropped = total_sums[2];
-  assign reads_dropped = hits_valid ? total_sums[3] : '0;
+
+  // Sum counts
+  // The sums take one more register on their way to the monitor counters, so
+  // that they count 19 cycles after the crossing edge while the hit-OR reaches
+  // the trigger unit at 18.
+  logic [NumSums-1:0][IncrementWidth-1:0] count_sums_d;
+  logic [NumSums-1:0][IncrementWidth-1:0] count_sums_q;
+
+  assign count_sums_d = hits_valid ? total_sums : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_sums_q <= '0;
+    end else begin
+      count_sums_q <= count_sums_d;
+    end
+  end
+
+  assign hits_stored = count_sums_q[0];
+  assign hits_lost = count_sums_q[1];
+  assign hits_dropped = count_sums_q[2];
+  assign reads_dropped = count_sums_q[3];
 
   // Event builder
   logic build_valid;
@@ -774,7 +792,7 @@ module nd_periphery
     increments[MonTriggersAccepted] = IncrementWidth'(trig_accepted);
     increments[MonRejectedFull] = IncrementWidth'(rejected_full);
     increments[MonRejectedSettling] = IncrementWidth'(rejected_settling);
-    increments[MonHitsLost] = hits_valid ? hits_lost : '0;
+    increments[MonHitsLost] = hits_lost;
     increments[MonColumnTimeouts] = IncrementWidth'(column_timeout);
     increments[MonColumnResyncs] = IncrementWidth'(column_resync);
     increments[MonBuilderStalls] = IncrementWidth'(builder_stall);
@@ -787,11 +805,10 @@ module nd_periphery
     increments[MonSelfTriggers] = IncrementWidth'(self_triggers);
     increments[MonIgnoredTriggers] = IncrementWidth'(ignored_triggers);
     increments[MonLateDiscards] = IncrementWidth'(late_discard);
-    increments[MonHitsStored] = hits_valid ? hits_stored : '0;
+    increments[MonHitsStored] = hits_stored;
     increments[MonReadbackDropped] = IncrementWidth'(readbacks_dropped_here) + reads_dropped
         + IncrementWidth'(read_disabled) + IncrementWidth'(eoc_reads_dropped_q);
-    increments[MonHitsDropped] = (hits_valid ? hits_dropped : '0)
-        + IncrementWidth'(eoc_hits_dropped_q);
+    increments[MonHitsDropped] = hits_dropped + IncrementWidth'(eoc_hits_dropped_q);
     for (int unsigned index = 0; index < NumInputs; index++) begin
       increments[int'(MonForwarded0)+index] = IncrementWidth'(forwarded[index]);
       increments[int'(MonForwardDiscards0)+index] = IncrementWidth'(forward_discards[index]);
