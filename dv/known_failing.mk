@@ -8,11 +8,6 @@ KNOWN_FAILING :=
 # chip rightly keeps only one of two such edges
 KNOWN_FAILING += top_overflow_window_4
 
-# A monitor frame chosen 19 cycles after a crossing edge already shows that
-# edge's hits in HITS_STORED, where the count 19 cycles after the edge should
-# show only in frames chosen after it
-KNOWN_FAILING += top_sum_count_timing
-
 # Known failing under Verilator only (test-verilator and coverage)
 KNOWN_FAILING_VERILATOR :=
 
