@@ -32,8 +32,8 @@ depth, so reduced matrices keep the chip's timing.
      - ``nd_reset_sync``, then a root register at the middle of the periphery, ``nd_floor_release`` on the broadcast's hops to each column foot, one release register per hop up the column and one of each core's own. In the periphery the root, 13 shared registers and one of each unit's and each column link's own
      - 2 + 5 + 9 + 1, or 2 + 14 + 1
    * - crossing sums (stored, lost, dropped hits), dropped-read count, hit-OR
-     - one stage per group of five cores in ``nd_column`` (padded to 10), then ``nd_floor_sum`` in ``nd_periphery``: a register at each column foot, five stages that add pairs of the columns of each half, and the root
-     - 1 + 10 + 7
+     - one stage per group of five cores in ``nd_column`` (padded to 10), then ``nd_floor_sum`` in ``nd_periphery``: a register at each column foot, five stages that add pairs of the columns of each half, and the root. The sums take one more register in ``nd_periphery`` before the monitor counters, and the hit-OR goes to the trigger unit without it
+     - 1 + 10 + 7, and 1 more to the monitor counters
    * - hits dropped by an end-of-column flush
      - the same ``nd_floor_sum``, as a sum of its own
      - 7
