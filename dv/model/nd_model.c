@@ -52,6 +52,7 @@ enum { DECIDE_DELAY = 7, CORE_COLUMNS = 50 };
    write's last symbol to the broadcast word that carries it, and from the first strobe after
    reset to the first crossing the pixels sample */
 enum { HIT_OR_DELAY = 2, WORD_DELAY = 2, FIRST_SAMPLED = 2 };
+enum { LATENCY_MIN = 16, LATENCY_MAX = 1000 };
 
 /* Cycles of a crossing, the port phase that ends at its crossing edge, and the last window
    cycle a fine phase can name */
@@ -272,6 +273,7 @@ static void push_disabled_read(long crossing, unsigned source, unsigned address)
   nd_readback_t read = {.crossing = crossing, .source = source, .address = address,
                         .dropped = 1, .proof = crossing + 1, .disabled = 1};
   ND_PUSH(model->epoch.reads, read);
+  model->epoch.disabled_reads++;
 }
 
 static void register_read(long crossing, unsigned address) {
@@ -319,6 +321,8 @@ static void register_read(long crossing, unsigned address) {
 
 static void register_write(long crossing, unsigned address, unsigned data) {
   data &= 0xFFFF;
+  if (address >= REG_COL_ENABLE_0 && address <= REG_COL_ENABLE_3) model->epoch.enable_writes++;
+  if (address == REG_PIX_READ || address == REG_CORE_READ) model->epoch.matrix_reads++;
   if (address >= 1 && address <= REG_INJECT_COL_MASK) {
     model->epoch.registers[address] = data;
   } else if (address == REG_PIX_ROW || address == REG_PIX_PAIR || address == REG_CORE_SELECT ||
@@ -352,6 +356,9 @@ static void register_write(long crossing, unsigned address, unsigned data) {
       memset(&settle, 0, sizeof(settle));
       settle.write = crossing;
       settle.latency = (int)(model->epoch.registers[REG_TRIG_LATENCY] & 0x3FF);
+      /* The register keeps what was written, and the latency is clamped only when applied */
+      if (settle.latency < LATENCY_MIN) settle.latency = LATENCY_MIN;
+      if (settle.latency > LATENCY_MAX) settle.latency = LATENCY_MAX;
       settle.window = (int)(model->epoch.registers[REG_TRIG_WINDOW] & 3) + 1;
       ND_PUSH(model->epoch.settles, settle);
       break;
@@ -920,6 +927,21 @@ void nd_model_chip_upset(int chip, long crossing, int column) {
   ND_PUSH(model->epoch.upsets, (long)column);
 }
 
+long nd_model_chip_disabled_reads(int chip) {
+  select_chip(chip);
+  return model->epoch.disabled_reads;
+}
+
+long nd_model_chip_matrix_reads(int chip) {
+  select_chip(chip);
+  return model->epoch.matrix_reads;
+}
+
+long nd_model_chip_enable_writes(int chip) {
+  select_chip(chip);
+  return model->epoch.enable_writes;
+}
+
 void nd_model_chip_register_upset(int chip, long crossing) {
   select_chip(chip);
   seen_crossing(crossing);
@@ -1144,6 +1166,21 @@ static int compare_arrival(const void *a, const void *b) {
   return x->crossing < y->crossing ? -1 : x->crossing > y->crossing;
 }
 
+/* Latency and window of the last write before a crossing. The apply bounds of the
+   settles are not known yet when the self triggers are made, and a self trigger that
+   arrives between a write and the end of its settling is rejected, so an accepted one
+   always runs with the values of the last write before it. */
+static void written_params_before(const nd_epoch_t *state, long crossing, int *latency,
+                                  int *window) {
+  *latency = 500;
+  *window = 1;
+  for (long i = 0; i < state->settles.size; i++) {
+    if (state->settles.data[i].write >= crossing) break;
+    *latency = state->settles.data[i].latency;
+    *window = state->settles.data[i].window;
+  }
+}
+
 /* Self triggers from rising edges of the global hit-OR, then L1IDs in table order */
 void nd_model_self_triggers(nd_epoch_t *state) {
   long pairs = model->hitor_intervals.size / 2;
@@ -1159,7 +1196,7 @@ void nd_model_self_triggers(nd_epoch_t *state) {
       if (self_mode_at(state, start + HIT_OR_DELAY)) {
         nd_trigger_t trigger;
         memset(&trigger, 0, sizeof(trigger));
-        nd_model_params_at(state, start, &latency, &window);
+        written_params_before(state, start + HIT_OR_DELAY, &latency, &window);
         trigger.arrival = start + HIT_OR_DELAY;
         trigger.crossing = start + latency + window - 1;
         trigger.self = 1;
@@ -1175,18 +1212,23 @@ void nd_model_self_triggers(nd_epoch_t *state) {
   if (state->triggers.size > 1)
     qsort(state->triggers.data, (size_t)state->triggers.size, sizeof(nd_trigger_t), compare_arrival);
 
-  /* L1ID counts in table order; an ECR before the arrival restarts it */
+  /* L1ID counts in table order, and an ECR restarts it for the triggers after it. A self
+     trigger is made in phases 2 to 4 of its arrival crossing, so an ECR whose strobe opens
+     that crossing comes first. An external trigger never shares its crossing with an ECR. */
   for (long i = 0; i < state->triggers.size; i++) {
     nd_trigger_t *trigger = &state->triggers.data[i];
     int restart = 0;
-    while (ecr_index < state->ecr.size && state->ecr.data[ecr_index] < trigger->arrival) {
+    while (ecr_index < state->ecr.size && state->ecr.data[ecr_index] <= trigger->arrival) {
       ecr_index++;
       restart = 1;
     }
     if (restart) l1id = 0;
     trigger->l1id = l1id & 0xFF;
     l1id++;
-    nd_model_params_at(state, trigger->arrival, &trigger->latency, &trigger->window);
+    if (trigger->self)
+      written_params_before(state, trigger->arrival, &trigger->latency, &trigger->window);
+    else
+      nd_model_params_at(state, trigger->arrival, &trigger->latency, &trigger->window);
   }
 }
 
@@ -1461,3 +1503,6 @@ void nd_model_trim(long crossing, int pixel, unsigned value) { nd_model_chip_tri
 void nd_model_option(const char *name, long value) { nd_model_chip_option(0, name, value); }
 void nd_model_upset(long crossing, int column) { nd_model_chip_upset(0, crossing, column); }
 void nd_model_register_upset(long crossing) { nd_model_chip_register_upset(0, crossing); }
+long nd_model_disabled_reads(void) { return nd_model_chip_disabled_reads(0); }
+long nd_model_matrix_reads(void) { return nd_model_chip_matrix_reads(0); }
+long nd_model_enable_writes(void) { return nd_model_chip_enable_writes(0); }

@@ -37,6 +37,21 @@ module tb_top;
   localparam int unsigned TakeLimit = 2000;
   localparam longint SymbolCrossings = longint'(CrossingsPerSymbol);
   localparam int unsigned ChangePhaseShift = 20;
+  localparam int unsigned SamplePhase = 8;
+  // Crossing edge to the count of its sums in the monitor counters
+  localparam int unsigned SumCountCycles = 19;
+  // Strobe of a matrix read of a disabled column to its READBACK_DROPPED count, at most
+  localparam int unsigned DisabledDropCycles = 16;
+  // Strobe of a matrix read or COL_ENABLE write to the crossing edge that applies its word,
+  // two crossings later, and the last cycle in which the drops it causes may count: 19
+  // cycles after that edge for a full readback store, and 19 cycles after the edge that
+  // applies the resync, at most two crossings later, for an enable change
+  localparam int unsigned WordEdgeCycles = 2 * CyclesPerCrossing + SamplePhase;
+  localparam int unsigned StoreDropCycles = 19;
+  localparam int unsigned ResyncDropCycles = 2 * CyclesPerCrossing + 19;
+  // Lane scrambler x^58 + x^39 + 1
+  localparam int unsigned ScramblerTapLow = 38;
+  localparam int unsigned ScramblerTapHigh = 57;
 
   // Generator
   import "DPI-C" function int nd_stim_open(
@@ -128,6 +143,9 @@ module tb_top;
     input int column
   );
   import "DPI-C" function void tb_model_register_upset(input longint crossing);
+  import "DPI-C" function int tb_model_disabled_reads();
+  import "DPI-C" function int tb_model_matrix_reads();
+  import "DPI-C" function int tb_model_enable_writes();
 
   // Chip ports
   logic clk;
@@ -208,7 +226,7 @@ module tb_top;
   int end_crossing;
   bit started;
   bit upset_done;
-  bit hold;
+  logic [NumLanes-1:0] hold;
   int cycles_since_release;
   int frame_dump;
   int check_trim;
@@ -219,6 +237,30 @@ module tb_top;
   realtime frames_logged_at;
   logic [63:0] flipped_value;
   int register_upsets_done;
+
+  // Monitor frames timed to the cycle of their choice
+  int monitor_timing;
+  logic [ScramblerWidth-1:0] descrambler[NumLanes];
+  longint choice_cycle[NumLanes];
+  longint strobe_cycle;
+  logic [Pixels-1:0] sampled_disc;
+  longint edge_cycles[$];
+  int edge_hits[$];
+  longint drop_strobes[$];
+  int drops_known;
+  int stored_frames;
+  int stored_frames_at_count;
+  int stored_frames_after_count;
+  int dropped_frames;
+  int dropped_frames_at_bound;
+  longint drop_latest_missing;
+  longint drop_earliest_seen;
+  int matrix_reads_known;
+  int enable_writes_known;
+  longint drop_window_start[$];
+  longint drop_window_end[$];
+  string drop_window_kind[$];
+  longint drop_frame_keys[$];
 
   // Serializer models
   int credit[NumLanes];
@@ -240,9 +282,16 @@ module tb_top;
     if (started) begin
       cycle <= cycle + 1;
 
+      if (monitor_timing != 0) track_timing();
+
       // Frames taken in the cycle that ends here
       for (int lane = 0; lane < NumLanes; lane++) begin
         if (lane_valid[lane] && lane_ready[lane]) begin
+          if (monitor_timing != 0) begin
+            time_monitor_frame(lane, lane_frame[lane][FrameWidth-1:PayloadWidth],
+                               lane_frame[lane][PayloadWidth-1:0]);
+            choice_cycle[lane] = cycle;
+          end
           tb_model_frame(lane, int'(lane_frame[lane][FrameWidth-1:PayloadWidth]),
                          lane_frame[lane][PayloadWidth-1:0], crossing);
           if (frame_dump != 0)
@@ -275,7 +324,7 @@ module tb_top;
         end else if (stall_permille > 0 && $urandom_range(999, 0) < stall_permille) begin
           stall_left[lane] = 1 + $urandom_range(stall_max - 1, 0);
         end
-        want[lane] <= !hold && stall_left[lane] == 0 &&
+        want[lane] <= !hold[lane] && stall_left[lane] == 0 &&
             (pace_x100 == 0 || credit[lane] + 100 >= threshold[lane]);
       end
 
@@ -302,6 +351,11 @@ module tb_top;
         $error("lane_valid_o is %b in the first cycle after reset", lane_valid);
         errors++;
       end
+      if (rst_n && cycles_since_release < ReleaseEdges && inject != '0) begin
+        $error("inject_o is high %0d cycles after rst_ni rose, before the internal release",
+               cycles_since_release);
+        errors++;
+      end
       cycles_since_release <= rst_n ? cycles_since_release + 1 : 0;
       if (rst_n && $isunknown(lane_valid)) begin
         $error("lane_valid_o is unknown: %b", lane_valid);
@@ -314,7 +368,7 @@ module tb_top;
         errors++;
         finish_run();
       end
-      if (!rst_n || hold) last_take_cycle = cycle;
+      if (!rst_n || hold != '0) last_take_cycle = cycle;
       if (cycle - last_take_cycle > longint'(TakeLimit) + longint'(pace_x100 / 2 + 20 * stall_max)) begin
         $error("watchdog: no frame taken for %0d cycles", cycle - last_take_cycle);
         errors++;
@@ -322,6 +376,220 @@ module tb_top;
       end
     end
   end
+
+  // Monitor frame timing
+  // A lane fixes the content of a service frame at the take before it, so every
+  // frame is timed by the cycle of that take. Counts made in a cycle show only
+  // in frames chosen after it.
+  task automatic track_timing();
+    int hits;
+    int reads;
+
+    if (!rst_n) begin
+      if (strobe_cycle >= 0) begin
+        $error("tb: monitor_timing needs a run without a reset after the first");
+        errors++;
+      end
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        descrambler[lane]  = '1;
+        choice_cycle[lane] = -1;
+      end
+      strobe_cycle = -1;
+      sampled_disc = disc;
+      edge_cycles.delete();
+      edge_hits.delete();
+      drop_strobes.delete();
+      drops_known = 0;
+      matrix_reads_known = 0;
+      enable_writes_known = 0;
+      drop_window_start.delete();
+      drop_window_end.delete();
+      drop_window_kind.delete();
+      drop_frame_keys.delete();
+      return;
+    end
+
+    // Matrix reads and enable writes, which the model takes as their symbols arrive
+    if (cmd_valid) begin
+      strobe_cycle = cycle;
+      reads = tb_model_matrix_reads();
+      if (reads > matrix_reads_known) begin
+        matrix_reads_known = reads;
+        if (tb_model_disabled_reads() > drops_known) begin
+          drop_window_start.push_back(cycle);
+          drop_window_end.push_back(cycle + DisabledDropCycles);
+          drop_window_kind.push_back("read of a disabled column");
+        end else begin
+          drop_window_start.push_back(cycle + WordEdgeCycles);
+          drop_window_end.push_back(cycle + WordEdgeCycles + StoreDropCycles);
+          drop_window_kind.push_back("read at a full store");
+        end
+      end
+      if (tb_model_enable_writes() > enable_writes_known) begin
+        enable_writes_known = tb_model_enable_writes();
+        drop_window_start.push_back(cycle + WordEdgeCycles);
+        drop_window_end.push_back(cycle + WordEdgeCycles + ResyncDropCycles);
+        drop_window_kind.push_back("column enable change");
+      end
+      reads = tb_model_disabled_reads();
+      for (; drops_known < reads; drops_known++) drop_strobes.push_back(cycle);
+    end
+
+    // Leading edges at the crossing sample
+    if (strobe_cycle >= 0 && (cycle - strobe_cycle) % CyclesPerCrossing == SamplePhase) begin
+      hits = $countones(disc & ~sampled_disc);
+      sampled_disc = disc;
+      if (hits > 0) begin
+        edge_cycles.push_back(cycle);
+        edge_hits.push_back(hits);
+      end
+    end
+  endtask
+
+  function automatic logic [PayloadWidth-1:0] descramble(input int lane,
+                                                         input logic [PayloadWidth-1:0] scrambled);
+    logic [PayloadWidth-1:0] plain;
+    for (int b = 0; b < PayloadWidth; b++) begin
+      plain[b] = scrambled[b] ^ descrambler[lane][ScramblerTapLow] ^
+          descrambler[lane][ScramblerTapHigh];
+      descrambler[lane] = {descrambler[lane][ScramblerWidth-2:0], scrambled[b]};
+    end
+    return plain;
+  endfunction
+
+  task automatic time_monitor_frame(input int lane, input logic [SyncWidth-1:0] sync,
+                                    input logic [PayloadWidth-1:0] payload);
+    logic [PayloadWidth-1:0] plain;
+    longint chosen;
+    int index;
+    longint value;
+    longint expected;
+    longint counting;
+    longint low;
+    longint high;
+
+    plain  = descramble(lane, payload);
+    chosen = choice_cycle[lane];
+    if (chosen < 0 || sync != SyncControl || plain[PayloadWidth-1-:BlockTypeWidth] != BlockMonitor)
+      return;
+    index = {plain[MonitorIndexTopBit], plain[MonitorIndexLowBit+:5]};
+    value = longint'(plain[MonitorWidth-1:0]);
+
+    if (index == MonHitsStored && monitor_timing[0]) begin
+      expected = 0;
+      counting = 0;
+      foreach (edge_cycles[i]) begin
+        if (edge_cycles[i] + SumCountCycles < chosen) expected += edge_hits[i];
+        if (edge_cycles[i] + SumCountCycles == chosen) begin
+          stored_frames_at_count++;
+          counting = edge_hits[i];
+        end
+        if (edge_cycles[i] + SumCountCycles + 1 == chosen) stored_frames_after_count++;
+      end
+      stored_frames++;
+      if (value != expected) begin
+        $error(
+            "tb: HITS_STORED %0d on lane %0d chosen in cycle %0d, expected %0d, the hits of the crossing edges more than %0d cycles before (%0d hits are counted in that cycle)",
+            value, lane, chosen, expected, SumCountCycles, counting);
+        errors++;
+      end
+    end
+    if (index == MonReadbackDropped && monitor_timing[2])
+      drop_frame_keys.push_back((chosen << MonitorWidth) | value);
+    if (index == MonReadbackDropped && monitor_timing[1]) begin
+      low  = 0;
+      high = 0;
+      foreach (drop_strobes[i]) begin
+        if (drop_strobes[i] + DisabledDropCycles < chosen) low++;
+        if (drop_strobes[i] < chosen) high++;
+        if (drop_strobes[i] + DisabledDropCycles + 1 == chosen) dropped_frames_at_bound++;
+      end
+      dropped_frames++;
+      if (value < low || value > high) begin
+        $error(
+            "tb: READBACK_DROPPED %0d on lane %0d chosen in cycle %0d, expected %0d to %0d from the disabled-column reads",
+            value, lane, chosen, low, high);
+        errors++;
+      end
+
+      // Delays seen, for the log only
+      if (value < high && value >= 0 && value < drop_strobes.size() &&
+          chosen - drop_strobes[value] > drop_latest_missing)
+        drop_latest_missing = chosen - drop_strobes[value];
+      if (value > 0 && value <= drop_strobes.size() &&
+          chosen - drop_strobes[value-1] < drop_earliest_seen)
+        drop_earliest_seen = chosen - drop_strobes[value-1];
+    end
+  endtask
+
+  // READBACK_DROPPED may rise between two frames, in the order of their choices, only where
+  // a drop may count between them
+  task automatic check_drop_windows();
+    longint previous_cycle;
+    longint previous_value;
+    longint chosen;
+    longint value;
+    int rises;
+    longint after;
+    longint after_least;
+    longint after_most;
+    bit allowed;
+
+    drop_frame_keys.sort();
+    previous_cycle = -1;
+    previous_value = 0;
+    rises = 0;
+    foreach (drop_frame_keys[i]) begin
+      chosen = drop_frame_keys[i] >> MonitorWidth;
+      value  = drop_frame_keys[i] & ((longint'(1) << MonitorWidth) - 1);
+      if (value < previous_value) begin
+        $error("tb: READBACK_DROPPED fell from %0d to %0d in frames chosen in cycles %0d and %0d",
+               previous_value, value, previous_cycle, chosen);
+        errors++;
+      end else if (value > previous_value) begin
+        rises++;
+        allowed = 1'b0;
+        foreach (drop_window_start[w]) begin
+          if (drop_window_start[w] < chosen && drop_window_end[w] >= previous_cycle) begin
+            allowed = 1'b1;
+            $display(
+                "tb: READBACK_DROPPED rose to %0d between frames chosen in cycles %0d and %0d, inside the bound of a %s from cycle %0d to %0d",
+                value, previous_cycle, chosen, drop_window_kind[w], drop_window_start[w],
+                drop_window_end[w]);
+          end
+        end
+        if (!allowed || chosen == previous_cycle) begin
+          $error(
+              "tb: READBACK_DROPPED rose from %0d to %0d between frames chosen in cycles %0d and %0d, where no drop may count",
+              previous_value, value, previous_cycle, chosen);
+          errors++;
+        end
+      end
+      previous_cycle = chosen;
+      previous_value = value;
+    end
+
+    // A late count shows only in the first frame chosen after its bound
+    after_least = -1;
+    after_most  = -1;
+    foreach (drop_window_end[w]) begin
+      foreach (drop_frame_keys[i]) begin
+        after = (drop_frame_keys[i] >> MonitorWidth) - drop_window_end[w];
+        if (after > 0) begin
+          if (after_least < 0 || after < after_least) after_least = after;
+          if (after > after_most) after_most = after;
+          break;
+        end
+      end
+    end
+    $display(
+        "tb: READBACK_DROPPED rose %0d times in %0d frames, against %0d drop bounds, each followed by a frame chosen %0d to %0d cycles after its last cycle",
+        rises, drop_frame_keys.size(), drop_window_end.size(), after_least, after_most);
+    if (rises == 0) begin
+      $error("tb: no READBACK_DROPPED count was seen against the bounds");
+      errors++;
+    end
+  endtask
 
   // Handshake and reset rules of the lanes
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_check
@@ -495,7 +763,7 @@ module tb_top;
     if (number % SymbolCrossings == 0) start_phases(number);
 
     crossing <= number;
-    hold <= nd_stim_hold(number) != 0;
+    hold <= NumLanes'(nd_stim_hold(number));
 
     if (number % SymbolCrossings == 0) begin
       symbol = nd_stim_symbol(number);
@@ -687,6 +955,28 @@ module tb_top;
       $error("the token upset of the scenario was never applied: the core held no token");
       errors++;
     end
+    if (monitor_timing[0]) begin
+      $display(
+          "tb: HITS_STORED timed in %0d frames, %0d chosen in the cycle of a count and %0d in the cycle after",
+          stored_frames, stored_frames_at_count, stored_frames_after_count);
+      if (stored_frames_at_count == 0 || stored_frames_after_count == 0) begin
+        $error("tb: no HITS_STORED frame was chosen in the cycle of a count or the cycle after");
+        errors++;
+      end
+    end
+    if (monitor_timing[2]) check_drop_windows();
+    if (monitor_timing[1]) begin
+      $display(
+          "tb: READBACK_DROPPED timed in %0d frames against %0d dropped reads, %0d chosen %0d cycles after a strobe",
+          dropped_frames, drop_strobes.size(), dropped_frames_at_bound, DisabledDropCycles + 1);
+      $display(
+          "tb: a dropped read was seen counted %0d cycles after its strobe at the earliest, and not yet counted %0d cycles after it at the latest",
+          drop_earliest_seen, drop_latest_missing);
+      if (drop_strobes.size() == 0 || dropped_frames_at_bound == 0) begin
+        $error("tb: no READBACK_DROPPED frame was chosen at the bound after a dropped read");
+        errors++;
+      end
+    end
 `ifndef TB_STANDIN
     if (register_upsets_done != nd_stim_value("register_upsets")) begin
       $error("%0d of the %0d register upsets of the scenario were applied", register_upsets_done,
@@ -725,7 +1015,7 @@ module tb_top;
     late_cycles = 0;
     disc = '0;
     want = '0;
-    hold = 1'b0;
+    hold = '0;
     inject_seen = '0;
     crossing = 0;
     cycle = 0;
@@ -762,7 +1052,18 @@ module tb_top;
     end
     tb_model_init(Rows, Cols, int'(chip_id));
     tb_model_lock(0, 1);
-    check_trim   = nd_stim_value("check_trim");
+    check_trim = nd_stim_value("check_trim");
+    monitor_timing = nd_stim_value("monitor_timing");
+    strobe_cycle = -1;
+    drops_known = 0;
+    matrix_reads_known = 0;
+    enable_writes_known = 0;
+    drop_latest_missing = -1;
+    drop_earliest_seen = longint'(TakeLimit);
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      descrambler[lane]  = '1;
+      choice_cycle[lane] = -1;
+    end
     trim_checked = 'x;
     if (nd_stim_value("no_timeouts") != 0) tb_model_option("no_timeouts", 1);
     if (nd_stim_value("status_held_floor") > 0)

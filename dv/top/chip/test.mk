@@ -151,3 +151,18 @@ $(eval $(call top_test,fine_column_toggle,32x32,1 2,300))
 $(eval $(call top_test,fine_random_64_sparse,64x64,1,600))
 $(eval $(call top_test,fine_random_64_all,64x64,1,900))
 $(eval $(call top_test,long_run_memory,16x16,1,900))
+
+# Self triggers at the smallest latency, and a latency below it clamped
+$(eval $(call top_test,self_trigger_min_latency,16x16,1,300))
+
+# HITS_STORED and READBACK_DROPPED in monitor frames timed to the cycle of
+# their choice
+$(eval $(call top_test,disabled_read_timing,16x16,1,300))
+$(eval $(call top_test,sum_count_timing,16x16,1,300))
+
+# Self triggers against ECR symbols in the crossings around their arrival
+$(eval $(call top_test,self_trigger_ecr,16x16,1,300))
+
+# READBACK_DROPPED of reads at a full store and of a column disable, timed on
+# the lanes that run while lane 0 is held
+$(eval $(call top_test,store_full_timing,16x16,1,300))
