@@ -30,13 +30,27 @@ fail() {
   exit 0
 }
 
+# Every build compiles the same Verilator runtime and C model, and the chip
+# builds share the core block's C++, so the compiles go through the compiler
+# cache when make names its folder. The cache starts empty with the build
+# folder, so it only shares objects within one build folder.
+cache=
+cache_note=
+if [[ -n ${CCACHE_DIR:-} ]]; then
+  if command -v ccache > /dev/null; then
+    cache=ccache
+  else
+    cache_note=", no compiler cache (ccache not found)"
+  fi
+fi
+
 # The C model is plain C, and Verilator would compile it as C++, so we build
 # the C sources here and hand Verilator the objects
 sources=()
 for source in "${inputs[@]}"; do
   if [[ $source == *.c ]]; then
     object=$build_dir/c/$(basename "${source%.c}").o
-    gcc -O2 -std=gnu11 -fPIC -Idv/model -c "$source" -o "$object" >> "$log" 2>&1 || fail
+    $cache gcc -O2 -std=gnu11 -fPIC -Idv/model -c "$source" -o "$object" >> "$log" 2>&1 || fail
     sources+=("$(realpath "$object")")
   else
     sources+=("$source")
@@ -53,14 +67,19 @@ if [[ -n $hier_config && ! -f $hier_config ]]; then
   fail
 fi
 
-# Simulation loop of our own
+# Simulation loop of our own. It finds the model class in a header of the
+# build folder, not in a -D flag, because Verilator hands its C flags to the
+# core block too, and a flag that names the top would keep the block's
+# objects of one testbench from being reused by another through the cache.
 harness=$(realpath dv/tb/verilator_main.cpp)
+mkdir -p "$obj"
+printf '#include "V%s.h"\n#define ND_MODEL V%s\n' "$top" "$top" > "$obj/verilator_model.h"
 
 # Registers and X assignments start random, drawn from the run's seed
 verilate=(verilator --cc --exe --timing --assert --timescale 1ns/1ps -Wno-fatal
   --x-assign unique --x-initial unique
   --coverage-line --coverage-user
-  "$harness" -CFLAGS "-DND_MODEL=V$top"
+  "$harness"
   -f "$files" "${sources[@]}" --top-module "$top"
   --output-groups "${VERILATOR_GROUPS:-4}"
   --Mdir "$obj" -o ../Vtb "${extra[@]}")
@@ -82,16 +101,8 @@ else
 fi
 compile=(make -s "${jobs[@]}" OPT_FAST="$optimize" OPT_SLOW="$optimize_slow" OPT_GLOBAL="$optimize")
 
-# Every build compiles the same Verilator runtime, so the compiles go through
-# the compiler cache when make names its folder. The cache starts empty with
-# the build folder, so it only shares objects within one build folder.
-cache_note=
-if [[ -n ${CCACHE_DIR:-} ]]; then
-  if command -v ccache > /dev/null; then
-    compile+=(OBJCACHE=ccache)
-  else
-    cache_note=", no compiler cache (ccache not found)"
-  fi
+if [[ -n $cache ]]; then
+  compile+=(OBJCACHE=ccache)
 fi
 
 if [[ -z $hier_config ]]; then

@@ -5,10 +5,9 @@
 #include "verilated.h"
 #include "verilated_cov.h"
 
-// The build names the model class (ND_MODEL=Vtb_top, say)
-#define ND_STRING(text) #text
-#define ND_HEADER(model) ND_STRING(model.h)
-#include ND_HEADER(ND_MODEL)
+// The build writes this header, which includes the model's own and names its
+// class (ND_MODEL)
+#include "verilator_model.h"
 
 int main(int argc, char** argv) {
     const std::unique_ptr<VerilatedContext> context{new VerilatedContext};
