@@ -164,10 +164,22 @@ VERILATOR_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/* dv/module
 VERILATOR_CACHE_FIRST := $(if $(filter cells,$(VERILATOR_TESTS)),$(call verilator_build,cells))
 verilator_cache_first = $(if $(filter-out $(1),$(VERILATOR_CACHE_FIRST)),$(VERILATOR_RESULTS)/build/$(VERILATOR_CACHE_FIRST)/Vtb)
 
+# Block builds of one testbench verilate the core to the same C++, and so do
+# those of the column, matrix and matrix sums testbenches. The first block
+# build of each group goes ahead of the others, which then take the core's
+# objects from the compiler cache instead of compiling them side by side.
+VERILATOR_SAME_CORE := tb_column tb_matrix tb_matrix_sums
+verilator_core_group = $(if $(filter $(VERILATOR_SAME_CORE),$(1)),$(firstword $(VERILATOR_SAME_CORE)),$(1))
+verilator_build_top = $($(call verilator_first_test,$(1))_TOP)
+VERILATOR_BLOCK_BUILDS := $(filter %-block,$(VERILATOR_BUILDS))
+verilator_core_first = $(firstword $(foreach build,$(VERILATOR_BLOCK_BUILDS),$(if \
+  $(filter $(call verilator_core_group,$(call verilator_build_top,$(1))),$(call verilator_core_group,$(call verilator_build_top,$(build)))),$(build))))
+verilator_core_wait = $(if $(filter $(1),$(VERILATOR_BLOCK_BUILDS)),$(addprefix $(VERILATOR_RESULTS)/build/,$(addsuffix /Vtb,$(filter-out $(1),$(call verilator_core_first,$(1))))))
+
 define verilator_build_rule
 verilator-build/$(1): $(VERILATOR_RESULTS)/build/$(1)/Vtb
 
-$(VERILATOR_RESULTS)/build/$(1)/Vtb: $(VERILATOR_SOURCES) | test-check-names $(call verilator_cache_first,$(1))
+$(VERILATOR_RESULTS)/build/$(1)/Vtb: $(VERILATOR_SOURCES) | test-check-names $(call verilator_cache_first,$(1)) $(call verilator_core_wait,$(1))
 	@CCACHE_DIR=$(abspath $(VERILATOR_RESULTS))/ccache dv/mk/verilator_build.sh $(VERILATOR_RESULTS)/build/$(1) $($(2)_TOP) $($(2)_FILES) $($(2)_C) \
 	  -- $(call verilator_args,$(2))
 endef
