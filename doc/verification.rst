@@ -478,11 +478,11 @@ in ``dv/formal/``.
      - proved
    * - one input's forwarded payloads leave whole (payload, source and lane) in arrival order, each once or counted as discarded, and something is offered while payloads are held
      - ``merge_rx``, forward FIFO of 4, 8 and 16 payloads
-     - smtbmc yices, k-induction
+     - smtbmc yices (4 and 8) and bitwuzla (16), k-induction
      - proved
    * - readback entries of one origin leave in queued order with their own data and origin, an entry is dropped only when the queue is full, and one waiting input is served in a cycle with no entry of the chip's own
      - ``readback_queue``, 16 entries
-     - smtbmc yices, k-induction
+     - smtbmc bitwuzla, k-induction
      - proved
    * - a leading edge takes the lowest free slot, and slots move only from free to waiting, waiting to matched, and either to free
      - ``region_buffer``, 8 slots

@@ -13,13 +13,15 @@ cd "$build_dir" || exit 1
 
 # Three tasks that must not pass
 # merge_rx at the shipped depth by one-step induction passes its basecase and
-# fails its induction. The readback queue proof takes about 35 s, so it meets
-# both the runner's 20 s limit and, in the second copy, a 2 s limit of sby's
-# own.
-sed -E '/^depth(4|8)(:|$)/d; s/^depth 2$/depth 1/' dv/formal/merge_rx/merge_rx.sby \
-  > dv/formal/merge_rx/undecided.sby
-cp dv/formal/readback_queue/readback_queue.sby dv/formal/readback_queue/runner_limit.sby
-sed 's/^depth 2$/depth 2\ntimeout 2/' dv/formal/readback_queue/readback_queue.sby \
+# fails its induction. The readback queue proof takes about 35 s with yices
+# (its own engine, bitwuzla, takes about 10 s), so with yices it meets both
+# the runner's 20 s limit and, in the second copy, a 2 s limit of sby's own.
+# All three copies run with yices, as these checks were set up.
+sed -E '/^depth(4|8)(:|$)/d; s/^depth 2$/depth 1/; s/^depth16: smtbmc bitwuzla$/depth16: smtbmc yices/' \
+  dv/formal/merge_rx/merge_rx.sby > dv/formal/merge_rx/undecided.sby
+sed 's/^smtbmc bitwuzla$/smtbmc yices/' dv/formal/readback_queue/readback_queue.sby \
+  > dv/formal/readback_queue/runner_limit.sby
+sed 's/^depth 2$/depth 2\ntimeout 2/' dv/formal/readback_queue/runner_limit.sby \
   > dv/formal/readback_queue/own_limit.sby
 names="undecided_depth16 runner_limit_depth16 own_limit_depth16"
 

@@ -6,7 +6,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -I rtl/pkg rtl/pkg/nd_pkg.sv rtl/common/nd_fifo.sv rtl/periphery/nd_readback_queue.sv dv/formal/readback_queue/formal_readback_queue.sv --top formal_readback_queue -G DEPTH=16
