@@ -38,6 +38,13 @@ ELAB_TOPS ?= $(LINT_TOPS)
 ELAB_REDUCED_PARAMS := ROWS=48 COLS=48
 VERILATOR_LINT_TOPS ?= nd_top nd_column
 VERILATOR_ARGS_nd_top := -GROWS=48 -GCOLS=48
+# The column is linted without Verilator's data-flow optimizer, which only
+# rewrites the model and took about two fifths of the column's lint time.
+# Without it Verilator reports every combinational chain that the optimizer
+# would have split, so the column's check is stricter. The chip keeps the
+# optimizer, because it splits the lane framer's rotation chain, which
+# Verilator would otherwise report as UNOPTFLAT.
+VERILATOR_ARGS_nd_column := -fno-dfg
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS := rtl/lint/slang.f
 
