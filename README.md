@@ -56,7 +56,7 @@ event, readback and monitor frame.
 | Register write and read, chip ID and broadcast, unlisted addresses, readback queue overflow | `top_register_readback`, `top_readback_overflow` |
 | Digital and analog injection, row and column masks with step, delays, a CAL replaced before it fires | `top_every_pixel_injected`, `top_analog_injection`, `top_calibration_commands` |
 | Pixel trim, mask, injection and hit-OR enable over the column buses, with their apply timing, `trim_o` | `top_pixel_config`, `top_pixel_mask_timing`, `top_pixel_write_injection`, `top_pixel_hitor` |
-| Pixel and core counter reads in command order, dropped and counted when a store is full or a resync or disable drops them | `top_pixel_readback`, `top_matrix_read_order`, `top_matrix_read_same_core`, `top_readback_store_full`, `top_resync_readbacks` |
+| Pixel and core counter reads in command order, dropped and counted when a store is full or a resync or disable drops them | `top_pixel_readback`, `top_matrix_read_order`, `top_matrix_read_same_core`, `top_readback_store_full`, `top_resync_readbacks`, `top_disabled_read_timing`, `top_store_full_timing` |
 | Gather by tag, token-ordered column chains, a done marker for every tag, empty events | every chip test, `top_adjacent_cores`, `top_core_backlog`, `top_calibration_commands` |
 | Credited column links, floorplan pipelines padded to full-size depth | every chip test, `top_full_matrix`, `top_full_height`, `top_far_column_resync` |
 | Event builder in column and row order, column timeout, late discards, column resync | `top_build_timeout`, `top_stuck_column`, `top_token_upset`, `top_timeout_during_resync`, `top_resync_full_table`, `top_far_column_resync` |
@@ -66,8 +66,8 @@ event, readback and monitor frame.
 | Streams of 1 to 255 events that decode on their own, modes changed only between streams | `top_mode_change`, `top_mode_sweep`, `top_isolated_trigger` |
 | 1, 2 or 4 scrambled lanes, idle frames, per-lane backpressure | `top_lanes_1`, `top_lanes_2`, `top_lanes_4`, `top_backpressure`, `top_random_mix` |
 | Service frames at the set ratio, with register readback and monitor counters | every chip test, `top_service_ratio_changes`, `top_register_readback`, `top_command_errors` |
-| Monitor counters 0 to 20 (0, 8 and 9 not predicted by the model) | `top_command_errors`, `top_lock_phase`, `top_self_trigger`, `top_pixel_hitor`, `top_column_disable`, `top_readback_store_full`, `top_tmr_upset`, the resync tests |
-| Self triggers from the hit-OR | `top_self_trigger`, `top_pixel_hitor` |
+| Monitor counters 0 to 20 (0, 8 and 9 not predicted by the model) | `top_command_errors`, `top_lock_phase`, `top_self_trigger`, `top_pixel_hitor`, `top_sum_count_timing`, `top_column_disable`, `top_readback_store_full`, `top_tmr_upset`, the resync tests |
+| Self triggers from the hit-OR | `top_self_trigger`, `top_pixel_hitor`, `top_self_trigger_min_latency`, `top_self_trigger_ecr` |
 | Triplicated global registers with voting and refresh | `top_tmr_upset`, and the `config` unit test and `make netlist-test` |
 | Reset under traffic, with a symbol in the first cycle after it | `top_reset_traffic`, `top_reset_phase_0`, `top_reset_phase_24`, `top_full_height` |
 | Occupancy from empty events to every pixel firing | `top_calibration_commands`, `top_every_pixel`, `top_every_pixel_injected`, `top_high_occupancy` |
