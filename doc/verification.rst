@@ -123,7 +123,7 @@ Where a quantity is not seen at the chip's ports, the model's check is loose:
      - the time of a timeout resync is not seen, and which readbacks a resync reaches depends on the cycle
    * - unanswered matrix reads
      - taken as dropped in the core's readback store when four earlier reads of that core were answered after it
-     - the store is not seen, and the delay to the ``READBACK_DROPPED`` count (16 cycles at most) comes from the unit tests
+     - the store is not seen, and the delay to the ``READBACK_DROPPED`` count (16 cycles at most) is timed at the lanes by ``top_disabled_read_timing``
    * - unanswered register reads
      - taken as dropped only when a later register readback leaves ahead of it, so the scenarios end with answered reads
      - a read dropped after the last register readback leaves no trace at the ports
@@ -134,7 +134,7 @@ Where a quantity is not seen at the chip's ports, the model's check is loose:
      - held until the enable of the column
      - whether the cores of a disabled column gather and send is not specified
    * - matrix read drops and crossing sums in the monitor counters
-     - counted within margins of several crossings
+     - counted within margins of several crossings, except in the timing tests below
      - the 19-cycle figures are finer than the crossings the model counts in
    * - monitor counters 0, 8 and 9
      - not predicted, only held to a scenario's floor
@@ -267,10 +267,56 @@ first crossing edge at which its cores see the disable, which comes no later
 than the edge that applies the resync. A read in flight at a resync is
 answered if its readback leaves the far buffer before the flush marker
 arrives, and otherwise dropped and counted once, so no read is lost. The
-column test checks the drops in the cores and the far buffer only in total,
-and the latency bounds of the specification's section "Matrix reads" are not
-measured by any test. The drop counts are checked by assertions and by the
+column test checks the drops in the cores and the far buffer only in total.
+The latency bounds of the specification's section "Matrix reads" are timed at
+the lanes by the tests of the next section. The drop counts are checked by assertions and by the
 ``core``, ``column``, ``matrix_sums`` and chip tests, not by a proof.
+
+Timing at the ports
+~~~~~~~~~~~~~~~~~~~
+
+A lane fixes the content of a service frame at the take before it, so monitor
+frames can time a count to the cycle. With ``monitor_timing`` set, the
+testbench descrambles every taken frame and times each ``HITS_STORED`` or
+``READBACK_DROPPED`` frame by that take. Lanes are pulled about every one to
+one and a half cycles, with every second frame a service frame, and
+``hold = X Y LANES`` holds only some lanes, so the others keep sending monitor
+frames while a column is held.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Chip test
+     - Checked
+   * - ``HITS_STORED`` counts a crossing 19 cycles after its edge
+     - ``top_sum_count_timing``
+     - every frame, with frames chosen in the count cycle and the cycle after
+   * - a read of a disabled column counts within 16 cycles of its strobe
+     - ``top_disabled_read_timing``
+     - at the bound; the count showed 4 cycles after the strobe
+   * - reads at a full store within 19 cycles of their edge, and disable drops within the resync's bound
+     - ``top_store_full_timing``
+     - as bounds, to the spacing of the monitor frames (2 to 15 cycles)
+   * - self triggers at latency 16, and 15 applied as 16
+     - ``top_self_trigger_min_latency``
+     - every event
+   * - a self trigger is made in the second crossing after its hit
+     - ``top_self_trigger_ecr``
+     - to the crossing, against ECRs one crossing before, at and after
+   * - strobes at the release edge refused, and in the next cycle taken
+     - ``top_reset_phase_24``, offsets 31 and 32
+     - exactly
+
+The model clamps an applied latency to 16 to 1,000, gives a self trigger the
+values of the last write before it, and lets an ECR that opens a self
+trigger's arrival crossing restart its L1ID. The store-full, disable and
+resync bounds are checked only at the spacing of the monitor frames, the
+hit-OR's 18 cycles only to the crossing at the ports (the ``matrix_sums``
+unit test times it to the cycle), and a self trigger's BCID against a BCR
+only by an offset learned from the first event. No scenario has an injection
+due across a reset, so the check that ``inject_o`` stays low until the
+release has only seen it low.
 
 Far links
 ~~~~~~~~~
