@@ -34,9 +34,9 @@ depth, so reduced matrices keep the chip's timing.
    * - crossing sums (stored, lost, dropped hits), dropped-read count, hit-OR
      - one stage per group of five cores in ``nd_column`` (padded to 10), then ``nd_floor_sum`` in ``nd_periphery``: a register at each column foot, five stages that add pairs of the columns of each half, and the root. The sums take one more register in ``nd_periphery`` before the monitor counters, and the hit-OR goes to the trigger unit without it
      - 1 + 10 + 7, and 1 more to the monitor counters
-   * - hits dropped by an end-of-column flush
-     - the same ``nd_floor_sum``, as a sum of its own
-     - 7
+   * - hits and reads dropped by an end-of-column flush
+     - the far buffers beside the event builder, merged by an OR into one register in ``nd_periphery``, because at most one buffer discards in a cycle
+     - 1
    * - column link items and credits
      - ``nd_column_link`` beside the event builder, one register per hop from the column foot
      - 1 to 5 hops each way, by the column's distance from the middle (not padded)
