@@ -119,12 +119,13 @@ indications, not target results. The supporting figures are in
 | equivalence of the routed netlists | proved | core on this tree (81 s); periphery before the sum count register (220 s, the control rule off); hop proved on the RTL with the fine time; the routed flat chip (its layout with hold repaired to 50 ps) before the sum count register, in 1,058 s at 6.4 GB of a 10 GB budget, with the stages of its netlist's synthesis as hints and the control rule off | core, hop, 10 columns, 16 x 16 | `make equiv/routed/nd_core`, `make equiv/routed/nd_periphery_10`, `make equiv/routed/nd_top_16x16`, `make equiv` |
 | routed chip netlist from X | outputs known, one scenario passes | 1,315 checks over reset, `single_hit` passes (7,088 checks), on the RTL with the merging inputs and the reset release shifted as data, for the layouts with hold margins of 0 and 50 ps, before the sum count register | 16 x 16 | `make netlist-routed-reset`, `make netlist-routed-scenario` |
 | synthesized netlists from X | outputs known, scenarios pass | 190 TMR bits in three flops each, 570 of 570 upsets outvoted, reset known, four chip scenarios pass, on the RTL with the merging inputs and the reset release shifted as data, before the sum count register | configuration block, periphery, 16 x 16 | `make netlist-test` |
-| line and branch coverage | 90 % each | 99.7 % of lines, 99.5 % of branches, 93 of 94 cover points (`token_held_c` excluded), 158 of 158 bins, 188 runs, in the eight-core CI run of this tree before the overflow test was added | units, 16 x 16, 32 x 32, 16 x 400 | `make coverage` |
-| formal proofs | a bounded proof states its depth | 16 of 16 proved, all unbounded, in 153 s on two jobs | two regions, two columns, 32 tags, forward FIFO and readback queue of 16 | `make formal` |
-| mutants | 30, at most two waived | 42 of 45 rows killed, m31 and m34 equivalent with their proofs passing, and m25, the only waiver, with its ten pieces proved, in one run of every row before the new reset release (1,703 s with two jobs on a loaded machine). Of the ten rows drawn for the merging inputs and the periphery's reset release and sum tree (m44 to m53), m46, m47 and m48 left the table with their lines when the release registers were reworked, and the other seven are killed on this tree, m49 only after the matrix sums test came to check the hit-OR; m25 was rerun on this tree with its pieces proved | unit and chip tests | `make mutants`, `make mutants MUTANT_IDS="m44 m45 m49 m50 m51 m52 m53 m25"` |
-| `make ci` on two cores | under 80 minutes | 101 minutes, 200 minutes of processor time, every stage passed, on the tree with the merging inputs (missed, see known issues) | every CI stage | `make ci` |
+| line and branch coverage | 90 % each | 99.7 % of lines, 99.5 % of branches, 93 of 94 cover points (`token_held_c` excluded), 158 of 158 bins, 194 runs, in the two-core CI run of this tree | units, 16 x 16, 32 x 32, 16 x 400 | `make coverage` |
+| formal proofs | a bounded proof states its depth | 16 of 16 proved, all unbounded, in 189 s on one job in the two-core CI run of this tree | two regions, two columns, 32 tags, forward FIFO and readback queue of 16 | `make formal` |
+| mutants | 30, at most two waived | 42 of 45 rows killed, m31 and m34 equivalent with their proofs passing, and m25, the only waiver, with its ten pieces proved, in the two-core CI run of this tree (1,002 s of processor time). Three of m25's pieces and m31's proof now run on the equivalence passes that its other pieces use, which cut m25's proof from 880 s to 484 s | unit and chip tests | `make mutants` |
+| `make ci` on two cores | under 80 minutes | 83 minutes, 166 minutes of processor time, every stage passed, on this tree (missed, see known issues); 101 minutes and 200 minutes of processor time on the tree with the merging inputs before the cuts | every CI stage | `make ci` |
 | `make ci` on eight cores, with the fine time | information | 36 minutes; lint 739 s, elab 377 s, formal 542 s, test 2,118 s (182 runs passed), coverage 2,086 s, mutants 311 s (two rows then failed to find their moved lines, fixed since) | every CI stage | `make ci` |
 | `make ci` on eight cores, with the merging inputs | information | 66 minutes, with a 16 x 16 layout and other jobs beside it; lint 674 s, elab 254 s, formal 500 s, mutants 1,322 s, coverage 3,022 s, test 3,970 s (203 runs passed, `top_full_matrix` 3,032 s after the simulator restarted its build under the load). Coverage failed on `token_held_c`, which is excluded again since, and its report then passed on the same runs. The run was of the tree before the overflow test, the chip layout's hold margin and the exclusion | every CI stage | `make ci` |
+| `make ci` in the CI of the previous landing | information | 44 minutes (2,656 s), every stage passing, on the tree before the cuts and the sum count register; the core count of the machine that ran it is not recorded, and no eight-core run of this tree was made, because this tree's machine had six cores | every CI stage | `.ci/run` |
 
 ## Building and testing
 
@@ -145,22 +146,27 @@ and `ccache` first.
 ci` from a clean clone). To keep the build share down, the simulator tests
 load their C sources from a library that is built once for each list of
 sources, and they run the simulator with one compile worker
-(`SIM_BUILD_THREADS`). Before that, the C compile (about 6 s) and the default
-compile workers took half or more of a chip run's processor time. The
-simulator's compile cache is not used, because it skips every design with DPI
-imports. The last two-core run, on the tree with the merging inputs and
-these two changes but before the model's merging fixes, the reworked reset
-release, the new proofs and the new mutant rows, took 101 minutes and 200 minutes of processor time, with
-every stage passing:
+(`SIM_BUILD_THREADS`). The standalone C tests compile each source once. The
+Verilator builds whose cores are alike (the chip builds, and the column,
+matrix and matrix sums builds) take the core block's objects from the
+compiler cache of the first of them, which they wait for. The full-height
+column is linted without Verilator's data-flow optimizer, and the mutant
+copies reuse the C libraries of `make test`. The simulator's compile cache is
+not used, because it skips every design with DPI imports, and neither its
+thread count nor its compile workers per test saved processor time when
+measured. The last two-core run, `.ci/run` under `taskset -c 0,1` from a clean
+clone of this tree with an empty home folder, took 83 minutes and 166 minutes
+of processor time, with every stage passing. A proof of the 16 x 16 chip ran
+on other cores beside it.
 
 | Stage | Wall | Processor | Result |
 | --- | ---: | ---: | --- |
-| lint | 719 s | 531 s | clean |
-| elab | 137 s | 100 s | clean |
-| formal | 269 s | 237 s | 14 of 14 proved |
-| test | 5,492 s | 4,996 s | 197 runs passed, 4 known failing, `top_full_matrix` passed in 624 s |
-| mutants | 1,945 s | 1,454 s | 35 killed, m31 and m34 equivalent, m25 waived, its proof taking 880 s |
-| coverage | 4,872 s | 4,658 s | 99.7 % of lines, 99.5 % of branches, 94 of 94 cover points, 158 of 158 bins, 172 of 186 runs passed, 14 known failing |
+| lint | 349 s | 346 s | clean |
+| elab | 97 s | 91 s | clean |
+| formal | 189 s | 152 s | 16 of 16 proved |
+| test | 4,465 s | 4,267 s | 208 runs passed, 1 known failing, `top_full_matrix` passed in 621 s |
+| mutants | 1,421 s | 1,002 s | 42 killed, m31 and m34 equivalent, m25 waived, its proof taking 484 s of processor time |
+| coverage | 4,307 s | 4,097 s | 99.7 % of lines, 99.5 % of branches, 93 of 94 cover points (`token_held_c` excluded), 158 of 158 bins, 193 of 194 runs passed, 1 known failing |
 
 The test stage runs the mutants, so its wall time includes theirs and its
 processor time leaves theirs out.
@@ -172,7 +178,7 @@ processor time leaves theirs out.
 | `make test` | unit tests, chip tests (`top_*`) and the model's C tests; `make test T=NAME` runs one, `make test-list` lists them |
 | `make test-verilator` | the same tests built with Verilator |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` |
-| `make mutants` | the 48 planted bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
+| `make mutants` | the 45 planted bugs of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of the RTL |
 | `make coverage` | the Verilator runs but the 64 x 64, 384 x 16 and full-size chip tests and `top_token_upset`, then the coverage report |
 | `make synth` | hierarchical synthesis and timing of the full-size chip (outside CI) |
 | `make pnr` | layout of the core, the periphery at 10 columns, the 2 mm floorplan hop and the 16 x 16 chip (outside CI) |
@@ -209,7 +215,7 @@ the list of surviving mutants.
 - The periphery layout at 10 columns (`make pnr/nd_periphery_10`, so `make pnr`) misses hold, though it routes with no DRC violation and meets setup (+51.5 ps at WC). Hold misses by 19.4 ps at BC and 14.4 ps at WC from the item inputs of two column links into their pipes' first stage. The hold repair stopped at its buffer limit after the clock tree and again after global routing, with 114,607 hold buffers in all, and left these paths at +13.7 ps, which the routed wires took below zero. Setup had missed by 395.1 ps on four reset release hops of 1.8 mm, whose clear nets the layout buffers with chains of small slew buffers, and the release now crosses those hops as data. A minimum delay on these inputs of the far side's clock-to-output delay (about 38 ps at BC) was not laid out.
 - The chip layout with the core as a hard block (`make pnr/nd_top_16x16_blocks`) passes the supply check with a grid of its own and routes with no DRC violation, but misses setup at WC by 353.0 ps on 148 end points at the core pins (-18.7 ns in all), so `make pnr` lays out the 16 x 16 chip flat. The worst path runs from the pixel input `disc_i[204]` at the die edge through 20 buffers (560 ps) to `disc_i[36]` of the far core (column 1, core 1), whose model wants it 548 ps before the core's clock pin. The next runs from `dropped_o[14]` of column 0, core 0 through 21 buffers (840 ps) and 16 cells of adder into the column's group sum register `stage_hits_dropped_q[10]` (-222.7 ps). It was laid out once, on the RTL before the reset release was shifted as data.
 - The periphery and 16 x 16 chip layouts (`make pnr/nd_periphery_10`, `make pnr/nd_top_16x16`), the proofs and tests of their routed netlists, the chip's `make synth` and `make netlist-test` were not run again after the sum count register was added, so they are of the RTL without it. The full-width periphery was synthesized, timed and proved again with it, and so was the 16 x 16 chip netlist (rows above).
-- `make ci` took 101 minutes on two cores (`taskset -c 0,1 make -j2 ci` from a clean clone), over its limit of 80 minutes, although every stage passed. It spent 200 minutes of processor time, of which the test stage took 83, coverage 78 and the mutants 24 (m25's proof alone 15). Building each list of C sources once and running the simulator with one compile worker cut the chip runs' processor time, but one run, `top_full_height_counters`, took 233 s with one worker against 115 s with the default workers in the eight-core run.
+- `make ci` took 83 minutes on two cores (`.ci/run` under `taskset -c 0,1` from a clean clone of this tree), over its limit of 80 minutes, although every stage passed. This was the second attempt: the first, before the cuts given under Building and testing, took 101 minutes. It spent 166 minutes of processor time, of which the test stage took 71, coverage 68 and the mutants 17. Wall time is about half the processor time on two slots, with no slot left idle, so a further 8 minutes of processor time must go. The largest single jobs are `top_full_matrix` (876 s), m25's proof (484 s) and the Verilator chip, module and core builds (160 to 275 s each). Repeats of one long chip run with one compile worker spread from 102 s to 253 s of processor time on a loaded machine, and side-by-side pairs with more workers did not save time.
 - No layout of the full-width periphery is made; its long wires are covered by the 2 mm hop layout and the synthesis of the assembled chip.
 - The full-matrix figures are of the RTL before the fine time of arrival and were not rerun.
 
