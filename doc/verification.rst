@@ -958,10 +958,29 @@ bounds and the two runs are compared only roughly. Both passed with the same
 
 The two-state mode does not make the matrix faster, and its elaboration
 costs 24 minutes, so the target seeds are run in four states with the
-assertions off. At about 3 crossings a second a seed of 41,400 crossings
-takes close to four hours on such a machine, and about three and a quarter
-at the 3.6 crossings a second of the quieter drain. The simulator used about
-1.7 CPUs during the four-state run although it was given one thread.
+assertions off. The simulator used about 1.7 CPUs during the four-state run
+although it was given one thread.
+
+On an eight-core machine with no other simulation or build running, the
+probe runs more than three times as fast, and more simulation threads slow
+it down. Each row below is ``make target-run/probe_1 TARGET_ASSERTIONS=off
+TARGET_THREADS=N TARGET_PROGRESS=50`` with one compile worker, ended after
+crossing 1,500, and the rate is taken from the progress lines over the hit
+traffic (crossings 1,150 to 1,450). The memory is the largest resident size
+that the progress lines gave up to crossing 1,500.
+
+=======  ========================  ==================  ===================
+Threads  Crossings a second        CPUs in use         Resident, largest
+=======  ========================  ==================  ===================
+1        10.6                      2.0                 12.9 GB
+2        7.7                       2.0                 12.8 GB
+4        7.7                       2.0                 11.1 GB
+8        5.0                       2.9                 11.9 GB
+=======  ========================  ==================  ===================
+
+The target seeds therefore run with one thread, so a seed of 41,400
+crossings takes a little over an hour on a quiet machine. The second CPU in
+use is the compile worker.
 
 Memory of long runs
 ~~~~~~~~~~~~~~~~~~~
