@@ -1,8 +1,8 @@
 # Requirement target runs on the full matrix, included by the top Makefile.
 # They are not part of make test or make ci. A full-size run takes 9 to 15 GB.
-# The main simulator ran the full matrix at 2.5 to 2.7 crossings a second, and
-# four threads did not speed it up (tree_100_1 used 95 % of one CPU), against
-# about 41,400 crossings in target_tree, so a 1,000-trigger seed takes hours.
+# On a quiet machine the main simulator runs the full matrix at about 10
+# crossings a second with one thread and slower with more, so a seed of
+# target_tree (about 41,400 crossings) takes a little over an hour.
 #
 # Each run is one scenario of dv/tests/cases on one seed, checked event by
 # event by the reference model, with the occupancy probes of dv/targets bound
@@ -31,6 +31,7 @@ TARGET_TWO_STATE ?= off
 # Crossings between two progress lines
 TARGET_PROGRESS ?= 500
 TARGET_RESULTS := $(BUILD_DIR)/targets$(if $(filter verilator,$(TARGET_SIM)),-verilator)
+# One thread is the fastest at full size (doc/verification.rst, "Simulation speed")
 TARGET_THREADS ?= 1
 # The main simulator compiles the design in worker threads while it runs, and
 # each worker holds memory of its own while it works. With the default count
