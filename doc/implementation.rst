@@ -536,3 +536,31 @@ reset synchronizer's, or a stage of the reset release pipeline) has no
 partner of its own in the reference, so glitches on those nets go unchecked.
 ``nd_ram_1rw``'s macro path, which no unit uses, assumes the macro keeps its
 read data through write and idle cycles.
+
+
+Known issues
+------------
+
+Missed targets
+~~~~~~~~~~~~~~
+
+- The periphery layout at 10 columns (``make pnr/nd_periphery_10``, so ``make pnr``) misses hold, though it routes with no DRC violation and meets setup (+51.5 ps at WC). Hold misses by 19.4 ps at BC and 14.4 ps at WC from the item inputs of two column links into their pipes' first stage. The hold repair stopped at its buffer limit after the clock tree and again after global routing, with 114,607 hold buffers in all, and left these paths at +13.7 ps, which the routed wires took below zero. Setup had missed by 395.1 ps on four reset release hops of 1.8 mm, whose clear nets the layout buffers with chains of small slew buffers, and the release now crosses those hops as data. A minimum delay on these inputs of the far side's clock-to-output delay (about 38 ps at BC) was not laid out.
+- The chip layout with the core as a hard block (``make pnr/nd_top_16x16_blocks``) passes the supply check with a grid of its own and routes with no DRC violation, but misses setup at WC by 353.0 ps on 148 end points at the core pins (-18.7 ns in all), so ``make pnr`` lays out the 16 x 16 chip flat. The worst path runs from the pixel input ``disc_i[204]`` at the die edge through 20 buffers (560 ps) to ``disc_i[36]`` of the far core (column 1, core 1), whose model wants it 548 ps before the core's clock pin. The next runs from ``dropped_o[14]`` of column 0, core 0 through 21 buffers (840 ps) and 16 cells of adder into the column's group sum register ``stage_hits_dropped_q[10]`` (-222.7 ps). It was laid out once, on the RTL before the reset release was shifted as data.
+- The periphery and 16 x 16 chip layouts (``make pnr/nd_periphery_10``, ``make pnr/nd_top_16x16``), the proofs and tests of their routed netlists, the chip's ``make synth`` and ``make netlist-test`` were not run again after the sum count register was added, so they are of the RTL without it. The full-width periphery was synthesized, timed and proved again with it, and so was the 16 x 16 chip netlist (rows above).
+- No layout of the full-width periphery is made; its long wires are covered by the 2 mm hop layout and the synthesis of the assembled chip.
+
+Other limits
+~~~~~~~~~~~~
+
+- Hold is negative in every block before layout (ideal clocks), the matrix is a box without a model in the top's synthesis, the column's timing model leaves out its cores, and the core's model leaves out the broadcast multicycle.
+- At full width, the periphery's 2 mm link, tree and reset release stages are timed only by the 2 mm hop layout and by their placement on the hops, because no full-width periphery is laid out.
+- At full width the synchronized reset clears registers up to 10 mm from the middle of the periphery, but the layout's reset step gives those clears two cycles, and at 10 columns the reset took 2.8 ns to reach the feet 1.8 mm out. A register h hops out takes a high input no earlier than h cycles after the reset rises, so a multicycle that grows with the hop would hold, but none is set and no full-width layout times it.
+- Up a full-height column the first hop's release register is cleared by the column's reset 2 mm below it and takes a high input in the cycle that reset rises, so that clear net must be reached within one cycle, and no layout covers it.
+- The RAM macro has one corner's library, used for both corners.
+- Clock skew between blocks is not covered by any layout, because each block's port delays assume the far side has its own insertion delay.
+- The layout power figure uses the flow's default switching activity.
+- The periphery die has no fill cells, and no DRC or LVS but the router's has been run on any GDS.
+- The routed netlists come from the netlists of ``make synth``, which used the synthesis constraints, not the layout's.
+- Padding every link to full-size depth costs about 230,000 flops in the chip.
+- A rejection marker's count saturates at 65,535, so a receiver takes a longer run's length from the next event's L1ID, and the stream packer stalls for a few cycles at every stream boundary.
+- A disabled column drops and counts its matched slots at the first crossing edge its cores see the disable, so ``HITS_DROPPED`` can count a disable a few crossings before its resync.

@@ -1043,3 +1043,135 @@ discriminator changes and frames can make, twice over for the tables' growth.
 The bound is loose (about 22 MB against 0.8 MB held at the end of the run), so
 it catches a table that grows with time rather than with items, not a small
 excess.
+
+
+Continuous integration
+----------------------
+
+``make ci`` must pass within 80 minutes on two cores (`taskset -c 0,1 make -j2
+ci` from a clean clone). To keep the build share down, the simulator tests
+load their C sources from a library that is built once for each list of
+sources, and they run the simulator with one compile worker
+(``SIM_BUILD_THREADS``). The standalone C tests compile each source once. The
+Verilator builds whose cores are alike (the chip builds, and the column,
+matrix and matrix sums builds) take the core block's objects from the
+compiler cache of the first of them, which they wait for. The full-height
+column is linted without Verilator's data-flow optimizer, and the mutant
+copies reuse the C libraries of ``make test``. The simulator's compile cache is
+not used, because it skips every design with DPI imports, and neither its
+thread count nor its compile workers per test saved processor time when
+measured. The last two-core run, ``.ci/run`` under ``taskset -c 0,1`` from a clean
+clone of this tree with an empty home folder, took 83 minutes and 166 minutes
+of processor time, with every stage passing. A proof of the 16 x 16 chip ran
+on other cores beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 12 66
+
+   * - Stage
+     - Wall
+     - Processor
+     - Result
+   * - lint
+     - 349 s
+     - 346 s
+     - clean
+   * - elab
+     - 97 s
+     - 91 s
+     - clean
+   * - formal
+     - 189 s
+     - 152 s
+     - 16 of 16 proved
+   * - test
+     - 4,465 s
+     - 4,267 s
+     - 208 runs passed, 1 known failing, ``top_full_matrix`` passed in 621 s
+   * - mutants
+     - 1,421 s
+     - 1,002 s
+     - 42 killed, m31 and m34 equivalent, m25 waived, its proof taking 484 s of processor time
+   * - coverage
+     - 4,307 s
+     - 4,097 s
+     - 99.7 % of lines, 99.5 % of branches, 93 of 94 cover points (``token_held_c`` excluded), 158 of 158 bins, 193 of 194 runs passed, 1 known failing
+
+The test stage runs the mutants, so its wall time includes theirs and its
+processor time leaves theirs out.
+
+
+Known issues
+------------
+
+Tests that fail on the design as it stands are listed in
+``dv/known_failing.mk``. They run in every ``make test`` and are reported apart
+without failing it. The list of known failing formal tasks is empty, and so is
+the list of surviving mutants. The misses of synthesis and layout are listed in
+the implementation document's known issues.
+
+Known failing tests
+~~~~~~~~~~~~~~~~~~~
+
+- ``top_overflow_window_4`` (16 x 16, latency 100, four-crossing windows, 80 GHz/cm2, ToT up to 4, about a fifth of the hits lost to full regions) fails in the reference model. In event 12 of its seed, pixel row 5, column 13 has two leading edges in the trigger's window (crossings 1970 and 1972). The first takes the region's last free slot, the second finds all eight slots waiting and is counted as lost, as the specification's rules for the region's slots ask, and the event carries the first hit. The model cannot decide whether the region was full at either edge (both groups are unknown to it), so it requires both hits and reports the second missing. A fix that makes such hits optional only where the event holds fewer hits of the pixel than it has edges in the window was not made. One such missed hit was traced through the design, which stored, counted and sent its edges as the specification asks. The same model rule is the likely cause of the missed hits seen at this load in the module testbench, but only this one hit was traced.
+
+Missed targets
+~~~~~~~~~~~~~~
+
+- No requirement target has a 1,000-trigger run on the full matrix, after two attempts. A seed is about 41,400 crossings, and the full-size speed probe (``make target-run/probe_1 TARGET_ASSERTIONS=off``) ran at about 3 crossings a second with the assertions off and 2.8 in the simulator's two-state mode, whose elaboration alone took 24 minutes, so a seed needs close to four hours of a machine with nothing large beside it. On this tree, with one compile worker, the probe peaked at 12.7 GB near crossing 700 and held 9.0 to 9.2 GB from crossing 1,500, and it was ended by the machine's memory at crossing 1,700 of 2,522 when a full-size chip test started beside it, so a seed needs about 13 GB and nothing large next to it. The best figures remain those of the 100-trigger full-size runs and the stand-in above. None of ``tree_1`` to ``tree_3``, ``tree_100_2``, ``square_1``, ``window_4``, ``raw_1``, ``line_1``, the every-pixel runs and ``latency_1000_wrap`` has completed at full size.
+- ``make ci`` took 83 minutes on two cores (``.ci/run`` under ``taskset -c 0,1`` from a clean clone of this tree), over its limit of 80 minutes, although every stage passed. This was the second attempt: the first, before the cuts given under Building and testing, took 101 minutes. It spent 166 minutes of processor time, of which the test stage took 71, coverage 68 and the mutants 17. Wall time is about half the processor time on two slots, with no slot left idle, so a further 8 minutes of processor time must go. The largest single jobs are ``top_full_matrix`` (876 s), m25's proof (484 s) and the Verilator chip, module and core builds (160 to 275 s each). Repeats of one long chip run with one compile worker spread from 102 s to 253 s of processor time on a loaded machine, and side-by-side pairs with more workers did not save time.
+- The full-matrix figures are of the RTL before the fine time of arrival and were not rerun.
+
+Waived and excluded checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Mutant m25 (a pixel read sent to all rows) survives its test and is waived on a ten-piece equivalence proof, whose matrix and column pieces run at reduced size without the assertions and whose connections between pieces were read, not proved. It is the only waiver.
+- Mutants m31 (a line that drives only a cover point) and m34 (the fine phase clamp's ``>`` turned into ``>=``, which gives 11 for a phase of 11 either way) survive and are recorded as equivalent, not waived, because ``make mutants`` reruns their complete proofs (``dv/mutants/equivalence/m31.pieces`` and ``m34.pieces``) whenever they survive.
+- Cover point ``token_held_c`` is excluded from coverage on a reading of the core's cycle timing, which says that it cannot be hit, not on a proof. Its exclusion had been removed when the coverage runs hit it five times, but those hits came from Verilator runs of the column and matrix tests that started from a random state and failed before their reset reached the cores. With those runs passing, no coverage run hits it, so it is excluded again.
+- ``readback_follows_send_c`` is hit only by the core unit test, and whether it can be reached from the chip's ports is not settled.
+- ``make coverage`` leaves out the 64 x 64, 384 x 16 and full-size chip tests and ``top_token_upset``, to keep CI short, and ``make test-verilator``, which runs them, is not in CI.
+- ``ram_models_unknown`` needs four-state values, so Verilator skips it, and the RAM models' lines for unknown controls are excluded from coverage.
+- The width-0 branch of ``nd_calibration`` and the reset-frame function of ``nd_framer_lane`` are excluded from coverage, because the chip never reaches them at run time, and the ``config`` and ``framer`` tests check what they stand for.
+- Verilator ignores the scope of ``$assertoff``, so in its run of ``top_token_upset`` every chip assertion is off from the upset until the upset core's assertions are on again.
+- The column, periphery and 16 x 16 chip netlists, and the column and periphery units of the 16 x 16 unit proofs, are proved equivalent only with the checker's control rule off, because the reset release flops have no partner in the reference, so glitches on those nets go unchecked.
+- Elaboration's race search does not complete above about 48 x 48 pixels, so ``make elab`` completes every rule at 48 x 48 and reports the incomplete search at full size. It completed at 64 x 64 until every reset release register came to clear the next one, and at 64 x 64 it now runs out of work.
+- Verilator cannot lint the full matrix in 24 GiB, so it lints ``nd_top`` at 48 x 48 pixels and a full-height column, and slang reads the full size. The full-height column is linted with Verilator's data-flow optimizer off (``-fno-dfg``), which takes about half the processor time and reports the same width, undriven and unused warnings on planted faults. The 48 x 48 chip keeps the optimizer, because without it Verilator reports the lane framer's rotation vector (``nd_lane_framer``) as UNOPTFLAT, a chain through one vector that elaboration's loop check passes.
+- Monitor counters 0, 8 and 9 are not predicted by the model and only held to a floor, because the model does not follow the encoder's intake or stalls cycle by cycle.
+- The model's checks are loose in the places listed in doc/verification.rst, each because the quantity is not seen at the chip's ports.
+
+Not proved or not tested
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The mutant draw takes lines from ``rtl/common``, ``rtl/matrix`` and ``rtl/periphery`` only, so the merging inputs' changes in nd_periphery and nd_top have no mutant rows.
+- The merging inputs are synthesized with the full-width periphery and laid out in the 10-column periphery and the 16 x 16 chip, but no layout holds the full-width periphery with its three receivers. The module tests run one seed each at 16 x 16 pixels, where a chip cannot reach the full chip's hit rate, so each chip's share of its lane is matched instead (latency 30, four-crossing windows, ToT up to 4).
+- After a forwarded stream that ended at its end item, the model requires a cut frame only where it is sure that forwarding stopped before the input's next data payload (an error frame, a lock fall or a layout turned off), and it does not report a cut frame that no stop owes, because the decoder ignores a cut frame for a source with no open stream on the lane. A missing cut frame inside a stream and one that cuts a stream short are reported.
+- The module tests' lane loads and latencies (``make test T=module_four_lanes`` and the others) are information only: four chips on four lanes loaded the primary's lanes to 0.95 to 0.98 with 99th percentiles of 92 to 126 crossings on each chip's own lanes, and three secondaries paced at 4 on one lane loaded it to 0.82. A secondary's payloads reach the primary's lanes a further 100 to 160 cycles later at the 99th percentile when unloaded, and about 1,300 cycles when unpaced.
+- The memory that long runs gained is the simulator's own compiled code. While a run goes on, the simulator compiles the design again in worker threads and keeps what they build, in steps of 50 to 500 MB whose timing differs from run to run of one seed. The model's tables and the C heap stayed under 35 MB, and the testbench holds no queue or map. The target runs now use one compile worker (``TARGET_BUILD_THREADS``), with which ``make target-run/proxy_1`` passed at 3.9 GB and ``make target-run/proxy_fine_all_1`` at 5.0 GB, where the stand-in had reached 7.4 GB. One worker still lets memory grow in steps over a run (2.3 to 3.3 GB in ``proxy_1`` between crossings 10,500 and 11,500), and ``TARGET_BUILD_THREADS=0``, which compiles nothing while the run goes on, kept the 64 x 64 run of the same traffic at 0.6 GB against 2.1 GB, in 5.4 minutes against 3.7 (``make target-run/memory_64``, doc/verification.rst, "Memory of long runs").
+- With every pixel selected and the fine time on, the stand-in's lane load is 1.14, so its events fall behind (99th percentile 43.65 us over 300 triggers). A full selection is for lower rates, as the specification's budget says.
+- The idle-core cost of the third clock gate was not measured on a quiet machine (``make speed-cores`` not rerun), and no full-size run has been made on the RTL with the fine time.
+- The fine stand-in runs draw random rise phases, so some pixels of a cluster lead a crossing later than the rest, and their loss (0.284 %) is not comparable with the other stand-in runs.
+
+- The gather proofs leave out resync, column disable and clock gating, and the event builder proofs have two columns with resync off, because column disable cannot be modelled without the resync that follows it.
+- The readback queue proof takes the input served from the queue's own ready outputs, so the inputs' turns are not proved, only that one waiting input is served in a cycle with no own entry.
+- The resync being applied within three crossings of its mark is not proved, and at ``RESYNC_BOUND`` 65535 (off) the mark is not proved at all.
+- The drop counts are checked by assertions and simulation only, and where a dropped slot still owed records the unit tests know only bounds.
+- The protocol models check order, room, credits and flush markers but no latency and no liveness, and neither carries readback items.
+- The 16-cycle bound of a read of a disabled column is checked at the bound by ``top_disabled_read_timing``. The full-store bound, and the disable and resync bounds merged into one, are checked by ``top_store_full_timing`` only at the spacing of the monitor frames (2 to 15 cycles). The edge that applies a resync is not seen at the ports, and the column test checks read drops only in total.
+- The 16 x 16 unit netlists of ``make equiv/split_16x16`` are proved unit by unit, but the chip they form is not the one laid out or simulated, and that the unit proofs add up to the whole chip, with every power-up state free in each unit, rests on reading the proofs' boxes and parameters, not on a tool.
+- The hit-OR's 18 cycles are timed to the cycle only by the ``matrix_sums`` unit test; at the ports ``top_self_trigger_ecr`` pins a self trigger to its crossing. No scenario has an injection due across a reset, so the testbench's check that ``inject_o`` stays low until the release has only seen it low.
+- No chip test fires an injection in the word of a pixel write or puts a hit next to a column enable write.
+- The reset sweep keeps the strobe grid fixed, lock changes one or two cycles before a strobe are not driven, and no trigger names a crossing before the first strobe after a reset.
+- The one-cycle stamp and BCID step after an early strobe at lock regain was checked by reading the RTL, not by a test.
+- Whether a core whose token state was cleared can keep a slot matched for a tag it has passed was not checked.
+- ``top_token_upset`` keeps the stimulus seed it was written on (``+stim_seed=928145094``), because on some other seeds the model refuses a ``HITS_LOST`` read as unpredictable.
+- The model reports a register read that meets a full readback queue after the last register readback as never answered, so the scenarios end with answered reads, and such a case could fail a test falsely.
+- The link credit count is checked through hierarchical names, so a block built on its own does not check it.
+- The reduced chip tests run every column link at one hop, and deeper links run only in the column, matrix and matrix sums tests and ``top_far_column_resync``.
+- The full-size target runs were checked by an earlier model, which split losses between predicted and unobservable differently, and were not rerun.
+- The stand-in runs 300 triggers on one lane with heavier event headers than the chip, and a square-cluster ``cluster_size`` that is not a square number would draw the wrong hit rate.
+- The Verilator target build is no faster than the main simulator at 384 x 48, has no full-size build and refuses the 64 x 64 list.
+- The chip testbench draws its stimulus seed from the simulator's random numbers, so one seed runs different traffic in the two simulators.
+- Verilator's line coverage counts unrolled combinational loops (126 lines) as hit in any run, and the block builds' wrapper edit depends on Verilator 5.052's text.
+- ``top_full_matrix`` takes up to 14.3 GB and 7 to 15 minutes with the simulator's default compile workers, and it starts from X rather than a random state. It now runs with one worker and takes a lock that the full-design Verilator lints share, because beside them and the coverage builds it was killed by the machine's memory. In the two-core ``make ci`` it passed in 624 s with one worker, at about 12.2 GB when its memory was read during the run.
+- The module tests run at latency 30, where no hit is lost to overflow, because at latency 100 and 80 GHz/cm2 the reference model reports hits missing for the reason given with ``top_overflow_window_4`` (known failing tests).
