@@ -1252,10 +1252,12 @@ static int compare_window(const void *a, const void *b) {
   return x->trigger < y->trigger ? -1 : x->trigger > y->trigger;
 }
 
-/* Hits of one pixel in an event; two slots of a region can send the same pixel twice */
-static int event_pixel_hits(const nd_item_t *item, int row, int col) {
+/* Hits of one pixel in an event, and how many of them carry a given ToT; two slots of a region
+   can send the same pixel twice */
+static int event_pixel_hits(const nd_item_t *item, int row, int col, int tot, int *with_tot) {
   long low = 0, high = item->hits.size;
   int hits = 0;
+  *with_tot = 0;
   while (low < high) {
     long middle = (low + high) / 2;
     const nd_hit_t *hit = &item->hits.data[middle];
@@ -1266,26 +1268,59 @@ static int event_pixel_hits(const nd_item_t *item, int row, int col) {
     }
   }
   for (; low < item->hits.size && item->hits.data[low].row == row && item->hits.data[low].col == col;
-       low++)
+       low++) {
     hits++;
+    if (item->hits.data[low].tot == tot) (*with_tot)++;
+  }
   return hits;
 }
 
-/* Leading edges of one pixel within a trigger window, found around an edge of its region */
-static int window_pixel_edges(const nd_epoch_t *state, long index, const nd_trigger_t *trigger) {
+/* Leading edges of one pixel within a trigger window, found around an edge of its region, with
+   those of the same ToT and whether any of them is uncertain */
+static int window_pixel_edges(const nd_epoch_t *state, long index, const nd_trigger_t *trigger,
+                              int *same_tot, int *uncertain) {
   const nd_edge_t *edge = &state->edges.data[index];
   int edges = 0;
+  *same_tot = 0;
+  *uncertain = 0;
   for (long k = index; k >= 0; k--) {
     const nd_edge_t *other = &state->edges.data[k];
     if (other->region != edge->region || other->crossing < trigger->window_low) break;
-    if (other->pixel == edge->pixel && other->crossing <= trigger->window_high) edges++;
+    if (other->pixel != edge->pixel || other->crossing > trigger->window_high) continue;
+    edges++;
+    if (other->tot == edge->tot) (*same_tot)++;
+    if (other->uncertain) *uncertain = 1;
   }
   for (long k = index + 1; k < state->edges.size; k++) {
     const nd_edge_t *other = &state->edges.data[k];
     if (other->region != edge->region || other->crossing > trigger->window_high) break;
-    if (other->pixel == edge->pixel && other->crossing >= trigger->window_low) edges++;
+    if (other->pixel != edge->pixel || other->crossing < trigger->window_low) continue;
+    edges++;
+    if (other->tot == edge->tot) (*same_tot)++;
+    if (other->uncertain) *uncertain = 1;
   }
   return edges;
+}
+
+enum { EDGE_ABSENT, EDGE_SEEN, EDGE_EITHER };
+
+/* Whether an event carries the hit of one leading edge. A pixel with more edges in the window
+   than hits in the event shows which of them it kept only through the ToT, and only where no
+   other edge of it in the window has the same ToT. */
+static int edge_in_event(const nd_epoch_t *state, long index, const nd_trigger_t *trigger,
+                         const nd_item_t *item) {
+  const nd_edge_t *edge = &state->edges.data[index];
+  int with_tot, same_tot, uncertain;
+  int hits = event_pixel_hits(item, edge->pixel / state->cols, edge->pixel % state->cols,
+                              edge->tot, &with_tot);
+  int edges;
+  if (hits == 0) return EDGE_ABSENT;
+  edges = window_pixel_edges(state, index, trigger, &same_tot, &uncertain);
+  if (hits >= edges) return EDGE_SEEN;
+  if (item->mode.tot_off || uncertain) return EDGE_EITHER;
+  if (with_tot == 0) return EDGE_ABSENT;
+  if (with_tot >= same_tot) return EDGE_SEEN;
+  return EDGE_EITHER;
 }
 
 static int event_has_timeout(const nd_item_t *item, int column) {
@@ -1330,10 +1365,70 @@ static long disabled_during(const nd_epoch_t *state, const nd_trigger_t *trigger
   return LONG_MIN;
 }
 
+/* Ties of groups of one pixel. An event that holds fewer hits of a pixel than the pixel has
+   edges in its window, where no ToT tells them apart, shows how many of the undecided groups of
+   those edges were stored, though not which. Only groups with no other pixel are tied, and each
+   to one event at most. */
+static void tie_groups(nd_epoch_t *state, const nd_decoder_t *source) {
+  long *group_of_edge = malloc((size_t)(state->edges.size + 1) * sizeof(long));
+  for (long g = 0; g < state->groups.size; g++) {
+    const nd_group_t *group = &state->groups.data[g];
+    for (int e = 0; e < group->edge_count; e++) group_of_edge[group->first_edge + e] = g;
+  }
+
+  for (long g = 0; g < state->groups.size; g++) {
+    const nd_group_t *group = &state->groups.data[g];
+    const nd_edge_t *edge = &state->edges.data[group->first_edge];
+    int column = (edge->pixel % state->cols) / 8;
+    if (group->status != ND_GROUP_UNKNOWN || group->edge_count != 1 || group->tie >= 0) continue;
+    for (int s = 0; s < group->select_count && state->groups.data[g].tie < 0; s++) {
+      const nd_trigger_t *trigger = &state->triggers.data[state->selects.data[group->first_select + s]];
+      const nd_item_t *item = &source->items.data[trigger->item];
+      long members[8];
+      int count = 0, stored = 0, usable = 1, with_tot, hits;
+      long first = group->first_edge;
+      if (state->select_seen.data[group->first_select + s] != 2 || event_has_timeout(item, column))
+        continue;
+      hits = event_pixel_hits(item, edge->pixel / state->cols, edge->pixel % state->cols, edge->tot,
+                              &with_tot);
+
+      /* Edges of the pixel in the window */
+      while (first > 0 && state->edges.data[first - 1].region == edge->region &&
+             state->edges.data[first - 1].crossing >= trigger->window_low)
+        first--;
+      for (long k = first; k < state->edges.size && usable; k++) {
+        const nd_edge_t *other = &state->edges.data[k];
+        const nd_group_t *owner = &state->groups.data[group_of_edge[k]];
+        if (other->region != edge->region || other->crossing > trigger->window_high) break;
+        if (other->pixel != edge->pixel || other->crossing < trigger->window_low) continue;
+        if (other->uncertain) usable = 0;
+        if (owner->status == ND_GROUP_STORED) {
+          stored++;
+        } else if (owner->status == ND_GROUP_UNKNOWN) {
+          if (owner->edge_count != 1 || owner->tie >= 0 || count == 8) usable = 0;
+          if (usable) members[count++] = group_of_edge[k];
+        }
+      }
+      if (!usable || count == 0 || hits < stored || hits - stored > count) continue;
+
+      /* Members are in crossing order, so the first one leads */
+      for (int m = 0; m < count; m++) {
+        nd_group_t *member = &state->groups.data[members[m]];
+        member->tie = members[0];
+      }
+      state->groups.data[members[0]].tie_size = count;
+      state->groups.data[members[0]].tie_stored = hits - stored;
+      state->groups.data[members[0]].tie_last = state->groups.data[members[count - 1]].crossing;
+    }
+  }
+  free(group_of_edge);
+}
+
 void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
   window_t *windows;
   long window_count = 0;
   long occupants_size = 0;
+  unsigned long long timeout_columns = 0;
   struct {
     long min_end, max_end;
     int sure;
@@ -1347,6 +1442,10 @@ void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
     trigger->window_low = trigger->crossing - trigger->latency - trigger->window + 1;
     trigger->window_high = trigger->crossing - trigger->latency;
     if (!trigger->accepted) continue;
+    if (trigger->item >= 0) {
+      const nd_item_t *item = &source->items.data[trigger->item];
+      for (long t = 0; t < item->timeouts.size; t++) timeout_columns |= 1ULL << item->timeouts.data[t];
+    }
     windows[window_count].window_low = trigger->window_low;
     windows[window_count].trigger = j;
     window_count++;
@@ -1356,10 +1455,11 @@ void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
   for (long i = 0; i < state->edges.size;) {
     nd_group_t group;
     long low = 0, high = window_count;
-    long readout = LONG_MIN, disabled = LONG_MIN;
+    long readout = LONG_MIN, disabled = LONG_MIN, close = LONG_MIN;
     int min_count = 0, max_count = 0, present = 0, absent = 0;
     int latency, window, uncertain, d_min, d_max, column;
     memset(&group, 0, sizeof(group));
+    group.tie = -1;
     group.region = state->edges.data[i].region;
     group.crossing = state->edges.data[i].crossing;
     group.first_edge = i;
@@ -1392,6 +1492,8 @@ void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
       group.select_count++;
       item = &source->items.data[trigger->item];
       if (item->last_crossing > readout) readout = item->last_crossing;
+      if (trigger->crossing + trigger->window - 1 + DECIDE_DELAY > close)
+        close = trigger->crossing + trigger->window - 1 + DECIDE_DELAY;
       if (event_has_timeout(item, column)) {
         long release = timed_out_release(state, source, windows[w].trigger, column);
         if (release > readout) readout = release;
@@ -1401,17 +1503,10 @@ void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
         if (disable > disabled) disabled = disable;
       }
 
-      /* A pixel with leading edges in several crossings of the window shows this group
-         only if the event holds a hit for every one of them */
       for (int e = 0; e < group.edge_count; e++) {
-        int pixel = state->edges.data[group.first_edge + e].pixel;
-        int hits = event_pixel_hits(item, pixel / state->cols, pixel % state->cols);
-        if (hits == 0) continue;
-        if (hits >= window_pixel_edges(state, group.first_edge + e, trigger)) {
-          seen = 1;
-        } else {
-          ambiguous = 1;
-        }
+        int outcome = edge_in_event(state, group.first_edge + e, trigger, item);
+        if (outcome == EDGE_SEEN) seen = 1;
+        if (outcome == EDGE_EITHER) ambiguous = 1;
       }
       if (seen) {
         present = 1;
@@ -1435,6 +1530,12 @@ void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
     }
     group.min_end = group.crossing + d_min;
     group.max_end = group.crossing + d_max;
+
+    /* A selected slot is read out only after the tag of its last trigger closes, unless a
+       resync or a disable of its column drops it first */
+    if (close > group.min_end && !((timeout_columns >> column) & 1) &&
+        nd_model_column_change_after(state, column, LONG_MIN, NULL) == LONG_MAX)
+      group.min_end = close;
     for (long s = 0; s < state->settles.size; s++) {
       const nd_settle_t *settle = &state->settles.data[s];
       if (settle->apply_low < group.max_end && settle->apply_high >= group.crossing) {
@@ -1484,6 +1585,7 @@ void nd_model_groups(nd_epoch_t *state, nd_decoder_t *source) {
     ND_PUSH(state->groups, group);
   }
   free(windows);
+  tie_groups(state, source);
 }
 
 /* Chip 0, for the single-chip testbench */

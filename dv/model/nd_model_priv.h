@@ -343,6 +343,13 @@ typedef struct {
   long max_end;
   long first_select;
   int select_count;
+  /* Groups of one pixel of which an event shows how many were stored but not which: the first
+     group of the tie, -1 for none, and on that group their count, how many were stored and the
+     crossing of the last */
+  long tie;
+  int tie_size;
+  int tie_stored;
+  long tie_last;
 } nd_group_t;
 
 typedef struct {

@@ -12,9 +12,9 @@ enum { TABLE_ENTRIES = 32, SETTLE_CROSSINGS = 1024 };
 /* A resync is applied at most this many crossings after its bound ran out */
 enum { RESYNC_APPLY_MARGIN = 32, DECIDE_DELAY = 7, COLUMN_REACH = 16, REG_RESYNC_BOUND = 0x08 };
 
-/* Expected hit kinds: required, optional, lost in a full region, or taken after its column was
-   disabled */
-enum { HIT_REQUIRED, HIT_OPTIONAL, HIT_FULL_REGION, HIT_COLUMN_OFF };
+/* Expected hit kinds: required, possibly lost (with its ToT when seen), optional, lost in a full
+   region, or taken after its column was disabled */
+enum { HIT_REQUIRED, HIT_MAY_BE_LOST, HIT_OPTIONAL, HIT_FULL_REGION, HIT_COLUMN_OFF };
 enum {
   MONITOR_BASE = 0x40,
   MON_TRIGGERS_RECEIVED = 1,
@@ -322,7 +322,7 @@ static long find_hit(const nd_item_t *item, int row, int col) {
 static int hit_fits(const expected_hit_t *hit, const nd_hit_t *seen, int pass, int tot_off,
                     int fine_time) {
   if (seen->row != hit->row || seen->col != hit->col) return 0;
-  if (pass == HIT_REQUIRED && !tot_off && seen->tot != hit->tot) return 0;
+  if (pass <= HIT_MAY_BE_LOST && !tot_off && seen->tot != hit->tot) return 0;
   if (fine_time && hit->fine_known && pass <= HIT_OPTIONAL &&
       (seen->fine != hit->fine || seen->offset != hit->offset))
     return 0;
@@ -345,8 +345,9 @@ static void compare_event(const nd_epoch_t *state, long event_index, const nd_tr
   int fine_time = (int)item->mode.fine_time;
   if (count > 1) qsort(expected, (size_t)count, sizeof(expected_hit_t), compare_expected);
 
-  /* Required hits with their ToT, then optional ones by position, then forbidden. Each kind
-     first takes the hits that fit in full, then reports what is left. */
+  /* Required hits and those that may be lost, both with their ToT, then optional ones by
+     position, then forbidden. Each kind first takes the hits that fit in full, then reports
+     what is left. */
   for (int pass = HIT_REQUIRED; pass <= HIT_COLUMN_OFF; pass++) {
     for (long e = 0; e < count; e++) {
       expected_hit_t *hit = &expected[e];
@@ -388,6 +389,10 @@ static void compare_event(const nd_epoch_t *state, long event_index, const nd_tr
         seen = &item->hits.data[k];
         break;
       }
+
+      /* A hit of a region that may have been full is either there in full or missing. Where
+         its position holds a hit of another ToT, that hit is reported unexpected below. */
+      if (pass == HIT_MAY_BE_LOST) continue;
 
       /* An optional hit that is there must carry its fine fields */
       if (pass == HIT_OPTIONAL) {
@@ -507,9 +512,13 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
         hit->fine = edge->fine;
         hit->offset = (int)(edge->crossing - state->triggers.data[j].window_low);
         hit->fine_known = edge->fine_known;
-        hit->optional = group->status == ND_GROUP_LOST ? (group->forced ? 2 : 1)
-                        : edge->uncertain             ? 1
-                                                      : 0;
+        if (group->status == ND_GROUP_LOST && group->forced) {
+          hit->optional = HIT_FULL_REGION;
+        } else if (edge->uncertain) {
+          hit->optional = HIT_OPTIONAL;
+        } else {
+          hit->optional = group->status == ND_GROUP_STORED ? HIT_REQUIRED : HIT_MAY_BE_LOST;
+        }
       }
     }
   }
@@ -532,7 +541,7 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
     column_rules(state, trigger, item, &expected[first[j]], fill[j]);
     for (long e = 0; e < fill[j]; e++) {
       int kind = expected[first[j] + e].optional;
-      if (kind == HIT_REQUIRED && ((relaxed >> (expected[first[j] + e].col / 8)) & 1))
+      if (kind <= HIT_MAY_BE_LOST && ((relaxed >> (expected[first[j] + e].col / 8)) & 1))
         kind = HIT_OPTIONAL;
       stats->expected_kind[kind]++;
     }
@@ -2483,6 +2492,20 @@ static void core_range(const nd_epoch_t *state, int core, int source, long first
     const nd_group_t *group = &state->groups.data[g];
     int sure_stored, sure_lost;
     if (group_core(state, group) != core || group->crossing >= last + CORE_READ_MARGIN) continue;
+
+    /* A tie counts as a whole, at its first group */
+    if (trust_absent && group->tie >= 0) {
+      const nd_group_t *lead = &state->groups.data[group->tie];
+      if (group->tie != g) continue;
+      if (lead->tie_last > first - CORE_READ_MARGIN) {
+        *span += lead->tie_size;
+      } else if (source == CORE_SUM) {
+        *low += lead->tie_size;
+      } else {
+        *low += source == 2 ? lead->tie_stored : lead->tie_size - lead->tie_stored;
+      }
+      continue;
+    }
     if (group->crossing > first - CORE_READ_MARGIN || group_uncertain(state, group)) {
       *span += group->edge_count;
       continue;
@@ -3018,9 +3041,11 @@ void nd_scoreboard_stats(FILE *out) {
   fprintf(out, "markers                %ld for %ld rejected triggers\n", stats->markers,
           stats->rejected);
   fprintf(out, "column timeout tokens  %ld\n", stats->timeouts);
-  fprintf(out, "hits expected          %ld required, %ld optional, %ld lost, %ld after a disable\n",
-          stats->expected_kind[HIT_REQUIRED], stats->expected_kind[HIT_OPTIONAL],
-          stats->expected_kind[HIT_FULL_REGION], stats->expected_kind[HIT_COLUMN_OFF]);
+  fprintf(out, "hits expected          %ld required, %ld possibly lost, %ld optional, %ld lost, "
+          "%ld after a disable\n",
+          stats->expected_kind[HIT_REQUIRED], stats->expected_kind[HIT_MAY_BE_LOST],
+          stats->expected_kind[HIT_OPTIONAL], stats->expected_kind[HIT_FULL_REGION],
+          stats->expected_kind[HIT_COLUMN_OFF]);
   if (stats->tree_records > 0) {
     fprintf(out, "tree map bits          %ld for %ld records, %.1f %% of raw maps\n",
             stats->tree_bits, stats->tree_records,

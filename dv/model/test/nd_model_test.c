@@ -517,6 +517,110 @@ static int run_upset(int fault) {
 }
 
 /*
+ * Region (4,4) with eight slots held for readout. TRIG_LATENCY is 20 and
+ * TRIG_WINDOW 3 (W = 4), so tags close 10 crossings after their trigger. The
+ * triggers at 1600 and 1608 select four groups each, and their events leave
+ * at 1640 and 1650. Until the second tag closes at 1618 all eight slots are
+ * surely held, so the edge at 1608 (trigger 1628) is lost. At 1630 and 1632
+ * pixel (9,9) rises twice (trigger 1652), while the slots may or may not have
+ * been read out, so either edge may be lost. The event shows one hit: with
+ * ToTs 1 and 3 it tells which edge was kept, with ToTs 1 and 1 only that one
+ * was lost, and the lost counter of core (1,1) must count it either way. The
+ * edge at 1645 (trigger 1665) comes after the first event has left, when at
+ * most six slots can be held, so it must be stored. The fault that sends the
+ * edge at 1608 counts it stored, as a chip that sent it would, so that only
+ * the slot rule can catch it.
+ */
+enum {
+  OPEN_TOT_KEPT,
+  OPEN_TIE,
+  OPEN_FREE_EDGE_MISSING,
+  OPEN_HELD_EDGE_SEEN,
+  OPEN_TIE_LOST_READ,
+  OPEN_TIE_STORED_READ,
+  OPEN_WRONG_TOT,
+  OPEN_COUNT
+};
+
+static const char *const open_name[OPEN_COUNT] = {
+    "none, ToT tells the kept edge", "none, edges of one ToT", "edge missing after the readout",
+    "edge seen with eight slots held", "lost counter without the tied loss",
+    "stored counter with both tied edges", "hit with the ToT of neither edge"};
+
+static int run_open_region(int fault) {
+  unsigned symbols[64];
+  int count = 0, setup;
+  int second_tot = fault == OPEN_TOT_KEPT || fault == OPEN_WRONG_TOT ? 3 : 1;
+  unsigned stored = fault == OPEN_TIE_STORED_READ || fault == OPEN_HELD_EDGE_SEEN ? 11 : 10;
+  unsigned lost = fault == OPEN_TIE_LOST_READ || fault == OPEN_HELD_EDGE_SEEN ? 1 : 2;
+  test_item_t items[2];
+  int errors;
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("free_service_positions", 1);
+
+  queue_write(symbols, &count, 0x01, 20);
+  queue_write(symbols, &count, 0x02, 3);
+  setup = count;
+  queue_write(symbols, &count, 0x14, 0x041);
+  queue_write(symbols, &count, 0x15, 0);
+  queue_write(symbols, &count, 0x15, 1);
+  for (long s = 4, next = 0; s < 2200; s += 4) {
+    if (s == 8) {
+      symbol(s, 2, 0);
+    } else if (s == 1604) {
+      symbol(s, 1, 0x8 << 5 | 5);
+    } else if (s == 1612) {
+      symbol(s, 1, 0x8 << 5 | 6);
+    } else if (s == 1632) {
+      symbol(s, 1, 0x8 << 5 | 7);
+    } else if (s == 1656) {
+      symbol(s, 1, 0x8 << 5 | 8);
+    } else if (s == 1668) {
+      symbol(s, 1, 0x4 << 5 | 9);
+    } else if ((s >= 20 && next < setup) || (s >= 2000 && next < count)) {
+      nd_model_symbol(s, symbols[next++]);
+    } else {
+      symbol(s, 4, 0);
+    }
+  }
+
+  /* Held groups, then the edges that meet them */
+  for (int k = 0; k < 4; k++) hit(8 + k / 2, 8 + k % 2, 1577 + k, 1578 + k);
+  for (int k = 0; k < 4; k++) hit(8 + k / 2, 8 + k % 2, 1585 + k, 1586 + k);
+  hit(9, 8, 1608, 1609);
+  hit(9, 9, 1630, 1631);
+  hit(9, 9, 1632, 1632 + second_tot);
+  hit(8, 9, 1645, 1646);
+
+  event_header(&items[0], 5 << 2 | 3, 1600 - 8, 0);
+  for (int k = 0; k < 4; k++) add_hit(&items[0], 8 + k / 2, 8 + k % 2, 1);
+  send_stream(0, items, 1, 1640);
+  event_header(&items[0], 6 << 2 | 3, 1608 - 8, 1);
+  for (int k = 0; k < 4; k++) add_hit(&items[0], 8 + k / 2, 8 + k % 2, 1);
+  send_stream(1, items, 1, 1650);
+  event_header(&items[0], 7 << 2 | 3, 1628 - 8, 2);
+  if (fault == OPEN_HELD_EDGE_SEEN) add_hit(&items[0], 9, 8, 1);
+  send_stream(2, items, 1, 1660);
+  event_header(&items[0], 8 << 2 | 3, 1652 - 8, 3);
+  add_hit(&items[0], 9, 9, fault == OPEN_WRONG_TOT ? 2 : 1);
+  send_stream(3, items, 1, 1700);
+  event_header(&items[0], 9 << 2 | 2, 1665 - 8, 4);
+  if (fault != OPEN_FREE_EDGE_MISSING) add_hit(&items[0], 8, 9, 1);
+  send_stream(4, items, 1, 1710);
+
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 2060);
+  send_payload(ND_SYNC_CONTROL, readback(2, 0x041, stored), 2061);
+  send_payload(ND_SYNC_CONTROL, readback(3, 0x041, lost), 2062);
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 2190);
+
+  errors = nd_model_finish();
+  printf("region that may have been full with fault '%s': %d errors, %ld checks\n",
+         open_name[fault], errors, nd_model_checks());
+  return errors;
+}
+
+/*
  * A lost token in core column 1 holds the slots of its region past the events.
  * TRIG_LATENCY is 20, TRIG_WINDOW 3 (W = 4), BUILD_TIMEOUT 240 and RESYNC_BOUND
  * 4, so a slot is decided 29 crossings after its own. Region (4,4) takes four
@@ -1163,6 +1267,16 @@ int main(void) {
     char what[96];
     snprintf(what, sizeof(what), "held slots fault '%s' must be reported", held_name[fault]);
     expect(run_held_slots(fault) > 0, what);
+  }
+
+  expect(run_open_region(OPEN_TOT_KEPT) == 0,
+         "an edge lost beside held slots, told by its ToT, must pass");
+  expect(run_open_region(OPEN_TIE) == 0,
+         "one of two edges of one ToT lost beside held slots, and counted, must pass");
+  for (int fault = OPEN_FREE_EDGE_MISSING; fault < OPEN_COUNT; fault++) {
+    char what[96];
+    snprintf(what, sizeof(what), "held slot fault '%s' must be reported", open_name[fault]);
+    expect(run_open_region(fault) > 0, what);
   }
 
   expect(run_drops(DROPS_CLEAN) == 0,
