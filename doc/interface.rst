@@ -266,6 +266,16 @@ until readout, which is not timed by this document.
 A trigger's tag closes in crossing ``t + W - 1 + D_DEC`` after the decision
 for its last stamp. Data for a tag starts to flow only after the close.
 
+A selected slot is therefore held at least until the tag of its last trigger
+closes, unless a resync or a column disable drops it first (see `Dropped
+hits`_). The core has read it out by the time that trigger's event carries its
+hits, but the readout in between is not timed. A leading edge that comes
+while its region's eight slots may all still be held, because some of them
+wait for this readout, may find a free slot or none. Either outcome is
+allowed. The edge is counted in ``HITS_STORED`` or ``HITS_LOST`` and in its
+core's counters accordingly, and its hit is in the events that select it only
+when it was stored.
+
 Trigger table and rejection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
