@@ -3,11 +3,6 @@
 # and has its failures reported, but does not fail the run.
 KNOWN_FAILING :=
 
-# The reference model requires every leading edge of a pixel in a trigger's
-# window when it cannot tell which of them found the region full, and the
-# chip rightly keeps only one of two such edges
-KNOWN_FAILING += top_overflow_window_4
-
 # Known failing under Verilator only (test-verilator and coverage)
 KNOWN_FAILING_VERILATOR :=
 

@@ -47,7 +47,7 @@ event, readback and monitor frame.
 
 | Feature | Chip tests |
 | --- | --- |
-| Leading edges, eight slots per 2x2 region with 10-bit stamps, ToT to 15, latency expiry, slot overflow | `top_single_hit`, `top_one_cluster`, `top_min_latency_last_slot`, `top_hit_over_latency`, `top_high_occupancy`, `top_full_height_counters` |
+| Leading edges, eight slots per 2x2 region with 10-bit stamps, ToT to 15, latency expiry, slot overflow | `top_single_hit`, `top_one_cluster`, `top_min_latency_last_slot`, `top_hit_over_latency`, `top_high_occupancy`, `top_overflow_window_4`, `top_full_height_counters` |
 | Latency of 16 to 1,000 crossings, windows of 1 to 4, stamp wrap | `top_window_1` to `top_window_4`, `top_latency_16_window_2` to `top_latency_16_window_4`, `top_latency_1000_window_1`, `top_latency_1000_window_3`, `top_latency_1000_window_4`, `top_latency_1000_wrap`, `top_latency_limits` |
 | Trigger symbols with 4-bit patterns and tags, extended tags | `top_trigger_patterns`, `top_window_1` to `top_window_4` |
 | 32-entry trigger table, rejection markers on a full table and while settling | `top_table_full`, `top_table_full_counters`, `top_latency_limits`, `top_mode_sweep` |
@@ -202,12 +202,8 @@ settings) and `sw/include/nd_regs.h`.
 
 Tests that fail on the design as it stands are listed in
 `dv/known_failing.mk`. They run in every `make test` and are reported apart
-without failing it. The list of known failing formal tasks is empty, and so is
-the list of surviving mutants.
-
-### Known failing tests
-
-- `top_overflow_window_4` (16 x 16, latency 100, four-crossing windows, 80 GHz/cm2, ToT up to 4, about a fifth of the hits lost to full regions) fails in the reference model. In event 12 of its seed, pixel row 5, column 13 has two leading edges in the trigger's window (crossings 1970 and 1972). The first takes the region's last free slot, the second finds all eight slots waiting and is counted as lost, as the specification's rules for the region's slots ask, and the event carries the first hit. The model cannot decide whether the region was full at either edge (both groups are unknown to it), so it requires both hits and reports the second missing. A fix that makes such hits optional only where the event holds fewer hits of the pixel than it has edges in the window was not made. One such missed hit was traced through the design, which stored, counted and sent its edges as the specification asks. The same model rule is the likely cause of the missed hits seen at this load in the module testbench, but only this one hit was traced.
+without failing it. The lists of known failing tests and formal tasks are
+empty, and so is the list of surviving mutants.
 
 ### Missed targets
 
