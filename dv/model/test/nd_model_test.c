@@ -533,6 +533,7 @@ static int run_upset(int fault) {
  */
 enum {
   OPEN_TOT_KEPT,
+  OPEN_TOT_SECOND_KEPT,
   OPEN_TIE,
   OPEN_FREE_EDGE_MISSING,
   OPEN_HELD_EDGE_SEEN,
@@ -543,17 +544,19 @@ enum {
 };
 
 static const char *const open_name[OPEN_COUNT] = {
-    "none, ToT tells the kept edge", "none, edges of one ToT", "edge missing after the readout",
+    "none, ToT tells the kept edge", "none, the second edge kept", "none, edges of one ToT",
+    "edge missing after the readout",
     "edge seen with eight slots held", "lost counter without the tied loss",
     "stored counter with both tied edges", "hit with the ToT of neither edge"};
 
 static int run_open_region(int fault) {
   unsigned symbols[64];
   int count = 0, setup;
-  int second_tot = fault == OPEN_TOT_KEPT || fault == OPEN_WRONG_TOT ? 3 : 1;
+  int tie = fault == OPEN_TIE || fault == OPEN_TIE_LOST_READ || fault == OPEN_TIE_STORED_READ;
+  int second_tot = tie ? 1 : 3;
   unsigned stored = fault == OPEN_TIE_STORED_READ || fault == OPEN_HELD_EDGE_SEEN ? 11 : 10;
   unsigned lost = fault == OPEN_TIE_LOST_READ || fault == OPEN_HELD_EDGE_SEEN ? 1 : 2;
-  test_item_t items[2];
+  test_item_t item;
   int errors;
   lane_state = (1ULL << 58) - 1;
   nd_model_init(ROWS, COLS, CHIP);
@@ -593,21 +596,21 @@ static int run_open_region(int fault) {
   hit(9, 9, 1632, 1632 + second_tot);
   hit(8, 9, 1645, 1646);
 
-  event_header(&items[0], 5 << 2 | 3, 1600 - 8, 0);
-  for (int k = 0; k < 4; k++) add_hit(&items[0], 8 + k / 2, 8 + k % 2, 1);
-  send_stream(0, items, 1, 1640);
-  event_header(&items[0], 6 << 2 | 3, 1608 - 8, 1);
-  for (int k = 0; k < 4; k++) add_hit(&items[0], 8 + k / 2, 8 + k % 2, 1);
-  send_stream(1, items, 1, 1650);
-  event_header(&items[0], 7 << 2 | 3, 1628 - 8, 2);
-  if (fault == OPEN_HELD_EDGE_SEEN) add_hit(&items[0], 9, 8, 1);
-  send_stream(2, items, 1, 1660);
-  event_header(&items[0], 8 << 2 | 3, 1652 - 8, 3);
-  add_hit(&items[0], 9, 9, fault == OPEN_WRONG_TOT ? 2 : 1);
-  send_stream(3, items, 1, 1700);
-  event_header(&items[0], 9 << 2 | 2, 1665 - 8, 4);
-  if (fault != OPEN_FREE_EDGE_MISSING) add_hit(&items[0], 8, 9, 1);
-  send_stream(4, items, 1, 1710);
+  event_header(&item, 5 << 2 | 3, 1600 - 8, 0);
+  for (int k = 0; k < 4; k++) add_hit(&item, 8 + k / 2, 8 + k % 2, 1);
+  send_stream(0, &item, 1, 1640);
+  event_header(&item, 6 << 2 | 3, 1608 - 8, 1);
+  for (int k = 0; k < 4; k++) add_hit(&item, 8 + k / 2, 8 + k % 2, 1);
+  send_stream(1, &item, 1, 1650);
+  event_header(&item, 7 << 2 | 3, 1628 - 8, 2);
+  if (fault == OPEN_HELD_EDGE_SEEN) add_hit(&item, 9, 8, 1);
+  send_stream(2, &item, 1, 1660);
+  event_header(&item, 8 << 2 | 3, 1652 - 8, 3);
+  add_hit(&item, 9, 9, fault == OPEN_WRONG_TOT ? 2 : fault == OPEN_TOT_SECOND_KEPT ? 3 : 1);
+  send_stream(3, &item, 1, 1700);
+  event_header(&item, 9 << 2 | 2, 1665 - 8, 4);
+  if (fault != OPEN_FREE_EDGE_MISSING) add_hit(&item, 8, 9, 1);
+  send_stream(4, &item, 1, 1710);
 
   send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 2060);
   send_payload(ND_SYNC_CONTROL, readback(2, 0x041, stored), 2061);
@@ -1271,6 +1274,8 @@ int main(void) {
 
   expect(run_open_region(OPEN_TOT_KEPT) == 0,
          "an edge lost beside held slots, told by its ToT, must pass");
+  expect(run_open_region(OPEN_TOT_SECOND_KEPT) == 0,
+         "the first of two edges lost beside held slots, told by its ToT, must pass");
   expect(run_open_region(OPEN_TIE) == 0,
          "one of two edges of one ToT lost beside held slots, and counted, must pass");
   for (int fault = OPEN_FREE_EDGE_MISSING; fault < OPEN_COUNT; fault++) {
