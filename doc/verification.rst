@@ -389,7 +389,10 @@ while the lock was low, as the link model does.
 Each module test reports the primary's lane loads and every chip's latency as
 information. A 16 x 16 chip cannot reach the full chip's hit rate, so the
 tests give each chip its share of a lane instead (latency 30, four-crossing
-windows, ToT up to 4, triggers at 1 to 4 MHz). The C test ``model_merge``
+windows, ToT up to 4, triggers at 1 to 4 MHz). ``module_four_lanes_latency_100``
+runs the four-lane scenario at latency 100, where 7.5 to 8.0 % of each chip's
+hits find their region full (``make test T=module_four_lanes_latency_100``).
+The C test ``model_merge``
 checks the model's merging rules on hand-worked cases, each also with a
 planted fault that must be reported, and the ``merge_rx`` unit test checks
 one receiver against a reference of its own.

@@ -17,6 +17,7 @@ endef
 
 $(eval $(call module_test,each_input,1,600))
 $(eval $(call module_test,four_lanes,1,600))
+$(eval $(call module_test,four_lanes_latency_100,1,600))
 $(eval $(call module_test,paced_one_lane,1,600))
 $(eval $(call module_test,two_lanes,1,600))
 $(eval $(call module_test,unpaced_one_lane,1,600))
