@@ -104,7 +104,7 @@ Where a quantity is not seen at the chip's ports, the model's check is loose:
      - Where it is loose
      - Why
    * - hits of a region that may have been full
-     - an edge's hit is required where fewer than eight slots can be held in its crossing, and must be missing where eight surely are. In between it may be missing, and when it is there it must carry its ToT. Where an event holds fewer hits of a pixel than the pixel has edges in the window, the ToTs show which edges were kept if they differ. If they do not, the core's lost counter must still count one loss for each hit the event lacks, in runs with no column timeout or enable change and for edges that are the only ones of their region in their crossing
+     - an edge's hit is required where fewer than eight slots can be held in its crossing, and must be missing where eight surely are. In between it may be missing, and when it is there it must carry its ToT. Where an event holds fewer hits of a pixel than the pixel has edges in the window, the ToTs show which edges were kept if they differ. If they do not, the event still shows how many were kept. In runs with no column timeout or enable change, every other event that selects the same edges must then hold as many of their hits, and the core's lost counter must count the rest, for edges that are the only ones of their region in their crossing
      - a selected slot is held at least until the tag of its last trigger closes and is free once the event that carries its hits has left, and its readout in between is not seen
    * - core stored and lost counters
      - compared by value only where every slot outcome of the core is known and no leading edge is near the read, elsewhere as bounds

@@ -471,6 +471,82 @@ static void column_rules(const nd_epoch_t *state, const nd_trigger_t *trigger,
   }
 }
 
+/* Hits of each pixel in each event against the outcomes of its edges in the window. Where no
+   column timed out or changed its enable, a stored slot is in every event that selects it and a
+   lost one in none. An event must then hold at least the stored edges of a pixel, with the
+   stored count of each tie that lies in its window in full, and at most those and the
+   undecided edges besides. */
+static void check_pixel_counts(const nd_epoch_t *state, const nd_decoder_t *decoder) {
+  long *group_of_edge = malloc((size_t)(state->edges.size + 1) * sizeof(long));
+  for (long g = 0; g < state->groups.size; g++) {
+    const nd_group_t *group = &state->groups.data[g];
+    for (int e = 0; e < group->edge_count; e++) group_of_edge[group->first_edge + e] = g;
+  }
+
+  for (long g = 0; g < state->groups.size; g++) {
+    const nd_group_t *group = &state->groups.data[g];
+    for (int s = 0; s < group->select_count; s++) {
+      const nd_trigger_t *trigger = &state->triggers.data[state->selects.data[group->first_select + s]];
+      const nd_item_t *item = &decoder->items.data[trigger->item];
+      for (int e = 0; e < group->edge_count; e++) {
+        long index = group->first_edge + e, first = index;
+        const nd_edge_t *edge = &state->edges.data[index];
+        int row = edge->pixel / state->cols, col = edge->pixel % state->cols;
+        long leads[4], low = 0, undecided = 0, hits = 0;
+        int tie_seen[4], ties = 0, uncertain = 0, earlier = 0;
+
+        /* Each pixel once an event, at its first edge in the window */
+        while (first > 0 && state->edges.data[first - 1].region == edge->region &&
+               state->edges.data[first - 1].crossing >= trigger->window_low) {
+          first--;
+          if (state->edges.data[first].pixel == edge->pixel) earlier = 1;
+        }
+        if (earlier) continue;
+
+        for (long k = index; k < state->edges.size; k++) {
+          const nd_edge_t *other = &state->edges.data[k];
+          const nd_group_t *owner = &state->groups.data[group_of_edge[k]];
+          if (other->region != edge->region || other->crossing > trigger->window_high) break;
+          if (other->pixel != edge->pixel) continue;
+          if (other->uncertain) uncertain = 1;
+          if (owner->status == ND_GROUP_STORED) {
+            low++;
+          } else if (owner->status == ND_GROUP_UNKNOWN) {
+            int t = 0;
+            undecided++;
+            if (owner->tie < 0 || ties == 4) continue;
+            while (t < ties && leads[t] != owner->tie) t++;
+            if (t == ties) {
+              leads[ties] = owner->tie;
+              tie_seen[ties++] = 0;
+            }
+            tie_seen[t]++;
+          }
+        }
+        if (uncertain) continue;
+        for (int t = 0; t < ties; t++) {
+          const nd_group_t *lead = &state->groups.data[leads[t]];
+          if (tie_seen[t] != lead->tie_size) continue;
+          low += lead->tie_stored;
+          undecided -= lead->tie_size;
+        }
+        for (long k = find_hit(item, row, col); k < item->hits.size; k++) {
+          if (item->hits.data[k].row != row || item->hits.data[k].col != col) break;
+          hits++;
+        }
+        nd_check();
+        if (hits < low || hits > low + undecided) {
+          nd_error("event of trigger crossing %ld (tag 0x%02x): pixel row %d col %d has %ld hits, "
+                   "but the outcomes of its edges in crossings %ld to %ld allow %ld to %ld",
+                   trigger->crossing, item->ext_tag, row, col, hits, trigger->window_low,
+                   trigger->window_high, low, low + undecided);
+        }
+      }
+    }
+  }
+  free(group_of_edge);
+}
+
 static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
   long triggers = state->triggers.size;
   long *first = calloc((size_t)triggers + 1, sizeof(long));
@@ -3012,6 +3088,7 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   nd_model_groups(state, decoder);
   prepare_inputs(state, decoder);
   check_events(state, decoder);
+  if (!cut && !any_timeout && state->column_changes.size == 0) check_pixel_counts(state, decoder);
   check_injections(state);
   predict_hit_counters(state);
   predict_core_counters(state);

@@ -522,14 +522,15 @@ static int run_upset(int fault) {
  * triggers at 1600 and 1608 select four groups each, and their events leave
  * at 1640 and 1650. Until the second tag closes at 1618 all eight slots are
  * surely held, so the edge at 1608 (trigger 1628) is lost. At 1630 and 1632
- * pixel (9,9) rises twice (trigger 1652), while the slots may or may not have
- * been read out, so either edge may be lost. The event shows one hit: with
- * ToTs 1 and 3 it tells which edge was kept, with ToTs 1 and 1 only that one
- * was lost, and the lost counter of core (1,1) must count it either way. The
- * edge at 1645 (trigger 1665) comes after the first event has left, when at
- * most six slots can be held, so it must be stored. The fault that sends the
- * edge at 1608 counts it stored, as a chip that sent it would, so that only
- * the slot rule can catch it.
+ * pixel (9,9) rises twice (triggers 1652 and 1653), while the slots may or
+ * may not have been read out, so either edge may be lost. Both events show
+ * one hit: with ToTs 1 and 3 it tells which edge was kept, with ToTs 1 and 1
+ * only that one was lost, and the lost counter of core (1,1) must count it
+ * either way. The edge at 1645 (trigger 1665) comes after the first event has
+ * left, when at most six slots can be held, so it must be stored. The faults
+ * that send the edge at 1608, or neither edge of (9,9) in the second event,
+ * count the hits as a chip that sent those events would, so that only the
+ * slot rule or the other event can catch them.
  */
 enum {
   OPEN_TOT_KEPT,
@@ -540,6 +541,7 @@ enum {
   OPEN_TIE_LOST_READ,
   OPEN_TIE_STORED_READ,
   OPEN_WRONG_TOT,
+  OPEN_SECOND_EVENT_EMPTY,
   OPEN_COUNT
 };
 
@@ -547,17 +549,24 @@ static const char *const open_name[OPEN_COUNT] = {
     "none, ToT tells the kept edge", "none, the second edge kept", "none, edges of one ToT",
     "edge missing after the readout",
     "edge seen with eight slots held", "lost counter without the tied loss",
-    "stored counter with both tied edges", "hit with the ToT of neither edge"};
+    "stored counter with both tied edges", "hit with the ToT of neither edge",
+    "tied edges absent from the second event"};
 
 static int run_open_region(int fault) {
   unsigned symbols[64];
   int count = 0, setup;
-  int tie = fault == OPEN_TIE || fault == OPEN_TIE_LOST_READ || fault == OPEN_TIE_STORED_READ;
+  int tie = fault == OPEN_TIE || fault == OPEN_TIE_LOST_READ || fault == OPEN_TIE_STORED_READ ||
+            fault == OPEN_SECOND_EVENT_EMPTY;
   int second_tot = tie ? 1 : 3;
+  int kept_tot = fault == OPEN_WRONG_TOT ? 2 : fault == OPEN_TOT_SECOND_KEPT ? 3 : 1;
   unsigned stored = fault == OPEN_TIE_STORED_READ || fault == OPEN_HELD_EDGE_SEEN ? 11 : 10;
   unsigned lost = fault == OPEN_TIE_LOST_READ || fault == OPEN_HELD_EDGE_SEEN ? 1 : 2;
   test_item_t item;
   int errors;
+  if (fault == OPEN_SECOND_EVENT_EMPTY) {
+    stored = 9;
+    lost = 3;
+  }
   lane_state = (1ULL << 58) - 1;
   nd_model_init(ROWS, COLS, CHIP);
   nd_model_option("free_service_positions", 1);
@@ -578,7 +587,7 @@ static int run_open_region(int fault) {
     } else if (s == 1632) {
       symbol(s, 1, 0x8 << 5 | 7);
     } else if (s == 1656) {
-      symbol(s, 1, 0x8 << 5 | 8);
+      symbol(s, 1, 0xC << 5 | 8);
     } else if (s == 1668) {
       symbol(s, 1, 0x4 << 5 | 9);
     } else if ((s >= 20 && next < setup) || (s >= 2000 && next < count)) {
@@ -606,11 +615,14 @@ static int run_open_region(int fault) {
   if (fault == OPEN_HELD_EDGE_SEEN) add_hit(&item, 9, 8, 1);
   send_stream(2, &item, 1, 1660);
   event_header(&item, 8 << 2 | 3, 1652 - 8, 3);
-  add_hit(&item, 9, 9, fault == OPEN_WRONG_TOT ? 2 : fault == OPEN_TOT_SECOND_KEPT ? 3 : 1);
+  add_hit(&item, 9, 9, kept_tot);
   send_stream(3, &item, 1, 1700);
-  event_header(&item, 9 << 2 | 2, 1665 - 8, 4);
+  event_header(&item, 8 << 2 | 2, 1653 - 8, 4);
+  if (fault != OPEN_SECOND_EVENT_EMPTY) add_hit(&item, 9, 9, kept_tot);
+  send_stream(4, &item, 1, 1705);
+  event_header(&item, 9 << 2 | 2, 1665 - 8, 5);
   if (fault != OPEN_FREE_EDGE_MISSING) add_hit(&item, 8, 9, 1);
-  send_stream(4, &item, 1, 1710);
+  send_stream(5, &item, 1, 1710);
 
   send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 2060);
   send_payload(ND_SYNC_CONTROL, readback(2, 0x041, stored), 2061);
