@@ -103,6 +103,9 @@ Where a quantity is not seen at the chip's ports, the model's check is loose:
    * - Check
      - Where it is loose
      - Why
+   * - hits of a region that may have been full
+     - an edge's hit is required where fewer than eight slots can be held in its crossing, and must be missing where eight surely are. In between it may be missing, and when it is there it must carry its ToT. Where an event holds fewer hits of a pixel than the pixel has edges in the window, the ToTs show which edges were kept if they differ. If they do not, the event still shows how many were kept. In runs with no column timeout or enable change, every other event that selects the same edges must then hold as many of their hits, and the core's lost counter must count the rest, for edges that are the only ones of their region in their crossing
+     - a selected slot is held at least until the tag of its last trigger closes and is free once the event that carries its hits has left, and its readout in between is not seen
    * - core stored and lost counters
      - compared by value only where every slot outcome of the core is known and no leading edge is near the read, elsewhere as bounds
      - a slot that no trigger selects is never seen, so a full region is known only from the slot rule
@@ -386,7 +389,10 @@ while the lock was low, as the link model does.
 Each module test reports the primary's lane loads and every chip's latency as
 information. A 16 x 16 chip cannot reach the full chip's hit rate, so the
 tests give each chip its share of a lane instead (latency 30, four-crossing
-windows, ToT up to 4, triggers at 1 to 4 MHz). The C test ``model_merge``
+windows, ToT up to 4, triggers at 1 to 4 MHz). ``module_four_lanes_latency_100``
+runs the four-lane scenario at latency 100, where 7.5 to 8.0 % of each chip's
+hits find their region full (``make test T=module_four_lanes_latency_100``).
+The C test ``model_merge``
 checks the model's merging rules on hand-worked cases, each also with a
 planted fault that must be reported, and the ``merge_rx`` unit test checks
 one receiver against a reference of its own.
@@ -1107,14 +1113,14 @@ Known issues
 
 Tests that fail on the design as it stands are listed in
 ``dv/known_failing.mk``. They run in every ``make test`` and are reported apart
-without failing it. The list of known failing formal tasks is empty, and so is
-the list of surviving mutants. The misses of synthesis and layout are listed in
+without failing it. The lists of known failing tests and formal tasks are empty,
+and so is the list of surviving mutants. The misses of synthesis and layout are listed in
 the implementation document's known issues.
 
 Known failing tests
 ~~~~~~~~~~~~~~~~~~~
 
-- ``top_overflow_window_4`` (16 x 16, latency 100, four-crossing windows, 80 GHz/cm2, ToT up to 4, about a fifth of the hits lost to full regions) fails in the reference model. In event 12 of its seed, pixel row 5, column 13 has two leading edges in the trigger's window (crossings 1970 and 1972). The first takes the region's last free slot, the second finds all eight slots waiting and is counted as lost, as the specification's rules for the region's slots ask, and the event carries the first hit. The model cannot decide whether the region was full at either edge (both groups are unknown to it), so it requires both hits and reports the second missing. A fix that makes such hits optional only where the event holds fewer hits of the pixel than it has edges in the window was not made. One such missed hit was traced through the design, which stored, counted and sent its edges as the specification asks. The same model rule is the likely cause of the missed hits seen at this load in the module testbench, but only this one hit was traced.
+None.
 
 Missed targets
 ~~~~~~~~~~~~~~
@@ -1174,4 +1180,4 @@ Not proved or not tested
 - The chip testbench draws its stimulus seed from the simulator's random numbers, so one seed runs different traffic in the two simulators.
 - Verilator's line coverage counts unrolled combinational loops (126 lines) as hit in any run, and the block builds' wrapper edit depends on Verilator 5.052's text.
 - ``top_full_matrix`` takes up to 14.3 GB and 7 to 15 minutes with the simulator's default compile workers, and it starts from X rather than a random state. It now runs with one worker and takes a lock that the full-design Verilator lints share, because beside them and the coverage builds it was killed by the machine's memory. In the two-core ``make ci`` it passed in 624 s with one worker, at about 12.2 GB when its memory was read during the run.
-- The module tests run at latency 30, where no hit is lost to overflow, because at latency 100 and 80 GHz/cm2 the reference model reports hits missing for the reason given with ``top_overflow_window_4`` (known failing tests).
+- The module tests run at latency 30, where few hits are lost to overflow, except ``module_four_lanes_latency_100``, which runs the four-lane scenario at latency 100 and loses 7.5 to 8.0 % of each chip's hits to full regions (``make test T=module_four_lanes_latency_100``). The other module scenarios were not run at latency 100.

@@ -12,9 +12,9 @@ enum { TABLE_ENTRIES = 32, SETTLE_CROSSINGS = 1024 };
 /* A resync is applied at most this many crossings after its bound ran out */
 enum { RESYNC_APPLY_MARGIN = 32, DECIDE_DELAY = 7, COLUMN_REACH = 16, REG_RESYNC_BOUND = 0x08 };
 
-/* Expected hit kinds: required, optional, lost in a full region, or taken after its column was
-   disabled */
-enum { HIT_REQUIRED, HIT_OPTIONAL, HIT_FULL_REGION, HIT_COLUMN_OFF };
+/* Expected hit kinds: required, possibly lost (with its ToT when seen), optional, lost in a full
+   region, or taken after its column was disabled */
+enum { HIT_REQUIRED, HIT_MAY_BE_LOST, HIT_OPTIONAL, HIT_FULL_REGION, HIT_COLUMN_OFF };
 enum {
   MONITOR_BASE = 0x40,
   MON_TRIGGERS_RECEIVED = 1,
@@ -322,7 +322,7 @@ static long find_hit(const nd_item_t *item, int row, int col) {
 static int hit_fits(const expected_hit_t *hit, const nd_hit_t *seen, int pass, int tot_off,
                     int fine_time) {
   if (seen->row != hit->row || seen->col != hit->col) return 0;
-  if (pass == HIT_REQUIRED && !tot_off && seen->tot != hit->tot) return 0;
+  if (pass <= HIT_MAY_BE_LOST && !tot_off && seen->tot != hit->tot) return 0;
   if (fine_time && hit->fine_known && pass <= HIT_OPTIONAL &&
       (seen->fine != hit->fine || seen->offset != hit->offset))
     return 0;
@@ -345,8 +345,9 @@ static void compare_event(const nd_epoch_t *state, long event_index, const nd_tr
   int fine_time = (int)item->mode.fine_time;
   if (count > 1) qsort(expected, (size_t)count, sizeof(expected_hit_t), compare_expected);
 
-  /* Required hits with their ToT, then optional ones by position, then forbidden. Each kind
-     first takes the hits that fit in full, then reports what is left. */
+  /* Required hits and those that may be lost, both with their ToT, then optional ones by
+     position, then forbidden. Each kind first takes the hits that fit in full, then reports
+     what is left. */
   for (int pass = HIT_REQUIRED; pass <= HIT_COLUMN_OFF; pass++) {
     for (long e = 0; e < count; e++) {
       expected_hit_t *hit = &expected[e];
@@ -388,6 +389,10 @@ static void compare_event(const nd_epoch_t *state, long event_index, const nd_tr
         seen = &item->hits.data[k];
         break;
       }
+
+      /* A hit of a region that may have been full is either there in full or missing. Where
+         its position holds a hit of another ToT, that hit is reported unexpected below. */
+      if (pass == HIT_MAY_BE_LOST) continue;
 
       /* An optional hit that is there must carry its fine fields */
       if (pass == HIT_OPTIONAL) {
@@ -466,6 +471,82 @@ static void column_rules(const nd_epoch_t *state, const nd_trigger_t *trigger,
   }
 }
 
+/* Hits of each pixel in each event against the outcomes of its edges in the window. Where no
+   column timed out or changed its enable, a stored slot is in every event that selects it and a
+   lost one in none. An event must then hold at least the stored edges of a pixel, with the
+   stored count of each tie that lies in its window in full, and at most those and the
+   undecided edges besides. */
+static void check_pixel_counts(const nd_epoch_t *state, const nd_decoder_t *decoder) {
+  long *group_of_edge = malloc((size_t)(state->edges.size + 1) * sizeof(long));
+  for (long g = 0; g < state->groups.size; g++) {
+    const nd_group_t *group = &state->groups.data[g];
+    for (int e = 0; e < group->edge_count; e++) group_of_edge[group->first_edge + e] = g;
+  }
+
+  for (long g = 0; g < state->groups.size; g++) {
+    const nd_group_t *group = &state->groups.data[g];
+    for (int s = 0; s < group->select_count; s++) {
+      const nd_trigger_t *trigger = &state->triggers.data[state->selects.data[group->first_select + s]];
+      const nd_item_t *item = &decoder->items.data[trigger->item];
+      for (int e = 0; e < group->edge_count; e++) {
+        long index = group->first_edge + e, first = index;
+        const nd_edge_t *edge = &state->edges.data[index];
+        int row = edge->pixel / state->cols, col = edge->pixel % state->cols;
+        long leads[4], low = 0, undecided = 0, hits = 0;
+        int tie_seen[4], ties = 0, uncertain = 0, earlier = 0;
+
+        /* Each pixel once an event, at its first edge in the window */
+        while (first > 0 && state->edges.data[first - 1].region == edge->region &&
+               state->edges.data[first - 1].crossing >= trigger->window_low) {
+          first--;
+          if (state->edges.data[first].pixel == edge->pixel) earlier = 1;
+        }
+        if (earlier) continue;
+
+        for (long k = index; k < state->edges.size; k++) {
+          const nd_edge_t *other = &state->edges.data[k];
+          const nd_group_t *owner = &state->groups.data[group_of_edge[k]];
+          if (other->region != edge->region || other->crossing > trigger->window_high) break;
+          if (other->pixel != edge->pixel) continue;
+          if (other->uncertain) uncertain = 1;
+          if (owner->status == ND_GROUP_STORED) {
+            low++;
+          } else if (owner->status == ND_GROUP_UNKNOWN) {
+            int t = 0;
+            undecided++;
+            if (owner->tie < 0 || ties == 4) continue;
+            while (t < ties && leads[t] != owner->tie) t++;
+            if (t == ties) {
+              leads[ties] = owner->tie;
+              tie_seen[ties++] = 0;
+            }
+            tie_seen[t]++;
+          }
+        }
+        if (uncertain) continue;
+        for (int t = 0; t < ties; t++) {
+          const nd_group_t *lead = &state->groups.data[leads[t]];
+          if (tie_seen[t] != lead->tie_size) continue;
+          low += lead->tie_stored;
+          undecided -= lead->tie_size;
+        }
+        for (long k = find_hit(item, row, col); k < item->hits.size; k++) {
+          if (item->hits.data[k].row != row || item->hits.data[k].col != col) break;
+          hits++;
+        }
+        nd_check();
+        if (hits < low || hits > low + undecided) {
+          nd_error("event of trigger crossing %ld (tag 0x%02x): pixel row %d col %d has %ld hits, "
+                   "but the outcomes of its edges in crossings %ld to %ld allow %ld to %ld",
+                   trigger->crossing, item->ext_tag, row, col, hits, trigger->window_low,
+                   trigger->window_high, low, low + undecided);
+        }
+      }
+    }
+  }
+  free(group_of_edge);
+}
+
 static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
   long triggers = state->triggers.size;
   long *first = calloc((size_t)triggers + 1, sizeof(long));
@@ -507,9 +588,13 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
         hit->fine = edge->fine;
         hit->offset = (int)(edge->crossing - state->triggers.data[j].window_low);
         hit->fine_known = edge->fine_known;
-        hit->optional = group->status == ND_GROUP_LOST ? (group->forced ? 2 : 1)
-                        : edge->uncertain             ? 1
-                                                      : 0;
+        if (group->status == ND_GROUP_LOST && group->forced) {
+          hit->optional = HIT_FULL_REGION;
+        } else if (edge->uncertain) {
+          hit->optional = HIT_OPTIONAL;
+        } else {
+          hit->optional = group->status == ND_GROUP_STORED ? HIT_REQUIRED : HIT_MAY_BE_LOST;
+        }
       }
     }
   }
@@ -532,7 +617,7 @@ static void check_events(nd_epoch_t *state, nd_decoder_t *decoder) {
     column_rules(state, trigger, item, &expected[first[j]], fill[j]);
     for (long e = 0; e < fill[j]; e++) {
       int kind = expected[first[j] + e].optional;
-      if (kind == HIT_REQUIRED && ((relaxed >> (expected[first[j] + e].col / 8)) & 1))
+      if (kind <= HIT_MAY_BE_LOST && ((relaxed >> (expected[first[j] + e].col / 8)) & 1))
         kind = HIT_OPTIONAL;
       stats->expected_kind[kind]++;
     }
@@ -2483,6 +2568,20 @@ static void core_range(const nd_epoch_t *state, int core, int source, long first
     const nd_group_t *group = &state->groups.data[g];
     int sure_stored, sure_lost;
     if (group_core(state, group) != core || group->crossing >= last + CORE_READ_MARGIN) continue;
+
+    /* A tie counts as a whole, at its first group */
+    if (trust_absent && group->tie >= 0) {
+      const nd_group_t *lead = &state->groups.data[group->tie];
+      if (group->tie != g) continue;
+      if (lead->tie_last > first - CORE_READ_MARGIN) {
+        *span += lead->tie_size;
+      } else if (source == CORE_SUM) {
+        *low += lead->tie_size;
+      } else {
+        *low += source == 2 ? lead->tie_stored : lead->tie_size - lead->tie_stored;
+      }
+      continue;
+    }
     if (group->crossing > first - CORE_READ_MARGIN || group_uncertain(state, group)) {
       *span += group->edge_count;
       continue;
@@ -2989,6 +3088,7 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   nd_model_groups(state, decoder);
   prepare_inputs(state, decoder);
   check_events(state, decoder);
+  if (!cut && !any_timeout && state->column_changes.size == 0) check_pixel_counts(state, decoder);
   check_injections(state);
   predict_hit_counters(state);
   predict_core_counters(state);
@@ -3018,9 +3118,11 @@ void nd_scoreboard_stats(FILE *out) {
   fprintf(out, "markers                %ld for %ld rejected triggers\n", stats->markers,
           stats->rejected);
   fprintf(out, "column timeout tokens  %ld\n", stats->timeouts);
-  fprintf(out, "hits expected          %ld required, %ld optional, %ld lost, %ld after a disable\n",
-          stats->expected_kind[HIT_REQUIRED], stats->expected_kind[HIT_OPTIONAL],
-          stats->expected_kind[HIT_FULL_REGION], stats->expected_kind[HIT_COLUMN_OFF]);
+  fprintf(out, "hits expected          %ld required, %ld possibly lost, %ld optional, %ld lost, "
+          "%ld after a disable\n",
+          stats->expected_kind[HIT_REQUIRED], stats->expected_kind[HIT_MAY_BE_LOST],
+          stats->expected_kind[HIT_OPTIONAL], stats->expected_kind[HIT_FULL_REGION],
+          stats->expected_kind[HIT_COLUMN_OFF]);
   if (stats->tree_records > 0) {
     fprintf(out, "tree map bits          %ld for %ld records, %.1f %% of raw maps\n",
             stats->tree_bits, stats->tree_records,

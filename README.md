@@ -47,7 +47,7 @@ event, readback and monitor frame.
 
 | Feature | Chip tests |
 | --- | --- |
-| Leading edges, eight slots per 2x2 region with 10-bit stamps, ToT to 15, latency expiry, slot overflow | `top_single_hit`, `top_one_cluster`, `top_min_latency_last_slot`, `top_hit_over_latency`, `top_high_occupancy`, `top_full_height_counters` |
+| Leading edges, eight slots per 2x2 region with 10-bit stamps, ToT to 15, latency expiry, slot overflow | `top_single_hit`, `top_one_cluster`, `top_min_latency_last_slot`, `top_hit_over_latency`, `top_high_occupancy`, `top_overflow_window_4`, `top_full_height_counters` |
 | Latency of 16 to 1,000 crossings, windows of 1 to 4, stamp wrap | `top_window_1` to `top_window_4`, `top_latency_16_window_2` to `top_latency_16_window_4`, `top_latency_1000_window_1`, `top_latency_1000_window_3`, `top_latency_1000_window_4`, `top_latency_1000_wrap`, `top_latency_limits` |
 | Trigger symbols with 4-bit patterns and tags, extended tags | `top_trigger_patterns`, `top_window_1` to `top_window_4` |
 | 32-entry trigger table, rejection markers on a full table and while settling | `top_table_full`, `top_table_full_counters`, `top_latency_limits`, `top_mode_sweep` |
@@ -73,7 +73,7 @@ event, readback and monitor frame.
 | Occupancy from empty events to every pixel firing | `top_calibration_commands`, `top_every_pixel`, `top_every_pixel_injected`, `top_high_occupancy` |
 | Full-size matrix | `top_full_matrix`, and the target runs of `make targets` |
 | Fine time of arrival: selected pixels (`fine_enable`) timed to the 480 MHz cycle of their last rise, the record's crossing in its window, the `fine_time` output mode with its extended stream header, and digital injection at a fine phase | `top_fine_window_cycles`, `top_fine_injection_phases`, `top_fine_every_pixel_injected`, `top_fine_short_pulses`, `top_fine_region_pixels`, `top_fine_window_2` to `top_fine_window_4`, `top_fine_reset_phase`, `top_fine_lock_phase`, `top_fine_mode_sweep`, `top_fine_mode_change`, `top_fine_enable_writes`, `top_fine_stuck_column`, `top_fine_column_toggle`, `top_fine_random_64_sparse`, `top_fine_random_64_all` |
-| Merging up to three neighbor chips' streams: three input lanes with their own descramblers, forwarding of whole streams with a source field, cut frames, `MERGE_CONTROL` with lane moves, the data pace, layout bits in idle and service frames, forwarded readbacks with their origin, readback only on lanes that carry data, input counters 21 to 32 and `STATUS` bits | `module_each_input`, `module_four_lanes`, `module_two_lanes`, `module_paced_one_lane`, `module_unpaced_one_lane`, `module_readback`, `module_lane_move`, `module_merge_off`, `module_secondary_reset`, `module_primary_reset`, `module_enable_midstream`, `module_mode_changes` (a primary and three secondaries, `dv/module/`), the `model_merge` C test, the `merge_rx` unit test and proof, and the one- and two-lane chip tests for the readback rule |
+| Merging up to three neighbor chips' streams: three input lanes with their own descramblers, forwarding of whole streams with a source field, cut frames, `MERGE_CONTROL` with lane moves, the data pace, layout bits in idle and service frames, forwarded readbacks with their origin, readback only on lanes that carry data, input counters 21 to 32 and `STATUS` bits | `module_each_input`, `module_four_lanes`, `module_four_lanes_latency_100`, `module_two_lanes`, `module_paced_one_lane`, `module_unpaced_one_lane`, `module_readback`, `module_lane_move`, `module_merge_off`, `module_secondary_reset`, `module_primary_reset`, `module_enable_midstream`, `module_mode_changes` (a primary and three secondaries, `dv/module/`), the `model_merge` C test, the `merge_rx` unit test and proof, and the one- and two-lane chip tests for the readback rule |
 | Payload buffer in sixteen 128 x 64 register file macros behind `nd_ram_1r1w` (models in `rtl/macros/`) | every chip test, and the `ram_models` unit test |
 
 ## Measured results
@@ -175,12 +175,10 @@ settings) and `sw/include/nd_regs.h`.
 
 ## Known issues
 
-The detailed lists, each whole, are in doc/verification.rst (known failing
-tests, waived and excluded checks, what is not proved or not tested) and
+The detailed lists, each whole, are in doc/verification.rst (waived and excluded checks, what is not proved or not tested) and
 doc/implementation.rst (synthesis and layout). A user should know these:
 
 - No requirement target has yet been measured over 1,000 triggers on the full matrix. The target rows above are the full matrix cut to 100 triggers and a 384 x 48 stand-in.
-- `top_overflow_window_4` fails in the reference model, not in the design (doc/verification.rst, "Known failing tests").
 - The periphery layout at 10 columns misses hold by 19.4 ps at BC on two column link inputs, and the 16 x 16 chip with the core as a hard block misses setup by 353.0 ps at WC, so `make pnr` lays out the 16 x 16 chip flat.
 - The layouts, their routed proofs, the chip's `make synth` and `make netlist-test` are of the RTL before the sum count register, and no layout holds the full-width periphery.
 - `make ci` took 83 minutes on two cores, over the project's aim of 80.
