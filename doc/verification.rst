@@ -817,9 +817,8 @@ missing or unreadable one. ``make target-run/NAME`` runs one, and
 as hierarchical blocks. The chip counters give the losses, the model checks
 every event, and probes bound into the design record peak occupancy.
 
-No 1,000-trigger seed has been run on the full matrix. The main simulator
-runs it at 2.5 to 2.7 crossings a second on one CPU, and a seed is about
-41,400 crossings. The figures below come from the target scenario cut to 100
+No 1,000-trigger seed has completed on the full matrix. Two runs of seed 1
+stopped making progress in the simulator (known issues, "Missed targets"). The figures below come from the target scenario cut to 100
 triggers on the full matrix and from a stand-in of 6 of the 50 core columns
 (384 x 48) with one lane paced to the chip's load per lane and 300 triggers.
 They are indications, not target results, and they were not rerun on this
@@ -1125,7 +1124,7 @@ None.
 Missed targets
 ~~~~~~~~~~~~~~
 
-- No requirement target has a 1,000-trigger run on the full matrix, after two attempts. A seed is about 41,400 crossings, and the full-size speed probe (``make target-run/probe_1 TARGET_ASSERTIONS=off``) ran at about 3 crossings a second with the assertions off and 2.8 in the simulator's two-state mode, whose elaboration alone took 24 minutes, so a seed needs close to four hours of a machine with nothing large beside it. On this tree, with one compile worker, the probe peaked at 12.7 GB near crossing 700 and held 9.0 to 9.2 GB from crossing 1,500, and it was ended by the machine's memory at crossing 1,700 of 2,522 when a full-size chip test started beside it, so a seed needs about 13 GB and nothing large next to it. The best figures remain those of the 100-trigger full-size runs and the stand-in above. None of ``tree_1`` to ``tree_3``, ``tree_100_2``, ``square_1``, ``window_4``, ``raw_1``, ``line_1``, the every-pixel runs and ``latency_1000_wrap`` has completed at full size.
+- No requirement target has a 1,000-trigger run on the full matrix. On a quiet machine the simulator runs the full matrix at about 10 crossings a second ("Simulation speed"), so a seed of about 44,200 crossings should take a little over an hour, but both runs of seed 1 stopped making progress in the simulator. The first (``make target-run/tree_1 TARGET_ASSERTIONS=off``, with other simulations beside it at 5 to 7 crossings a second) gave its last progress line at crossing 12,500 after 2,078 s and then none for 12 minutes. The second (the same with ``TARGET_PROGRESS=100`` on a nearly idle machine, 8 to 10 crossings a second) gave its last line at crossing 27,700 after 5,172 s and then none for 42 minutes. In both the simulating thread kept one CPU busy inside the simulator's own code, with no time in the code it generates and no growth of memory (13.8 and 10.4 GB resident), and both were ended by hand, so neither gave a figure. The stall came at a different crossing of the same traffic, and in the first run the compile worker had paused the run for about 200 s once before (crossings 1,600 to 1,700 of the second run), so the stalls are taken to be the simulator's, not the design's, but this was not shown. Runs of about 12,000 crossings (four segments of 300 triggers on four seeds, 50 of them not counted) stay below both stall points and are the next step. The best figures remain those of the 100-trigger full-size runs and the stand-in. None of ``tree_1`` to ``tree_3``, ``tree_100_2``, ``square_1``, ``window_4``, ``raw_1``, ``line_1``, the every-pixel runs and ``latency_1000_wrap`` has completed at full size.
 - ``make ci`` took 83 minutes on two cores (``.ci/run`` under ``taskset -c 0,1`` from a clean clone of this tree), over its limit of 80 minutes, although every stage passed. This was the second attempt: the first, before the cuts given under Building and testing, took 101 minutes. It spent 166 minutes of processor time, of which the test stage took 71, coverage 68 and the mutants 17. Wall time is about half the processor time on two slots, with no slot left idle, so a further 8 minutes of processor time must go. The largest single jobs are ``top_full_matrix`` (876 s), m25's proof (484 s) and the Verilator chip, module and core builds (160 to 275 s each). Repeats of one long chip run with one compile worker spread from 102 s to 253 s of processor time on a loaded machine, and side-by-side pairs with more workers did not save time.
 - The full-matrix figures are of the RTL before the fine time of arrival and were not rerun.
 

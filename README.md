@@ -84,7 +84,7 @@ otherwise. The last change to the RTL, a register of 72 flops that makes the
 monitor count the crossing sums in the cycle the specification gives, came
 after most of the implementation runs, and rows that say "before the sum
 count register" are of the RTL without it. The requirement targets call for 1,000 triggers on the full
-matrix, and no such run has been made (known issues), so the target rows
+matrix, and no such run has completed (known issues), so the target rows
 give the full matrix cut to 100 triggers and a stand-in of 6 core columns
 (384 x 48) with one lane paced to the chip's load per lane. These are
 indications, not target results. The supporting figures are in
@@ -178,7 +178,7 @@ settings) and `sw/include/nd_regs.h`.
 The detailed lists, each whole, are in doc/verification.rst (waived and excluded checks, what is not proved or not tested) and
 doc/implementation.rst (synthesis and layout). A user should know these:
 
-- No requirement target has yet been measured over 1,000 triggers on the full matrix. The target rows above are the full matrix cut to 100 triggers and a 384 x 48 stand-in.
+- No requirement target has yet been measured over 1,000 triggers on the full matrix. Two runs of the 1,000-trigger seed stopped making progress in the simulator, at crossings 12,500 and 27,700 of about 44,200, and gave no figure (doc/verification.rst, "Missed targets"). The target rows above are the full matrix cut to 100 triggers and a 384 x 48 stand-in.
 - The periphery layout at 10 columns misses hold by 19.4 ps at BC on two column link inputs, and the 16 x 16 chip with the core as a hard block misses setup by 353.0 ps at WC, so `make pnr` lays out the 16 x 16 chip flat.
 - The layouts, their routed proofs, the chip's `make synth` and `make netlist-test` are of the RTL before the sum count register, and no layout holds the full-width periphery.
 - `make ci` took 83 minutes on two cores, over the project's aim of 80.
