@@ -294,10 +294,9 @@ A trigger that meets a full table while settling is in progress counts
 
 A rejected trigger takes no tag, so the tags of accepted triggers stay
 consecutive, and it still takes an L1ID. It leaves a marker in the output. A
-marker stands for a run of consecutive rejected triggers and gives the L1ID of
-the first and their count. Markers stand in trigger order among the events:
-the triggers of a marker are those that came after the event before it and
-before the event after it.
+marker gives the L1ID of the first of a run of consecutive rejected triggers
+and their count. A run can be split over several adjacent markers, and the
+markers between two events stand for the triggers that came between them.
 The count saturates at 65,535. A longer run is still seen in full from the
 L1ID of the event after the marker, because every trigger takes an L1ID.
 
@@ -1186,9 +1185,9 @@ An input that is enabled therefore starts at the beginning of a stream. An
 input that is disabled lets its current stream finish and stops before its
 next new-stream payload, which is dropped without a count. When an input moves
 to another lane, the payloads still in its FIFO leave on the old lane first,
-and the payload that applied the move waits until they have been taken, so one
-source's payloads leave each lane in the order in which they arrived. A cut
-frame owed on the old lane is still sent there.
+and the payload that applied the move waits until the old lane has chosen
+them, so one source's payloads leave each lane in the order in which they
+arrived. A cut frame owed on the old lane is still sent there.
 
 Source field
 ~~~~~~~~~~~~
@@ -1617,7 +1616,10 @@ The lock of an input falls while it forwards        Payloads in its FIFO still
 ``source_field`` turns off while inputs forward     The FIFOs are emptied and
                                                     counted, and a cut frame is
                                                     owed for each forwarding
-                                                    input.
+                                                    input, but an input whose
+                                                    current stream had no
+                                                    payload chosen by a lane
+                                                    yet may owe none.
 =================================================== ===========================
 
 
