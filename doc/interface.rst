@@ -210,6 +210,9 @@ lock lost (synchronized lock falls)            ``LOCK_LOSS``, and a command in
                                                ``BROKEN_COMMAND``
 ============================================== ============================
 
+These counts are made 2 cycles after the strobe of the symbol with the
+error, or for a lock loss 2 cycles after the synchronized lock falls.
+
 While the synchronized lock is low no symbol is taken. The synchronizer
 delays the lock by two cycles, so a symbol is taken when ``cmd_lock_i`` was
 high at least three cycles before its strobe and stayed high. A pattern of 0000 is a
@@ -224,8 +227,10 @@ has BCID ``(t - s) mod 4096``. The event counter (L1ID, 8 bits) counts every
 trigger, accepted or rejected, in crossing order. After an ECR the next
 trigger gets L1ID 0. Both values are stored with a trigger when it is taken,
 so a BCR or ECR never changes an event already triggered, whatever is still in
-flight. Each trigger gets the BCID of the crossing it names. The 10-bit stamp
-counter that times the stored hits is cleared only by ``rst_ni``.
+flight. Each trigger gets the BCID of the crossing it names. Crossings before
+the first strobe after reset count back the same way, so a trigger in the
+first symbol gets BCID 4092 to 4095. The 10-bit stamp counter that times the
+stored hits is cleared only by ``rst_ni``.
 
 
 Triggers and hit selection
@@ -233,8 +238,10 @@ Triggers and hit selection
 
 A pixel has a leading edge in crossing ``k`` when its discriminator, as
 sampled, ORed with digital injection and then masked, is high in ``k`` and
-low in ``k-1``. A masked pixel gives no hit even when it is injected. Its ToT is the number of consecutive crossings from ``k`` in which it
-is high, saturating at 15, so every hit has a ToT of 1 to 15.
+low in ``k-1``. A masked pixel gives no hit even when it is injected. Its
+ToT is the number of consecutive crossings from ``k`` in which it is high,
+counting the masked level, so a mask that applies while the pixel is high
+ends its ToT. The ToT saturates at 15, so every hit has a ToT of 1 to 15.
 
 The latency ``L`` (16 to 1,000) and window ``W`` (1 to 4) are set by
 ``TRIG_LATENCY`` and ``TRIG_WINDOW``. A latency outside that range is clamped
@@ -326,9 +333,14 @@ word that leaves the trigger unit in crossing ``h + L + W - 3 + D_DEC``, so
 the minimum latency of 16 holds in this mode too. A self trigger's extended tag is
 the low 7 bits of the number of self triggers made before it since reset (the
 first is 0), and the event header's self-trigger flag is set. Its BCID is
-that of crossing ``t`` as counted when the trigger is made. After self-trigger
-mode is switched off, external triggers are still ignored until every self
-trigger already made has closed, so triggers stay in crossing order.
+that of crossing ``t`` as counted when the trigger is made.
+
+A write of ``TRIG_CONTROL`` whose last symbol has its strobe in crossing ``s``
+applies to rises of the hit-OR from crossing ``s-1`` on, and to the external
+triggers of the symbols after it, which name crossings from ``s`` on. After
+self-trigger mode is switched off, external triggers are still ignored until
+every self trigger already made has closed, so triggers stay in crossing
+order.
 
 
 Fine time of arrival
@@ -462,19 +474,22 @@ Calibration
 
 A CAL command whose last symbol's strobe is in crossing ``e`` fires an
 injection in crossing ``f = e + delay`` (a delay below 2 is taken as 2). A
-later CAL command replaces one not yet fired. The injected pixels are those
-with ``inject_enable`` set whose row ``r`` and column ``c`` satisfy
-``row_mask[r mod 8]`` and ``col_mask[c mod 8]``, where the masks start from
-``INJECT_ROW_MASK`` and ``INJECT_COL_MASK``. With ``CAL_CONTROL.step`` set the
-row mask rotates left by one place after each injection. A write to either
-mask register reloads it.
+later CAL command whose last symbol's strobe is in crossing ``f-2`` or earlier
+replaces the injection, and one after that leaves it to fire. The injected
+pixels are those with ``inject_enable`` set whose row ``r`` and column ``c``
+satisfy ``row_mask[r mod 8]`` and ``col_mask[c mod 8]``, where the masks start
+from ``INJECT_ROW_MASK`` and ``INJECT_COL_MASK``. With ``CAL_CONTROL.step``
+set the row mask rotates left by one place after each injection. A write to
+either mask register reloads it.
 
-* Analog (digital bit 0): ``inject_o`` of the injected pixels is high for
-  exactly 12 cycles, from phase 9 of crossing ``f-1`` to phase 8 of crossing
-  ``f``, and every other ``inject_o`` stays low. Each ``inject_o`` comes
-  straight from a register, so it never glitches. The front end may answer
-  with a hit. The cores take the pulse from the broadcast word of crossing
-  ``f`` as it arrives, one crossing before they apply that word.
+* Analog (digital bit 0): ``inject_o`` of the injected pixels is high from
+  the crossing edge of ``f-1`` to that of ``f``, which is exactly 12 cycles,
+  from phase 9 of crossing ``f-1`` to phase 8 of crossing ``f``, except
+  around a lock regain (`Ordering and collision rules`_). Every other
+  ``inject_o`` stays low. Each ``inject_o`` comes straight from a register,
+  so it never glitches. The front end may answer with a hit. The cores take
+  the pulse from the broadcast word of crossing ``f`` as it arrives, one
+  crossing before they apply that word.
 * Digital (digital bit 1): the discriminator of each injected pixel is forced
   high inside the chip for ``CAL_CONTROL.width`` crossings (0 is taken as 1)
   from ``f``, ORed with ``disc_i``. Cycle by cycle, the forced level rises in
@@ -485,7 +500,7 @@ mask register reloads it.
 
 Either kind is carried in the broadcast word of crossing ``f`` (see
 `Pixel configuration timing`_), which leaves the trigger unit in crossing
-``f-2``.
+``f-2``. ``CAL_CONTROL`` is read when the injection's word leaves.
 
 
 Register map
@@ -557,6 +572,9 @@ Addr  Name               Access Reset      Fields
                                            0x41+2k
 ===== ================== ====== ========== ======================================
 
+A read of a read-write register returns its fields as last written, before
+any clamping, and 0 in the other bits.
+
 Reading the low half of a monitor counter also copies its high half into a
 holding register, and reading the high half returns that copy, so the two
 reads form one value. A counter that counts in the same cycle as it is read
@@ -594,16 +612,16 @@ operation goes into the word of crossing ``s+2``, or into the word of crossing
 operation is never delayed by a resync.
 
 The regions take a written byte at the edge that applies its word, after
-sampling with the old byte. So with the word of crossing ``x``, hits of
-crossings up to ``x`` follow the old mask, trim, injection and hit-OR enable,
-and hits from crossing ``x+1`` on follow the new ones. For example, a mask
-write whose last symbol has its strobe in crossing 100 goes into the word of
-crossing 102. A hit with its leading edge in crossing 102 is stored, and one
-in crossing 103 is not. If the word of crossing 102 carries an injection, the
-write goes into the word of 103 and the hit of 103 is still stored. An analog
-injection in crossing ``f`` reads ``inject_enable`` at the edge of ``f-1``, so
-it follows a write in the word of ``x`` from ``f = x+2`` on. ``trim_o``
-changes in the cycle after the edge of ``x``.
+sampling with the old byte. So with the word of crossing ``x``, leading
+edges of crossings up to ``x`` follow the old mask, trim, injection and hit-OR
+enable, and those from crossing ``x+1`` on follow the new ones. For example,
+a mask write whose last symbol has its strobe in crossing 100 goes into the
+word of crossing 102. A hit with its leading edge in crossing 102 is stored,
+and one in crossing 103 is not. If the word of crossing 102 carries an
+injection, the write goes into the word of 103 and the hit of 103 is still
+stored. An analog injection in crossing ``f`` reads ``inject_enable`` at the
+edge of ``f-1``, so it follows a write in the word of ``x`` from ``f = x+2``
+on. ``trim_o`` changes in the cycle after the edge of ``x``.
 
 A write of ``COL_ENABLE_n`` takes effect in the matrix in the same way as a
 word, without an operation. The enables are sampled in phase 5 of every
@@ -729,7 +747,10 @@ The event header is the extended tag (7), the flags (2: self trigger, then a
 reserved 0), BCID (12) if bcid_enable and L1ID (8) if l1id_enable. A stream
 holds at most ``STREAM_EVENTS`` events. It ends after that many, when the next
 event was encoded with other output modes, or as soon as no event is waiting
-and the payload buffer has run empty. A stream may hold only markers.
+and the payload buffer has run empty. Payloads already passed on to the lane
+framer (2 in its input FIFO, 4 in each lane's FIFO and the frame that each
+lane offers) do not count, so a stream can end while its last payloads wait
+on held lanes. A stream may hold only markers.
 
 Event body
 ~~~~~~~~~~
@@ -958,7 +979,9 @@ and an answer could be lost, uncounted, on an unconnected lane. Monitor frames
 still go on every lane. The readback queue holds 16 entries, the chip's own and
 those of its inputs (`Readback through the primary`_). An entry that finds it
 full is dropped and counts ``READBACK_DROPPED``. Every other entry leaves on
-exactly one service frame.
+exactly one service frame. A register read takes its value and enters the
+queue 2 cycles after the strobe of its last symbol, so a service frame chosen
+from the next cycle on can carry it.
 
 The rotation runs over counters 0 to 20 while no input is enabled in the
 active ``MERGE_CONTROL``, and over 0 to 32 while any input is. Whether counter
@@ -1006,7 +1029,9 @@ Matrix reads
 
 A pixel read (``PIX_READ``) or a core counter read (``CORE_READ``) is carried
 out by the addressed core at the crossing edge that applies its broadcast
-word. The core puts the answer into its own readback store, which sends its
+word. A core counter read leaves out the leading edges sampled at the crossing
+edge that carries it out.
+The core puts the answer into its own readback store, which sends its
 entries in read order into the column chain whenever the core holds no token
 and its chain stage has room. At the foot of the column the entry travels down
 the column link with the column's records and done markers, is split off at
@@ -1433,7 +1458,8 @@ Let crossing ``s`` hold the strobe of the last symbol of a write to
 ``COL_ENABLE_n``. Hits of crossings up to ``s+1`` follow the old enables, and
 hits of crossings from ``s+2`` on follow the new ones. The resync of a column
 whose enable changed is applied at a crossing edge no later than crossing
-``s+4``.
+``s+4``. Enable changes of one column that come before its resync is sent
+share that resync, which counts ``COLUMN_RESYNCS`` once.
 
 A column that owes late done markers is marked for resync once its owed time
 passes ``RESYNC_BOUND`` x 64 cycles. The owed time is kept in steps of 64
@@ -1524,6 +1550,21 @@ BCR or ECR and a trigger in adjacent symbols        Triggers named in symbols
                                                     before the BCR or ECR keep
                                                     the old count, later ones
                                                     get the new.
+A BCR or ECR whose strobe is in crossing ``h+2``,   The self trigger gets the
+in which the self trigger of a hit-OR rise in ``h`` new BCID or L1ID. After a
+is made                                             lock regain with ``k`` = 2
+                                                    the hit-OR of crossing
+                                                    ``s-2`` reaches the trigger
+                                                    unit in phase 0 of ``s``,
+                                                    ahead of the command, and a
+                                                    self trigger made from it
+                                                    gets the old one.
+An external trigger near the close of the last      Triggers of a symbol whose
+accepted self trigger (for crossing ``t``) after    strobe is in crossing
+self-trigger mode is switched off                   ``t + W - 3 + D_DEC`` or
+                                                    earlier are ignored, and
+                                                    those of later symbols are
+                                                    taken.
 A rejection and the hand-over of the last accepted  The hand-over wins, the
 event in one cycle                                  rejection goes to the next
                                                     marker.
@@ -1560,7 +1601,28 @@ Two pixels of one region rise in different cycles   Each keeps its own value in
 of one window                                       the shared slot.
 A register write and a refresh in one cycle         The write wins.
 A counter count and its clear in one cycle          The clear wins.
+A read of a monitor counter's high half with no     It returns the holding
+read of its low half                                register, which the last
+                                                    low-half read of any
+                                                    counter loaded. One holding
+                                                    register serves every
+                                                    counter and is 0 after
+                                                    reset.
+``PIX_READ`` with ``PIX_PAIR``'s all-rows bit set   ``PIX_READ`` ignores the
+                                                    all-rows bit.
 A CAL command before the previous injection fired   The new one replaces it.
+An analog injection around a lock regain, first     ``inject_o`` is high from
+strobe ``k`` cycles late in crossing ``s``          the crossing edge of
+                                                    ``f-1`` to that of ``f``.
+                                                    That is 12 + ``k`` cycles
+                                                    when the edge of ``f`` is
+                                                    the first on the new grid
+                                                    (``f`` = ``s+1`` for ``k``
+                                                    up to 3, ``s+2`` for ``k``
+                                                    of 4 to 11), and 12 cycles
+                                                    for every other ``f``, the
+                                                    long crossing ``s-1``
+                                                    included.
 Two readback entries in one cycle                   Register reads go first.
 Two lanes choose service frames close together      Entries go in the order of
                                                     the choices (the take
@@ -1613,6 +1675,10 @@ one cycle                                           Within one origin the queue
 The lock of an input falls while it forwards        Payloads in its FIFO still
                                                     leave, and then the cut
                                                     frame.
+The synchronized lock of an input falls in the      The frame is handled as
+cycle in which a frame of that input is sorted      received while locked, and
+                                                    then the fall stops
+                                                    forwarding.
 ``source_field`` turns off while inputs forward     The FIFOs are emptied and
                                                     counted, and a cut frame is
                                                     owed for each forwarding
