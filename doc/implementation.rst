@@ -534,8 +534,10 @@ and the reset release shifted as data.
 The control rule is off where a flop that drives asynchronous clears (the
 reset synchronizer's, or a stage of the reset release pipeline) has no
 partner of its own in the reference, so glitches on those nets go unchecked.
-``nd_ram_1rw``'s macro path, which no unit uses, assumes the macro keeps its
-read data through write and idle cycles.
+``nd_ram_1rw`` returns read data one cycle after the read, holds it through
+write and idle cycles, and keeps its contents through reset. Its macro path,
+which no unit uses, assumes that the macro holds its read data in the same
+way.
 
 
 Known issues

@@ -31,8 +31,9 @@
 #define ND_REG_MERGE_CONTROL    0x18u
 #define ND_REG_DATA_PACE        0x19u
 
-/* Monitor counter k: low half, then high half. Counter 32 has no room above
-   0x7F and sits at 0x3E and 0x3F. */
+/* Monitor counter k: low half, then high half. Reading a low half loads the
+   one holding register that every high half reads, 0 after reset. Counter 32
+   has no room above 0x7F and sits at 0x3E and 0x3F. */
 #define ND_REG_MONITOR_BASE     0x40u
 #define ND_REG_MONITOR_32       0x3Eu
 #define ND_REG_MONITOR_LOW(k)   ((k) < 32u ? ND_REG_MONITOR_BASE + 2u * (k) : ND_REG_MONITOR_32)
@@ -101,7 +102,7 @@
 #define ND_CAL_STEP             (1u << 4)
 #define ND_CAL_FINE_PHASE_SHIFT 5u
 #define ND_CAL_FINE_PHASE_MASK  (0xFu << ND_CAL_FINE_PHASE_SHIFT)
-#define ND_PIX_PAIR_ALL_ROWS    (1u << 15)
+#define ND_PIX_PAIR_ALL_ROWS    (1u << 15) /* PIX_WRITE only, PIX_READ ignores it */
 #define ND_CORE_SELECT(col, row) (((unsigned)(row) << 6) | (unsigned)(col))
 #define ND_MON_CONTROL_CLEAR    (1u << 0)
 
