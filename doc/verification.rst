@@ -50,13 +50,16 @@ selection comes from bit 7 of the pixel bytes (``pixel_all``, ``pixel``, or
 The unit tests in ``dv/unit/`` each drive one block against a model of their
 own. Among them, the core test piles pixel reads of one core up behind a held
 output and releases it at each of 24 cycle offsets, so a read reaches the
-readback store in the cycle it sends an earlier one. The ``config`` test
-checks the register block against the register table, ``ram_models`` and
-``ram_models_unknown`` test the RAM macro models with write masks, separate
-clocks and (in four states only) unknown controls, and ``regmap`` compares the
-register header, the register package and the specification's tables of
-registers, monitor counters, readback sources and ``nd_top`` ports. A table or
-row of the specification that is missing or cannot be read fails it.
+readback store in the cycle it sends an earlier one. It also deselects the
+only selected pixel of a core while its slot is held, which stops the core's
+capture clock, and selects it again while a later hit holds that slot. The
+``config`` test checks the register block against the register table,
+``ram_models`` and ``ram_models_unknown`` test the RAM macro models with write
+masks, separate clocks and (in four states only) unknown controls, and
+``regmap`` compares the register header, the register package and the
+specification's tables of registers, monitor counters, readback sources and
+``nd_top`` ports. A table or row of the specification that is missing or
+cannot be read fails it.
 The ``cells`` test checks the reset release cells (the depth of a release
 pipe and of the column release at 50 columns, a pipe that carries its
 release, and an asynchronous reset of all of them), and the ``matrix_sums``

@@ -506,9 +506,9 @@ module nd_core
              clk_i, rst_ni)
 
   // Capture clock and fine values
-  // The selection changes only at crossing edges, so its check runs on the
-  // crossing clock. The others run on the capture clock, once for all regions,
-  // which keeps a core without selected pixels free of them.
+  // The selection and the slots change only at crossing edges, so their checks
+  // run on the crossing clock. The others run on the capture clock, once for
+  // all regions, which keeps a core without selected pixels free of them.
 `ifndef SYNTHESIS
   logic [CoreRegions-1:0] fine_value_fault;
   logic [CoreRegions-1:0] fine_short_fault;
@@ -525,7 +525,7 @@ module nd_core
   `ND_ASSERT(fine_window_restarts_a, crossing_stb_i |=> (window_cycle_q == '0), clk_fine, rst_ni)
   `ND_ASSERT(fine_value_needs_leading_a, fine_value_fault == '0, clk_fine, rst_ni)
   `ND_ASSERT(fine_none_after_short_window_a, fine_short_fault == '0, clk_fine, rst_ni)
-  `ND_ASSERT(fine_kept_with_slot_a, fine_kept_fault == '0, clk_fine, rst_ni)
+  `ND_ASSERT(fine_kept_with_slot_a, fine_kept_fault == '0, clk_bx, rst_ni)
   `ND_COVER(fine_window_long_c, crossing_stb_i && fine_selected && !window_valid, clk_fine, rst_ni)
   `ND_COVER(fine_injection_phase_c, digital_now && fine_selected && (fine_phase != '0), clk_fine,
             rst_ni)

@@ -347,8 +347,7 @@ module nd_region_buffer
 
   // Fine values
   // The checks of the fine values are asserted by the core, once for all its
-  // regions, on the capture clock, so that a core without selected pixels
-  // evaluates none of them. Here they are only worked out.
+  // regions. Here they are only worked out.
 `ifndef SYNTHESIS
   localparam logic [FineWidth-1:0] CycleLast = FineWidth'(FineCycles - 1);
 
@@ -356,7 +355,7 @@ module nd_region_buffer
 
   // Checker state: rises seen in the window so far, cleared at the end of
   // every window and while no pixel of the region is selected, and the slot
-  // data of the last capture cycle with the slots that kept it
+  // data of the last crossing edge with the slots that kept it
   logic       [RegionPixels-1:0] risen_check_q;
   slot_data_t [ RegionSlots-1:0] slot_data;
   slot_data_t [ RegionSlots-1:0] slot_data_check_q;
@@ -374,18 +373,27 @@ module nd_region_buffer
   always_ff @(posedge clk_fine_i or negedge rst_ni) begin
     if (!rst_ni) begin
       risen_check_q <= '0;
-      slot_kept_check_q <= '0;
     end else begin
       if ((window_cycle_i >= CycleLast) || (fine_enabled == '0)) begin
         risen_check_q <= '0;
       end else begin
         risen_check_q <= risen_check_q | rise;
       end
+    end
+  end
+
+  // The slot copy is taken on the crossing clock, which writes the slots. The
+  // capture clock stops while the core has no selected pixel, and a slot can
+  // be freed and taken again in that time.
+  always_ff @(posedge clk_bx_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_kept_check_q <= '0;
+    end else begin
       slot_kept_check_q <= in_use & ~allocate;
     end
   end
 
-  always_ff @(posedge clk_fine_i) begin
+  always_ff @(posedge clk_bx_i) begin
     slot_data_check_q <= slot_data;
   end
 

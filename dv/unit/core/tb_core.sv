@@ -149,6 +149,16 @@ module tb_core;
       (out_valid && !out_ready && !resync_edge && u_second.enable_q) |=> (out_valid && $stable
       (out_item)), clk, rst_n)
 
+  // Capture clock of each core stopped while its first region holds a slot
+  logic [Cores-1:0] stopped_with_slot;
+
+  always @(posedge clk) begin
+    if (rst_n && !u_top.fine_enable && (u_top.gen_region[0].u_region.state_q != '0))
+      stopped_with_slot[0] <= 1'b1;
+    if (rst_n && !u_second.fine_enable && (u_second.gen_region[0].u_region.state_q != '0))
+      stopped_with_slot[1] <= 1'b1;
+  end
+
   // Case settings
   int latency;
   int window;
@@ -1677,6 +1687,38 @@ module tb_core;
     finish_case(100);
   endtask
 
+  // The one selected pixel of each core is deselected while its slot is held,
+  // so the capture clock stops. A long hit without a value takes the freed
+  // slot, and the pixel is selected again while that slot is held. In the
+  // second core a masked write restarts the clock, and the unmask gives a
+  // hit with a value beside the held slot.
+  task automatic case_fine_clock_restart();
+    int pixel[Cores];
+    int seen_before;
+    clear_plan();
+    crossings = 200;
+    ready_percent = 100;
+    for (int core = 0; core < Cores; core++) begin
+      pixel[core] = pixel_index(core, 0, 0);
+      op_plan[3+core] = pixel_op(BcastPixWrite, 8 * core, 0, 0, 16'h0080);
+      window_pulse(pixel[core], 10 + core, $urandom_range(FineCycles - 1), CyclesPerCrossing);
+      trigger_plan[10+core+30] = 1'b1;
+      op_plan[13+core] = pixel_op(BcastPixWrite, 8 * core, 0, 0, 16'h000B);
+      pulse(pixel[core], 70, 20);
+      trigger_plan[70+30] = 1'b1;
+    end
+    op_plan[75] = pixel_op(BcastPixWrite, 0, 0, 0, 16'h0080);
+    op_plan[76] = pixel_op(BcastPixWrite, 8, 0, 0, 16'h0090);
+    op_plan[80] = pixel_op(BcastPixWrite, 8, 0, 0, 16'h0080);
+    trigger_plan[81+30] = 1'b1;
+    seen_before = fine_values_seen;
+    start_case("capture clock restarted under a held slot", 30, 3);
+    stopped_with_slot = '0;
+    finish_case(60);
+    if (stopped_with_slot != '1) fail("a capture clock never stopped while its slot was held");
+    if (fine_values_seen == seen_before) fail("no fine value reached the output");
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -1723,6 +1765,7 @@ module tb_core;
     case_fine_injection();
     case_fine_random(0);
     case_fine_random(1);
+    case_fine_clock_restart();
 
     $display(
         "records %0d, done tokens %0d, readbacks %0d, losses %0d, settled by the lost count %0d",
