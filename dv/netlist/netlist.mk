@@ -77,7 +77,7 @@ split_16x16_matrix_KEEP :=
 split_16x16_matrix_BOXES := nd_column
 
 split_16x16_periphery_TOP := nd_periphery
-split_16x16_periphery_PARAMS := NUM_COLUMNS=2
+split_16x16_periphery_PARAMS := NUM_COLUMNS=2 NUM_CORE_ROWS=2
 split_16x16_periphery_SDC := syn/constraints/nd_periphery.sdc
 split_16x16_periphery_LISTS := syn/lists/nd_periphery.f
 split_16x16_periphery_JOB_LINES := control_rule: off

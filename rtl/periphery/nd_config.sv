@@ -6,14 +6,18 @@
 // read-write register sits in a triplicated cell, so the units always see the
 // voted value. Pixel and core accesses become broadcast operations, queued
 // here until the trigger unit has a free broadcast word. A pixel or core read
-// of a disabled column is dropped here and counted instead. Reads of every kind,
-// and the readbacks that the input lanes forward from other chips, end up in one
-// readback queue that the lane framer drains into service frames.
+// of a disabled column, or addressed outside the matrix, is dropped here and
+// counted instead. Reads of every kind, and the readbacks that the input lanes
+// forward from other chips, end up in one readback queue that the lane framer
+// drains into service frames.
 
 module nd_config
   import nd_pkg::*;
   import nd_reg_pkg::*;
-(
+#(
+    parameter int unsigned NUM_COLUMNS   = MatrixCols / CoreSize,
+    parameter int unsigned NUM_CORE_ROWS = MatrixRows / CoreSize
+) (
     input logic                   clk_i,
     input logic                   rst_ni,
     input logic [ChipIdWidth-1:0] chip_id_i,
@@ -62,9 +66,17 @@ module nd_config
     // Monitor events
     output logic tmr_corrected_o,
     output logic readback_dropped_o,
-    output logic read_disabled_o
+    output logic read_dropped_o
 );
 
+  if (NUM_COLUMNS == 0 || NUM_COLUMNS > NumColumnsMax || NUM_CORE_ROWS == 0
+      || NUM_CORE_ROWS > CoreRowsMax) begin : gen_size_check
+    $error("nd_config: matrix size out of range");
+  end
+
+  localparam logic [CoreColWidth-1:0] ColumnEnd = CoreColWidth'(NUM_COLUMNS);
+  localparam logic [CoreRowWidth:0] CoreRowEnd = (CoreRowWidth + 1)'(NUM_CORE_ROWS);
+  localparam logic [PixelRowWidth:0] PixelRowEnd = (PixelRowWidth + 1)'(NUM_CORE_ROWS * CoreSize);
   localparam int unsigned OpQueueDepth = 4;
   localparam int unsigned ReadbackDepth = 16;
   localparam int unsigned NumTmr = 17;
@@ -382,9 +394,12 @@ module nd_config
   // Broadcast operation queue
   logic op_push;
   logic op_request;
-  logic op_is_read;
-  logic op_column_enabled;
-  logic read_disabled_q;
+  logic op_read_sent;
+  logic pixel_row_present;
+  logic core_row_present;
+  logic pixel_read_sent;
+  logic core_read_sent;
+  logic read_dropped_q;
   nd_bcast_op_t op_new;
   logic [CountSelectWidth-1:0] count_select;
 
@@ -401,7 +416,7 @@ module nd_config
     op_new.all_rows = pix_pair_q[PairColWidth];
     op_new.data = reg_wdata_i;
     op_request = 1'b0;
-    op_is_read = 1'b0;
+    op_read_sent = 1'b1;
     if (reg_write_i && (reg_addr_i == RegPixWrite)) begin
       op_new.op  = BcastPixWrite;
       op_request = 1'b1;
@@ -409,7 +424,7 @@ module nd_config
       op_new.op = BcastPixRead;
       op_new.all_rows = 1'b0;
       op_request = 1'b1;
-      op_is_read = 1'b1;
+      op_read_sent = pixel_read_sent;
     end else if (reg_write_i && (reg_addr_i == RegCoreRead)) begin
       op_new.op = BcastCountRead;
       op_new.column = core_select_q[CoreColWidth-1:0];
@@ -418,26 +433,33 @@ module nd_config
       op_new.all_rows = 1'b0;
       op_new.data = RegDataWidth'(count_select);
       op_request = 1'b1;
-      op_is_read = 1'b1;
+      op_read_sent = core_read_sent;
     end
   end
 
-  // Reads of a disabled column
-  // Columns past the last one have no enable and no core, so their reads go
-  // out as before and nothing answers them.
-  assign column_present_enabled = {{(CoreColsMax - NumColumnsMax) {1'b1}}, column_enable_q};
-  assign op_column_enabled = column_present_enabled[op_new.column];
-  assign op_push = op_request && !(op_is_read && !op_column_enabled);
+  // Reads of a disabled column or outside the matrix
+  // A reduced matrix still holds the enable bits of the columns it leaves out,
+  // so they are cut off here, and columns past the last one count as disabled.
+  // Both decisions come from the address registers alone, ahead of the
+  // decoder's strobe.
+  assign column_present_enabled = CoreColsMax'(column_enable_q[NUM_COLUMNS-1:0]);
+  assign pixel_row_present = {1'b0, pix_row_q} < PixelRowEnd;
+  assign core_row_present = {1'b0, core_select_q[CoreSelectWidth-1:CoreColWidth]} < CoreRowEnd;
+  assign pixel_read_sent = pixel_row_present
+      && column_present_enabled[pix_pair_q[PairColWidth-1:PairInCoreWidth]];
+  assign core_read_sent = core_row_present
+      && column_present_enabled[core_select_q[CoreColWidth-1:0]];
+  assign op_push = op_request && op_read_sent;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_disabled_q <= 1'b0;
+      read_dropped_q <= 1'b0;
     end else begin
-      read_disabled_q <= op_request && op_is_read && !op_column_enabled;
+      read_dropped_q <= op_request && !op_read_sent;
     end
   end
 
-  assign read_disabled_o = read_disabled_q;
+  assign read_dropped_o = read_dropped_q;
 
   logic op_queue_ready;
   logic [$clog2(OpQueueDepth+1)-1:0] op_count;
@@ -610,7 +632,17 @@ module nd_config
   `ND_ASSERT(OneAccessPerCycle, !(reg_write_i && reg_read_i), clk_i, rst_ni)
   `ND_ASSERT(FinePhaseInWindow, config_o.inject_fine_phase <= FinePhaseWidth'(FinePhaseMax), clk_i,
              rst_ni)
-  `ND_ASSERT(DisabledReadCountedOnce, read_disabled_o |=> !read_disabled_o, clk_i, rst_ni)
-  `ND_COVER(DisabledReadDropped, read_disabled_o, clk_i, rst_ni)
+  `ND_ASSERT(DroppedReadCountedOnce, read_dropped_o |=> !read_dropped_o, clk_i, rst_ni)
+  `ND_ASSERT(
+      ReadColumnInside,
+      op_valid_o && (op_o.op inside {BcastPixRead, BcastCountRead}) |-> op_o.column < ColumnEnd,
+      clk_i, rst_ni)
+  `ND_ASSERT(PixelReadRowInside,
+             op_valid_o && (op_o.op == BcastPixRead) |-> {1'b0, op_o.row} < PixelRowEnd, clk_i,
+             rst_ni)
+  `ND_ASSERT(CountReadRowInside,
+             op_valid_o && (op_o.op == BcastCountRead) |-> op_o.row < PixelRowWidth'(CoreRowEnd),
+             clk_i, rst_ni)
+  `ND_COVER(DisabledReadDropped, read_dropped_o, clk_i, rst_ni)
 
 endmodule

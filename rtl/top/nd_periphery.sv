@@ -18,7 +18,8 @@ module nd_periphery
   import nd_pkg::*;
   import nd_reg_pkg::*;
 #(
-    parameter int unsigned NUM_COLUMNS = 50
+    parameter int unsigned NUM_COLUMNS   = 50,
+    parameter int unsigned NUM_CORE_ROWS = 48
 ) (
     input logic                   clk_i,
     input logic                   rst_ni,
@@ -304,9 +305,12 @@ module nd_periphery
   logic service_pop;
   logic tmr_corrected;
   logic queue_dropped;
-  logic read_disabled;
+  logic read_dropped;
 
-  nd_config u_config (
+  nd_config #(
+      .NUM_COLUMNS  (NUM_COLUMNS),
+      .NUM_CORE_ROWS(NUM_CORE_ROWS)
+  ) u_config (
       .clk_i             (clk_i),
       .rst_ni            (config_rst_n),
       .chip_id_i         (chip_id_i),
@@ -341,7 +345,7 @@ module nd_periphery
       .readback_pop_i    (service_pop),
       .tmr_corrected_o   (tmr_corrected),
       .readback_dropped_o(queue_dropped),
-      .read_disabled_o   (read_disabled)
+      .read_dropped_o    (read_dropped)
   );
 
   logic [NUM_COLUMNS-1:0] column_enable;
@@ -807,7 +811,7 @@ module nd_periphery
     increments[MonLateDiscards] = IncrementWidth'(late_discard);
     increments[MonHitsStored] = hits_stored;
     increments[MonReadbackDropped] = IncrementWidth'(readbacks_dropped_here) + reads_dropped
-        + IncrementWidth'(read_disabled) + IncrementWidth'(eoc_reads_dropped_q);
+        + IncrementWidth'(read_dropped) + IncrementWidth'(eoc_reads_dropped_q);
     increments[MonHitsDropped] = hits_dropped + IncrementWidth'(eoc_hits_dropped_q);
     for (int unsigned index = 0; index < NumInputs; index++) begin
       increments[int'(MonForwarded0)+index] = IncrementWidth'(forwarded[index]);

@@ -89,7 +89,8 @@ module nd_top
   );
 
   nd_periphery #(
-      .NUM_COLUMNS(NumColumns)
+      .NUM_COLUMNS  (NumColumns),
+      .NUM_CORE_ROWS(ROWS / CoreSize)
   ) u_periphery (
       .clk_i             (clk_i),
       .rst_ni            (rst_sync_n),

@@ -8,6 +8,10 @@ module tb_config;
   localparam int unsigned MonitorCounters = 33;
   localparam int unsigned ReadbackEntries = 16;
   localparam int unsigned Inputs = 3;
+  // Blocks under test: the full chip, and a 16 x 16 chip beside it
+  localparam int unsigned Sizes = 2;
+  localparam int unsigned SmallColumns = 2;
+  localparam int unsigned SmallCoreRows = 2;
 
   logic clk;
   logic rst_n;
@@ -27,8 +31,8 @@ module tb_config;
   logic timing_write;
   logic mask_reload;
   logic monitor_clear;
-  logic op_valid;
-  nd_bcast_op_t op;
+  logic [Sizes-1:0] op_valid;
+  nd_bcast_op_t [Sizes-1:0] op;
   logic op_ready;
   logic matrix_ready;
   logic [TagWidth:0] occupancy;
@@ -47,7 +51,7 @@ module tb_config;
   logic readback_pop;
   logic tmr_corrected;
   logic readback_dropped;
-  logic read_disabled;
+  logic [Sizes-1:0] read_dropped;
 
   nd_config u_dut (
       .clk_i             (clk),
@@ -61,8 +65,8 @@ module tb_config;
       .timing_write_o    (timing_write),
       .mask_reload_o     (mask_reload),
       .monitor_clear_o   (monitor_clear),
-      .op_valid_o        (op_valid),
-      .op_o              (op),
+      .op_valid_o        (op_valid[0]),
+      .op_o              (op[0]),
       .op_ready_i        (op_ready),
       .matrix_valid_i    (1'b0),
       .matrix_item_i     ('0),
@@ -84,7 +88,50 @@ module tb_config;
       .readback_pop_i    (readback_pop),
       .tmr_corrected_o   (tmr_corrected),
       .readback_dropped_o(readback_dropped),
-      .read_disabled_o   (read_disabled)
+      .read_dropped_o    (read_dropped[0])
+  );
+
+  // The 16 x 16 block sees the same traffic. Its readback queue holds the same
+  // entries, so only its operations and dropped reads are checked.
+  nd_config #(
+      .NUM_COLUMNS  (SmallColumns),
+      .NUM_CORE_ROWS(SmallCoreRows)
+  ) u_dut_small (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .chip_id_i         (chip_id),
+      .reg_write_i       (reg_write),
+      .reg_read_i        (reg_read),
+      .reg_addr_i        (reg_addr),
+      .reg_wdata_i       (reg_wdata),
+      .config_o          (),
+      .timing_write_o    (),
+      .mask_reload_o     (),
+      .monitor_clear_o   (),
+      .op_valid_o        (op_valid[1]),
+      .op_o              (op[1]),
+      .op_ready_i        (op_ready),
+      .matrix_valid_i    (1'b0),
+      .matrix_item_i     ('0),
+      .matrix_column_i   ('0),
+      .matrix_ready_o    (),
+      .occupancy_i       (occupancy),
+      .settling_i        (settling),
+      .aligned_i         (aligned),
+      .active_lanes_i    (active_lanes),
+      .monitor_i         (monitor),
+      .input_lock_i      (input_lock),
+      .input_forwarding_i(input_forwarding),
+      .forward_valid_i   (forward_valid),
+      .forward_entry_i   (forward_entry),
+      .forward_ready_o   (),
+      .readback_valid_o  (),
+      .readback_o        (),
+      .readback_origin_o (),
+      .readback_pop_i    (readback_pop),
+      .tmr_corrected_o   (),
+      .readback_dropped_o(),
+      .read_dropped_o    (read_dropped[1])
   );
 
   // Register map
@@ -189,19 +236,34 @@ module tb_config;
     return shadow[address];
   endfunction
 
-  // Enable of a core column, as the column enable registers hold it; columns
-  // past the last one have no enable bit
+  // Core columns and core rows of each block
+  function automatic int core_columns(input int size);
+    return (size == 0) ? int'(MatrixCols / CoreSize) : int'(SmallColumns);
+  endfunction
+
+  function automatic int core_rows(input int size);
+    return (size == 0) ? int'(MatrixRows / CoreSize) : int'(SmallCoreRows);
+  endfunction
+
+  // Enable of a core column, as the column enable registers hold it
   function automatic bit column_enabled(input int column);
-    logic [63:0] enables;
-    enables = {14'h3FFF, shadow['h0C][1:0], shadow['h0B], shadow['h0A], shadow['h09]};
+    logic [49:0] enables;
+    enables = {shadow['h0C][1:0], shadow['h0B], shadow['h0A], shadow['h09]};
     return enables[column];
   endfunction
 
   // Operation a write queues, if any. A pixel or counter read of a disabled
-  // column queues none and is counted as dropped instead.
-  function automatic bit expected_op(input int address, input logic [15:0] data,
-                                     output nd_bcast_op_t value, output bit dropped);
+  // column, or addressed outside the block's matrix, queues none and is counted
+  // as dropped instead.
+  function automatic bit expected_op(input int size, input int address, input logic [15:0] data,
+                                     output nd_bcast_op_t value, output bit dropped,
+                                     output bit outside);
+    int columns;
+    int rows;
+    columns = core_columns(size);
+    rows = core_rows(size);
     dropped = 1'b0;
+    outside = 1'b0;
     value = '0;
     value.column = shadow['h11][7:2];
     value.row = shadow['h10][8:0];
@@ -212,7 +274,10 @@ module tb_config;
         value.op = BcastPixWrite;
         value.all_rows = shadow['h11][15];
       end
-      'h13: value.op = BcastPixRead;
+      'h13: begin
+        value.op = BcastPixRead;
+        outside = (int'(shadow['h10][8:0]) >= 8 * rows) || (int'(shadow['h11][7:0]) >= 4 * columns);
+      end
       'h15: begin
         value.op = BcastCountRead;
         value.column = shadow['h14][5:0];
@@ -220,10 +285,11 @@ module tb_config;
         value.pair = '0;
         // Counter 0 stored, 1 lost, 2 and 3 dropped
         value.data = (data[1:0] == 2'd3) ? 16'd2 : {14'd0, data[1:0]};
+        outside = (int'(shadow['h14][5:0]) >= columns) || (int'(shadow['h14][11:6]) >= rows);
       end
       default: return 0;
     endcase
-    if ((value.op != BcastPixWrite) && !column_enabled(int'(value.column))) begin
+    if ((value.op != BcastPixWrite) && (outside || !column_enabled(int'(value.column)))) begin
       dropped = 1'b1;
       return 0;
     end
@@ -285,7 +351,7 @@ module tb_config;
   // Readbacks are expected per origin, since the queue keeps their order
   // within one origin only
   nd_readback_t readbacks[Inputs+1][$];
-  nd_bcast_op_t ops[$];
+  nd_bcast_op_t ops[Sizes][$];
   int unsigned substitutions[4];
   int unsigned readback_checks;
   int unsigned forward_checks;
@@ -296,9 +362,10 @@ module tb_config;
   int unsigned op_checks;
   bit overflow;
   longint cycle;
-  longint disabled_read_cycles[$];
-  int unsigned disabled_reads;
-  int unsigned disabled_counts;
+  longint dropped_read_cycles[Sizes][$];
+  int unsigned dropped_reads[Sizes];
+  int unsigned dropped_counts[Sizes];
+  int unsigned outside_reads[Sizes][2];
   int unsigned counter_reads[4];
 
   always @(negedge clk) begin
@@ -314,24 +381,28 @@ module tb_config;
     end
   end
 
-  // A dropped read of a disabled column counts once, within 16 cycles of its write
+  // A dropped read counts once, within 16 cycles of its write
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (rst_n && read_disabled) begin
-      if (disabled_read_cycles.size() == 0) begin
-        check(0, "disabled-column read counted with none dropped");
-      end else begin
-        check(cycle - disabled_read_cycles[0] <= 16, $sformatf(
-              "disabled-column read counted %0d cycles after its write",
-              cycle - disabled_read_cycles[0]
-              ));
-        void'(disabled_read_cycles.pop_front());
-        disabled_counts++;
+    for (int size = 0; size < Sizes; size++) begin
+      if (rst_n && read_dropped[size]) begin
+        if (dropped_read_cycles[size].size() == 0) begin
+          check(0, $sformatf("block %0d: read counted as dropped with none dropped", size));
+        end else begin
+          check(cycle - dropped_read_cycles[size][0] <= 16, $sformatf(
+                "block %0d: dropped read counted %0d cycles after its write",
+                size,
+                cycle - dropped_read_cycles[size][0]
+                ));
+          void'(dropped_read_cycles[size].pop_front());
+          dropped_counts[size]++;
+        end
       end
-    end
-    if (rst_n && (disabled_read_cycles.size() != 0) && (cycle - disabled_read_cycles[0] > 16)) begin
-      check(0, "disabled-column read not counted within 16 cycles");
-      void'(disabled_read_cycles.pop_front());
+      if (rst_n && (dropped_read_cycles[size].size() != 0)
+          && (cycle - dropped_read_cycles[size][0] > 16)) begin
+        check(0, $sformatf("block %0d: dropped read not counted within 16 cycles", size));
+        void'(dropped_read_cycles[size].pop_front());
+      end
     end
   end
 
@@ -352,13 +423,16 @@ module tb_config;
         forward_checks += int'(readback_origin != 0);
       end
     end
-    if (rst_n && op_valid && op_ready) begin
-      if (ops.size() == 0) begin
-        check(0, $sformatf("operation %h with none expected", op));
-      end else begin
-        check(op == ops[0], $sformatf("operation %h, expected %h", op, ops[0]));
-        void'(ops.pop_front());
-        op_checks++;
+    for (int size = 0; size < Sizes; size++) begin
+      if (rst_n && op_valid[size] && op_ready) begin
+        if (ops[size].size() == 0) begin
+          check(0, $sformatf("block %0d: operation %h with none expected", size, op[size]));
+        end else begin
+          check(op[size] == ops[size][0], $sformatf(
+                "block %0d: operation %h, expected %h", size, op[size], ops[size][0]));
+          void'(ops[size].pop_front());
+          op_checks++;
+        end
       end
     end
   end
@@ -402,12 +476,55 @@ module tb_config;
     end
   end
 
+  // Operations and dropped reads that a register write gives in each block
+  function automatic void note_write(input int address, input logic [15:0] data);
+    nd_bcast_op_t new_op;
+    bit dropped;
+    bit outside;
+    for (int size = 0; size < Sizes; size++) begin
+      if (expected_op(size, address, data, new_op, dropped, outside)) ops[size].push_back(new_op);
+      if (dropped) begin
+        dropped_read_cycles[size].push_back(cycle);
+        dropped_reads[size]++;
+        if (outside) outside_reads[size][address=='h15]++;
+      end
+    end
+    if (address == 'h15) counter_reads[data[1:0]]++;
+    shadow[address] = (shadow[address] & ~writable[address]) | (data & writable[address]);
+  endfunction
+
+  // One register write in a command period of its own
+  task automatic write_register(input int address, input logic [15:0] data);
+    @(negedge clk);
+    readback_pop = readback_valid;
+    reg_write = 1'b1;
+    reg_addr = RegAddrWidth'(address);
+    reg_wdata = data;
+    #0.1;
+    note_write(address, data);
+    repeat (3) begin
+      @(negedge clk);
+      reg_write = 1'b0;
+      readback_pop = readback_valid;
+    end
+  endtask
+
+  // Core counter read and pixel read of one address
+  task automatic read_core(input int column, input int row);
+    write_register('h14, 16'({row[5:0], column[5:0]}));
+    write_register('h15, 16'($urandom_range(3)));
+  endtask
+
+  task automatic read_pixel(input int row, input int pair, input bit all_rows);
+    write_register('h10, 16'(row));
+    write_register('h11, {all_rows, 7'd0, 8'(pair)});
+    write_register('h13, 16'($urandom));
+  endtask
+
   initial begin
     int address;
     logic [15:0] data;
-    nd_bcast_op_t new_op;
     nd_readback_t entry;
-    bit read_dropped;
 
     errors = 0;
     checks = 0;
@@ -424,8 +541,9 @@ module tb_config;
     op_checks = 0;
     overflow = 1'b0;
     cycle = 0;
-    disabled_reads = 0;
-    disabled_counts = 0;
+    dropped_reads = '{default: 0};
+    dropped_counts = '{default: 0};
+    outside_reads = '{default: '{default: 0}};
     counter_reads = '{default: 0};
     substitutions = '{default: 0};
     define_map();
@@ -490,13 +608,7 @@ module tb_config;
         entry.data = expected_read(address);
         readbacks[0].push_back(entry);
       end else begin
-        if (expected_op(address, data, new_op, read_dropped)) ops.push_back(new_op);
-        if (read_dropped) begin
-          disabled_read_cycles.push_back(cycle);
-          disabled_reads++;
-        end
-        if (address == 'h15) counter_reads[data[1:0]]++;
-        shadow[address] = (shadow[address] & ~writable[address]) | (data & writable[address]);
+        note_write(address, data);
       end
 
       // Commands come one a symbol period, so the queues never fill
@@ -508,6 +620,33 @@ module tb_config;
       repeat ($urandom_range(1)) @(negedge clk);
       readback_pop = readback_valid;
     end
+
+    // Reads on both sides of the edges of each matrix, with every column
+    // enabled, so that the enable bits of absent columns are set
+    reg_read = 1'b0;
+    op_ready = 1'b1;
+    for (int register = 'h09; register <= 'h0C; register++) write_register(register, 16'hFFFF);
+    read_core(49, 47);
+    read_core(50, 47);
+    read_core(49, 48);
+    read_core(63, 63);
+    read_core(1, 1);
+    read_core(2, 1);
+    read_core(1, 2);
+    read_pixel(383, 199, 1'b0);
+    read_pixel(384, 199, 1'b0);
+    read_pixel(383, 200, 1'b1);
+    read_pixel(511, 255, 1'b0);
+    read_pixel(15, 7, 1'b0);
+    read_pixel(16, 7, 1'b1);
+    read_pixel(15, 8, 1'b0);
+
+    // Column 1 disabled, which both matrices hold
+    write_register('h09, 16'hFFFD);
+    read_core(1, 0);
+    read_core(0, 1);
+    read_pixel(3, 5, 1'b0);
+    read_pixel(3, 3, 1'b0);
 
     // Drain
     forward_traffic = 1'b0;
@@ -525,10 +664,25 @@ module tb_config;
       check(readbacks[origin].size() == 0, $sformatf(
             "%0d readbacks of origin %0d never came", readbacks[origin].size(), origin));
     end
-    check(ops.size() == 0, $sformatf("%0d operations never came", ops.size()));
-    check(disabled_read_cycles.size() == 0 && disabled_counts == disabled_reads, $sformatf(
-          "%0d reads of disabled columns, %0d counted", disabled_reads, disabled_counts));
-    check(disabled_reads > 0, "no read of a disabled column");
+    for (int size = 0; size < Sizes; size++) begin
+      check(ops[size].size() == 0, $sformatf(
+            "block %0d: %0d operations never came", size, ops[size].size()));
+      check(dropped_read_cycles[size].size() == 0 && dropped_counts[size] == dropped_reads[size],
+            $sformatf(
+            "block %0d: %0d reads dropped, %0d counted",
+            size,
+            dropped_reads[size],
+            dropped_counts[size]
+            ));
+      check(dropped_reads[size] > outside_reads[size][0] + outside_reads[size][1], $sformatf(
+            "block %0d: no read of a disabled column", size));
+      check(outside_reads[size][0] > 0 && outside_reads[size][1] > 0, $sformatf(
+            "block %0d: %0d pixel and %0d counter reads outside the matrix",
+            size,
+            outside_reads[size][0],
+            outside_reads[size][1]
+            ));
+    end
     foreach (counter_reads[index]) begin
       check(counter_reads[index] > 0, $sformatf("no core counter read with code %0d", index));
     end
@@ -583,15 +737,18 @@ module tb_config;
     foreach (substitutions[index]) begin
       check(substitutions[index] > 0, $sformatf("substituted value %0d never held", index));
     end
-    check(
-        readback_checks > Accesses / 4 && op_checks + disabled_reads > Accesses / 40, $sformatf(
-        "only %0d readbacks and %0d operations checked", readback_checks, op_checks + disabled_reads
-        ));
+    check(readback_checks > Accesses / 4 && op_checks + dropped_reads[0] > Accesses / 40, $sformatf(
+          "only %0d readbacks and %0d operations checked",
+          readback_checks,
+          op_checks + dropped_reads[0]
+          ));
     check(forward_checks > Accesses / 4, $sformatf(
           "only %0d forwarded readbacks checked", forward_checks));
     $display(
-        "%0d checks, %0d readbacks (%0d forwarded), %0d operations, %0d disabled-column reads, %0d errors",
-        checks, readback_checks, forward_checks, op_checks, disabled_reads, errors);
+        "%0d checks, %0d readbacks (%0d forwarded), %0d operations, %0d and %0d dropped reads (%0d and %0d outside), %0d errors",
+        checks, readback_checks, forward_checks, op_checks, dropped_reads[0], dropped_reads[1],
+        outside_reads[0][0] + outside_reads[0][1], outside_reads[1][0] + outside_reads[1][1],
+        errors);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED, %0d errors", errors);
     $finish;
