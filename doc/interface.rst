@@ -1021,7 +1021,8 @@ the matrix. It is dropped when its command is carried out and counts
 ``READBACK_DROPPED`` once, within 16 cycles of the strobe of its last
 symbol. The column enable in force for this is the register value at that
 strobe, so a read in the same command period as an enable write follows the
-write.
+write. A read addressed outside the matrix is not sent either, and it is
+counted in ``READBACK_DROPPED`` like a read of a disabled column.
 
 The store of every core holds 4 entries. A read that finds it full is dropped
 at the core. It is never answered and counts ``READBACK_DROPPED`` once, within
