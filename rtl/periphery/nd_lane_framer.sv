@@ -30,9 +30,8 @@ module nd_lane_framer
     input  logic          [              NumInputs-1:0][   PayloadWidth-1:0] forward_payload_i,
     input  logic          [              NumInputs-1:0][LaneSelectWidth-1:0] forward_lane_i,
     output logic          [              NumInputs-1:0]                      forward_pop_o,
-    input  logic          [              NumInputs-1:0]                      cut_valid_i,
-    input  logic          [              NumInputs-1:0][LaneSelectWidth-1:0] cut_lane_i,
-    output logic          [              NumInputs-1:0]                      cut_take_o,
+    input  logic          [              NumInputs-1:0][       NumLanes-1:0] cut_valid_i,
+    output logic          [              NumInputs-1:0][       NumLanes-1:0] cut_take_o,
     input  logic          [              NumInputs-1:0]                      merge_enable_i,
     input  logic          [              NumInputs-1:0][LaneSelectWidth-1:0] merge_lane_i,
     output logic          [               NumLanes-1:0][     FrameWidth-1:0] lane_frame_o,
@@ -166,8 +165,7 @@ module nd_lane_framer
       for (int unsigned input_index = 0; input_index < NumInputs; input_index++) begin
         forward_request[lane][input_index] = forward_valid_i[input_index]
             && (forward_lane_i[input_index] == LaneSelectWidth'(lane));
-        cut_request[lane][input_index] = cut_valid_i[input_index]
-            && (cut_lane_i[input_index] == LaneSelectWidth'(lane));
+        cut_request[lane][input_index] = cut_valid_i[input_index][lane];
         if (merge_enable_i[input_index] && (merge_lane_i[input_index] == LaneSelectWidth'(lane))) begin
           carries_data[lane] = 1'b1;
         end
@@ -177,10 +175,11 @@ module nd_lane_framer
 
   always_comb begin
     forward_pop_o = '0;
-    cut_take_o = '0;
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
       forward_pop_o = forward_pop_o | lane_forward_pop[lane];
-      cut_take_o = cut_take_o | lane_cut_take[lane];
+      for (int unsigned input_index = 0; input_index < NumInputs; input_index++) begin
+        cut_take_o[input_index][lane] = lane_cut_take[lane][input_index];
+      end
     end
   end
 
@@ -377,10 +376,12 @@ module nd_lane_framer
     `ND_ASSERT(forward_pop_on_own_lane_a,
                forward_pop_o[input_index] |-> lane_ready_i[forward_lane_i[input_index]], clk_i,
                rst_ni)
-    `ND_ASSERT(cut_take_on_own_lane_a,
-               cut_take_o[input_index] |-> lane_ready_i[cut_lane_i[input_index]], clk_i, rst_ni)
+    `ND_ASSERT(cut_take_on_pulled_lane_a, (cut_take_o[input_index] & ~lane_ready_i) == '0, clk_i,
+               rst_ni)
     `ND_COVER(forward_pop_c, forward_pop_o[input_index], clk_i, rst_ni)
-    `ND_COVER(cut_take_c, cut_take_o[input_index], clk_i, rst_ni)
+    `ND_COVER(cut_take_c, cut_take_o[input_index] != '0, clk_i, rst_ni)
+    `ND_COVER(forward_beside_cut_c, forward_pop_o[input_index] && (cut_valid_i[input_index] != '0),
+              clk_i, rst_ni)
   end
 
   `ND_COVER(four_lane_pull_c, lane_ready_i == '1, clk_i, rst_ni)

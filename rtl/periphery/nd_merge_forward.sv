@@ -1,10 +1,12 @@
 // Forward FIFO of one merge input, with the cut frames owed between its payloads.
 // A cut owed after the last payload pushed is carried by the next payload
-// pushed and offered just before it, or offered alone once the FIFO has run
-// empty. Payloads and cuts are offered one at a time in arrival order, so a
-// lane change never overtakes a payload still waiting for the old lane. A
-// flush drops the payloads but keeps every cut owed, counted per lane and
-// offered ahead of anything pushed later.
+// pushed, or offered alone once the FIFO has run empty. When the carrying
+// payload reaches the head the cut is offered on its own lane, and if the
+// payload leaves first on another lane, the cut stays owed in a per-lane
+// count. Payloads leave in arrival order, and the head waits only for cuts
+// owed on its own lane, so a cut owed on a held lane never stops a payload
+// bound for another. A flush drops the payloads and adds every cut still owed
+// to those counts.
 
 `include "nd_assert.svh"
 
@@ -27,20 +29,21 @@ module nd_merge_forward
     output logic [   PayloadWidth-1:0] forward_payload_o,
     output logic [LaneSelectWidth-1:0] forward_lane_o,
     input  logic                       forward_pop_i,
-    output logic                       cut_valid_o,
-    output logic [LaneSelectWidth-1:0] cut_lane_o,
-    input  logic                       cut_take_i
+    output logic [       NumLanes-1:0] cut_valid_o,
+    input  logic [       NumLanes-1:0] cut_take_i
 );
 
   // A lane can owe every cut carried by the FIFO, the tail cut and the cut of
   // the stream being stopped. The count saturates beyond that, which only
   // source_field toggling on a lane that is never pulled can reach, and which
   // drops cuts that no receiver has an open stream for.
-  localparam int unsigned SpillWidth = CountWidth + 1;
-  localparam logic [SpillWidth-1:0] SpillMax = '1;
+  localparam int unsigned OwedWidth = CountWidth + 1;
+  localparam logic [OwedWidth-1:0] OwedMax = '1;
 
+  // The cut carried with a payload is owed on its own lane when cut_here is set
   typedef struct packed {
     logic cut_before;
+    logic cut_here;
     logic [LaneSelectWidth-1:0] cut_lane;
     logic [LaneSelectWidth-1:0] lane;
     logic [PayloadWidth-1:0] payload;
@@ -57,46 +60,36 @@ module nd_merge_forward
   logic [LaneSelectWidth-1:0] last_lane_q;
   logic head_cut_sent_d, head_cut_sent_q;
   logic [NumLanes-1:0][CountWidth-1:0] carried_d, carried_q;
-  logic [NumLanes-1:0][SpillWidth-1:0] spill_d, spill_q;
-  logic [NumLanes-1:0] spill_owed;
-  logic [LaneSelectWidth-1:0] spill_lane;
-  logic spill_any;
+  logic [NumLanes-1:0][OwedWidth-1:0] owed_d, owed_q;
+  logic [NumLanes-1:0] owed_any_d, owed_any_q;
   logic head_cut_pending;
   logic tail_offer;
-  logic spill_taken;
-  logic head_cut_taken;
+  logic [NumLanes-1:0] head_cut_on;
+  logic [NumLanes-1:0] tail_on;
+  logic [NumLanes-1:0] head_cut_taken;
+  logic [NumLanes-1:0] head_cut_leaves;
   logic tail_cut_taken;
 
   // Offers
-  always_comb begin
-    spill_lane = '0;
-    for (int lane = NumLanes - 1; lane >= 0; lane--) begin
-      spill_owed[lane] = (spill_q[lane] != '0);
-      if (spill_owed[lane]) begin
-        spill_lane = LaneSelectWidth'(lane);
-      end
-    end
-  end
-
-  assign spill_any = (spill_owed != '0);
+  // A take on a lane goes to the oldest cut owed there: a counted one, then
+  // the head's, then the tail cut.
   assign head_cut_pending = head_valid && head.cut_before && !head_cut_sent_q;
   assign tail_offer = !head_valid && tail_cut_q;
-  assign spill_taken = cut_take_i && spill_any;
-  assign head_cut_taken = cut_take_i && !spill_any && head_cut_pending;
-  assign tail_cut_taken = cut_take_i && !spill_any && tail_offer;
-
-  assign cut_valid_o = spill_any || head_cut_pending || tail_offer;
 
   always_comb begin
-    cut_lane_o = tail_lane_q;
-    if (spill_any) begin
-      cut_lane_o = spill_lane;
-    end else if (head_cut_pending) begin
-      cut_lane_o = head.cut_lane;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      head_cut_on[lane] = head_cut_pending && (head.cut_lane == LaneSelectWidth'(lane));
+      tail_on[lane] = tail_offer && (tail_lane_q == LaneSelectWidth'(lane));
     end
   end
 
-  assign forward_valid_o = head_valid && !spill_any && !head_cut_pending && !flush_i;
+  assign cut_valid_o = owed_any_q | head_cut_on | tail_on;
+  assign head_cut_taken = cut_take_i & ~owed_any_q & head_cut_on;
+  assign head_cut_leaves = head_cut_on & ((~owed_any_q & cut_take_i) | {NumLanes{head_pop}});
+  assign tail_cut_taken = ((cut_take_i & ~owed_any_q & tail_on) != '0);
+
+  assign forward_valid_o = head_valid && !owed_any_q[head.lane]
+      && !(head_cut_pending && head.cut_here) && !flush_i;
   assign forward_payload_o = head.payload;
   assign forward_lane_o = head.lane;
   assign head_pop = forward_pop_i && forward_valid_o;
@@ -104,6 +97,7 @@ module nd_merge_forward
   // Payload storage
   assign push_entry = '{
           cut_before: tail_cut_q && !tail_cut_taken,
+          cut_here: tail_lane_q == push_lane_i,
           cut_lane: tail_lane_q,
           lane: push_lane_i,
           payload: push_payload_i
@@ -142,7 +136,7 @@ module nd_merge_forward
 
   always_comb begin
     head_cut_sent_d = head_cut_sent_q;
-    if (head_cut_taken) begin
+    if (head_cut_taken != '0) begin
       head_cut_sent_d = 1'b1;
     end
     if (head_pop || flush_i) begin
@@ -156,37 +150,58 @@ module nd_merge_forward
     if (push_i && push_entry.cut_before) begin
       carried_d[tail_lane_q] = carried_d[tail_lane_q] + 1'b1;
     end
-    if (head_cut_taken) begin
-      carried_d[head.cut_lane] = carried_d[head.cut_lane] - 1'b1;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if (head_cut_leaves[lane]) begin
+        carried_d[lane] = carried_d[lane] - 1'b1;
+      end
     end
     if (flush_i) begin
       carried_d = '0;
     end
   end
 
-  // Cuts owed after a flush
-  // A flush turns every cut still owed into a spilled one: those carried by
-  // the FIFO, the tail cut and the cut of a stream stopped in that cycle.
+  // Cuts owed ahead of the head, per lane
+  // The head's cut joins the count when its payload leaves first on another
+  // lane. A flush adds every cut still owed: those carried by the FIFO, the
+  // tail cut and the cut of a stream stopped in that cycle. The takes and pops
+  // come from the lanes' ready inputs late in the cycle, so both outcomes of
+  // each lane's take are worked out beforehand and the take only selects one.
   always_comb begin
-    logic [SpillWidth:0] total;
-    total   = '0;
-    spill_d = spill_q;
-    if (spill_taken) begin
-      spill_d[spill_lane] = spill_q[spill_lane] - 1'b1;
-    end
-    if (flush_i) begin
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        total = {1'b0, spill_d[lane]} + (SpillWidth + 1)'(carried_q[lane]);
-        if (head_cut_taken && (head.cut_lane == LaneSelectWidth'(lane))) begin
-          total = total - 1'b1;
-        end
-        if (tail_cut_q && !tail_cut_taken && (tail_lane_q == LaneSelectWidth'(lane))) begin
-          total = total + 1'b1;
-        end
-        if (stop_i && (last_lane_q == LaneSelectWidth'(lane))) begin
-          total = total + 1'b1;
-        end
-        spill_d[lane] = (total > (SpillWidth + 1)'(SpillMax)) ? SpillMax : total[SpillWidth-1:0];
+    logic [OwedWidth:0] total;
+    logic [OwedWidth-1:0] flushed_total;
+    logic [OwedWidth-1:0] owed_up;
+    logic [OwedWidth-1:0] owed_down;
+    logic [OwedWidth-1:0] flushed_down;
+    logic joins;
+    logic leaves;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      total = (OwedWidth + 1)'(owed_q[lane]) + (OwedWidth + 1)'(carried_q[lane]);
+      if (tail_cut_q && (tail_lane_q == LaneSelectWidth'(lane))) begin
+        total = total + 1'b1;
+      end
+      if (stop_i && (last_lane_q == LaneSelectWidth'(lane))) begin
+        total = total + 1'b1;
+      end
+      flushed_total = (total > (OwedWidth + 1)'(OwedMax)) ? OwedMax : total[OwedWidth-1:0];
+      flushed_down = flushed_total - 1'b1;
+      owed_up = (owed_q[lane] == OwedMax) ? OwedMax : owed_q[lane] + 1'b1;
+      owed_down = owed_q[lane] - 1'b1;
+
+      joins = head_cut_on[lane] && head_pop && (owed_any_q[lane] || !cut_take_i[lane]);
+      leaves = owed_any_q[lane] && cut_take_i[lane];
+
+      if (flush_i) begin
+        owed_d[lane] = cut_take_i[lane] ? flushed_down : flushed_total;
+        owed_any_d[lane] = cut_take_i[lane] ? (flushed_down != '0) : (flushed_total != '0);
+      end else if (joins && !leaves) begin
+        owed_d[lane] = owed_up;
+        owed_any_d[lane] = 1'b1;
+      end else if (leaves && !joins) begin
+        owed_d[lane] = owed_down;
+        owed_any_d[lane] = (owed_down != '0);
+      end else begin
+        owed_d[lane] = owed_q[lane];
+        owed_any_d[lane] = owed_any_q[lane];
       end
     end
   end
@@ -198,13 +213,15 @@ module nd_merge_forward
       last_lane_q <= '0;
       head_cut_sent_q <= 1'b0;
       carried_q <= '0;
-      spill_q <= '0;
+      owed_q <= '0;
+      owed_any_q <= '0;
     end else begin
       tail_cut_q <= tail_cut_d;
       tail_lane_q <= tail_lane_d;
       head_cut_sent_q <= head_cut_sent_d;
       carried_q <= carried_d;
-      spill_q <= spill_d;
+      owed_q <= owed_d;
+      owed_any_q <= owed_any_d;
       if (push_i) begin
         last_lane_q <= push_lane_i;
       end
@@ -214,9 +231,8 @@ module nd_merge_forward
   // Assertions
   `ND_ASSERT(push_never_full_a, push_i |-> push_ready_o, clk_i, rst_ni)
   `ND_ASSERT(push_not_with_flush_a, !(push_i && (flush_i || stop_i)), clk_i, rst_ni)
-  `ND_ASSERT(one_offer_a, !(forward_valid_o && cut_valid_o), clk_i, rst_ni)
   `ND_ASSERT(pop_only_offered_a, forward_pop_i |-> forward_valid_o, clk_i, rst_ni)
-  `ND_ASSERT(take_only_offered_a, cut_take_i |-> cut_valid_o, clk_i, rst_ni)
+  `ND_ASSERT(take_only_offered_a, (cut_take_i & ~cut_valid_o) == '0, clk_i, rst_ni)
   `ND_ASSERT(count_in_range_a, count <= CountWidth'(DEPTH), clk_i, rst_ni)
   `ND_ASSERT(cut_only_before_new_stream_a,
              (head_valid && head.cut_before) |-> head.payload[NewStreamBit], clk_i, rst_ni)
@@ -224,20 +240,37 @@ module nd_merge_forward
       carried_in_fifo_a,
       (int'(carried_q[0]) + int'(carried_q[1]) + int'(carried_q[2]) + int'(carried_q[3])) <= int'(count),
       clk_i, rst_ni)
+  `ND_ASSERT(
+      owed_flags_a,
+      owed_any_q == {(owed_q[3] != '0), (owed_q[2] != '0), (owed_q[1] != '0), (owed_q[0] != '0)},
+      clk_i, rst_ni)
+  `ND_ASSERT(head_waits_only_for_own_lane_a,
+             (head_valid && !flush_i && !forward_valid_o) |-> cut_valid_o[head.lane], clk_i, rst_ni)
+  `ND_ASSERT(no_cut_beside_payload_a, forward_valid_o |-> !cut_valid_o[forward_lane_o], clk_i,
+             rst_ni)
+  `ND_ASSERT(tail_only_when_empty_a, (tail_on != '0) |-> !head_valid, clk_i, rst_ni)
   `ND_ASSERT(forward_held_a,
              (forward_valid_o && !forward_pop_i) |=> (flush_i || (forward_valid_o && $stable
              ({forward_payload_o, forward_lane_o}))), clk_i, rst_ni)
-  `ND_ASSERT(cut_held_a, (cut_valid_o && !cut_take_i && !flush_i) |=> (cut_valid_o && $stable
-                         (cut_lane_o)), clk_i, rst_ni)
   `ND_ASSERT_KNOWN(control_known_a, {push_i, stop_i, flush_i, forward_pop_i, cut_take_i}, clk_i,
                    rst_ni)
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane_assert
+    `ND_ASSERT(cut_held_a,
+               (cut_valid_o[lane] && !cut_take_i[lane] && !flush_i) |=> cut_valid_o[lane], clk_i,
+               rst_ni)
+  end
+
   `ND_COVER(full_c, !push_ready_o, clk_i, rst_ni)
-  `ND_COVER(cut_ahead_of_payload_c, head_cut_pending, clk_i, rst_ni)
-  `ND_COVER(cut_alone_c, tail_offer && cut_take_i, clk_i, rst_ni)
+  `ND_COVER(cut_ahead_of_payload_c, head_cut_pending && head.cut_here, clk_i, rst_ni)
+  `ND_COVER(cut_alone_c, (tail_on & cut_take_i) != '0, clk_i, rst_ni)
   `ND_COVER(flush_held_c, flush_i && head_valid, clk_i, rst_ni)
   `ND_COVER(flush_carried_c, flush_i && (carried_q != '0), clk_i, rst_ni)
-  `ND_COVER(spill_two_lanes_c, spill_any && ((spill_owed & (spill_owed - 1'b1)) != '0), clk_i,
+  `ND_COVER(owed_two_lanes_c, (cut_valid_o & (cut_valid_o - 1'b1)) != '0, clk_i, rst_ni)
+  `ND_COVER(payload_passes_cut_c, head_pop && (cut_valid_o != '0), clk_i, rst_ni)
+  `ND_COVER(head_cut_joins_owed_c, head_pop && head_cut_pending && (head_cut_taken == '0), clk_i,
             rst_ni)
+  `ND_COVER(cut_and_payload_together_c, head_pop && (cut_take_i != '0), clk_i, rst_ni)
   `ND_COVER(lane_change_waits_c,
             head_valid && (count > CountWidth'(1)) && push_i && (push_lane_i != head.lane), clk_i,
             rst_ni)

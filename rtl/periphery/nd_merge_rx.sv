@@ -29,9 +29,8 @@ module nd_merge_rx
     output logic         [     PayloadWidth-1:0] forward_payload_o,
     output logic         [  LaneSelectWidth-1:0] forward_lane_o,
     input  logic                                 forward_pop_i,
-    output logic                                 cut_valid_o,
-    output logic         [  LaneSelectWidth-1:0] cut_lane_o,
-    input  logic                                 cut_take_i,
+    output logic         [         NumLanes-1:0] cut_valid_o,
+    input  logic         [         NumLanes-1:0] cut_take_i,
     output logic                                 readback_valid_o,
     output nd_readback_t                         readback_o,
     output logic         [      SourceWidth-1:0] readback_origin_o,
@@ -219,7 +218,6 @@ module nd_merge_rx
       .forward_lane_o   (forward_lane_o),
       .forward_pop_i    (forward_pop_i),
       .cut_valid_o      (cut_valid_o),
-      .cut_lane_o       (cut_lane_o),
       .cut_take_i       (cut_take_i)
   );
 
@@ -313,7 +311,7 @@ module nd_merge_rx
              (readback_valid_o && !readback_ready_i) |=> (readback_valid_o && $stable(readback_o)),
              clk_i, rst_ni)
   `ND_ASSERT(pop_only_offered_a, forward_pop_i |-> forward_valid_o, clk_i, rst_ni)
-  `ND_ASSERT(take_only_offered_a, cut_take_i |-> cut_valid_o, clk_i, rst_ni)
+  `ND_ASSERT(take_only_offered_a, (cut_take_i & ~cut_valid_o) == '0, clk_i, rst_ni)
   `ND_ASSERT(forward_held_a,
              (forward_valid_o && !forward_pop_i) |=> (!source_field_i || (forward_valid_o && $stable
              ({forward_payload_o, forward_lane_o}))), clk_i, rst_ni)

@@ -684,9 +684,8 @@ module nd_periphery
   logic [NumInputs-1:0][PayloadWidth-1:0] forward_payload;
   logic [NumInputs-1:0][LaneSelectWidth-1:0] forward_lane;
   logic [NumInputs-1:0] forward_pop;
-  logic [NumInputs-1:0] cut_valid;
-  logic [NumInputs-1:0][LaneSelectWidth-1:0] cut_lane;
-  logic [NumInputs-1:0] cut_take;
+  logic [NumInputs-1:0][NumLanes-1:0] cut_valid;
+  logic [NumInputs-1:0][NumLanes-1:0] cut_take;
   logic [NumInputs-1:0] input_readback_dropped;
   logic [NumInputs-1:0] forwarded;
   logic [NumInputs-1:0][ForwardDiscardWidth-1:0] forward_discards;
@@ -714,7 +713,6 @@ module nd_periphery
         .forward_lane_o    (forward_lane[index]),
         .forward_pop_i     (forward_pop[index]),
         .cut_valid_o       (cut_valid[index]),
-        .cut_lane_o        (cut_lane[index]),
         .cut_take_i        (cut_take[index]),
         .readback_valid_o  (input_readback_valid[index]),
         .readback_o        (input_readback[index]),
@@ -762,7 +760,6 @@ module nd_periphery
       .forward_lane_i       (forward_lane),
       .forward_pop_o        (forward_pop),
       .cut_valid_i          (cut_valid),
-      .cut_lane_i           (cut_lane),
       .cut_take_o           (cut_take),
       .merge_enable_i       (merge_enable),
       .merge_lane_i         (merge_lane),

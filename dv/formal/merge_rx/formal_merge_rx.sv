@@ -14,7 +14,7 @@ module formal_merge_rx
     input logic [LaneSelectWidth-1:0] control_lane_i,
     input logic                       source_field_i,
     input logic                       forward_pop_i,
-    input logic                       cut_take_i,
+    input logic [       NumLanes-1:0] cut_take_i,
     input logic                       readback_ready_i,
     input logic                       watch_i
 );
@@ -44,8 +44,7 @@ module formal_merge_rx
   logic                                 forward_valid;
   logic         [     PayloadWidth-1:0] forward_payload;
   logic         [  LaneSelectWidth-1:0] forward_lane;
-  logic                                 cut_valid;
-  logic         [  LaneSelectWidth-1:0] cut_lane;
+  logic         [         NumLanes-1:0] cut_valid;
   logic                                 readback_valid;
   nd_readback_t                         readback;
   logic         [                  1:0] readback_origin;
@@ -76,7 +75,6 @@ module formal_merge_rx
       .forward_lane_o    (forward_lane),
       .forward_pop_i     (forward_pop_i),
       .cut_valid_o       (cut_valid),
-      .cut_lane_o        (cut_lane),
       .cut_take_i        (cut_take_i),
       .readback_valid_o  (readback_valid),
       .readback_o        (readback),
@@ -105,7 +103,7 @@ module formal_merge_rx
   pop_offered_m :
   assume property (@(posedge clk_i) !rst_ni || !forward_pop_i || forward_valid);
   take_offered_m :
-  assume property (@(posedge clk_i) !rst_ni || !cut_take_i || cut_valid);
+  assume property (@(posedge clk_i) !rst_ni || ((cut_take_i & ~cut_valid) == '0));
 
   // Data payloads as the specification defines them
   // A data frame is used when the synchronized lock is high and it is not the
@@ -269,6 +267,8 @@ module formal_merge_rx
   logic [    ItemWidth-1:0] head_item;
   logic                     head_in_place;
   logic [FORWARD_DEPTH-1:0] slot_in_place;
+  logic                     head_cut_here_right;
+  logic [FORWARD_DEPTH-1:0] slot_cut_here_right;
 
   assign fifo_count = dut.u_forward.u_fifo.count_q;
   assign read_pointer = dut.u_forward.u_fifo.read_pointer_q;
@@ -276,16 +276,26 @@ module formal_merge_rx
   assign write_place = (int'(read_pointer) + int'(fifo_count)) % FORWARD_DEPTH;
   assign watched_item = {watched_lane, watched_payload};
   assign head_item = dut.u_forward.u_fifo.out_data_q[ItemWidth-1:0];
+  assign head_cut_here_right = (fifo_count == '0) || (dut.u_forward.head.cut_here ==
+      (dut.u_forward.head.cut_lane == dut.u_forward.head.lane));
   assign head_in_place = (fifo_count == '0) ||
       ((watched_now && (ahead_now == '0)) ? (head_item == watched_item) : !head_item[MarkBit]);
 
   for (genvar slot = 0; slot < FORWARD_DEPTH; slot++) begin : gen_slot
-    int                   place;
-    logic [ItemWidth-1:0] item;
+    int                         place;
+    logic [      ItemWidth-1:0] item;
+    logic                       item_cut_here;
+    logic [LaneSelectWidth-1:0] item_cut_lane;
+    logic [LaneSelectWidth-1:0] item_lane;
 
     assign place = (slot >= int'(read_pointer)) ? slot - int'(read_pointer) :
         FORWARD_DEPTH + slot - int'(read_pointer);
     assign item = dut.u_forward.u_fifo.storage_q[slot][ItemWidth-1:0];
+    assign item_cut_here = dut.u_forward.u_fifo.storage_q[slot][ItemWidth+LaneSelectWidth];
+    assign item_cut_lane = dut.u_forward.u_fifo.storage_q[slot][ItemWidth+:LaneSelectWidth];
+    assign item_lane = dut.u_forward.u_fifo.storage_q[slot][PayloadWidth+:LaneSelectWidth];
+    assign slot_cut_here_right[slot] = (place == 0) || (place >= int'(fifo_count)) ||
+        (item_cut_here == (item_cut_lane == item_lane));
     assign slot_in_place[slot] = (place == 0) || (place >= int'(fifo_count)) ||
         ((watched_now && (int'(ahead_now) == place)) ? (item == watched_item) : !item[MarkBit]);
   end
@@ -340,6 +350,16 @@ module formal_merge_rx
   assert property (@(posedge clk_i) !rst_ni || head_in_place);
   slots_in_place_a :
   assert property (@(posedge clk_i) !rst_ni || (slot_in_place == '1));
+  head_cut_here_a :
+  assert property (@(posedge clk_i) !rst_ni || head_cut_here_right);
+  slots_cut_here_a :
+  assert property (@(posedge clk_i) !rst_ni || (slot_cut_here_right == '1));
+  owed_flags_a :
+  assert property (@(posedge clk_i) !rst_ni ||
+                   (dut.u_forward.owed_any_q == {(dut.u_forward.owed_q[3] != '0),
+                                                 (dut.u_forward.owed_q[2] != '0),
+                                                 (dut.u_forward.owed_q[1] != '0),
+                                                 (dut.u_forward.owed_q[0] != '0)}));
 
   // Properties
   held_in_range_a :
@@ -352,7 +372,10 @@ module formal_merge_rx
                    (discards == DiscardCountWidth'(held_q) + DiscardCountWidth'(decided_q)));
   offer_while_held_a :
   assert property (@(posedge clk_i) !rst_ni || !source_field_i || (held_now == '0) ||
-                   forward_valid || cut_valid);
+                   forward_valid || (cut_valid != '0));
+  head_waits_only_for_own_lane_a :
+  assert property (@(posedge clk_i) !rst_ni || !source_field_i || (held_now == '0) ||
+                   forward_valid || cut_valid[forward_lane]);
   no_offer_when_empty_a :
   assert property (@(posedge clk_i) !rst_ni || (held_now != '0) || !forward_valid);
   watched_held_a :

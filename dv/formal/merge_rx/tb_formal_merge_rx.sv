@@ -17,9 +17,9 @@ module tb_formal_merge_rx;
   logic [LaneSelectWidth-1:0] control_lane;
   logic                       source_field;
   logic                       forward_pop;
-  logic                       cut_take;
+  logic [       NumLanes-1:0] cut_take;
   logic                       shipped_pop;
-  logic                       shipped_take;
+  logic [       NumLanes-1:0] shipped_take;
   logic                       readback_ready;
   logic                       watch;
 
@@ -92,7 +92,7 @@ module tb_formal_merge_rx;
       watched_started += harness.watch_start;
       full_cycles += (harness.held_now == Depth);
       flushes += (!source_field && harness.held_now != 0);
-      cuts += cut_take;
+      cuts += $countones(cut_take);
       shipped_left += shipped.watched_leaves;
       shipped_full_cycles += (shipped.held_now == ShippedDepth);
       shipped_flushes += (!source_field && shipped.held_now != 0);
@@ -158,9 +158,9 @@ module tb_formal_merge_rx;
     control_lane = '0;
     source_field = 1'b1;
     forward_pop = 1'b0;
-    cut_take = 1'b0;
+    cut_take = '0;
     shipped_pop = 1'b0;
-    shipped_take = 1'b0;
+    shipped_take = '0;
     readback_ready = 1'b0;
     watch = 1'b0;
 
@@ -175,9 +175,11 @@ module tb_formal_merge_rx;
         drive();
         #0.1;
         forward_pop = harness.forward_valid && (($urandom % 4) == 0);
-        cut_take = harness.cut_valid && (($urandom % 2) == 0);
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          cut_take[lane] = harness.cut_valid[lane] && (($urandom % 2) == 0);
+          shipped_take[lane] = shipped.cut_valid[lane] && (($urandom % 2) == 0);
+        end
         shipped_pop = shipped.forward_valid && (($urandom % 8) == 0);
-        shipped_take = shipped.cut_valid && (($urandom % 2) == 0);
         @(negedge clk);
       end
     end

@@ -115,9 +115,8 @@ module tb_framer;
   logic [NumInputs-1:0][PayloadWidth-1:0] forward_payload;
   logic [NumInputs-1:0][LaneSelectWidth-1:0] forward_lane;
   logic [NumInputs-1:0] forward_pop;
-  logic [NumInputs-1:0] cut_valid;
-  logic [NumInputs-1:0][LaneSelectWidth-1:0] cut_lane;
-  logic [NumInputs-1:0] cut_take;
+  logic [NumInputs-1:0][NumLanes-1:0] cut_valid;
+  logic [NumInputs-1:0][NumLanes-1:0] cut_take;
   logic [NumInputs-1:0] merge_enable;
   logic [NumInputs-1:0][LaneSelectWidth-1:0] merge_lane;
   logic [NumLanes-1:0][65:0] lane_frame;
@@ -146,7 +145,6 @@ module tb_framer;
       .forward_lane_i       (forward_lane),
       .forward_pop_o        (forward_pop),
       .cut_valid_i          (cut_valid),
-      .cut_lane_i           (cut_lane),
       .cut_take_o           (cut_take),
       .merge_enable_i       (merge_enable),
       .merge_lane_i         (merge_lane),
@@ -281,7 +279,7 @@ module tb_framer;
   int pace_count[NumLanes];
   int last_forward[NumLanes];
   logic [NumInputs-1:0] expect_forward_pop;
-  logic [NumInputs-1:0] expect_cut_take;
+  logic [NumInputs-1:0][NumLanes-1:0] expect_cut_take;
   int quiet_cycles;
   int apply_wait;
   logic first_cycle;
@@ -492,14 +490,12 @@ module tb_framer;
         merge_enable[index] <= input_enable[index];
         merge_lane[index] <= LaneSelectWidth'(input_lane[index]);
         forward_valid[index] <= 1'b0;
-        cut_valid[index] <= 1'b0;
+        cut_valid[index] <= '0;
         forward_payload[index] <= {$urandom, $urandom};
         forward_lane[index] <= LaneSelectWidth'($urandom);
-        cut_lane[index] <= LaneSelectWidth'($urandom);
         if (offers[index].size() > 0) begin
           if (offers[index][0].is_cut) begin
-            cut_valid[index] <= 1'b1;
-            cut_lane[index]  <= LaneSelectWidth'(offers[index][0].lane);
+            cut_valid[index] <= NumLanes'(1) << offers[index][0].lane;
           end else if (active_source_field) begin
             forward_valid[index] <= 1'b1;
             forward_payload[index] <= offers[index][0].data;
@@ -681,12 +677,12 @@ module tb_framer;
 
     chosen = -1;
     for (int index = NumInputs - 1; index >= 0; index--) begin
-      if (cut_valid[index] && int'(cut_lane[index]) == lane) chosen = index;
+      if (cut_valid[index][lane]) chosen = index;
     end
     if (chosen >= 0) begin
       expect_kind[lane] = ExpectCut;
       expect_payload[lane] = cut_payload(chosen + 1);
-      expect_cut_take[chosen] = 1'b1;
+      expect_cut_take[chosen][lane] = 1'b1;
       return;
     end
 
@@ -814,7 +810,9 @@ module tb_framer;
         void'(origin_queue.pop_front());
       end
       for (int index = 0; index < NumInputs; index++) begin
-        if (expect_forward_pop[index] || expect_cut_take[index]) void'(offers[index].pop_front());
+        if (expect_forward_pop[index] || (expect_cut_take[index] != '0)) begin
+          void'(offers[index].pop_front());
+        end
       end
       first_cycle = 1'b0;
 
@@ -920,7 +918,6 @@ module tb_framer;
     forward_payload = '0;
     forward_lane = '0;
     cut_valid = '0;
-    cut_lane = '0;
     merge_enable = '0;
     merge_lane = '0;
     service_ratio = ResetServiceRatio;

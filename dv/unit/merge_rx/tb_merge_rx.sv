@@ -70,9 +70,8 @@ module tb_merge_rx;
   logic [PayloadWidth-1:0] forward_payload;
   logic [1:0] forward_lane;
   logic forward_pop;
-  logic cut_valid;
-  logic [1:0] cut_lane;
-  logic cut_take;
+  logic [NumLanes-1:0] cut_valid;
+  logic [NumLanes-1:0] cut_take;
   logic readback_valid;
   nd_readback_t readback;
   logic [1:0] readback_origin;
@@ -103,7 +102,6 @@ module tb_merge_rx;
       .forward_lane_o    (forward_lane),
       .forward_pop_i     (forward_pop),
       .cut_valid_o       (cut_valid),
-      .cut_lane_o        (cut_lane),
       .cut_take_i        (cut_take),
       .readback_valid_o  (readback_valid),
       .readback_o        (readback),
@@ -142,6 +140,9 @@ module tb_merge_rx;
   int unsigned count_disabled;
   int unsigned count_resets;
   int unsigned count_spilled_runs;
+  int unsigned count_cut_bypasses;
+  int unsigned count_cut_takes[NumLanes];
+  int unsigned count_lane_pops[NumLanes];
 
   function automatic void fail(input string message);
     errors++;
@@ -334,12 +335,27 @@ module tb_merge_rx;
     return flushed;
   endfunction
 
-  // Cuts at the head of the list are owed on different lanes or are the same
-  // frame, so they may leave in any order
+  // A cut may leave once every payload ahead of it has left. Cuts on one lane
+  // are the same frame, and cuts on different lanes leave in any order.
   function automatic int leading_cut(input logic [1:0] lane);
     foreach (owed[index]) begin
       if (!owed[index].is_cut || owed[index].made >= cycle) return -1;
       if (owed[index].lane == lane) return index;
+    end
+    return -1;
+  endfunction
+
+  // Payloads leave in arrival order, each after the cuts ahead of it on its
+  // own lane but not after those owed on another lane
+  function automatic int leading_payload();
+    foreach (owed[index]) begin
+      if (!owed[index].is_cut) begin
+        if (owed[index].made >= cycle) return -1;
+        for (int ahead = 0; ahead < index; ahead++) begin
+          if (owed[ahead].lane == owed[index].lane) return -1;
+        end
+        return index;
+      end
     end
     return -1;
   endfunction
@@ -408,27 +424,27 @@ module tb_merge_rx;
     int unsigned take_percent = traffic ? setting.take_percent : 100;
     int unsigned ready_percent = traffic ? setting.ready_percent : 100;
     forward_pop = forward_valid && (($urandom % 100) < pop_percent);
-    cut_take = cut_valid && (($urandom % 100) < take_percent);
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      cut_take[lane] = cut_valid[lane] && (($urandom % 100) < take_percent);
+    end
     readback_ready = ($urandom % 100) < ready_percent;
   endfunction
 
   // Checks of this cycle's outputs against the reference
   function automatic void check_outputs();
-    logic  expect_cut;
-    logic  expect_payload;
+    logic [NumLanes-1:0] expect_cut;
+    logic expect_payload;
+    int first;
     item_t head;
-    expect_cut = 1'b0;
-    expect_payload = 1'b0;
-    if (owed.size() > 0 && owed[0].made < cycle) begin
-      head = owed[0];
-      expect_cut = head.is_cut;
-      expect_payload = !head.is_cut && source_field;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      expect_cut[lane] = (leading_cut(2'(lane)) >= 0);
     end
+    first = leading_payload();
+    expect_payload = (first >= 0) && source_field;
+    if (first >= 0) head = owed[first];
 
-    check(cut_valid == expect_cut, $sformatf("cut offer %b, expected %b", cut_valid, expect_cut));
-    if (expect_cut && cut_valid) begin
-      check(leading_cut(cut_lane) >= 0, $sformatf("cut on lane %0d, none owed there", cut_lane));
-    end
+    check(cut_valid == expect_cut, $sformatf("cut offers %b, expected %b", cut_valid, expect_cut));
+    if (expect_payload && (cut_valid != '0)) count_cut_bypasses++;
     check(forward_valid == expect_payload, $sformatf(
           "payload offer %b, expected %b", forward_valid, expect_payload));
     if (expect_payload && forward_valid) begin
@@ -482,16 +498,24 @@ module tb_merge_rx;
     expect_lock_loss = 1'b0;
     expect_dropped = 1'b0;
 
-    // Pops and takes
+    // Takes and pops
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if (cut_take[lane]) begin
+        int index = leading_cut(2'(lane));
+        if (index >= 0) owed.delete(index);
+        count_cut_takes[lane]++;
+      end
+    end
     if (forward_pop) begin
-      popped[owed[0].stream] = popped.exists(owed[0].stream) ? popped[owed[0].stream] + 1 : 1;
-      void'(owed.pop_front());
+      int index = leading_payload();
+      if (index >= 0) begin
+        popped[owed[index].stream] = popped.exists(owed[index].stream) ?
+            popped[owed[index].stream] + 1 : 1;
+        owed.delete(index);
+      end
       expect_forwarded = 1'b1;
       count_forwarded++;
-    end
-    if (cut_take) begin
-      int index = leading_cut(cut_lane);
-      if (index >= 0) owed.delete(index);
+      count_lane_pops[forward_lane]++;
     end
     if (readback_ready && slot_full) begin
       slot_full = 1'b0;
@@ -644,7 +668,7 @@ module tb_merge_rx;
         // Reset in mid traffic: nothing is offered, and the reference starts over
         reset_left--;
         forward_pop = 1'b0;
-        cut_take = 1'b0;
+        cut_take = '0;
         readback_ready = 1'b0;
         check(!forward_valid && !cut_valid && !readback_valid, "offer during reset");
         reset_reference();
@@ -668,8 +692,118 @@ module tb_merge_rx;
     rst_n = 1'b0;
     valid = 1'b0;
     forward_pop = 1'b0;
-    cut_take = 1'b0;
+    cut_take = '0;
     readback_ready = 1'b0;
+    repeat (3) @(negedge clk);
+    cycle += 3;
+  endtask
+
+  // Lane move while a cut is owed on a held lane
+  // The input forwards a stream on lane 1, lane 1 stops pulling, and the lock
+  // drops inside the stream, so a cut is owed on lane 1. The next stream goes
+  // to lane 2, faster than the FIFO could hold it if lane 2 had to wait for
+  // the cut. Lane 2 must take every payload while the cut stays owed on lane
+  // 1, and the cut must leave once lane 1 pulls again.
+  logic [NumLanes-1:0] lane_ready;
+  int unsigned case_discards;
+
+  task automatic directed_cycle(input logic send, input logic [1:0] sync,
+                                input logic [PayloadWidth-1:0] plain);
+    valid = send;
+    frame = send ? {sync, scramble(plain)} : {FrameWidth{1'bx}};
+    #0.1;
+    forward_pop = forward_valid && lane_ready[forward_lane];
+    cut_take = cut_valid & lane_ready;
+    readback_ready = 1'b1;
+    #0.1;
+    check_outputs();
+    step_reference();
+    case_discards += discards;
+    @(negedge clk);
+    cycle++;
+  endtask
+
+  task automatic directed_gap(input int unsigned cycles);
+    repeat (cycles) directed_cycle(1'b0, 2'b00, '0);
+  endtask
+
+  task automatic directed_idle();
+    directed_cycle(1'b1, 2'b10, {TypeIdle, 55'd0, 1'b1});
+  endtask
+
+  task automatic directed_data(input logic first);
+    logic [PayloadWidth-1:0] plain;
+    send_serial++;
+    plain = {$urandom, $urandom};
+    plain[63] = first;
+    plain[62:61] = 2'b00;
+    plain[15:0] = 16'(send_serial);
+    directed_cycle(1'b1, 2'b01, plain);
+  endtask
+
+  task automatic run_lane_move();
+    int unsigned pops_before;
+    int unsigned takes_before;
+    int unsigned waits;
+    reset_reference();
+    lane_ready = '1;
+    lock = 1'b1;
+    source_field = 1'b1;
+    control_enable = 1'b1;
+    control_lane = 2'd1;
+    rst_n = 1'b1;
+    case_discards = 0;
+    directed_gap(4);
+    repeat (2) begin
+      directed_idle();
+      directed_gap(3);
+    end
+
+    for (int index = 0; index < 10; index++) begin
+      directed_data(index == 0);
+      directed_gap(3);
+    end
+    directed_gap(20);
+    check(owed.size() == 0, "first stream not taken by lane 1");
+
+    lane_ready[1] = 1'b0;
+    lock = 1'b0;
+    directed_gap(10);
+    lock = 1'b1;
+    directed_gap(6);
+    check(cut_valid == 4'b0010, $sformatf("cut offers %b after the lock drop", cut_valid));
+
+    control_lane = 2'd2;
+    directed_idle();
+    directed_gap(3);
+    directed_idle();
+    directed_gap(3);
+    pops_before  = count_lane_pops[2];
+    takes_before = count_cut_takes[1];
+    for (int index = 0; index < 2 * ForwardDepth; index++) begin
+      directed_data(index == 0);
+      directed_gap(1);
+    end
+    directed_gap(10);
+    check(count_lane_pops[2] - pops_before == 2 * ForwardDepth, $sformatf(
+          "lane 2 took %0d payloads of %0d", count_lane_pops[2] - pops_before, 2 * ForwardDepth));
+    check(case_discards == 0, $sformatf("%0d payloads discarded", case_discards));
+    check(count_cut_takes[1] == takes_before && cut_valid == 4'b0010,
+          "cut on lane 1 not kept while lane 1 is held");
+
+    lane_ready[1] = 1'b1;
+    waits = 0;
+    while (cut_valid != '0 && waits < 4) begin
+      directed_gap(1);
+      waits++;
+    end
+    check(count_cut_takes[1] == takes_before + 1, "cut not taken when lane 1 pulls again");
+    directed_gap(4);
+    check(owed.size() == 0 && cut_valid == '0 && !forward_valid, "offers left after the lane move");
+    rst_n = 1'b0;
+    valid = 1'b0;
+    forward_pop = 1'b0;
+    cut_take = '0;
     repeat (3) @(negedge clk);
     cycle += 3;
   endtask
@@ -690,7 +824,7 @@ module tb_merge_rx;
     control_lane = 2'd0;
     source_field = 1'b1;
     forward_pop = 1'b0;
-    cut_take = 1'b0;
+    cut_take = '0;
     readback_ready = 1'b0;
     reset_reference();
 
@@ -714,12 +848,16 @@ module tb_merge_rx;
       $display("episode %0d: %0d forwarded, %0d streams, %0d cuts, %0d discards when full",
                episode, count_forwarded, count_started, count_cuts, count_full);
     end
+    run_lane_move();
+    $display("lane move: %0d forwarded, %0d cuts, %0d errors so far", count_forwarded, count_cuts,
+             errors);
 
     $display("%0d flushed, %0d source faults, %0d layout off, %0d source field off", count_flushed,
              count_source_faults, count_layout_discards, count_source_field_discards);
     $display("%0d cuts ahead of payloads, %0d lane moves, %0d readbacks, %0d readback drops",
              count_cuts_ahead, count_lane_moves, count_readbacks, count_readback_drops);
     $display("%0d cycles with the source field off and several cuts owed", count_spilled_runs);
+    $display("%0d payloads offered beside a cut owed on another lane", count_cut_bypasses);
     $display("%0d frame errors, %0d lock losses, %0d first frames, %0d disabled, %0d resets",
              count_errors, count_lock_losses, count_first_skipped, count_disabled, count_resets);
     $display("%0d first frames after a quiet lock drop, %0d of them stale control frames",
@@ -730,7 +868,8 @@ module tb_merge_rx;
         count_readbacks == 0 || count_readback_drops == 0 || count_errors == 0 ||
         count_lock_losses == 0 || count_first_skipped == 0 || count_disabled == 0 ||
         count_first_after_quiet_drop == 0 || count_first_stale_type == 0 ||
-        count_resets == 0 || count_spilled_runs == 0) begin
+        count_resets == 0 || count_spilled_runs == 0 ||
+        count_cut_bypasses == 0) begin
       fail("a case of the test never happened");
     end
     $display("%0d checks, %0d errors", checks, errors);
