@@ -1,12 +1,12 @@
 // Forward FIFO of one merge input, with the cut frames owed between its payloads.
 // A cut owed after the last payload pushed is carried by the next payload
 // pushed, or offered alone once the FIFO has run empty. When the carrying
-// payload reaches the head the cut is offered on its own lane, and if the
-// payload leaves first on another lane, the cut stays owed in a per-lane
-// count. Payloads leave in arrival order, and the head waits only for cuts
+// payload reaches the head, its cut is offered on the cut's lane and moves to
+// a per-lane count of cuts owed ahead of the head unless a take gets it in that
+// cycle. Payloads leave in arrival order, and the head waits only for cuts
 // owed on its own lane, so a cut owed on a held lane never stops a payload
 // bound for another. A flush drops the payloads and adds every cut still owed
-// to those counts.
+// to the counts.
 
 `include "nd_assert.svh"
 
@@ -58,7 +58,7 @@ module nd_merge_forward
   logic tail_cut_d, tail_cut_q;
   logic [LaneSelectWidth-1:0] tail_lane_d, tail_lane_q;
   logic [LaneSelectWidth-1:0] last_lane_q;
-  logic head_cut_sent_d, head_cut_sent_q;
+  logic head_cut_moved_d, head_cut_moved_q;
   logic [NumLanes-1:0][CountWidth-1:0] carried_d, carried_q;
   logic [NumLanes-1:0][OwedWidth-1:0] owed_d, owed_q;
   logic [NumLanes-1:0] owed_any_d, owed_any_q;
@@ -67,13 +67,12 @@ module nd_merge_forward
   logic [NumLanes-1:0] head_cut_on;
   logic [NumLanes-1:0] tail_on;
   logic [NumLanes-1:0] head_cut_taken;
-  logic [NumLanes-1:0] head_cut_leaves;
   logic tail_cut_taken;
 
   // Offers
   // A take on a lane goes to the oldest cut owed there: a counted one, then
   // the head's, then the tail cut.
-  assign head_cut_pending = head_valid && head.cut_before && !head_cut_sent_q;
+  assign head_cut_pending = head_valid && head.cut_before && !head_cut_moved_q;
   assign tail_offer = !head_valid && tail_cut_q;
 
   always_comb begin
@@ -85,7 +84,6 @@ module nd_merge_forward
 
   assign cut_valid_o = owed_any_q | head_cut_on | tail_on;
   assign head_cut_taken = cut_take_i & ~owed_any_q & head_cut_on;
-  assign head_cut_leaves = head_cut_on & ((~owed_any_q & cut_take_i) | {NumLanes{head_pop}});
   assign tail_cut_taken = ((cut_take_i & ~owed_any_q & tail_on) != '0);
 
   assign forward_valid_o = head_valid && !owed_any_q[head.lane]
@@ -134,13 +132,14 @@ module nd_merge_forward
     end
   end
 
+  // The head's cut leaves the entry in its first cycle at the head
   always_comb begin
-    head_cut_sent_d = head_cut_sent_q;
-    if (head_cut_taken != '0) begin
-      head_cut_sent_d = 1'b1;
+    head_cut_moved_d = head_cut_moved_q;
+    if (head_cut_pending) begin
+      head_cut_moved_d = 1'b1;
     end
     if (head_pop || flush_i) begin
-      head_cut_sent_d = 1'b0;
+      head_cut_moved_d = 1'b0;
     end
   end
 
@@ -151,7 +150,7 @@ module nd_merge_forward
       carried_d[tail_lane_q] = carried_d[tail_lane_q] + 1'b1;
     end
     for (int lane = 0; lane < NumLanes; lane++) begin
-      if (head_cut_leaves[lane]) begin
+      if (head_cut_on[lane]) begin
         carried_d[lane] = carried_d[lane] - 1'b1;
       end
     end
@@ -161,11 +160,12 @@ module nd_merge_forward
   end
 
   // Cuts owed ahead of the head, per lane
-  // The head's cut joins the count when its payload leaves first on another
-  // lane. A flush adds every cut still owed: those carried by the FIFO, the
-  // tail cut and the cut of a stream stopped in that cycle. The takes and pops
-  // come from the lanes' ready inputs late in the cycle, so both outcomes of
-  // each lane's take are worked out beforehand and the take only selects one.
+  // The head's cut joins the count unless it is taken at once. A flush adds
+  // every cut still owed: those carried by the FIFO, the tail cut and the cut
+  // of a stream stopped in that cycle. The takes come from the lanes' ready
+  // inputs late in the cycle, so both outcomes of each lane's take are worked
+  // out beforehand and the take only selects one. Moving the head's cut
+  // without waiting for its payload to leave keeps the pops off these counts.
   always_comb begin
     logic [OwedWidth:0] total;
     logic [OwedWidth-1:0] flushed_total;
@@ -187,7 +187,7 @@ module nd_merge_forward
       owed_up = (owed_q[lane] == OwedMax) ? OwedMax : owed_q[lane] + 1'b1;
       owed_down = owed_q[lane] - 1'b1;
 
-      joins = head_cut_on[lane] && head_pop && (owed_any_q[lane] || !cut_take_i[lane]);
+      joins = head_cut_on[lane] && (owed_any_q[lane] || !cut_take_i[lane]);
       leaves = owed_any_q[lane] && cut_take_i[lane];
 
       if (flush_i) begin
@@ -211,14 +211,14 @@ module nd_merge_forward
       tail_cut_q <= 1'b0;
       tail_lane_q <= '0;
       last_lane_q <= '0;
-      head_cut_sent_q <= 1'b0;
+      head_cut_moved_q <= 1'b0;
       carried_q <= '0;
       owed_q <= '0;
       owed_any_q <= '0;
     end else begin
       tail_cut_q <= tail_cut_d;
       tail_lane_q <= tail_lane_d;
-      head_cut_sent_q <= head_cut_sent_d;
+      head_cut_moved_q <= head_cut_moved_d;
       carried_q <= carried_d;
       owed_q <= owed_d;
       owed_any_q <= owed_any_d;
@@ -268,8 +268,7 @@ module nd_merge_forward
   `ND_COVER(flush_carried_c, flush_i && (carried_q != '0), clk_i, rst_ni)
   `ND_COVER(owed_two_lanes_c, (cut_valid_o & (cut_valid_o - 1'b1)) != '0, clk_i, rst_ni)
   `ND_COVER(payload_passes_cut_c, head_pop && (cut_valid_o != '0), clk_i, rst_ni)
-  `ND_COVER(head_cut_joins_owed_c, head_pop && head_cut_pending && (head_cut_taken == '0), clk_i,
-            rst_ni)
+  `ND_COVER(head_cut_joins_owed_c, head_cut_pending && (head_cut_taken == '0), clk_i, rst_ni)
   `ND_COVER(cut_and_payload_together_c, head_pop && (cut_take_i != '0), clk_i, rst_ni)
   `ND_COVER(lane_change_waits_c,
             head_valid && (count > CountWidth'(1)) && push_i && (push_lane_i != head.lane), clk_i,
