@@ -700,7 +700,9 @@ module tb_merge_rx;
 
   // Lane move while a cut is owed on a held lane
   // The input forwards a stream on lane 1, lane 1 stops pulling, and the lock
-  // drops inside the stream, so a cut is owed on lane 1. The next stream goes
+  // drops inside the stream, or the source field turns off for a while, so a
+  // cut is owed on lane 1 (carried by the next payload, or spilled by the
+  // flush). The next stream goes
   // to lane 2, faster than the FIFO could hold it if lane 2 had to wait for
   // the cut. Lane 2 must take every payload while the cut stays owed on lane
   // 1, and the cut must leave once lane 1 pulls again.
@@ -741,7 +743,7 @@ module tb_merge_rx;
     directed_cycle(1'b1, 2'b01, plain);
   endtask
 
-  task automatic run_lane_move();
+  task automatic run_lane_move(input logic by_flush);
     int unsigned pops_before;
     int unsigned takes_before;
     int unsigned waits;
@@ -767,9 +769,15 @@ module tb_merge_rx;
     check(owed.size() == 0, "first stream not taken by lane 1");
 
     lane_ready[1] = 1'b0;
-    lock = 1'b0;
-    directed_gap(10);
-    lock = 1'b1;
+    if (by_flush) begin
+      source_field = 1'b0;
+      directed_gap(10);
+      source_field = 1'b1;
+    end else begin
+      lock = 1'b0;
+      directed_gap(10);
+      lock = 1'b1;
+    end
     directed_gap(6);
     check(cut_valid == 4'b0010, $sformatf("cut offers %b after the lock drop", cut_valid));
 
@@ -848,9 +856,11 @@ module tb_merge_rx;
       $display("episode %0d: %0d forwarded, %0d streams, %0d cuts, %0d discards when full",
                episode, count_forwarded, count_started, count_cuts, count_full);
     end
-    run_lane_move();
-    $display("lane move: %0d forwarded, %0d cuts, %0d errors so far", count_forwarded, count_cuts,
-             errors);
+    for (int by_flush = 0; by_flush < 2; by_flush++) begin
+      run_lane_move(1'(by_flush));
+      $display("lane move after a %s: %0d forwarded, %0d cuts, %0d errors so far",
+               by_flush ? "flush" : "lock drop", count_forwarded, count_cuts, errors);
+    end
 
     $display("%0d flushed, %0d source faults, %0d layout off, %0d source field off", count_flushed,
              count_source_faults, count_layout_discards, count_source_field_discards);
