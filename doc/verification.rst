@@ -528,7 +528,7 @@ in ``dv/formal/``.
      - ``fifo``, depth 2, 3 and 4
      - abc pdr
      - proved
-   * - one input's forwarded payloads leave whole (payload, source and lane) in arrival order, each once or counted as discarded, and something is offered while payloads are held
+   * - one input's forwarded payloads leave whole (payload, source and lane) in arrival order, each once or counted as discarded, and while the source field is on the head payload is offered unless a cut frame is offered on its own lane
      - ``merge_rx``, forward FIFO of 4, 8 and 16 payloads
      - smtbmc yices (4 and 8) and bitwuzla (16), k-induction
      - proved
