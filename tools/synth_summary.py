@@ -3,7 +3,9 @@
 
 Usage: synth_summary.py SYNTH_DIR REPORT_DIR BLOCK:INSTANCES:INNER...
 INNER names the blocks and boxes that a block places (joined by +), whose
-cells are counted apart. Every figure must be found, or the script fails.
+cells are counted apart. Every figure must be found, and every block must
+meet setup at WC both by the timer and by gatesyn's estimate, or the script
+fails. Hold at BC is only reported, because the clocks are ideal before layout.
 """
 
 import re
@@ -13,6 +15,10 @@ from pathlib import Path
 
 
 class Missing(Exception):
+    pass
+
+
+class Violated(Exception):
     pass
 
 
@@ -174,10 +180,20 @@ def main():
     (report_dir / "summary.md").write_text(text)
     print(text, end="")
 
+    # Negative setup slack at WC
+    misses = []
+    for row in rows:
+        if row[6] < 0:
+            misses.append(f"{row[0]} misses setup at WC by the timer: {row[6]:.1f} ps")
+        if row[5] is not None and row[5] < 0:
+            misses.append(f"{row[0]} misses setup at WC by the synthesis estimate: {row[5]:+d} ps")
+    if misses:
+        raise Violated("; ".join(misses))
+
 
 if __name__ == "__main__":
     try:
         main()
-    except (Missing, ValueError, IndexError) as error:
+    except (Missing, Violated, ValueError, IndexError) as error:
         print(f"synth summary: FAILED: {error}", file=sys.stderr)
         sys.exit(1)
