@@ -34,13 +34,19 @@ link_design $top
 read_sdc [setting TIMING_SDC]
 
 # Worst slacks and paths
+# find_timing_paths gives the worst path of each path group, clock and
+# asynchronous (recovery and removal) apart, in no order of slack
 set channel [open $out/slack.rpt w]
 foreach {kind corner} {max WC min BC} {
   set paths [find_timing_paths -path_delay $kind -scenes $corner -group_path_count 1]
   if {[llength $paths] == 0} {
     puts $channel "$kind $corner none"
   } else {
-    puts $channel "$kind $corner [format %.1f [get_property [lindex $paths 0] slack]]"
+    set worst [get_property [lindex $paths 0] slack]
+    foreach path $paths {
+      set worst [expr {min($worst, [get_property $path slack])}]
+    }
+    puts $channel "$kind $corner [format %.1f $worst]"
   }
 }
 close $channel
