@@ -38,7 +38,9 @@ set_max_fanout 24 [current_design]
 set_max_capacitance 8 [current_design]
 
 # Reset
-# The reset net is not buffered before placement, so only data pins are timed.
+# The reset net is not buffered before placement, so no path from it is timed
+# here. Besides the clears, it holds the three clock gates open in reset, and
+# the core's layout times those enable paths from the port with the others.
 set_false_path -from [get_ports rst_ni]
 
 # Broadcast word to the region state
