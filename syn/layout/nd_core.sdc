@@ -54,11 +54,17 @@ set_max_capacitance 32 [current_design]
 set_false_path -to [all_registers -async_pins]
 
 # Broadcast word to the region state
-# The regions run on the crossing clock. The column's last copy of the
-# broadcast word changes only at a crossing edge and is captured by the regions
-# at the next one, 12 cycles later. The hold check stays at the launching edge.
-# Slot advances and column enables reach the regions from registers that can
-# change in any cycle, so they keep one cycle.
-set region_state [get_cells -hierarchical *u_region*]
-set_multicycle_path -setup 12 -from [get_ports bcast_i*] -to $region_state
-set_multicycle_path -hold 11 -from [get_ports bcast_i*] -to $region_state
+# The regions run on the crossing clock. The core's copy of the broadcast word
+# and column enable loads on that clock, once per crossing, and the regions
+# capture it at the next crossing edge, 12 cycles later. The hold check stays
+# at the launching edge. The arriving word at the ports, the slot advances and
+# the analog pulse reach registers that load in any cycle or at this edge, and
+# the regions' fine capture registers (level_q, value_q) load in every cycle,
+# so all of these keep one cycle. The lists are those of synthesis.
+set word_copy [get_cells {word_q* enable_q*}]
+set region_state [get_cells -hierarchical {*u_region*cfg_q* *u_region*sample_q*
+  *u_region*state_q* *u_region*label_q* *u_region*tot_q* *u_region*counting_q*
+  *u_region*stored_q* *u_region*lost_q* *u_region*dropped_q* *u_region*hitor_q*
+  *u_region*fine_q* *u_region*stamp_low_q*}]
+set_multicycle_path -setup 12 -from $word_copy -to $region_state
+set_multicycle_path -hold 11 -from $word_copy -to $region_state

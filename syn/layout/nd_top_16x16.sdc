@@ -50,13 +50,20 @@ set_false_path -from [get_ports cmd_lock_i]
 set_false_path -to [all_registers -async_pins]
 
 # Broadcast word to the region state
-# The regions run on the crossing clock, which pulses once per crossing. The
-# last copy of the broadcast word in each core group changes only at a
-# crossing edge and is captured at the next one, 12 cycles later. The hold
+# The regions run on the crossing clock, which pulses once per crossing. Each
+# core's copy of the broadcast word and column enable loads at a crossing edge
+# and is captured by its regions at the next one, 12 cycles later. The hold
 # check stays at the launching edge, where the regions capture the old word.
-# Slot advances and column enables reach the regions from registers that can
-# change in any cycle, so they keep one cycle.
-set bcast_copies [get_cells -hierarchical *group_bcast_q*]
-set region_state [get_cells -hierarchical *u_region*]
-set_multicycle_path -setup 12 -from $bcast_copies -to $region_state
-set_multicycle_path -hold 11 -from $bcast_copies -to $region_state
+# The arriving word, the slot advances and the analog pulse reach the regions
+# from registers that can change in any cycle, and the regions' fine capture
+# registers load in every cycle, so they keep one cycle. The lists are those of
+# the synthesis constraints.
+set word_copies [get_cells -hierarchical {*u_core*word_q* *u_core*enable_q*}]
+set region_state [get_cells -hierarchical {*u_region*cfg_q* *u_region*sample_q*
+  *u_region*state_q* *u_region*label_q* *u_region*tot_q* *u_region*counting_q*
+  *u_region*stored_q* *u_region*lost_q* *u_region*dropped_q* *u_region*hitor_q*
+  *u_region*fine_q* *u_region*stamp_low_q*}]
+if {[llength $region_state] > 0} {
+  set_multicycle_path -setup 12 -from $word_copies -to $region_state
+  set_multicycle_path -hold 11 -from $word_copies -to $region_state
+}
