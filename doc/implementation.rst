@@ -58,11 +58,12 @@ rises.
 
 Up a column the release registers are cleared by the column's reset, which
 is the periphery's release register at the foot, and take the release as
-data. The first hop register and the two release pipes that start at the foot
-take a high input when that reset rises, so their clears must be reached
-within one cycle. The first hop is 2 mm up a full-height column, so the
-full-size column still has one such clear net of a hop's length, which no
-layout covers.
+data. The first hop register, the first stage of the two release pipes that
+start at the foot and the first release register of the bottom group's feed
+pad take a high input when that reset rises, so their clears must be reached
+within one cycle, and the column's constraints time them so (see Synthesis).
+The first hop is 2 mm up a full-height column, so the full-size column still
+has one such clear net of a hop's length, which no layout covers.
 
 Every stage of the sum tree does at most one add, and a node lies between its inputs but no nearer the feet than
 an even share of the far column's way to the middle, so at full width no
@@ -216,6 +217,17 @@ the slot advances have at most 2,020.1 ps required. The core's two clock
 gates are enabled by the crossing strobe and by the core's pending work and
 chain state.
 
+The column's reset port keeps the budget of the other ports. The clear of
+the first hop release register meets the clock with +1,073.2 ps at WC by the
+timer (``make build/synth/nd_column/timing.done``), where the reset arrives
+at 984.3 ps (the port's 833.2 ps and two buffers) against 2,057.5 ps
+required. The timer has no wires, so the 2 mm from the foot to that register
+are not in the figure. The clears of the three other registers that must
+leave reset within one cycle, all at the foot, meet with +1,073.8 ps or more.
+The column's model carries the check at its reset pin, which the matrix's
+timing meets with +1,001.3 ps (``make synth``), and the chip's timing holds it
+too.
+
 What synthesis does not time:
 
 - In the top's synthesis the matrix is a box without a model, whose port
@@ -230,7 +242,13 @@ What synthesis does not time:
 - The RAM macro has one corner's library, used for both corners.
 - The reset synchronizer's output and the last release registers drive
   asynchronous clears, whose paths are not timed before placement. The
-  release from one release register to the next is timed as data.
+  release from one release register to the next is timed as data. In the
+  column the reset port is timed like the other ports, and the clears of the
+  four registers that take a high input when it rises are timed within one
+  cycle. Synthesis ties the first hop's data input high, which its clear
+  makes equal, so that register is timed at its clear alone. The core's reset
+  net also enables its clock gates in reset, and those paths are timed only
+  by the core's layout.
 
 Layout
 ------
@@ -555,7 +573,7 @@ Other limits
 - Hold is negative in every block before layout (ideal clocks), the matrix is a box without a model in the top's synthesis, the column's timing model leaves out its cores, and the core's model leaves out the broadcast multicycle.
 - At full width, the periphery's 2 mm link, tree and reset release stages are timed only by the 2 mm hop layout and by their placement on the hops, because no full-width periphery is laid out.
 - At full width the synchronized reset clears registers up to 10 mm from the middle of the periphery, but the layout's reset step gives those clears two cycles, and at 10 columns the reset took 2.8 ns to reach the feet 1.8 mm out. A register h hops out takes a high input no earlier than h cycles after the reset rises, so a multicycle that grows with the hop would hold, but none is set and no full-width layout times it.
-- Up a full-height column the first hop's release register is cleared by the column's reset 2 mm below it and takes a high input in the cycle that reset rises, so that clear net must be reached within one cycle, and no layout covers it.
+- Up a full-height column the first hop's release register is cleared by the column's reset 2 mm below it and takes a high input in the cycle that reset rises, so that clear net must be reached within one cycle. Synthesis times it so without wires, and no layout covers it.
 - The RAM macro has one corner's library, used for both corners.
 - Clock skew between blocks is not covered by any layout, because each block's port delays assume the far side has its own insertion delay.
 - The layout power figure uses the flow's default switching activity.
