@@ -213,9 +213,9 @@ paths, and all 4,816 region registers end one, the latest arriving at
 1,163.5 ps. The other ten bits (the inject width and the close fields) start
 none. The arriving word, the slot advances and the pixel inputs reach the
 region state and the analog pulse registers in one cycle, and the paths from
-the slot advances have at most 2,020.1 ps required. The core's two clock
-gates are enabled by the crossing strobe and by the core's pending work and
-chain state.
+the slot advances have at most 2,020.1 ps required. The core's three clock
+gates are enabled by the crossing strobe, by the core's pending work and
+chain state, and by the fine time enables of its pixels.
 
 The column's reset port keeps the budget of the other ports. The clear of
 the first hop release register meets the clock with +1,073.2 ps at WC by the

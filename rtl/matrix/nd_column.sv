@@ -57,9 +57,10 @@ module nd_column
   // Hop h counts from the foot, and the group h hops up pads the rest of
   // ColumnHops where it is placed. The reset release climbs the same hops as
   // data, and every core and the foot take it through a last register of
-  // their own. Every release register is cleared by rst_ni. Only the first hop
-  // and the two release pipes that start at the foot take a high input when
-  // rst_ni rises, so only their clears are timed within one cycle.
+  // their own. Every release register is cleared by rst_ni. Only the first hop,
+  // the two release pipes that start at the foot and the release carried in
+  // the bottom group's feed pad take a high input when rst_ni rises, so only
+  // their clears are timed within one cycle.
   typedef struct packed {
     logic stb;
     logic enable;
