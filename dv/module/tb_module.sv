@@ -206,7 +206,7 @@ module tb_module;
   int end_crossing;
   bit started;
   int run_seed;
-  bit hold;
+  logic [NumLanes-1:0] hold;
   int cycles_since_release[Chips];
   int frame_dump;
 
@@ -267,7 +267,7 @@ module tb_module;
           .jitter_pct    (jitter_pct[chip]),
           .stall_permille(stall_permille[chip]),
           .stall_max     (stall_max[chip]),
-          .hold          (chip == 0 && hold),
+          .hold          (chip == 0 && hold[lane]),
           .lane_valid    (lane_valid[chip][lane]),
           .lane_ready    (lane_ready[chip][lane])
       );
@@ -425,7 +425,7 @@ module tb_module;
         errors++;
         finish_run();
       end
-      if (!rst_n[0] || hold) last_take_cycle = cycle;
+      if (!rst_n[0] || &hold) last_take_cycle = cycle;
       if (cycle - last_take_cycle > longint'(TakeLimit) + longint'(pace_x100[0] / 2 +
                                                                     20 * stall_max[0])) begin
         $error("watchdog: no frame taken from the primary for %0d cycles", cycle - last_take_cycle);
@@ -458,7 +458,7 @@ module tb_module;
     logic [Pixels-1:0] disc_next;
 
     crossing <= number;
-    hold <= tb_host_hold(number) != 0;
+    hold <= NumLanes'(tb_host_hold(number));
 
     if (number % SymbolCrossings == 0) begin
       for (int chip = 0; chip < Chips; chip++) begin
@@ -603,7 +603,7 @@ module tb_module;
     cmd_valid = 1'b0;
     cmd_symbol = '0;
     cmd_lock = 1'b1;
-    hold = 1'b0;
+    hold = '0;
     crossing = 0;
     cycle = 0;
     errors = 0;
