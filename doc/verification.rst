@@ -155,7 +155,7 @@ Where a quantity is not seen at the chip's ports, the model's check is loose:
      - either way for a payload received in the crossing of a lock change or the next, within a crossing of a ``MERGE_CONTROL`` write (at new-stream payloads), while the forward FIFO may hold 16 payloads, and from an ``OUTPUT_MODE`` write that changes ``source_field`` until a lane states the new layout. A payload that may have been in the FIFO when ``source_field`` turned off may be lost, and one received in the last 64 crossings of a run or reset period need not come out.
      - the testbench gives each input frame and each choice of a lane only its crossing, and the active ``source_field`` is seen only in the layout bits
    * - cut frames after a forwarded stream that ended at its end item
-     - required only after a stop that the model is sure of (an error frame, a lock fall or a layout turned off, with ``source_field`` on throughout), and one that no stop owes is not reported
+     - required only after a stop that the model is sure of (an error frame, a lock fall or a layout turned off, with ``source_field`` on throughout, or ``source_field`` turned off, which a lane shows by stating layout 0), and one that no stop owes is not reported
      - the decoder ignores a cut frame for a source with no open stream, and a stop near a lock change or a write is not seen to the cycle
 
 In ``top_token_upset`` the model reads ``HITS_LOST`` exactly because it can
@@ -359,7 +359,8 @@ The merging of neighbor chips' streams is tested on a module of four chips
 16 x 16 pixels with its own front end, stimulus, chip ID and model instance,
 all on one command stream. Each secondary's lane 0 goes through a link model
 to one input of the primary. The serializer pulls at line rate with jitter of
-its own, the deserializer delivers each frame after a delay of its own per
+its own, a scenario can hold any set of the primary's lanes for a span of
+crossings (``hold``), the deserializer delivers each frame after a delay of its own per
 link, and the link can put in sync header errors, bad block types and lock
 drops. The model instances predict every chip's events. The decoder sorts the
 primary's lanes by source and checks each chip's events on its own, and each
@@ -378,7 +379,17 @@ leaves when the rules drop it, or goes missing when they forward it, is an
 error. Each forwarded stream must also leave on the lane that its new-stream
 payload found in ``MERGE_CONTROL``, and a stream that ended at its end item
 must be followed on that lane by a cut frame when the model is sure that
-forwarding stopped before the input's next data payload. Where the rules leave a choice that the
+forwarding stopped before the input's next data payload. The model also times
+each lane's choices against the rules of the specification's section "Frames".
+A lane may choose an idle frame or a data frame of the chip's own only when no
+payload of an input forwarded on it is at the head of its forward FIFO, which a
+payload reaches once it has been sorted and every earlier payload of its input
+has been chosen. Once a cut frame is owed, its lane may choose only service
+frames and cut frames until it chooses that one. Both allow two crossings after
+the arrival, choice or stop that sets the rule going, because the
+specification does not time these steps to the cycle. A lane that is not
+pulled thus keeps its cut frame owed, while the input's later payloads leave
+on the lane it moved to. Where the rules leave a choice that the
 model cannot settle (see the loose places above), the lanes show which way it
 went, and the prediction goes on from there. For example, a secondary that
 sends streams 1 to 9 while its input is disabled, between forwarded streams 0
@@ -1150,7 +1161,7 @@ Not proved or not tested
 
 - The mutant draw takes lines from ``rtl/common``, ``rtl/matrix`` and ``rtl/periphery`` only, so the merging inputs' changes in nd_periphery and nd_top have no mutant rows.
 - The merging inputs are synthesized with the full-width periphery and laid out in the 10-column periphery and the 16 x 16 chip, but no layout holds the full-width periphery with its three receivers. The module tests run one seed each at 16 x 16 pixels, where a chip cannot reach the full chip's hit rate, so each chip's share of its lane is matched instead (latency 30, four-crossing windows, ToT up to 4).
-- After a forwarded stream that ended at its end item, the model requires a cut frame only where it is sure that forwarding stopped before the input's next data payload (an error frame, a lock fall or a layout turned off), and it does not report a cut frame that no stop owes, because the decoder ignores a cut frame for a source with no open stream on the lane. A missing cut frame inside a stream and one that cuts a stream short are reported.
+- After a forwarded stream that ended at its end item, the model requires a cut frame only where it is sure that forwarding stopped before the input's next data payload (an error frame, a lock fall, a layout turned off or ``source_field`` turned off), and it does not report a cut frame that no stop owes, because the decoder ignores a cut frame for a source with no open stream on the lane. A missing cut frame inside a stream and one that cuts a stream short are reported. The choices of a lane are timed against forward FIFO heads and owed cut frames only with a margin of two crossings, so a lane that passes over a payload or a cut frame for less than that is not reported.
 - The module tests' lane loads and latencies (``make test T=module_four_lanes`` and the others) are information only: four chips on four lanes loaded the primary's lanes to 0.95 to 0.98 with 99th percentiles of 92 to 126 crossings on each chip's own lanes, and three secondaries paced at 4 on one lane loaded it to 0.82. A secondary's payloads reach the primary's lanes a further 100 to 160 cycles later at the 99th percentile when unloaded, and about 1,300 cycles when unpaced.
 - The memory that long runs gained is the simulator's own compiled code. While a run goes on, the simulator compiles the design again in worker threads and keeps what they build, in steps of 50 to 500 MB whose timing differs from run to run of one seed. The model's tables and the C heap stayed under 35 MB, and the testbench holds no queue or map. The target runs now use one compile worker (``TARGET_BUILD_THREADS``), with which ``make target-run/proxy_1`` passed at 3.9 GB and ``make target-run/proxy_fine_all_1`` at 5.0 GB, where the stand-in had reached 7.4 GB. One worker still lets memory grow in steps over a run (2.3 to 3.3 GB in ``proxy_1`` between crossings 10,500 and 11,500), and ``TARGET_BUILD_THREADS=0``, which compiles nothing while the run goes on, kept the 64 x 64 run of the same traffic at 0.6 GB against 2.1 GB, in 5.4 minutes against 3.7 (``make target-run/memory_64``, doc/verification.rst, "Memory of long runs").
 - With every pixel selected and the fine time on, the stand-in's lane load is 1.14, so its events fall behind (99th percentile 43.65 us over 300 triggers). A full selection is for lower rates, as the specification's budget says.

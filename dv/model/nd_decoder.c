@@ -44,6 +44,7 @@ static void start_epoch(nd_decoder_t *decoder) {
     decoder->last_take[lane] = -1;
     decoder->last_take_crossing[lane] = -1;
     decoder->lane_frames[lane].size = 0;
+    decoder->choices[lane].size = 0;
     decoder->layout[lane] = 0;
     for (int input = 0; input < ND_INPUTS; input++) {
       decoder->forwarded[input][lane].size = 0;
@@ -78,6 +79,7 @@ void nd_decoder_free(nd_decoder_t *decoder) {
   for (int lane = 0; lane < ND_LANES; lane++) {
     ND_FREE(decoder->words[lane]);
     ND_FREE(decoder->lane_frames[lane]);
+    ND_FREE(decoder->choices[lane]);
     for (int input = 0; input < ND_INPUTS; input++) ND_FREE(decoder->forwarded[input][lane]);
   }
 }
@@ -92,6 +94,7 @@ void nd_decoder_frame(nd_decoder_t *decoder, int lane, unsigned sync, unsigned l
                       long crossing) {
   nd_lane_word_t word;
   nd_service_t service;
+  nd_choice_t choice;
   unsigned long long plain;
   unsigned type;
   int own_data;
@@ -116,6 +119,14 @@ void nd_decoder_frame(nd_decoder_t *decoder, int lane, unsigned sync, unsigned l
   service.epoch = decoder->epoch;
   word.take = decoder->takes;
   word.chosen_crossing = decoder->last_take_crossing[lane];
+  choice.crossing = decoder->last_take_crossing[lane];
+  choice.kind = sync == ND_SYNC_DATA ? (own_data ? ND_CHOICE_OWN : ND_CHOICE_FORWARDED)
+                : sync != ND_SYNC_CONTROL        ? ND_CHOICE_BAD
+                : type == ND_BLOCK_IDLE          ? ND_CHOICE_IDLE
+                : type == ND_BLOCK_CUT           ? ND_CHOICE_CUT
+                : type == ND_BLOCK_READBACK || type == ND_BLOCK_MONITOR ? ND_CHOICE_SERVICE
+                                                                        : ND_CHOICE_BAD;
+  ND_PUSH(decoder->choices[lane], choice);
   decoder->last_take[lane] = decoder->takes++;
   decoder->last_take_crossing[lane] = crossing;
   ND_PUSH(decoder->lane_frames[lane],

@@ -126,6 +126,15 @@ typedef struct {
   long chosen_crossing;  /* take before it on the same lane, -1 at reset */
 } nd_lane_word_t;
 
+/* What a lane chose at a take, and the crossing of that take (-1 for its first frame) */
+enum { ND_CHOICE_IDLE, ND_CHOICE_OWN, ND_CHOICE_FORWARDED, ND_CHOICE_CUT, ND_CHOICE_SERVICE,
+       ND_CHOICE_BAD };
+
+typedef struct {
+  long crossing;
+  int kind;
+} nd_choice_t;
+
 /* A stream of the chip's own in dealing order, for the lane count in force */
 typedef struct {
   int epoch;
@@ -206,6 +215,9 @@ typedef struct {
   /* Every frame of each lane in take order, as crossing * 4, plus 1 for a service frame and 2
      for a data frame of the chip's own */
   ND_VEC(long) lane_frames[ND_LANES];
+
+  /* Every choice of each lane in take order */
+  ND_VEC(nd_choice_t) choices[ND_LANES];
 
   /* Takes numbered over all lanes in the order they happened */
   long takes;

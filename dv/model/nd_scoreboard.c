@@ -104,6 +104,7 @@ struct nd_stats {
   long forward_predictions;
   long forward_predictions_exact;
   long owed_cuts;
+  long forward_heads;
 };
 
 static nd_stats_t *stats;
@@ -1717,20 +1718,83 @@ static void check_forwarding(const nd_epoch_t *state, const nd_decoder_t *decode
 }
 
 /*
+ * A lane chooses an idle frame or a data frame of the chip's own only when no input forwarded on
+ * it has a payload at the head of its forward FIFO. A payload is at the head once it has been
+ * sorted and every earlier payload of its input has been chosen, on whichever lane. A cut frame
+ * owed on another lane does not hold it back. The head is not timed to the cycle, so a lane is
+ * given HEAD_REACH crossings from the later of these before it must choose the payload.
+ */
+enum { HEAD_REACH = 2 };
+
+static long first_choice_from(const nd_decoder_t *decoder, int lane, long crossing) {
+  long low = 0, high = decoder->choices[lane].size;
+  while (low < high) {
+    long middle = (low + high) / 2;
+    if (decoder->choices[lane].data[middle].crossing < crossing) low = middle + 1;
+    else high = middle;
+  }
+  return low;
+}
+
+static void check_forward_heads(const nd_epoch_t *state, const nd_decoder_t *decoder, int input,
+                                const input_state_t *frames) {
+  long previous = LONG_MIN / 2;
+  for (long f = 0; f < state->inputs[input].size; f++) {
+    const nd_input_frame_t *frame = &state->inputs[input].data[f];
+    const input_state_t *seen = &frames[f];
+    long head, c;
+    int lane;
+    if (seen->matched < 0) continue;
+    lane = decoder->forward_streams.data[seen->matched].lane;
+    head = (frame->crossing > previous ? frame->crossing : previous) + HEAD_REACH;
+    previous = seen->chosen;
+    nd_check();
+    for (c = first_choice_from(decoder, lane, head); c < decoder->choices[lane].size; c++) {
+      const nd_choice_t *choice = &decoder->choices[lane].data[c];
+      if (choice->crossing >= seen->chosen) break;
+      if (choice->kind != ND_CHOICE_IDLE && choice->kind != ND_CHOICE_OWN) continue;
+      nd_error("lane %d crossing %ld: the lane chose %s, where payload 0x%016llx of input %d, "
+               "received in crossing %ld, was at the head of its forward FIFO for this lane "
+               "(it was chosen in crossing %ld)",
+               lane, choice->crossing,
+               choice->kind == ND_CHOICE_IDLE ? "an idle frame" : "a data frame of its own",
+               frame->plain, input, frame->crossing, seen->chosen);
+      break;
+    }
+    stats->forward_heads++;
+  }
+}
+
+/* First crossing after `after` in which a lane of the chip stated layout 0, LONG_MAX for none */
+static long layout_off_stated(const nd_decoder_t *decoder, long after) {
+  for (long n = 0; n < decoder->layout_changes.size; n++) {
+    const nd_layout_change_t *change = &decoder->layout_changes.data[n];
+    if (change->epoch == decoder->epoch && change->crossing > after && change->layout == 0)
+      return change->crossing;
+  }
+  return LONG_MAX;
+}
+
+/*
  * Cut frames owed after streams that ended at their end item. Forwarding that stops after a
  * payload of the current stream owes a cut frame on the stream's lane, and the input cannot
  * tell that the stream had ended, so a stop between the stream's last payload and the input's
  * next data payload owes one too. Only stops that the model is sure of are taken: an error
  * frame, a lock fall, or an idle or service frame that turns the layout off, with
- * source_field on throughout.
+ * source_field on throughout, and the chip's active source_field turning off, which a lane
+ * shows by stating layout 0.
+ *
+ * The cut frame comes before any later choice of its lane other than a service frame or
+ * another cut frame, once the stop and the stream's last payload are HEAD_REACH crossings
+ * behind. A lane that is not pulled keeps it owed, and other lanes do not wait for it.
  */
 static void check_owed_cuts(const nd_epoch_t *state, const nd_decoder_t *decoder, int input,
                             const input_state_t *frames) {
   for (long n = 0; n < decoder->forward_streams.size; n++) {
     const nd_forward_stream_t *stream = &decoder->forward_streams.data[n];
     const nd_lane_word_t *list = decoder->forwarded[input][stream->lane].data;
-    long size = decoder->forwarded[input][stream->lane].size, last, stop = -1, next;
-    int found = 0;
+    long size = decoder->forwarded[input][stream->lane].size, last, stop = -1, next, field_off;
+    long cut = -1, due, limit = LONG_MAX;
     if (stream->epoch != decoder->epoch || stream->source != input + 1 ||
         stream->status != ND_STREAM_ENDED || stream->input_first < 0)
       continue;
@@ -1742,6 +1806,12 @@ static void check_owed_cuts(const nd_epoch_t *state, const nd_decoder_t *decoder
     for (long g = last + 1; g < state->inputs[input].size; g++) {
       const nd_input_frame_t *frame = &state->inputs[input].data[g];
       unsigned type = (unsigned)(frame->plain >> 56);
+      limit = frame->crossing;
+      if (input_lock_fell(state, input, state->inputs[input].data[g - 1].crossing,
+                          frame->crossing)) {
+        stop = frame->crossing;
+        break;
+      }
       if (frames[g].used != 1 || frames[g].error) {
         if (frames[g].used != 2) stop = frame->crossing;
         break;
@@ -1753,22 +1823,46 @@ static void check_owed_cuts(const nd_epoch_t *state, const nd_decoder_t *decoder
         stop = frame->crossing;
         break;
       }
+      limit = LONG_MAX;
     }
+    if (source_field_at(state, decoder, state->inputs[input].data[last].crossing) != 1) continue;
+    if (stop >= 0 && source_field_at(state, decoder, stop) != 1) stop = -1;
+
+    /* The statement follows the change, so a frame received after it found forwarding stopped */
+    field_off = layout_off_stated(decoder, state->inputs[input].data[last].crossing);
+    if (field_off < limit && (stop < 0 || field_off < stop)) stop = field_off;
     if (stop < 0 || stop + FORWARD_DRAIN > state->end) continue;
-    if (source_field_at(state, decoder, state->inputs[input].data[last].crossing) != 1 ||
-        source_field_at(state, decoder, stop) != 1)
-      continue;
 
     for (long k = stream->first + stream->payloads; k < size && list[k].cut; k++) {
-      if ((list[k].payload >> 56) == ND_BLOCK_CUT) found = 1;
+      if ((list[k].payload >> 56) == ND_BLOCK_CUT) {
+        cut = k;
+        break;
+      }
     }
     nd_check();
-    if (!found) {
+    stats->owed_cuts++;
+    if (cut < 0) {
       nd_error("lane %d crossing %ld: no cut frame for source %d after its stream %u, though "
                "input %d stopped forwarding by crossing %ld",
                stream->lane, stream->last_crossing, input + 1, stream->number, input, stop);
+      continue;
     }
-    stats->owed_cuts++;
+
+    due = stop > frames[last].chosen ? stop : frames[last].chosen;
+    due += HEAD_REACH;
+    nd_check();
+    for (long c = first_choice_from(decoder, stream->lane, due);
+         c < decoder->choices[stream->lane].size; c++) {
+      const nd_choice_t *choice = &decoder->choices[stream->lane].data[c];
+      if (choice->crossing >= list[cut].chosen_crossing) break;
+      if (choice->kind == ND_CHOICE_SERVICE || choice->kind == ND_CHOICE_CUT) continue;
+      nd_error("lane %d crossing %ld: the lane chose another frame, where the cut frame for "
+               "source %d owed after its stream %u since crossing %ld came first (it was chosen "
+               "in crossing %ld)",
+               stream->lane, choice->crossing, input + 1, stream->number, stop,
+               list[cut].chosen_crossing);
+      break;
+    }
   }
 }
 
@@ -2088,6 +2182,7 @@ static void check_merge(const nd_epoch_t *state, nd_decoder_t *decoder) {
     count_list_t lists[4];
     memset(lists, 0, sizeof(lists));
     check_forwarding(state, decoder, input, frames);
+    check_forward_heads(state, decoder, input, frames);
     check_owed_cuts(state, decoder, input, frames);
     require_forwarded(state, decoder, input, frames);
     note_input(state, input, frames);
@@ -3206,6 +3301,8 @@ void nd_scoreboard_stats(FILE *out) {
     fprintf(out, "input data payloads    %ld predicted, %ld of them exactly\n",
             stats->forward_predictions, stats->forward_predictions_exact);
     fprintf(out, "cut frames owed        %ld after ended streams\n", stats->owed_cuts);
+    fprintf(out, "forward FIFO heads     %ld timed against the lane's choices\n",
+            stats->forward_heads);
   }
   for (int k = 0; k < ND_MONITORS_ALL; k++) {
     if (stats->monitor_seen[k]) fprintf(out, "monitor %-2d last value %ld\n", k, stats->monitor[k]);

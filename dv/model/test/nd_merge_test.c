@@ -721,6 +721,59 @@ static long run_lock_regain(int fault) {
 }
 
 /*
+ * A move off a held lane. Input 0 forwards stream 0 on lane 1, and its lock falls at crossing
+ * 40, which owes a cut frame on lane 1. A MERGE_CONTROL write then moves it to lane 2 before
+ * stream 1 arrives. Lane 1 takes nothing from its last payload of stream 0 to crossing 120,
+ * where it takes the frame it offered and chooses the cut frame. Lane 2 takes stream 1 as it
+ * arrives. The first fault holds stream 1 back on lane 2, which chooses idle frames until lane
+ * 1 has chosen its cut frame, and the second chooses an idle frame on lane 1 before the cut.
+ */
+static long run_held_lane(int fault) {
+  unsigned long long first[16], second[16];
+  test_item_t item;
+  long count_first, count_second, crossing;
+  start_chip();
+  write_at(4, 0x04, 0x0460);
+  write_at(16, 0x18, 0x0003);
+  sync_symbols(28, 48);
+  write_at(48, 0x18, 0x0005);
+  sync_symbols(60, 400);
+  nd_model_chip_input_lock(0, 0, 40, 0);
+  nd_model_chip_input_lock(0, 0, 44, 1);
+
+  long_event(&item, 0x61, 3);
+  count_first = item_stream(&item, 0, first);
+  long_event(&item, 0x62, 3);
+  count_second = item_stream(&item, 1, second);
+
+  input(0, ND_SYNC_CONTROL, LAYOUT_IDLE, 22);
+  input(0, ND_SYNC_CONTROL, LAYOUT_IDLE, 24);
+  for (long k = 0; k < count_first; k++) input(0, ND_SYNC_DATA, first[k], 26 + k);
+  input(0, ND_SYNC_CONTROL, LAYOUT_IDLE, 46);
+  input(0, ND_SYNC_CONTROL, LAYOUT_IDLE, 48);
+  for (long k = 0; k < count_second; k++) input(0, ND_SYNC_DATA, second[k], 64 + k);
+
+  /* Lane 1 */
+  primary(1, ND_SYNC_CONTROL, LAYOUT_IDLE, 20);
+  for (long k = 0; k < count_first; k++) primary(1, ND_SYNC_DATA, first[k] | 1ULL << 61, 30 + k);
+  primary(1, ND_SYNC_CONTROL, LAYOUT_IDLE, 120);
+  if (fault == 2) primary(1, ND_SYNC_CONTROL, LAYOUT_IDLE, 121);
+  primary(1, ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_CUT << 56 | 1, 122);
+
+  /* Lane 2 */
+  for (crossing = 20; crossing <= (fault == 1 ? 120 : 64); crossing += 4)
+    primary(2, ND_SYNC_CONTROL, LAYOUT_IDLE, crossing);
+  for (long k = 0; k < count_second; k++)
+    primary(2, ND_SYNC_DATA, second[k] | 1ULL << 61, crossing + 2 * k);
+
+  for (int l = 1; l < 3; l++) primary(l, ND_SYNC_CONTROL, LAYOUT_IDLE, 390);
+
+  long errors = nd_model_finish();
+  printf("held lane with fault %d: %ld errors, %ld checks\n", fault, errors, nd_model_checks());
+  return errors;
+}
+
+/*
  * Input 0 is enabled, disabled while its secondary sends streams 1 to 9, and enabled again.
  * Streams 0 and 10 are forwarded, and the payloads of streams 1 to 9 are dropped without a
  * count, because the input's active enable is off at their new-stream payloads. Stream 10
@@ -870,13 +923,14 @@ static long run_two_chips(int fault) {
     }
   }
 
-  /* Chip 0's lane 0: its own stream, then chip 1's stream and answer */
+  /* Chip 0's lane 0: chip 1's stream, which comes before the chip's own, then its own stream
+     and chip 1's answer */
   crossing = 60;
   primary(0, ND_SYNC_CONTROL, IDLE, 30);
   primary(0, ND_SYNC_CONTROL, LAYOUT_IDLE, crossing++);
-  for (long k = 0; k < own_count; k++) primary(0, ND_SYNC_DATA, own[k], crossing++);
   for (long k = 0; k < forwarded_count; k++)
     primary(0, ND_SYNC_DATA, forwarded[k] | 1ULL << 61, crossing++);
+  for (long k = 0; k < own_count; k++) primary(0, ND_SYNC_DATA, own[k], crossing++);
   primary(0, ND_SYNC_CONTROL, LAYOUT_IDLE, 105);
   if (fault == TWO_WRONG_CHIP) {
     primary(0, ND_SYNC_CONTROL, readback(0, 0x00, 0x0102, 1, 0), 110);
@@ -941,6 +995,12 @@ int main(void) {
   expect(run_lock_regain(0) == 0, "a stale first frame after a lock loss, not counted, must pass");
   expect(run_lock_regain(1) > 0, "a stale first frame after a lock loss counted must be reported");
   expect(run_lock_regain(2) > 0, "a lock loss after a forwarded stream with no cut frame must be reported");
+
+  expect(run_held_lane(0) == 0, "a move off a held lane that owes a cut frame must pass");
+  expect(run_held_lane(1) > 0,
+         "a new lane that waits for the cut frame owed on the old lane must be reported");
+  expect(run_held_lane(2) > 0,
+         "a lane that chooses an idle frame while it owes a cut frame must be reported");
 
   expect(run_disabled_gap(0) == 0, "streams forwarded around a gap of nine must pass");
   expect(run_disabled_gap(1) > 0, "a stream forwarded while the input was disabled must be reported");
