@@ -73,7 +73,7 @@ event, readback and monitor frame.
 | Occupancy from empty events to every pixel firing | `top_calibration_commands`, `top_every_pixel`, `top_every_pixel_injected`, `top_high_occupancy` |
 | Full-size matrix | `top_full_matrix`, and the target runs of `make targets` |
 | Fine time of arrival: selected pixels (`fine_enable`) timed to the 480 MHz cycle of their last rise, the record's crossing in its window, the `fine_time` output mode with its extended stream header, and digital injection at a fine phase | `top_fine_window_cycles`, `top_fine_injection_phases`, `top_fine_every_pixel_injected`, `top_fine_short_pulses`, `top_fine_region_pixels`, `top_fine_window_2` to `top_fine_window_4`, `top_fine_reset_phase`, `top_fine_lock_phase`, `top_fine_mode_sweep`, `top_fine_mode_change`, `top_fine_enable_writes`, `top_fine_stuck_column`, `top_fine_column_toggle`, `top_fine_random_64_sparse`, `top_fine_random_64_all` |
-| Merging up to three neighbor chips' streams: three input lanes with their own descramblers, forwarding of whole streams with a source field, cut frames, `MERGE_CONTROL` with lane moves, the data pace, layout bits in idle and service frames, forwarded readbacks with their origin, readback only on lanes that carry data, input counters 21 to 32 and `STATUS` bits | `module_each_input`, `module_four_lanes`, `module_four_lanes_latency_100`, `module_two_lanes`, `module_paced_one_lane`, `module_unpaced_one_lane`, `module_readback`, `module_lane_move`, `module_merge_off`, `module_secondary_reset`, `module_primary_reset`, `module_enable_midstream`, `module_mode_changes` (a primary and three secondaries, `dv/module/`), the `model_merge` C test, the `merge_rx` unit test and proof, and the one- and two-lane chip tests for the readback rule |
+| Merging up to three neighbor chips' streams: three input lanes with their own descramblers, forwarding of whole streams with a source field, cut frames, `MERGE_CONTROL` with lane moves, the data pace, layout bits in idle and service frames, forwarded readbacks with their origin, readback only on lanes that carry data, input counters 21 to 32 and `STATUS` bits | `module_each_input`, `module_four_lanes`, `module_four_lanes_latency_100`, `module_two_lanes`, `module_paced_one_lane`, `module_unpaced_one_lane`, `module_readback`, `module_lane_move`, `module_merge_off`, `module_secondary_reset`, `module_primary_reset`, `module_enable_midstream`, `module_mode_changes`, `module_move_held_lane` (a primary and three secondaries, `dv/module/`), the `model_merge` C test, the `merge_rx` unit test and proof, and the one- and two-lane chip tests for the readback rule |
 | Payload buffer in sixteen 128 x 64 register file macros behind `nd_ram_1r1w` (models in `rtl/macros/`) | every chip test, and the `ram_models` unit test |
 
 ## Measured results
