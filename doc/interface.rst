@@ -284,7 +284,8 @@ tag (0 to 31, round robin) and holds its entry until its event has been handed
 from the event builder to the encoder, or longer when a column timed out on it
 (see `Column timeout and resync`_). A trigger is rejected when:
 
-* the entry for the next tag is still held (table full, ``REJECTED_FULL``), or
+* the entry for the next tag is still held, or the last trigger that took
+  that tag has not closed (table full, ``REJECTED_FULL``), or
 * settling is in progress (``REJECTED_SETTLING``), or
 * the trigger is external and self-trigger mode is on (counted in
   ``IGNORED_TRIGGERS`` only, no marker, no L1ID).
@@ -306,10 +307,13 @@ Settling
 
 A write to ``TRIG_LATENCY`` or ``TRIG_WINDOW`` goes to a shadow register and
 starts settling. From the write on, every trigger is rejected. When the
-trigger table is empty, the new latency and window are applied, every slot
-not yet decided is freed (its hits are neither read out nor counted lost),
-and the rejection goes on for 1,024 more crossings. Hits with leading edges
-after the apply are stored and selected with the new values.
+trigger table is empty and every accepted trigger has closed, the new latency
+and window are applied, every slot not yet decided is freed (its hits are
+neither read out nor counted lost), and the rejection goes on for 1,024 more
+crossings. The second condition matters only when every column is disabled,
+because an event is then handed to the encoder, and its entry released,
+before its tag closes. Hits with leading edges after the apply are stored
+and selected with the new values.
 
 Self trigger
 ~~~~~~~~~~~~

@@ -338,6 +338,13 @@ markers until two, three or four columns wait, lets them in in ack order, in
 reverse order or in one cycle, and checks that the builder neither pops nor
 passes a waiting column.
 
+With every column disabled, an event leaves before its tag closes. The
+``trigger_unit`` unit test hands such events over and releases their entries
+at once, then takes every tag again. It checks that a close marks only a held
+entry, that a latency write is applied only after the last close, and that a
+self trigger, open for about L crossings, is rejected as table full while the
+last trigger of its tag is open.
+
 Register upsets
 ~~~~~~~~~~~~~~~
 
@@ -521,6 +528,10 @@ in ``dv/formal/``.
      - smtbmc yices, k-induction
      - proved
    * - the trigger table's occupancy count equals its valid entries
+     - ``trigger_table``, 32 tags
+     - smtbmc bitwuzla, k-induction
+     - proved
+   * - a tag shows closed exactly while its entry is held and its last trigger has closed, also when the close comes after the release, and a tag is taken again only after that close
      - ``trigger_table``, 32 tags
      - smtbmc bitwuzla, k-induction
      - proved

@@ -190,7 +190,9 @@ module nd_event_builder
   assign record_pop = (building && push_ready) ? (stop & head_record & enabled & ~skipping
       & ~blocked) : '0;
 
-  // Timeout on starved cycles after the close, never on stalled ones
+  // Timeout on starved cycles after the close, never on stalled ones. The
+  // table marks a close only while the entry is held, and the entry of the
+  // tag we build stays held, so a reused tag starts unclosed.
   assign starved = building && stop_empty && tag_closed_i[tag_q] && !stall_o;
 
   // starve_q is the count of column_q and carries over only while the builder
@@ -454,6 +456,8 @@ module nd_event_builder
       !(building && any_stop && !stop_record && !stop_empty && ((stop & blocked) == '0) && ((stop & enabled & ~skipping) != '0)),
       clk_i, rst_ni)
   `ND_ASSERT(timeout_after_close_a, send_timeout |-> tag_closed_i[tag_q], clk_i, rst_ni)
+  `ND_ASSERT(building_held_a, building |-> entry_valid_i[tag_q], clk_i, rst_ni)
+  `ND_ASSERT(closed_only_held_a, (tag_closed_i & ~entry_valid_i) == '0, clk_i, rst_ni)
   `ND_ASSERT(same_wait_at_stop_a,
              (building && same_wait) |-> (stop_empty && (stop_column == column_q)), clk_i, rst_ni)
   `ND_ASSERT(starve_only_in_event_a, (starve_q != '0) |-> building, clk_i, rst_ni)

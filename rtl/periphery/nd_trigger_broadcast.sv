@@ -71,6 +71,7 @@ module nd_trigger_broadcast
   logic [StampWidth-1:0] reach_q;
   logic [StampWidth-1:0] span_q;
   logic [StampWidth-1:0] blind_q;
+  logic [TagWidth:0] open_count_q;
   logic apply;
 
   logic [LatencyWidth-1:0] latency_new;
@@ -89,7 +90,10 @@ module nd_trigger_broadcast
   assign reach_new = latency_new + StampWidth'(window_code_i);
   assign span_new = StampWidth'(window_code_i) + DecideDelayStamp;
 
-  assign apply = crossing_stb_i && (settle_q == SettleWait) && table_empty_i && !timing_write_i;
+  // An entry can be released before its tag closes, so we also wait for the
+  // last close. A new span would move that close past its crossing.
+  assign apply = crossing_stb_i && (settle_q == SettleWait) && table_empty_i
+      && (open_count_q == '0) && !timing_write_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -132,7 +136,6 @@ module nd_trigger_broadcast
   // Decision and close
   logic [TagSeqWidth-1:0] close_seq_q;
   logic [TagWidth-1:0] close_ptr;
-  logic [TagWidth:0] open_count_q;
   logic [StampWidth-1:0] stamp_word;
   logic [StampWidth-1:0] window_first;
   logic [Candidates-1:0][StampWidth-1:0] candidate_q;
@@ -335,7 +338,6 @@ module nd_trigger_broadcast
   `ND_ASSERT(open_trigger_not_passed_a,
              crossing_stb_i && (open_seen_q != '0) |-> distance[0] <= TargetReachMax, clk_i, rst_ni)
   `ND_ASSERT(open_count_bounded_a, open_count_q <= (TagWidth + 1)'(NumTags), clk_i, rst_ni)
-  `ND_ASSERT(flush_only_empty_a, apply |-> open_count_q == '0, clk_i, rst_ni)
   `ND_ASSERT(resync_not_repeated_a, resync_place && crossing_stb_i |-> !resync_busy_q, clk_i,
              rst_ni)
   `ND_ASSERT(restart_near_close_a,

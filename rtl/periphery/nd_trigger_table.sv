@@ -2,7 +2,9 @@
 // L1ID and either the next round-robin tag or a rejection. A rejection is added
 // to the last accepted entry while its event is still waiting for the encoder,
 // and otherwise to the pending marker, so rejections always follow the event
-// they came after.
+// they came after. With every column disabled an event leaves before its tag
+// closes, so a tag is taken again only once its entry is free and its last
+// trigger has closed, and a close marks only an entry still held.
 
 `include "nd_assert.svh"
 
@@ -43,6 +45,7 @@ module nd_trigger_table
   logic [NumTags-1:0] valid_q;
   logic [NumTags-1:0] emitted_q;
   logic [NumTags-1:0] closed_q;
+  logic [NumTags-1:0] open_q;
   nd_trig_entry_t [NumTags-1:0] entries_q;
   logic [NumTags-1:0][StampWidth-1:0] targets_q;
   logic [TagWidth-1:0] next_tag_q;
@@ -57,11 +60,13 @@ module nd_trigger_table
   logic [L1idWidth-1:0] l1id_now;
   logic reject;
   logic attach;
+  logic next_busy;
 
   assign l1id_now = ecr_i ? '0 : l1id_q;
   assign rejected_settling_o = cand_valid_i && settling_i;
-  assign rejected_full_o = cand_valid_i && !settling_i && valid_q[next_tag_q];
-  assign accept_o = cand_valid_i && !settling_i && !valid_q[next_tag_q];
+  assign next_busy = valid_q[next_tag_q] || open_q[next_tag_q];
+  assign rejected_full_o = cand_valid_i && !settling_i && next_busy;
+  assign accept_o = cand_valid_i && !settling_i && !next_busy;
   assign reject = rejected_settling_o || rejected_full_o;
 
   // A hand-over in the same cycle wins, so the rejection goes to the marker
@@ -97,6 +102,7 @@ module nd_trigger_table
       valid_q   <= '0;
       emitted_q <= '0;
       closed_q  <= '0;
+      open_q    <= '0;
       entries_q <= '0;
       targets_q <= '0;
     end else begin
@@ -104,6 +110,8 @@ module nd_trigger_table
         if (accept_o && (next_tag_q == TagWidth'(tag))) begin
           valid_q[tag] <= 1'b1;
           emitted_q[tag] <= 1'b0;
+          closed_q[tag] <= 1'b0;
+          open_q[tag] <= 1'b1;
           entries_q[tag].ext_tag <= cand_ext_tag_i;
           entries_q[tag].bcid <= cand_bcid_i;
           entries_q[tag].l1id <= l1id_now;
@@ -119,7 +127,8 @@ module nd_trigger_table
           emitted_q[tag] <= 1'b1;
         end
         if (close_set_i && (close_set_tag_i == TagWidth'(tag))) begin
-          closed_q[tag] <= 1'b1;
+          open_q[tag]   <= 1'b0;
+          closed_q[tag] <= valid_q[tag];
         end
         if (release_i && (release_tag_i == TagWidth'(tag))) begin
           valid_q[tag]  <= 1'b0;
@@ -167,8 +176,11 @@ module nd_trigger_table
   `ND_ASSERT(tags_consecutive_a,
              accept_o && last_valid_q |-> next_tag_q == last_tag_q + TagWidth'(1), clk_i, rst_ni)
   `ND_ASSERT(allocate_only_free_a, accept_o |-> !valid_q[next_tag_q], clk_i, rst_ni)
-  `ND_ASSERT(close_only_held_a,
-             close_set_i |-> valid_q[close_set_tag_i] && !closed_q[close_set_tag_i], clk_i, rst_ni)
+  // A close may find its entry already released, but never a later trigger's
+  `ND_ASSERT(close_only_open_a, close_set_i |-> open_q[close_set_tag_i], clk_i, rst_ni)
+  `ND_ASSERT(close_held_once_a,
+             close_set_i && valid_q[close_set_tag_i] |-> !closed_q[close_set_tag_i], clk_i, rst_ni)
+  `ND_ASSERT(closed_only_held_a, (closed_q & ~valid_q) == '0, clk_i, rst_ni)
   // The builder may hand a header over before its tag closes
   `ND_ASSERT(emit_only_held_a, emit_i |-> valid_q[emit_tag_i] && !emitted_q[emit_tag_i], clk_i,
              rst_ni)
@@ -178,6 +190,8 @@ module nd_trigger_table
   `ND_ASSERT_KNOWN(decision_known_a, {cand_valid_i, accept_o, reject}, clk_i, rst_ni)
   `ND_COVER(rejection_attached_c, reject && attach, clk_i, rst_ni)
   `ND_COVER(rejection_meets_emit_c, reject && emit_i && (emit_tag_i == last_tag_q), clk_i, rst_ni)
+  `ND_COVER(close_after_release_c, close_set_i && !valid_q[close_set_tag_i], clk_i, rst_ni)
+  `ND_COVER(full_by_open_tag_c, rejected_full_o && !valid_q[next_tag_q], clk_i, rst_ni)
   `ND_COVER(rejection_meets_take_c, reject && !attach && marker_take_i, clk_i, rst_ni)
 
 endmodule

@@ -245,9 +245,9 @@ module nd_trigger_unit
   // The decision selects the slots of stamps target - L - W + 1 to target - L,
   // with L and W - 1 in reach, and the stamps wrap at a multiple of four, so
   // the low bits of this difference are those of the first slot's stamp. Reach
-  // changes only at an apply, which waits for an empty table and rejects
-  // triggers until long after, so every held entry was taken with the reach
-  // that its decision uses.
+  // changes only at an apply, which waits for an empty table with every
+  // trigger closed and rejects triggers until long after, so every held entry
+  // was taken with the reach that its decision uses.
   assign cand_window_start = cand_target[StampLowWidth-1:0] - reach[StampLowWidth-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,6 +1,7 @@
 // Formal harness of nd_trigger_table: tag allocation and occupancy.
-// The builder side (closes, hand-overs, releases and marker takes) follows the
-// table's own input rules, which are assumed here.
+// The builder side (hand-overs, releases and marker takes) follows the table's
+// own input rules, which are assumed here. A close comes once for every
+// accepted trigger, and may find its entry already released.
 
 `include "nd_assert.svh"
 
@@ -74,20 +75,26 @@ module formal_trigger_table
   start_in_reset_m :
   assume property (@(posedge clk_i) started_q || !rst_ni);
 
-  // Held entries, allocated in tag order
+  // Held entries, allocated in tag order, and triggers not yet closed
   logic [ NumTags-1:0] held_q;
   logic [ NumTags-1:0] emitted_q;
+  logic [ NumTags-1:0] open_q;
   logic [TagWidth-1:0] next_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
       emitted_q <= '0;
+      open_q <= '0;
       next_tag_q <= '0;
     end else begin
+      if (close_set_i) begin
+        open_q[close_set_tag_i] <= 1'b0;
+      end
       if (accept) begin
         held_q[next_tag_q] <= 1'b1;
         emitted_q[next_tag_q] <= 1'b0;
+        open_q[next_tag_q] <= 1'b1;
         next_tag_q <= next_tag_q + 1'b1;
       end
       if (emit_i) begin
@@ -99,13 +106,14 @@ module formal_trigger_table
     end
   end
 
+  // One close for every accepted trigger
+  close_open_m :
+  assume property (@(posedge clk_i) !rst_ni || !close_set_i || open_q[close_set_tag_i]);
+
   // Builder side
-  close_held_m :
-  assume property (@(posedge clk_i) !rst_ni || !close_set_i
-      || (entry_valid[close_set_tag_i] && !tag_closed[close_set_tag_i]));
-  emit_closed_m :
+  emit_held_m :
   assume property (@(posedge clk_i) !rst_ni || !emit_i
-      || (entry_valid[emit_tag_i] && tag_closed[emit_tag_i] && !emitted_q[emit_tag_i]));
+      || (entry_valid[emit_tag_i] && !emitted_q[emit_tag_i]));
   release_emitted_m :
   assume property (@(posedge clk_i) !rst_ni || !release_i
       || (entry_valid[release_tag_i] && emitted_q[release_tag_i]));
@@ -115,17 +123,24 @@ module formal_trigger_table
   // Properties
   accept_only_free_a :
   assert property (@(posedge clk_i) !rst_ni || !accept || !held_q[next_tag_q]);
+  accept_only_closed_a :
+  assert property (@(posedge clk_i) !rst_ni || !accept || !open_q[next_tag_q]);
   entries_in_order_a :
   assert property (@(posedge clk_i) !rst_ni || (entry_valid == held_q));
   full_only_when_held_a :
-  assert property (@(posedge clk_i) !rst_ni || !rejected_full || held_q[next_tag_q]);
+  assert property (@(posedge clk_i) !rst_ni || !rejected_full || held_q[next_tag_q]
+      || open_q[next_tag_q]);
   accept_unless_full_a :
   assert property (@(posedge clk_i) !rst_ni || !cand_valid_i || settling_i
       || accept || rejected_full);
   next_tag_a :
   assert property (@(posedge clk_i) !rst_ni || (dut.next_tag_q == next_tag_q));
+  open_tags_a :
+  assert property (@(posedge clk_i) !rst_ni || (dut.open_q == open_q));
   closed_only_held_a :
   assert property (@(posedge clk_i) !rst_ni || ((tag_closed & ~held_q) == '0));
+  closed_exactly_a :
+  assert property (@(posedge clk_i) !rst_ni || (tag_closed == (held_q & ~open_q)));
 
   // Occupancy
   // A 32-bit population count against the table's counter did not close, so

@@ -47,11 +47,15 @@ module tb_formal_trigger_table;
   int unsigned accepts;
   int unsigned full_rejects;
   int unsigned releases;
+  int unsigned late_closes;
+  int unsigned open_rejects;
 
   initial begin
     accepts = 0;
     full_rejects = 0;
     releases = 0;
+    late_closes = 0;
+    open_rejects = 0;
   end
 
   always @(posedge clk) begin
@@ -59,6 +63,8 @@ module tb_formal_trigger_table;
       accepts += harness.accept;
       full_rejects += harness.rejected_full;
       releases += release_valid;
+      late_closes += close_set && !harness.entry_valid[close_set_tag];
+      open_rejects += harness.rejected_full && !harness.entry_valid[harness.next_tag_q];
     end
   end
 
@@ -104,17 +110,19 @@ module tb_formal_trigger_table;
       cand_ext_tag = ExtTagWidth'($urandom);
       settling = ($urandom_range(49) == 0);
       ecr = ($urandom_range(499) == 0);
-      close_set = pick(harness.entry_valid & ~harness.tag_closed, close_set_tag) &&
-          ($urandom_range(1) == 0);
-      emit = pick(harness.entry_valid & harness.tag_closed & ~harness.emitted_q, emit_tag) &&
+      close_set = pick(harness.open_q, close_set_tag) && ($urandom_range(slow ? 1 : 5) == 0);
+      emit = pick(harness.entry_valid & ~harness.emitted_q, emit_tag) &&
           ($urandom_range(slow ? 9 : 1) == 0);
       release_valid = pick(harness.entry_valid & harness.emitted_q, release_tag) &&
           ($urandom_range(slow ? 9 : 1) == 0);
       marker_take = harness.marker_pending && ($urandom_range(3) == 0);
     end
 
-    $display("accepts %0d, full rejects %0d, releases %0d", accepts, full_rejects, releases);
-    if ((accepts == 0) || (full_rejects == 0) || (releases == 0)) begin
+    $display("accepts %0d, full rejects %0d (%0d by an open tag), releases %0d", accepts,
+             full_rejects, open_rejects, releases);
+    $display("closes after the release %0d", late_closes);
+    if ((accepts == 0) || (full_rejects == 0) || (releases == 0) || (late_closes == 0) ||
+        (open_rejects == 0)) begin
       $error("stimulus did not fill and drain the table");
     end else begin
       $display("TEST PASSED");

@@ -207,6 +207,8 @@ module tb_trigger_unit;
   logic [31:0] model_valid;
   logic [31:0] model_emitted;
   logic [31:0] model_closed;
+  // Accepted triggers whose close has not reached the table
+  logic [31:0] model_open;
   nd_trig_entry_t model_entry[32];
   int unsigned model_next_tag;
   int model_last_tag;
@@ -250,16 +252,23 @@ module tb_trigger_unit;
   int unsigned count_inject;
   int unsigned count_resync;
   int unsigned count_cfg;
+  int unsigned count_close_released;
+  int unsigned count_full_open;
+  int unsigned count_wait_close;
   int unsigned count_wrapped_decisions;
   int unsigned count_window[5];
   int unsigned count_latency_seen[int unsigned];
 
   // Table state at the start of the next cycle, for the apply rule
   logic [31:0] entry_valid_at_start;
+  longint model_accepts;
+  longint accepts_at_start;
 
   // Stimulus state
   logic [31:0] emitted_by_builder;
   logic builder_enable;
+  // Hand over before the close, as the builder does when every column is disabled
+  logic emit_early;
   int unsigned emit_percent;
   int unsigned release_percent;
   int unsigned take_percent;
@@ -427,10 +436,11 @@ module tb_trigger_unit;
               expect_settle = 3'd1;
               reject = 1'b1;
               count_settle++;
-            end else if (model_valid[model_next_tag]) begin
+            end else if (model_valid[model_next_tag] || model_open[model_next_tag]) begin
               expect_full = 3'd1;
               reject = 1'b1;
               count_full++;
+              if (!model_valid[model_next_tag]) count_full_open++;
             end
             outcomes.push_back('{accepted: !reject, l1id: offer.l1id});
             if (reject) begin
@@ -458,6 +468,9 @@ module tb_trigger_unit;
               if (offer.self_made) count_self++;
               model_valid[model_next_tag] = 1'b1;
               model_emitted[model_next_tag] = 1'b0;
+              model_closed[model_next_tag] = 1'b0;
+              model_open[model_next_tag] = 1'b1;
+              model_accepts++;
               model_entry[model_next_tag] = '{
                   ext_tag: offer.ext_tag,
                   bcid: offer.bcid,
@@ -490,7 +503,7 @@ module tb_trigger_unit;
 
         // Builder hand-over and release
         if (emit) begin
-          if (!model_valid[emit_tag] || !model_closed[emit_tag])
+          if (!model_valid[emit_tag] || (!model_closed[emit_tag] && !emit_early))
             fail("emit of an entry not closed");
           model_emitted[emit_tag] = 1'b1;
           builder_output.push_back('{is_event: 1'b1, l1id: entries[emit_tag].l1id,
@@ -544,12 +557,19 @@ module tb_trigger_unit;
           end
         end
 
-        // Close reaches the table
+        // Close reaches the table, which marks the tag only if its entry is held
         for (int tag = 0; tag < 32; tag++) begin
-          if (model_valid[tag] && !model_closed[tag] &&
-            cycle == close_cycle[model_target[tag]] + MatrixDelay) begin
-            model_closed[tag] = 1'b1;
-            count_closes++;
+          if (close_cycle.exists(
+                  model_target[tag]
+              ) && cycle == close_cycle[model_target[tag]] + MatrixDelay) begin
+            if (!model_open[tag]) fail($sformatf("close of tag %0d, which is not open", tag));
+            model_open[tag] = 1'b0;
+            if (model_valid[tag] && !model_closed[tag]) begin
+              model_closed[tag] = 1'b1;
+              count_closes++;
+            end else if (!model_valid[tag]) begin
+              count_close_released++;
+            end
           end
         end
 
@@ -557,6 +577,11 @@ module tb_trigger_unit;
         table_empty = 1'b1;
         for (int tag = 0; tag < 32; tag++) begin
           if (entry_valid_at_start[tag]) table_empty = 1'b0;
+        end
+        // The apply also waits for the close of every accepted trigger
+        if (table_empty && accepts_at_start != model_closes) begin
+          table_empty = 1'b0;
+          if (phase == StrobePhase && model_waiting) count_wait_close++;
         end
         expect_ready = 1'b0;
         expect_ack   = resync_in_flight && (cycle == resync_ack_cycle);
@@ -625,6 +650,7 @@ module tb_trigger_unit;
         if (mon_self_trigger !== expect_self) fail("self_trigger differs");
         if (mon_ignored !== expect_ignored) fail("ignored differs");
         entry_valid_at_start = model_valid;
+        accepts_at_start = model_accepts;
       end
     end
   end
@@ -710,7 +736,8 @@ module tb_trigger_unit;
       if (builder_enable) begin
         if (marker_pending && $urandom_range(99) < take_percent) begin
           marker_take = 1'b1;
-        end else if (!marker_pending && entry_valid[builder_next] && tag_closed[builder_next] &&
+        end else if (!marker_pending && entry_valid[builder_next] &&
+                     (tag_closed[builder_next] || emit_early) &&
                      (emit_phase < 0 || (phase == emit_phase && crossing % 4 == 0)) &&
                      !emitted_by_builder[builder_next] && $urandom_range(
                 99
@@ -853,6 +880,7 @@ module tb_trigger_unit;
     model_valid = '0;
     model_emitted = '0;
     model_closed = '0;
+    model_open = '0;
     model_closes = 0;
     resync_seq = 0;
     model_next_tag = 0;
@@ -874,6 +902,12 @@ module tb_trigger_unit;
     resync_ack_cycle = -1;
     word_known = 1'b0;
     entry_valid_at_start = '0;
+    model_accepts = 0;
+    accepts_at_start = 0;
+    emit_early = 1'b0;
+    count_close_released = 0;
+    count_full_open = 0;
+    count_wait_close = 0;
     for (int tag = 0; tag < 32; tag++) model_entry[tag] = '0;
 
     repeat (3) @(negedge clk);
@@ -934,6 +968,37 @@ module tb_trigger_unit;
       drain();
     end
 
+    // Events handed over and released before their tags close, then a
+    // latency write that must wait for those closes, then every tag reused
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      emit_early = 1'b1;
+      emit_percent = 100;
+      release_percent = 100;
+      take_percent = 100;
+      for (int unsigned n = 0; n < 4; n++) begin
+        queue_trigger(4'b0001);
+        symbol_plan.push_back('{kind: PlanSync, pattern: '0, tag: '0});
+      end
+      if (pass == 1) begin
+        // Write as soon as the first event has left
+        while (entry_valid == '0) @(posedge clk);
+        while (entry_valid != '0) @(posedge clk);
+        symbol_plan.delete();
+        set_timing(model_latency, model_window);
+      end
+      wait_plan_done();
+      wait_crossings(16);
+      emit_early = 1'b0;
+      emit_percent = 50;
+      release_percent = 50;
+      for (int unsigned n = 0; n < 40; n++) begin
+        queue_trigger(4'b0001);
+        symbol_plan.push_back('{kind: PlanSync, pattern: '0, tag: '0});
+      end
+      wait_plan_done();
+      drain();
+    end
+
     // Self triggers with the reset latency
     config_value.self_trigger = 1'b1;
     hitor_percent = 35;
@@ -944,6 +1009,22 @@ module tb_trigger_unit;
     wait_crossings(HitOrLag + 2);
     config_value.self_trigger = 1'b0;
     wait_crossings(ResetLatency + 20);
+    drain();
+
+    // Self triggers open for the whole latency, with their events leaving at
+    // once: a tag is not taken again before the close of its last trigger
+    config_value.self_trigger = 1'b1;
+    emit_early = 1'b1;
+    emit_percent = 100;
+    release_percent = 100;
+    hitor_percent = 35;
+    queue_random(100);
+    wait_plan_done();
+    hitor_percent = 0;
+    wait_crossings(HitOrLag + 2);
+    config_value.self_trigger = 1'b0;
+    wait_crossings(ResetLatency + 20);
+    emit_early = 1'b0;
     drain();
 
     // Every window at the smallest and largest latency, through settling
@@ -995,9 +1076,13 @@ module tb_trigger_unit;
     $display("%0d closes, %0d flushes, %0d inject, %0d resync, %0d cfg ops, %0d wrapped decisions",
              count_closes, count_flush, count_inject, count_resync, count_cfg,
              count_wrapped_decisions);
+    $display("%0d closes after the release, %0d crossings of an apply waiting for a close",
+             count_close_released, count_wait_close);
+    $display("%0d rejected full while the tag's last trigger was open", count_full_open);
     if (count_accepted == 0 || count_full == 0 || count_settle == 0 || count_self == 0 ||
         count_ignored == 0 || count_attached == 0 || count_emit_meet == 0 ||
-        count_take_meet == 0 || count_closes == 0 || count_flush != 12 || count_inject == 0 ||
+        count_take_meet == 0 || count_closes == 0 || count_flush != 13 || count_inject == 0 ||
+        count_close_released == 0 || count_wait_close == 0 || count_full_open == 0 ||
         count_resync == 0 || count_cfg == 0 || count_wrapped_decisions == 0 ||
         realign_checks == 0) begin
       fail("some case was never exercised");
