@@ -1370,7 +1370,9 @@ column's queued data, token state and matched slots are dropped, and the
 hits they hold are counted (`Dropped hits`_). The column restarts at the next tag
 the builder expects from it. That tag is taken when the resync is applied,
 not when it is requested. Every core of the column then gathers from exactly
-that tag on, because every earlier tag has closed and its slots were dropped.
+that tag on. Every earlier tag has either closed, and its slots were dropped,
+or was passed by the builder while the column was disabled, and then the
+column holds no hits for it.
 Table entries held for it are released when the builder applies the resync
 (`Resync word`_). A resync counts ``COLUMN_RESYNCS``. A disabled column takes
 no hits. The items dropped include readback items of pixel and core counter
@@ -1467,25 +1469,37 @@ the operation carries the restart tag R and a closed count K:
 Field       Data bits      Meaning
 =========== ============== ====================================================
 restart_tag 4:0            R, the next tag the builder expects from the column
-closed      10:5           K (0 to 32), the number of tags from R on, in tag
-                           order, whose triggers have closed, counting the
-                           close sent in the same word
+closed      11:5           K (-32 to 32, two's complement), the number of
+                           tags from R on, in tag order, whose triggers have
+                           closed, counting the close sent in the same word,
+                           or minus the number before R still to close
 =========== ============== ====================================================
 
-K is 0 when the trigger of R has not closed, or has not been accepted yet.
-K = 32 means that the table holds 32 closed triggers starting with R. Then,
-as when K is 0, R is also the next tag to close, so only K tells the two cases
-apart. The trigger unit counts closes and the builder counts finished events,
-each as a tag with two lap bits above it. K is the count of closes minus R,
-or 0 when R lies ahead of the closes, and the two counts never differ by more
+K is 0 when R is the next tag to close. K = 32 means that the table holds 32
+closed triggers starting with R. Then, as when K is 0, R is also the next tag
+to close, so only K tells the two cases apart. The trigger unit counts closes
+and the builder counts finished events, each as a tag with two lap bits above
+it, and K is the count of closes minus R. The two counts never differ by more
 than 32 either way.
+
+K is negative when R lies ahead of the closes. This happens when a disabled
+column is enabled while the builder is past it on a tag that has not closed,
+because the builder passes a disabled column without waiting for the close.
+With every column disabled, the builder can be as many tags ahead as there
+are open triggers, up to 32, because a self trigger stays open for about L
+crossings.
 
 At the crossing edge that applies the word, every core of the column drops its
 queue, its token state and its matched slots, and takes R as the next tag to
 gather and to pass down the chain. It then treats R, R+1, ..., R+K-1 as
 closed and not yet gathered, and handles them in order as it would after a
 normal close. Their slots were dropped, so each comes out as an empty done
-marker. Closes in later words are handled as usual.
+marker. Closes in later words are handled as usual, except that with K
+negative, the first -K closes gather nothing, because they are those of the
+tags before R. For example, with tag 9 the last one closed and R = 12, K is
+-2, the closes of tags 10 and 11 are passed over, and the close of tag 12
+starts the first gather. The column holds no hits for tags 10 and 11, because
+it was disabled in the crossings of their windows.
 
 At the same edge the foot of the column sends a flush marker down the column
 link in place of an item, after every item that left the column before the

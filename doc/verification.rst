@@ -343,7 +343,11 @@ With every column disabled, an event leaves before its tag closes. The
 at once, then takes every tag again. It checks that a close marks only a held
 entry, that a latency write is applied only after the last close, and that a
 self trigger, open for about L crossings, is rejected as table full while the
-last trigger of its tag is open.
+last trigger of its tag is open. The ``event_builder`` unit test enables
+column 0 again while the builder waits on column 1 for a tag that has not
+closed, so the restart tag lies ahead of the closes. The ``core`` unit test
+restarts a column at such a tag and checks that the closes before it gather
+nothing.
 
 Register upsets
 ~~~~~~~~~~~~~~~

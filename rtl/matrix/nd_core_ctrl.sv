@@ -40,10 +40,12 @@ module nd_core_ctrl
   localparam int unsigned CoreSlots = CoreRegions * RegionSlots;
   localparam int unsigned ScanWidth = $clog2(CoreSlots);
   localparam int unsigned GroupCount = CoreRegions;
-  localparam int unsigned TotalWidth = TagWidth + 1;
+  // Close and gather counts, two's complement like the resync's closed count
+  localparam int unsigned TotalWidth = ClosedCountWidth;
   localparam int unsigned QueueDepth = CoreQueueDepth;
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam logic [TotalWidth-1:0] AllTagsClosed = TotalWidth'(NumTags);
+  localparam logic [TotalWidth-1:0] AllTagsAhead = -AllTagsClosed;
 
   // Queue entries leave out the core row, which is added at the queue output
   typedef struct packed {
@@ -73,7 +75,10 @@ module nd_core_ctrl
 
   // Tag tracking on the crossing clock
   // A resync restarts the core at the builder's next tag and replays the tags
-  // from there that the word counts as closed.
+  // from there that the word counts as closed. The builder passes a disabled
+  // column without waiting for closes, so the restart tag can lie ahead of
+  // them. The count then starts below zero, and the closes of the tags before
+  // the restart bring it up to zero without a gather.
   logic [TagWidth-1:0] close_next_d, close_next_q;
   logic [TotalWidth-1:0] close_total_d, close_total_q;
   nd_resync_data_t resync_data;
@@ -119,7 +124,8 @@ module nd_core_ctrl
   logic [TagWidth-1:0] gather_tag_d, gather_tag_q;
   logic [TotalWidth-1:0] gather_total_d, gather_total_q;
   logic [TotalWidth-1:0] outstanding;
-  logic [ CoreSlots-1:0] match_now;
+  logic owed;
+  logic [CoreSlots-1:0] match_now;
   logic [CoreSlots-1:0] match_d, match_q;
   logic [GroupCount-1:0] group_any;
   logic [RegionIndexWidth-1:0] first_group;
@@ -135,6 +141,7 @@ module nd_core_ctrl
   logic [CoreRegions-1:0][RegionSlots-1:0][TagCountWidth-1:0] pending_d, pending_q;
 
   assign outstanding = close_total_q - gather_total_q;
+  assign owed = !outstanding[TotalWidth-1] && (outstanding != '0);
 
   // Effective view: a slot matches the tag once its pending updates are taken off
   for (genvar position = 0; position < CoreRegions; position++) begin : gen_match_region
@@ -187,7 +194,7 @@ module nd_core_ctrl
     case (gather_state_q)
       GatherIdle: begin
         // Wait for the last record's pending update before taking a snapshot
-        if ((outstanding != '0) && !select_q) begin
+        if (owed && !select_q) begin
           match_d = match_now;
           gather_state_d = GatherScan;
         end
@@ -411,7 +418,7 @@ module nd_core_ctrl
   end
 
   // Work for the core clock, all from registers
-  assign busy_o = (outstanding != '0) || (gather_state_q != GatherIdle) || select_q
+  assign busy_o = owed || (gather_state_q != GatherIdle) || select_q
       || end_of_tag_q || queue_valid || (pending_q != '0) || chain_busy
       || (drop_pending_q != '0) || (read_drop_pending_q != '0);
 
@@ -450,7 +457,8 @@ module nd_core_ctrl
       gather_closed_only_a,
       ((gather_state_q == GatherIdle) && (gather_state_d == GatherScan)) |-> closed_check_q[gather_tag_q],
       clk_core_i, rst_ni)
-  `ND_ASSERT(outstanding_in_range_a, outstanding <= AllTagsClosed, clk_core_i, rst_ni)
+  `ND_ASSERT(outstanding_in_range_a,
+             (outstanding <= AllTagsClosed) || (outstanding >= AllTagsAhead), clk_core_i, rst_ni)
   `ND_ASSERT(queue_never_overflows_a, queue_push |-> queue_in_ready, clk_core_i, rst_ni)
   `ND_ASSERT(
       selected_slot_matches_a,
@@ -475,7 +483,9 @@ module nd_core_ctrl
   `ND_COVER(drop_waits_for_edge_c, (drop_now != '0) && !crossing_stb_i, clk_core_i, rst_ni)
   `ND_COVER(drop_takes_from_above_c, flush && taken_from_above, clk_core_i, rst_ni)
   `ND_COVER(gather_at_edge_c, select_q && crossing_stb_i, clk_core_i, rst_ni)
-  `ND_COVER(tags_beyond_queue_c, outstanding > TotalWidth'(QueueDepth), clk_core_i, rst_ni)
+  `ND_COVER(tags_beyond_queue_c, owed && (outstanding > TotalWidth'(QueueDepth)), clk_core_i,
+            rst_ni)
+  `ND_COVER(restart_ahead_c, outstanding[TotalWidth-1], clk_core_i, rst_ni)
   `ND_COVER(fine_record_queued_c,
             queue_push && select_q && (selected_view.fine != {RegionPixels{FineNone}}), clk_core_i,
             rst_ni)

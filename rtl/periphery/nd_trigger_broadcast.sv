@@ -7,7 +7,9 @@
 // consecutive tags, so the decision only looks at the four tags from the oldest
 // one not yet closed. A resync carries the number of tags from its restart
 // tag that have closed, counted on sequence numbers so that all 32 closed and
-// none closed differ.
+// none closed differ. The count is negative when the restart lies ahead of the
+// closes, as it does when the builder passed a disabled column for tags that
+// had not closed.
 
 `include "nd_assert.svh"
 
@@ -203,9 +205,7 @@ module nd_trigger_broadcast
   assign open_triggers_o = (open_count_q != '0);
 
   // Closed tags from the restart tag, this word's close included. The restart
-  // lies at most 32 tags either side of the close pointer, and a restart
-  // ahead of it has nothing closed.
-
+  // lies at most 32 tags either side of the close pointer.
   logic [TagSeqWidth-1:0] closed_before;
   logic [TagSeqWidth-1:0] closed_after;
   logic [ClosedCountWidth-1:0] closed_count;
@@ -213,15 +213,7 @@ module nd_trigger_broadcast
 
   assign closed_before = close_seq_q - resync_tag_i;
   assign closed_after  = closed_before + TagSeqWidth'(1);
-
-  always_comb begin
-    closed_count = '0;
-    if (close && !closed_after[TagSeqWidth-1]) begin
-      closed_count = ClosedCountWidth'(closed_after);
-    end else if (!close && !closed_before[TagSeqWidth-1]) begin
-      closed_count = ClosedCountWidth'(closed_before);
-    end
-  end
+  assign closed_count  = close ? closed_after : closed_before;
 
   always_comb begin
     resync_data = '0;

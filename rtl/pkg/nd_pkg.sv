@@ -72,7 +72,8 @@ package nd_pkg;
   // Trigger sequence number: the tag with two lap bits, so that two sequence
   // numbers up to 32 apart either way can be ordered
   localparam int unsigned TagSeqWidth = TagWidth + 2;
-  localparam int unsigned ClosedCountWidth = TagWidth + 1;
+  // Closed count of a resync, two's complement from -32 to 32
+  localparam int unsigned ClosedCountWidth = TagWidth + 2;
   localparam int unsigned SymbolTagWidth = 5;
   localparam int unsigned ExtTagWidth = SymbolTagWidth + 2;
   localparam int unsigned RejectCountWidth = 16;
@@ -286,7 +287,8 @@ package nd_pkg;
   localparam int unsigned CountSelectWidth = $bits(nd_count_select_e);
 
   // Resync data: the restart tag and the number of tags from it that have
-  // closed, this word's close included (0 to 32)
+  // closed, this word's close included. The count is negative when the
+  // restart tag lies ahead of the closes.
   typedef struct packed {
     logic [RegDataWidth-ClosedCountWidth-TagWidth-1:0] reserved;
     logic [ClosedCountWidth-1:0] closed;

@@ -188,6 +188,11 @@ module tb_core;
   bit tag_busy[NumTags];
   bit tag_closed[NumTags];
   int tag_close_crossing[NumTags];
+  // Tags the builder passed in a disabled column before they closed, and
+  // restart tags taken from the builder's position rather than the core's
+  bit tag_passed[NumTags];
+  bit restart_at_builder;
+  int passed_closes;
 
   // Model of the region slots
   typedef struct {
@@ -354,17 +359,30 @@ module tb_core;
       // Closed tags from the restart tag, this word's close included
       nd_resync_data_t resync_data = '0;
       int closed = 0;
+      int restart;
+      // A builder that has handed over every event so far restarts the
+      // column at the next tag, ahead of the triggers still open
+      restart = restart_at_builder ? next_tag : expected_done_tag;
       // The word before this one is built but not yet applied, so its close
       // counts as well
-      while (closed < int'(NumTags) && (tag_closed[(expected_done_tag+closed)%NumTags] ||
+      while (closed < int'(NumTags) && (tag_closed[(restart+closed)%NumTags] ||
              (word_built.close_valid &&
-              (int'(word_built.close_tag) == (expected_done_tag + closed) % NumTags)))) begin
+              (int'(word_built.close_tag) == (restart + closed) % NumTags)))) begin
         closed++;
       end
-      if (word.close_valid && (int'(word.close_tag) == (expected_done_tag + closed) % NumTags)) begin
+      if (word.close_valid && (int'(word.close_tag) == (restart + closed) % NumTags)) begin
         closed++;
       end
-      resync_data.restart_tag = TagWidth'(expected_done_tag);
+      // Tags before a restart ahead of the closes count below zero
+      for (int back = 1; back <= int'(NumTags) && closed <= 0; back++) begin
+        int tag;
+        tag = (restart - back + NumTags) % NumTags;
+        if (!tag_busy[tag] || tag_closed[tag]) break;
+        if (word_built.close_valid && (int'(word_built.close_tag) == tag)) break;
+        if (word.close_valid && (int'(word.close_tag) == tag)) break;
+        closed--;
+      end
+      resync_data.restart_tag = TagWidth'(restart);
       resync_data.closed = ClosedCountWidth'(closed);
       word.op.data = resync_data;
     end
@@ -755,7 +773,15 @@ module tb_core;
         received_records[tag].delete();
         last_rank[tag] = 0;
       end
-      expected_done_tag = int'(word.op.data[TagWidth-1:0]);
+      // Tags before the restart are owed by the builder's other columns
+      while (expected_done_tag != int'(word.op.data[TagWidth-1:0])) begin
+        if (tag_busy[expected_done_tag] && !tag_closed[expected_done_tag]) begin
+          tag_passed[expected_done_tag] = 1'b1;
+        end
+        tag_closed[expected_done_tag] = 1'b0;
+        tag_busy[expected_done_tag] = 1'b0;
+        expected_done_tag = (expected_done_tag + 1) % NumTags;
+      end
     end  // A disabled column keeps no matched slot
     if (!column_enable) begin
       for (int region = 0; region < AllRegions; region++) begin
@@ -958,7 +984,10 @@ module tb_core;
       dropped_count[core] += edge_drop_exact[core];
     end
     if (!edge_drop_known) dropped_count_known = 1'b0;
-    if (word.close_valid) begin
+    if (word.close_valid && tag_passed[word.close_tag]) begin
+      tag_passed[word.close_tag] = 1'b0;
+      passed_closes++;
+    end else if (word.close_valid) begin
       tag_closed[word.close_tag]  = 1'b1;
       close_cycle[word.close_tag] = cycle;
     end
@@ -1057,6 +1086,7 @@ module tb_core;
     for (int tag = 0; tag < NumTags; tag++) begin
       tag_busy[tag] = 1'b0;
       tag_closed[tag] = 1'b0;
+      tag_passed[tag] = 1'b0;
       tag_close_crossing[tag] = 0;
       expected_records[tag].delete();
       received_records[tag].delete();
@@ -1397,6 +1427,32 @@ module tb_core;
     finish_case(80);
   endtask
 
+  // The column is enabled again while the triggers of crossings 236 to 240
+  // are open, and the builder, which passed it for them, restarts it at the
+  // next tag. Their closes come after the resync and must not count for it.
+  task automatic case_resync_ahead_of_closes();
+    int closes_before;
+    clear_plan();
+    crossings = 400;
+    ready_percent = 90;
+    random_hits(5, crossings - 40, 10, 5, 2'b11);
+    // Few enough triggers while disabled that the table never fills
+    random_triggers(25, 195, 40);
+    random_triggers(200, 235, 10);
+    for (int n = 236; n <= 240; n++) trigger_plan[n] = 1'b1;
+    random_triggers(241, crossings, 40);
+    for (int n = 200; n < 241; n++) disable_plan[n] = 1'b1;
+    op_plan[241] = pixel_op(BcastResync, 0, 0, 0, 16'd0);
+    closes_before = passed_closes;
+    restart_at_builder = 1'b1;
+    start_case("resync ahead of the closes", 16, 2);
+    finish_case(80);
+    restart_at_builder = 1'b0;
+    if (passed_closes - closes_before < 4) begin
+      fail($sformatf("%0d closes came after the restart", passed_closes - closes_before));
+    end
+  endtask
+
   task automatic case_configuration();
     int n;
     clear_plan();
@@ -1686,6 +1742,8 @@ module tb_core;
     dones_checked = 0;
     readbacks_checked = 0;
     reads_counted_total = 0;
+    restart_at_builder = 1'b0;
+    passed_closes = 0;
     losses_seen = 0;
     ambiguous_resolved = 0;
     fine_values_seen = 0;
@@ -1711,6 +1769,7 @@ module tb_core;
     case_resync();
     case_resync_before_close();
     case_column_disable();
+    case_resync_ahead_of_closes();
     case_flush();
     case_all_tags_waiting();
     case_configuration();

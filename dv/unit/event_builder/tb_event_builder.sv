@@ -159,6 +159,11 @@ module tb_event_builder;
   nd_chain_item_t eoc[NumColumns][$];
   bit col_enabled[NumColumns];
   bit col_restart[NumColumns];
+  // First sequence number a column gathers after its last resync. The
+  // builder passes a disabled column without waiting for closes, so this can
+  // lie ahead of them, and the closes before it gather nothing.
+  int col_restart_seq[NumColumns];
+  int restarts_ahead;
   bit col_stuck[NumColumns];
   longint withhold_until[NumColumns];
   longint last_starve_cycle[NumColumns];
@@ -302,13 +307,15 @@ module tb_event_builder;
   // A tag closes: every live column gathers its records and done marker
   function automatic void close_tag(input int tag);
     bit empty_tag;
+    int seq;
     empty_tag = (record_profile == ProfileSparse) && ($urandom_range(4) == 0);
+    seq = close_seq;
     table_closed[tag] = 1'b1;
     close_seq++;
     for (int column = 0; column < NumColumns; column++) begin
       longint ready;
       int count;
-      if (!col_enabled[column] || col_restart[column]) continue;
+      if (!col_enabled[column] || col_restart[column] || seq < col_restart_seq[column]) continue;
       ready = cycle + $urandom_range(2, deliver_delay_max);
       count = record_count(column, empty_tag);
       for (int index = 0; index < count; index++) begin
@@ -592,6 +599,8 @@ module tb_event_builder;
       restart_seq = last_emitted_seq + 1;
     end
     flux[column][restart_seq%Tags] = 1'b1;
+    col_restart_seq[column] = restart_seq;
+    if (col_enabled[column] && restart_seq > close_seq) restarts_ahead++;
     if (col_enabled[column]) begin
       col_restart[column] = 1'b0;
     end
@@ -1130,6 +1139,7 @@ module tb_event_builder;
     int  column;
     int  probe;
     int  probe_events;
+    int  restarts_before;
     real cycles_per_event;
     real records_per_event;
 
@@ -1156,6 +1166,7 @@ module tb_event_builder;
     l1id_count = 0;
     last_accepted_tag = -1;
     last_close_at = 0;
+    restarts_ahead = 0;
     pending_valid = 1'b0;
     pending = '0;
     last_emitted_seq = -1;
@@ -1180,6 +1191,7 @@ module tb_event_builder;
     for (int index = 0; index < NumColumns; index++) begin
       col_enabled[index] = 1'b1;
       col_restart[index] = 1'b0;
+      col_restart_seq[index] = 0;
       col_stuck[index] = 1'b0;
       withhold_until[index] = 0;
       last_starve_cycle[index] = -1000000;
@@ -1295,6 +1307,34 @@ module tb_event_builder;
     check(resync_requests[12] == probe + 2, "enable gave no resync");
     drain();
     check(case_timeouts == 0, "timeouts in the disable case");
+
+    // Column 0 enabled again while the builder, past it, waits on column 1 for
+    // a tag that has not closed: the restart lies ahead of the closes
+    start_case("enable below the builder");
+    trigger_per_mille = 15;
+    close_delay_min = 150;
+    close_delay_max = 300;
+    record_profile = ProfileEmpty;
+    ready_percent = 100;
+    run_cycles(300);
+    probe = resync_requests[0];
+    restarts_before = restarts_ahead;
+    for (int round = 0; round < 6; round++) begin
+      col_enabled[0] = 1'b0;
+      enable_change_cycle[0] = cycle;
+      run_cycles($urandom_range(300, 600));
+      col_enabled[0] = 1'b1;
+      col_restart[0] = 1'b1;
+      enable_change_cycle[0] = cycle;
+      run_cycles($urandom_range(300, 600));
+    end
+    drain();
+    check(resync_requests[0] == probe + 12, $sformatf(
+          "column 0 resynced %0d times for 12 enable changes", resync_requests[0] - probe));
+    check(restarts_ahead > restarts_before, "no restart ahead of the closes");
+    check(case_timeouts == 0, "timeouts in the enable below the builder case");
+    $display("enable below the builder: %0d restarts ahead of the closes",
+             restarts_ahead - restarts_before);
 
     // Done markers in the cycle the timeout is due
     due_marker(40, 10);
