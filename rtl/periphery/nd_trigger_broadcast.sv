@@ -7,7 +7,9 @@
 // consecutive tags, so the decision only looks at the four tags from the oldest
 // one not yet closed. A resync carries the number of tags from its restart
 // tag that have closed, counted on sequence numbers so that all 32 closed and
-// none closed differ.
+// none closed differ. The count is negative when the restart lies ahead of the
+// closes, as it does when the builder passed a disabled column for tags that
+// had not closed.
 
 `include "nd_assert.svh"
 
@@ -71,6 +73,7 @@ module nd_trigger_broadcast
   logic [StampWidth-1:0] reach_q;
   logic [StampWidth-1:0] span_q;
   logic [StampWidth-1:0] blind_q;
+  logic [TagWidth:0] open_count_q;
   logic apply;
 
   logic [LatencyWidth-1:0] latency_new;
@@ -89,7 +92,10 @@ module nd_trigger_broadcast
   assign reach_new = latency_new + StampWidth'(window_code_i);
   assign span_new = StampWidth'(window_code_i) + DecideDelayStamp;
 
-  assign apply = crossing_stb_i && (settle_q == SettleWait) && table_empty_i && !timing_write_i;
+  // An entry can be released before its tag closes, so we also wait for the
+  // last close. A new span would move that close past its crossing.
+  assign apply = crossing_stb_i && (settle_q == SettleWait) && table_empty_i
+      && (open_count_q == '0) && !timing_write_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -132,7 +138,6 @@ module nd_trigger_broadcast
   // Decision and close
   logic [TagSeqWidth-1:0] close_seq_q;
   logic [TagWidth-1:0] close_ptr;
-  logic [TagWidth:0] open_count_q;
   logic [StampWidth-1:0] stamp_word;
   logic [StampWidth-1:0] window_first;
   logic [Candidates-1:0][StampWidth-1:0] candidate_q;
@@ -200,9 +205,7 @@ module nd_trigger_broadcast
   assign open_triggers_o = (open_count_q != '0);
 
   // Closed tags from the restart tag, this word's close included. The restart
-  // lies at most 32 tags either side of the close pointer, and a restart
-  // ahead of it has nothing closed.
-
+  // lies at most 32 tags either side of the close pointer.
   logic [TagSeqWidth-1:0] closed_before;
   logic [TagSeqWidth-1:0] closed_after;
   logic [ClosedCountWidth-1:0] closed_count;
@@ -210,15 +213,7 @@ module nd_trigger_broadcast
 
   assign closed_before = close_seq_q - resync_tag_i;
   assign closed_after  = closed_before + TagSeqWidth'(1);
-
-  always_comb begin
-    closed_count = '0;
-    if (close && !closed_after[TagSeqWidth-1]) begin
-      closed_count = ClosedCountWidth'(closed_after);
-    end else if (!close && !closed_before[TagSeqWidth-1]) begin
-      closed_count = ClosedCountWidth'(closed_before);
-    end
-  end
+  assign closed_count  = close ? closed_after : closed_before;
 
   always_comb begin
     resync_data = '0;
@@ -335,7 +330,6 @@ module nd_trigger_broadcast
   `ND_ASSERT(open_trigger_not_passed_a,
              crossing_stb_i && (open_seen_q != '0) |-> distance[0] <= TargetReachMax, clk_i, rst_ni)
   `ND_ASSERT(open_count_bounded_a, open_count_q <= (TagWidth + 1)'(NumTags), clk_i, rst_ni)
-  `ND_ASSERT(flush_only_empty_a, apply |-> open_count_q == '0, clk_i, rst_ni)
   `ND_ASSERT(resync_not_repeated_a, resync_place && crossing_stb_i |-> !resync_busy_q, clk_i,
              rst_ni)
   `ND_ASSERT(restart_near_close_a,
