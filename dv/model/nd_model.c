@@ -267,8 +267,9 @@ static void push_read(long crossing, unsigned source, unsigned address, unsigned
   ND_PUSH(model->epoch.reads, read);
 }
 
-/* A matrix read of a disabled column never reaches the matrix. It counts READBACK_DROPPED
-   within 16 cycles of its strobe, so before the next crossing ends. */
+/* A matrix read of a disabled column or of an address outside the matrix never reaches the
+   matrix. It counts READBACK_DROPPED within 16 cycles of its strobe, so before the next
+   crossing ends. */
 static void push_disabled_read(long crossing, unsigned source, unsigned address) {
   nd_readback_t read = {.crossing = crossing, .source = source, .address = address,
                         .dropped = 1, .proof = crossing + 1, .disabled = 1};
@@ -383,25 +384,27 @@ static void register_write(long crossing, unsigned address, unsigned data) {
     case REG_PIX_READ: {
       int row = (int)(model->epoch.registers[REG_PIX_ROW] & 0x1FF);
       int pair = (int)(model->epoch.registers[REG_PIX_PAIR] & 0xFF);
-      unsigned value = 0;
-      if (row < model->epoch.rows && 2 * pair + 1 < model->epoch.cols) {
-        int pixel = row * model->epoch.cols + 2 * pair;
-        value = (unsigned)model->epoch.config[pixel] | (unsigned)model->epoch.config[pixel + 1] << 8;
-      }
-      if (pair / 4 < CORE_COLUMNS && !column_enabled_now(pair / 4)) {
-        push_disabled_read(crossing, 1, (unsigned)row << 8 | (unsigned)pair);
+      unsigned address20 = (unsigned)row << 8 | (unsigned)pair;
+      if (row >= model->epoch.rows || 2 * pair >= model->epoch.cols ||
+          !column_enabled_now(pair / 4)) {
+        push_disabled_read(crossing, 1, address20);
       } else {
-        push_read(crossing, 1, (unsigned)row << 8 | (unsigned)pair, value, 0xFFFF);
+        int pixel = row * model->epoch.cols + 2 * pair;
+        unsigned value =
+            (unsigned)model->epoch.config[pixel] | (unsigned)model->epoch.config[pixel + 1] << 8;
+        push_read(crossing, 1, address20, value, 0xFFFF);
       }
       break;
     }
     case REG_CORE_READ: {
       unsigned select = model->epoch.registers[REG_CORE_SELECT];
-      unsigned address20 = (select & 0x3F) << 6 | ((select >> 6) & 0x3F);
+      int core_column = (int)(select & 0x3F), core_row = (int)((select >> 6) & 0x3F);
+      unsigned address20 = (unsigned)core_column << 6 | (unsigned)core_row;
       unsigned counter = (data & 3) == 3 ? 2 : data & 3;
 
       /* Core counters are compared in the scoreboard once the slots are known */
-      if ((select & 0x3F) < CORE_COLUMNS && !column_enabled_now((int)(select & 0x3F))) {
+      if (8 * core_column >= model->epoch.cols || 8 * core_row >= model->epoch.rows ||
+          !column_enabled_now(core_column)) {
         push_disabled_read(crossing, 2 + counter, address20);
       } else {
         push_read(crossing, 2 + counter, address20, 0, 0);

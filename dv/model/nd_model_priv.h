@@ -305,7 +305,8 @@ typedef struct {
   int dropped;     /* 1 dropped, -1 unknown (cut by a reset) */
   long proof;      /* crossing by which a drop had certainly happened */
   int answered;    /* a readback was matched to it */
-  int disabled;    /* matrix read of a disabled column, dropped at the command */
+  int disabled;    /* matrix read of a disabled column or outside the matrix, dropped at the
+                      command */
   unsigned value;  /* data of that readback */
 } nd_readback_t;
 
@@ -387,7 +388,7 @@ typedef struct {
   long unaligned_from;
   int monitor_cleared;
   long monitor_clear;  /* crossing of the first clear, LONG_MAX without one */
-  long disabled_reads; /* matrix reads of disabled columns so far */
+  long disabled_reads; /* matrix reads of disabled columns or outside the matrix so far */
   long matrix_reads;   /* pixel and core counter reads so far */
   long enable_writes;  /* COL_ENABLE writes so far */
   long settle_check_until;

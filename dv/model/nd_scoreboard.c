@@ -2386,7 +2386,7 @@ static void check_services(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
       }
       if (k == state->reads.size && disabled_read >= 0) {
         nd_error("lane %d crossing %ld: readback source %u address 0x%05x answers the read in "
-                 "crossing %ld, whose column was disabled",
+                 "crossing %ld, which was dropped at its command",
                  service->lane, service->crossing, source, address,
                  state->reads.data[disabled_read].crossing);
         continue;

@@ -149,7 +149,7 @@
  *                         both). Every rising edge of disc_i is taken as a stored hit, so
  *                         the scenario has no reset, mask, injection or region overflow and
  *                         no hit in a disabled column, and every READBACK_DROPPED count comes
- *                         from a matrix read of a disabled column
+ *                         from a matrix read of a disabled column or outside the matrix
  *
  * Faults:
  *   token_upset = X       from crossing X on, the first time the upset core of the

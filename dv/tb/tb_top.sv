@@ -40,7 +40,8 @@ module tb_top;
   localparam int unsigned SamplePhase = 8;
   // Crossing edge to the count of its sums in the monitor counters
   localparam int unsigned SumCountCycles = 19;
-  // Strobe of a matrix read of a disabled column to its READBACK_DROPPED count, at most
+  // Strobe of a matrix read of a disabled column or outside the matrix to its
+  // READBACK_DROPPED count, at most
   localparam int unsigned DisabledDropCycles = 16;
   // Strobe of a matrix read or COL_ENABLE write to the crossing edge that applies its word,
   // two crossings later, and the last cycle in which the drops it causes may count: 19
@@ -418,7 +419,7 @@ module tb_top;
         if (tb_model_disabled_reads() > drops_known) begin
           drop_window_start.push_back(cycle);
           drop_window_end.push_back(cycle + DisabledDropCycles);
-          drop_window_kind.push_back("read of a disabled column");
+          drop_window_kind.push_back("read dropped at its command");
         end else begin
           drop_window_start.push_back(cycle + WordEdgeCycles);
           drop_window_end.push_back(cycle + WordEdgeCycles + StoreDropCycles);
@@ -507,7 +508,7 @@ module tb_top;
       dropped_frames++;
       if (value < low || value > high) begin
         $error(
-            "tb: READBACK_DROPPED %0d on lane %0d chosen in cycle %0d, expected %0d to %0d from the disabled-column reads",
+            "tb: READBACK_DROPPED %0d on lane %0d chosen in cycle %0d, expected %0d to %0d from the reads dropped at their command",
             value, lane, chosen, low, high);
         errors++;
       end

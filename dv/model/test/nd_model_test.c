@@ -833,6 +833,49 @@ static int run_drops(int fault) {
 }
 
 /*
+ * Reads outside the 16 x 16 matrix: a pixel read of row 16 and a core counter
+ * read of core column 2, between two counter reads of core (0, 0). Neither read
+ * outside is answered, and READBACK_DROPPED counts both.
+ */
+enum { OUTSIDE_CLEAN, OUTSIDE_ANSWERED, OUTSIDE_NOT_COUNTED, OUTSIDE_COUNT };
+
+static const char *const outside_name[OUTSIDE_COUNT] = {
+    "none", "read outside the matrix answered", "read outside the matrix not counted"};
+
+static int run_outside(int fault) {
+  unsigned symbols[24];
+  int count = 0;
+  int errors;
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("free_service_positions", 1);
+
+  queue_write(symbols, &count, 0x15, 0);
+  queue_write(symbols, &count, 0x10, 16);
+  queue_write(symbols, &count, 0x13, 0);
+  queue_write(symbols, &count, 0x14, 0x002);
+  queue_write(symbols, &count, 0x15, 0);
+  queue_write(symbols, &count, 0x14, 0x000);
+  queue_write(symbols, &count, 0x15, 1);
+  for (long s = 4; s < 100; s += 4) symbol(s, 4, 0);
+  send_at(100, symbols, count);
+  for (long s = 100 + 4L * count; s < 400; s += 4) symbol(s, 4, 0);
+
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 200);
+  send_payload(ND_SYNC_CONTROL, readback(2, 0x000, 0), 201);
+  if (fault == OUTSIDE_ANSWERED) send_payload(ND_SYNC_CONTROL, readback(1, 16 << 8, 0), 202);
+  send_payload(ND_SYNC_CONTROL, readback(3, 0x000, 0), 203);
+  send_monitor_lead(0, &lane_state, 19, 300, 0);
+  send_payload(ND_SYNC_CONTROL, monitor(19, fault == OUTSIDE_NOT_COUNTED ? 1 : 2), 320);
+  send_payload(ND_SYNC_CONTROL, (unsigned long long)ND_BLOCK_IDLE << 56, 390);
+
+  errors = nd_model_finish();
+  printf("reads outside the matrix with fault '%s': %d errors, %ld checks\n", outside_name[fault],
+         errors, nd_model_checks());
+  return errors;
+}
+
+/*
  * Monitor rotation across a reset in crossing 150, on two lanes. Lane 0 sends
  * counters 0 to 19, then lane 1 chooses counter 20 at its take of 140 and lane
  * 0 chooses counter 0 at its take of 142. Lane 1's frame of counter 20 is taken
@@ -1302,6 +1345,14 @@ int main(void) {
     char what[96];
     snprintf(what, sizeof(what), "dropped hits fault '%s' must be reported", drops_name[fault]);
     expect(run_drops(fault) > 0, what);
+  }
+
+  expect(run_outside(OUTSIDE_CLEAN) == 0,
+         "reads outside the matrix dropped and counted, beside answered reads, must pass");
+  for (int fault = OUTSIDE_ANSWERED; fault < OUTSIDE_COUNT; fault++) {
+    char what[96];
+    snprintf(what, sizeof(what), "outside read fault '%s' must be reported", outside_name[fault]);
+    expect(run_outside(fault) > 0, what);
   }
 
   expect(run_rotation(ROTATION_CLEAN) == 0,

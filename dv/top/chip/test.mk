@@ -166,3 +166,9 @@ $(eval $(call top_test,self_trigger_ecr,16x16,1,300))
 # READBACK_DROPPED of reads at a full store and of a column disable, timed on
 # the lanes that run while lane 0 is held
 $(eval $(call top_test,store_full_timing,16x16,1,300))
+
+# Pixel and core counter reads of addresses outside the matrix, at the
+# smallest size and at the full width and height
+$(eval $(call top_test,reads_outside_16x16,16x16,1,300))
+$(eval $(call top_test,reads_outside_16x400,16x400,1,600))
+$(eval $(call top_test,reads_outside_384x16,384x16,1,600))
