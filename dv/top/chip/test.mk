@@ -167,6 +167,10 @@ $(eval $(call top_test,self_trigger_ecr,16x16,1,300))
 # the lanes that run while lane 0 is held
 $(eval $(call top_test,store_full_timing,16x16,1,300))
 
+# Triggers with every column disabled, whose tags are taken again once the
+# columns are enabled
+$(eval $(call top_test,all_columns_disabled,16x16,1,300))
+
 # Pixel and core counter reads of addresses outside the matrix, at the
 # smallest size and at the full width and height
 $(eval $(call top_test,reads_outside_16x16,16x16,1,300))
