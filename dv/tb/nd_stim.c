@@ -40,9 +40,9 @@
  *                         its crossings, the pixels of a cluster within three cycles
  *   hit = X ROW COL TOT [PHASE]
  *                         one hit, TOT in crossings, may exceed 15 (list). It rises
- *                         at phase PHASE (0 to 11, default 0) of crossing X and
- *                         falls at the same phase TOT crossings later, so a phase
- *                         of 9 or more moves its leading edge to crossing X+1
+ *                         at phase PHASE (0 to 11, default 0, r: drawn at random) of
+ *                         crossing X and falls at the same phase TOT crossings later,
+ *                         so a phase of 9 or more moves its leading edge to crossing X+1
  *   hit_all = X TOT [PHASE]
  *                         every pixel fires in crossing X (list)
  *   hit_box = X ROW COL HEIGHT WIDTH TOT [PHASE]
@@ -750,10 +750,17 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   }
   if (strcmp(key, "hit") == 0) {
     hit_t hit;
+    char phase[16] = "";
     memset(&hit, 0, sizeof(hit));
-    int fields = sscanf(value, "%ld %d %d %d %d", &hit.crossing, &hit.row, &hit.col, &hit.tot,
-                        &hit.phase);
-    if (fields < 4 || hit.phase < 0 || hit.phase >= PHASES) goto bad;
+    int fields = sscanf(value, "%ld %d %d %d %15s", &hit.crossing, &hit.row, &hit.col, &hit.tot,
+                        phase);
+    if (fields < 4) goto bad;
+    if (strcmp(phase, "r") == 0) {
+      hit.phase = -1;
+    } else if (fields == 5) {
+      hit.phase = (int)strtol(phase, &end, 10);
+      if (*end || hit.phase < 0 || hit.phase >= PHASES) goto bad;
+    }
     hit.fall_phase = hit.phase;
     PUSH(hits, hit_count, hit_size, hit);
     return 0;
@@ -1128,7 +1135,16 @@ static void build_hits(void) {
   for (int i = 0; i < hit_count; i++) {
     int pixel = hits[i].row * cfg.cols + hits[i].col;
     long at = traffic_start + hits[i].crossing;
-    long first = sampled(at, hits[i].phase);
+    long first;
+
+    /* Phase drawn from the run's generator */
+    if (hits[i].phase < 0) {
+      hits[i].phase = rng_below(PHASES);
+      hits[i].fall_phase = hits[i].phase;
+      printf("nd_stim: hit of row %d, column %d in crossing %ld rises at phase %d\n",
+             hits[i].row, hits[i].col, at, hits[i].phase);
+    }
+    first = sampled(at, hits[i].phase);
     long end = at + hits[i].tot;
     add_pulse_at(pixel, at, hits[i].phase, end, hits[i].fall_phase, 1);
     reserve(pixel, first, (int)(sampled(end, hits[i].fall_phase) - first));

@@ -176,3 +176,7 @@ $(eval $(call top_test,all_columns_disabled,16x16,1,300))
 $(eval $(call top_test,reads_outside_16x16,16x16,1,300))
 $(eval $(call top_test,reads_outside_16x400,16x400,1,600))
 $(eval $(call top_test,reads_outside_384x16,384x16,1,600))
+
+# A fine_enable write that starts a core's capture clock again while a slot
+# is held that was taken while the clock was stopped
+$(eval $(call top_test,fine_capture_restart,16x16,1 2 3 4,300))
