@@ -212,6 +212,8 @@ the model, which follows every selected pixel cycle by cycle:
      - ``top_fine_mode_sweep``, ``top_fine_mode_change``
    * - ``fine_enable`` and mask written while a pixel is high or its slot is held, and resyncs with fine records on the link
      - ``top_fine_enable_writes``, ``top_fine_stuck_column``, ``top_fine_column_toggle``
+   * - A pixel alone in its core with ``fine_enable``, written off while its slot waits and on again while it is high and a later slot is held, so the core's capture clock stops and starts again
+     - ``top_fine_capture_restart``
    * - Random traffic on 64 x 64 with one pixel in 16 selected, and with every pixel selected at 2 GHz/cm2
      - ``top_fine_random_64_sparse``, ``top_fine_random_64_all``
 
@@ -264,6 +266,10 @@ reads cores in disabled columns, which must go unanswered and count
 ``READBACK_DROPPED``, and ``top_resync_readbacks`` reads cores of two columns
 while their chains are full behind held lanes and then disables and enables
 both, so every read must come back or be counted.
+``top_all_columns_disabled`` sends triggers with every column disabled, so
+each event is empty and is handed on before its tag closes. It then enables
+the columns with ``BUILD_TIMEOUT`` at 100 and takes the same tags again with no
+pixel firing, where no column-timeout token may come.
 
 A disabled column drops and counts its matched slots and core records at the
 first crossing edge at which its cores see the disable, which comes no later
@@ -298,6 +304,9 @@ frames while a column is held.
    * - a read of a disabled column counts within 16 cycles of its strobe
      - ``top_disabled_read_timing``
      - at the bound; the count showed 4 cycles after the strobe
+   * - a read outside the matrix counts within 16 cycles of its strobe, and is never answered
+     - ``top_reads_outside_16x16``, ``top_reads_outside_16x400``, ``top_reads_outside_384x16``
+     - at the bound, with core columns and rows, pixel rows and pairs just past the matrix and at their largest values, between reads of real cores
    * - reads at a full store within 19 cycles of their edge, and disable drops within the resync's bound
      - ``top_store_full_timing``
      - as bounds, to the spacing of the monitor frames (2 to 15 cycles)
