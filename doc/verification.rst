@@ -270,6 +270,10 @@ both, so every read must come back or be counted.
 each event is empty and is handed on before its tag closes. It then enables
 the columns with ``BUILD_TIMEOUT`` at 100 and takes the same tags again with no
 pixel firing, where no column-timeout token may come.
+``top_columns_enabled_before_close`` sends one trigger between the DATA
+symbols of the write that enables the columns again, so the resync of column
+0 is applied before that trigger's tag closes, and then checks every hit of
+random traffic in its events.
 
 A disabled column drops and counts its matched slots and core records at the
 first crossing edge at which its cores see the disable, which comes no later

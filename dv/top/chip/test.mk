@@ -168,8 +168,10 @@ $(eval $(call top_test,self_trigger_ecr,16x16,1,300))
 $(eval $(call top_test,store_full_timing,16x16,1,300))
 
 # Triggers with every column disabled, whose tags are taken again once the
-# columns are enabled
+# columns are enabled, and the columns enabled before such a trigger's tag
+# closes
 $(eval $(call top_test,all_columns_disabled,16x16,1,300))
+$(eval $(call top_test,columns_enabled_before_close,16x16,1 2,300))
 
 # Pixel and core counter reads of addresses outside the matrix, at the
 # smallest size and at the full width and height
