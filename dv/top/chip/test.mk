@@ -166,3 +166,19 @@ $(eval $(call top_test,self_trigger_ecr,16x16,1,300))
 # READBACK_DROPPED of reads at a full store and of a column disable, timed on
 # the lanes that run while lane 0 is held
 $(eval $(call top_test,store_full_timing,16x16,1,300))
+
+# Triggers with every column disabled, whose tags are taken again once the
+# columns are enabled, and the columns enabled before such a trigger's tag
+# closes
+$(eval $(call top_test,all_columns_disabled,16x16,1,300))
+$(eval $(call top_test,columns_enabled_before_close,16x16,1 2,300))
+
+# Pixel and core counter reads of addresses outside the matrix, at the
+# smallest size and at the full width and height
+$(eval $(call top_test,reads_outside_16x16,16x16,1,300))
+$(eval $(call top_test,reads_outside_16x400,16x400,1,600))
+$(eval $(call top_test,reads_outside_384x16,384x16,1,600))
+
+# A fine_enable write that starts a core's capture clock again while a slot
+# is held that was taken while the clock was stopped
+$(eval $(call top_test,fine_capture_restart,16x16,1 2 3 4,300))
