@@ -229,25 +229,81 @@ static void match_items(nd_epoch_t *state, nd_decoder_t *decoder, long first, lo
   }
 }
 
+/* Crossings either side of a close in which the table may or may not have seen it */
+enum { CLOSE_MARGIN = 2 };
+
+/* Crossing in which a trigger's tag closes, low and high. The window of an external trigger
+   is known only from the applies of the first settles_known settles, and either value counts
+   where one of them may have come first. */
+static void close_bounds(const nd_epoch_t *state, const nd_trigger_t *trigger, long settles_known,
+                         long *low, long *high) {
+  int narrow = 1, wide = 1;
+  if (trigger->self) {
+    narrow = wide = trigger->window;
+  } else {
+    for (long s = 0; s < settles_known && s < state->settles.size; s++) {
+      const nd_settle_t *settle = &state->settles.data[s];
+      if (trigger->arrival > settle->apply_high) {
+        narrow = wide = settle->window;
+      } else if (trigger->arrival >= settle->apply_low) {
+        if (settle->window < narrow) narrow = settle->window;
+        if (settle->window > wide) wide = settle->window;
+      }
+    }
+  }
+  *low = trigger->crossing + narrow - 1 + DECIDE_DELAY;
+  *high = trigger->crossing + wide - 1 + DECIDE_DELAY;
+}
+
+/* The accepted trigger that last took the tag trigger j would get, or -1. Tags go round
+   robin over the accepted triggers of the reset period. */
+static long tag_owner(const nd_epoch_t *state, long j) {
+  long accepted = 0;
+  for (long k = j - 1; k >= 0; k--) {
+    const nd_trigger_t *earlier = &state->triggers.data[k];
+    if (earlier->item < 0 || !earlier->accepted) continue;
+    if (++accepted == TABLE_ENTRIES) return k;
+  }
+  return -1;
+}
+
+/* Whether the tag trigger j would get may still have been open at its arrival */
+static int tag_open_possible(const nd_epoch_t *state, long j) {
+  long owner = tag_owner(state, j), low, high;
+  if (owner < 0) return 0;
+  close_bounds(state, &state->triggers.data[owner], state->settles.size, &low, &high);
+  return high + CLOSE_MARGIN >= state->triggers.data[j].arrival;
+}
+
 /* Settling bounds and the plausibility of every rejection */
 static void check_rejections(nd_epoch_t *state, nd_decoder_t *decoder, int any_timeout) {
   for (long s = 0; s < state->settles.size; s++) {
     nd_settle_t *settle = &state->settles.data[s];
-    long latest = settle->write;
+    long latest = settle->write, closed = settle->write;
     int held_past_event = 0;
     for (long j = 0; j < state->triggers.size; j++) {
       nd_trigger_t *trigger = &state->triggers.data[j];
       const nd_item_t *item;
+      long close_low, close_high;
       if (trigger->arrival > settle->write || !trigger->accepted) continue;
       item = &decoder->items.data[trigger->item];
       if (item->last_crossing > latest) latest = item->last_crossing;
       if (item->timeouts.size > 0) held_past_event = 1;
+      close_bounds(state, trigger, s, &close_low, &close_high);
+      if (close_high > latest) latest = close_high;
+      if (close_low - 1 > closed) closed = close_low - 1;
     }
 
     /* Only the entries held at the write keep the table from emptying, and only one
-       that a column timed out on can be held after its event has left */
-    settle->apply_low = settle->write;
+       that a column timed out on can be held after its event has left. With every
+       column disabled an event leaves before its tag closes, so the apply also waits
+       for the last close of a trigger accepted before the write. The write and the
+       close are each placed to within a crossing, so the apply may come one crossing
+       before that close as counted here. */
+    settle->apply_low = closed;
     settle->apply_high = held_past_event ? LONG_MAX / 4 : latest + 2;
+    nd_note("latency %d and window %d written in crossing %ld, applied in crossings %ld to %ld",
+            settle->latency, settle->window, settle->write, settle->apply_low, settle->apply_high);
   }
 
   for (long j = 0; j < state->triggers.size; j++) {
@@ -256,7 +312,8 @@ static void check_rejections(nd_epoch_t *state, nd_decoder_t *decoder, int any_t
     if (trigger->item < 0) continue;
     for (long s = 0; s < state->settles.size; s++) {
       const nd_settle_t *settle = &state->settles.data[s];
-      if (trigger->arrival > settle->write && trigger->arrival <= settle->write + SETTLE_CROSSINGS)
+      if (trigger->arrival > settle->write &&
+          trigger->arrival < settle->apply_low + SETTLE_CROSSINGS)
         settling_certain = 1;
       if (trigger->arrival > settle->write &&
           trigger->arrival <= settle->apply_high + SETTLE_CROSSINGS + 2)
@@ -264,13 +321,25 @@ static void check_rejections(nd_epoch_t *state, nd_decoder_t *decoder, int any_t
     }
     nd_check();
     if (trigger->accepted) {
+      long owner = tag_owner(state, j);
       if (settling_certain) {
-        nd_error("trigger at crossing %ld (tag 0x%02x) accepted while settling", trigger->crossing,
-                 trigger->ext_tag);
+        nd_error("trigger at crossing %ld (tag 0x%02x) accepted in crossing %ld while settling",
+                 trigger->crossing, trigger->ext_tag, trigger->arrival);
+      }
+      if (owner >= 0) {
+        long low, high;
+        close_bounds(state, &state->triggers.data[owner], state->settles.size, &low, &high);
+        nd_check();
+        if (low > trigger->arrival + CLOSE_MARGIN) {
+          nd_error("trigger at crossing %ld (L1ID %u) accepted in crossing %ld, but the trigger "
+                   "that last took its tag (L1ID %u) closes in crossing %ld",
+                   trigger->crossing, trigger->l1id, trigger->arrival,
+                   state->triggers.data[owner].l1id, low);
+        }
       }
       continue;
     }
-    if (settling_possible || any_timeout) continue;
+    if (settling_possible || any_timeout || tag_open_possible(state, j)) continue;
     {
       long held = 0;
       for (long k = 0; k < j; k++) {
@@ -280,7 +349,7 @@ static void check_rejections(nd_epoch_t *state, nd_decoder_t *decoder, int any_t
       }
       if (held < TABLE_ENTRIES) {
         nd_error("trigger at crossing %ld (L1ID %u) rejected, but at most %ld table entries were "
-                 "held and no settling was in progress",
+                 "held, the tag it would take had closed and no settling was in progress",
                  trigger->crossing, trigger->l1id, held);
       }
     }
@@ -1123,7 +1192,7 @@ static void trigger_classes(const nd_epoch_t *state, const nd_decoder_t *decoder
         decoder->items.data[earlier->item].last_crossing >= trigger->arrival)
       held++;
   }
-  if (held >= TABLE_ENTRIES) full = 1;
+  if (held >= TABLE_ENTRIES || tag_open_possible(state, j)) full = 1;
   if (full == settling) {
     *possible |= 3u << 2;
   } else {
