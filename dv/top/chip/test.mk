@@ -173,6 +173,14 @@ $(eval $(call top_test,store_full_timing,16x16,1,300))
 $(eval $(call top_test,all_columns_disabled,16x16,1,300))
 $(eval $(call top_test,columns_enabled_before_close,16x16,1 2,300))
 
+# With every column disabled, latency and window writes applied only at the
+# last close, self triggers rejected for the open tag of an earlier trigger,
+# and slots decided for passed tags after the columns are enabled again
+$(eval $(call top_test,settle_columns_disabled,16x16,1,300))
+$(eval $(call top_test,self_trigger_open_tag,16x16,1,300))
+$(eval $(call top_test,self_trigger_settle,16x16,1,300))
+$(eval $(call top_test,self_trigger_passed_slots,16x16,1,300))
+
 # Pixel and core counter reads of addresses outside the matrix, at the
 # smallest size and at the full width and height
 $(eval $(call top_test,reads_outside_16x16,16x16,1,300))
