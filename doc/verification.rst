@@ -148,6 +148,9 @@ Where a quantity is not seen at the chip's ports, the model's check is loose:
    * - ``TMR_CORRECTIONS``
      - exact in register reads, one count per upset, but a read in the crossing of an upset is not predicted
      - the model counts in crossings
+   * - acceptance against the trigger table
+     - a rejection is accepted as plausible when settling may have been in progress, 32 entries may have been held, or the trigger that last took the tag it would get may not have closed. An acceptance is an error while settling surely goes on or while that trigger surely has not closed. A close is placed at ``t + W - 1 + D_DEC`` to within two crossings, and an apply at one crossing before the last close of a trigger accepted before the write at the earliest, and at two after that close or the last event at the latest
+     - the table's entries and open tags are not seen, and a close and a register write are placed only to their crossing
    * - trigger counters (received, accepted, both rejections, self triggers)
      - exact, except that a trigger or clear in the crossing a lane chose the monitor frame may count either way, a rejection that met both a held entry and settling may go to either counter, and a trigger cut off by a reset to any of the three
      - the testbench gives each take only its crossing, and the end of settling and the table's fill are known only to within a few crossings
@@ -277,6 +280,20 @@ pixel firing, where no column-timeout token may come.
 symbols of the write that enables the columns again, so the resync of column
 0 is applied before that trigger's tag closes, and then checks every hit of
 random traffic in its events.
+``top_settle_columns_disabled`` writes ``TRIG_LATENCY`` with every column
+disabled while an external trigger is open, so the latency is applied at that
+trigger's close rather than when its event leaves, and sends a trigger in
+every crossing around the end of the settling, before the columns are enabled
+again for hits under the new latency. ``top_self_trigger_settle`` does the
+same with self triggers at latency 300, which stay open about 300 crossings
+after their events have left, and a ``TRIG_WINDOW`` write.
+``top_self_trigger_open_tag`` makes 32 self triggers at latency 400, disables
+every column so their events leave, enables the columns again and makes four
+more, which find the table empty but the first trigger's tag still open and
+must be rejected with a marker. In both self-trigger tests the rises come
+from a pixel whose region is already full, so no stored hit waits for a tag
+the builder passes. ``top_self_trigger_passed_slots`` lets the first eight
+rises be stored, and fails (known failing tests).
 
 A disabled column drops and counts its matched slots and core records at the
 first crossing edge at which its cores see the disable, which comes no later
@@ -1154,14 +1171,14 @@ Known issues
 
 Tests that fail on the design as it stands are listed in
 ``dv/known_failing.mk``. They run in every ``make test`` and are reported apart
-without failing it. The lists of known failing tests and formal tasks are empty,
-and so is the list of surviving mutants. The misses of synthesis and layout are listed in
+without failing it. The list of known failing tests has one entry. The list of
+formal tasks is empty, and so is the list of surviving mutants. The misses of synthesis and layout are listed in
 the implementation document's known issues.
 
 Known failing tests
 ~~~~~~~~~~~~~~~~~~~
 
-None.
+- ``top_self_trigger_passed_slots``: a slot stored while its column is enabled, and still waiting for its decision when every column is disabled and enabled again, is decided after the enable and matched for a tag that the builder passed while the column was disabled. The closes of those tags gather nothing, so the slot stays matched, and its hit comes out in the next event that takes the same tag (``record_in_window_a`` fails, and the model reports hits outside their windows and ``HITS_DROPPED`` at 0 where it expects 8). The specification's section "Column timeout and resync" says that the column then holds no hits for such a tag, which this case contradicts, so the specification does not say whether the slot should be dropped at its decision or at the close of its tag.
 
 Missed targets
 ~~~~~~~~~~~~~~
@@ -1210,7 +1227,7 @@ Not proved or not tested
 - No chip test fires an injection in the word of a pixel write or puts a hit next to a column enable write.
 - The reset sweep keeps the strobe grid fixed, lock changes one or two cycles before a strobe are not driven, and no trigger names a crossing before the first strobe after a reset.
 - The one-cycle stamp and BCID step after an early strobe at lock regain was checked by reading the RTL, not by a test.
-- Whether a core whose token state was cleared can keep a slot matched for a tag it has passed was not checked.
+- Whether a core whose token state was cleared by a timeout resync can keep a slot matched for a tag it has passed was not checked. After a column disable it can (known failing tests).
 - ``top_token_upset`` keeps the stimulus seed it was written on (``+stim_seed=928145094``), because on some other seeds the model refuses a ``HITS_LOST`` read as unpredictable.
 - The model reports a register read that meets a full readback queue after the last register readback as never answered, so the scenarios end with answered reads, and such a case could fail a test falsely.
 - The link credit count is checked through hierarchical names, so a block built on its own does not check it.
