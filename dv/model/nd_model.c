@@ -52,6 +52,11 @@ enum { DECIDE_DELAY = 7, CORE_COLUMNS = 50 };
    write's last symbol to the broadcast word that carries it, and from the first strobe after
    reset to the first crossing the pixels sample */
 enum { HIT_OR_DELAY = 2, WORD_DELAY = 2, FIRST_SAMPLED = 2 };
+
+/* Cycles from the crossing edge of h to the hit-OR of h at the trigger unit. That is phase 2
+   of h+2 on the grid, but around a late strobe it can fall in phase 0 of the command's
+   crossing, ahead of a BCR or ECR there, or in the long crossing before it. */
+enum { HIT_OR_CYCLES = 18 };
 enum { LATENCY_MIN = 16, LATENCY_MAX = 1000 };
 
 /* Cycles of a crossing, the port phase that ends at its crossing edge, and the last window
@@ -100,6 +105,8 @@ static void free_epoch(void) {
   ND_FREE(model->epoch.column_changes);
   ND_FREE(model->epoch.triggers);
   ND_FREE(model->epoch.ecr);
+  ND_FREE(model->epoch.bcrs);
+  ND_FREE(model->epoch.drain_bounds);
   ND_FREE(model->epoch.settles);
   ND_FREE(model->epoch.self_mode_changes);
   ND_FREE(model->epoch.reads);
@@ -218,7 +225,7 @@ static void fire_injection(void) {
         ND_PUSH(model->epoch.pixel_events, start);
         ND_PUSH(model->epoch.pixel_events, end);
       } else {
-        nd_injection_t injection = {model->epoch.cal_fire - 1, pixel};
+        nd_injection_t injection = {model->epoch.cal_fire - 1, pixel, model->epoch.cal_fire, -1, -1, -1};
         ND_PUSH(model->epoch.injections_expected, injection);
       }
     }
@@ -647,6 +654,7 @@ void nd_model_chip_symbol(int chip, long crossing, unsigned symbol) {
       break;
     case 2:
       model->epoch.bcr = crossing;
+      ND_PUSH(model->epoch.bcrs, crossing);
       break;
     case 3:
       ND_PUSH(model->epoch.ecr, crossing);
@@ -688,8 +696,27 @@ void nd_model_chip_disc_phase(int chip, long crossing, int phase, int pixel, int
 void nd_model_chip_inject_seen(int chip, long crossing, int pixel) {
   select_chip(chip);
   seen_crossing(crossing);
-  nd_injection_t injection = {crossing, pixel};
+  nd_injection_t injection = {crossing, pixel, 0, -1, -1, -1};
   ND_PUSH(model->epoch.injections_seen, injection);
+}
+
+void nd_model_chip_inject_level(int chip, long crossing, int phase, int pixel, int level) {
+  select_chip(chip);
+  seen_crossing(crossing);
+  if (level) {
+    nd_injection_t injection = {crossing, pixel, 0, -1, phase, -1};
+    ND_PUSH(model->epoch.injections_seen, injection);
+    return;
+  }
+  for (long i = model->epoch.injections_seen.size - 1; i >= 0; i--) {
+    nd_injection_t *injection = &model->epoch.injections_seen.data[i];
+    if (injection->pixel != pixel) continue;
+    if (injection->rise_phase < 0 || injection->fall_phase >= 0) break;
+    injection->fall_crossing = crossing;
+    injection->fall_phase = phase;
+    return;
+  }
+  nd_error("crossing %ld: inject_o of pixel %d fell without a rise", crossing, pixel);
 }
 
 void nd_model_chip_frame(int chip, int lane, unsigned sync, unsigned long long payload, long crossing) {
@@ -1002,6 +1029,18 @@ static long sampling_crossing(long cycle) {
   return crossing;
 }
 
+long nd_model_edge_cycle(long crossing) { return edge_cycle(crossing); }
+
+long nd_model_crossing_start(long crossing) { return crossing_start(crossing); }
+
+/* The crossing of the testbench that holds a cycle */
+long nd_model_crossing_of_cycle(long cycle) {
+  long crossing = cycle / CROSSING_CYCLES;
+  while (crossing_start(crossing) > cycle) crossing--;
+  while (crossing_start(crossing + 1) <= cycle) crossing++;
+  return crossing;
+}
+
 static long event_cycle(const nd_pixel_event_t *event) {
   if (event->kind == 0) return crossing_start(event->crossing) + event->phase;
   return edge_cycle(event->crossing - 1) + 1 + event->phase;
@@ -1184,6 +1223,59 @@ static void written_params_before(const nd_epoch_t *state, long crossing, int *l
   }
 }
 
+/* The BCR in force when a self trigger is made, which also counts one in its own crossing */
+static long self_trigger_bcr(const nd_epoch_t *state, long arrival, int early) {
+  long bcr = LONG_MIN;
+  for (long i = 0; i < state->bcrs.size; i++) {
+    long crossing = state->bcrs.data[i];
+    if (crossing < arrival || (crossing == arrival && !early)) bcr = crossing;
+  }
+  return bcr;
+}
+
+/* External triggers stay ignored after self-trigger mode is switched off in crossing s, until
+   the last self trigger made by then has closed. Triggers of symbols with their strobe up to
+   t + W - 3 + D_DEC of that trigger are dropped here, counted in IGNORED_TRIGGERS, and added
+   to every exact read of that counter made after them. */
+static void drain_switch_offs(nd_epoch_t *state) {
+  const unsigned ignored_address = REG_MONITOR_BASE + 2 * MON_IGNORED_TRIGGERS;
+  int mode = 0;
+  for (long c = 0; c + 1 < state->self_mode_changes.size; c += 2) {
+    long off = state->self_mode_changes.data[c];
+    int next = (int)state->self_mode_changes.data[c + 1];
+    long last = -1, bound = LONG_MIN, kept = 0;
+    int was_on = mode;
+    mode = next;
+    if (!was_on || next) continue;
+
+    for (long i = 0; i < state->triggers.size; i++) {
+      const nd_trigger_t *trigger = &state->triggers.data[i];
+      if (!trigger->self || trigger->arrival > off) continue;
+      if (last < 0 || trigger->crossing > state->triggers.data[last].crossing) last = i;
+    }
+    if (last < 0) continue;
+    bound = state->triggers.data[last].crossing + state->triggers.data[last].window - 3 +
+            DECIDE_DELAY;
+    ND_PUSH(state->drain_bounds, state->triggers.data[last].crossing);
+
+    for (long i = 0; i < state->triggers.size; i++) {
+      nd_trigger_t trigger = state->triggers.data[i];
+      if (trigger.self || trigger.arrival <= off || trigger.arrival > bound) {
+        state->triggers.data[kept++] = trigger;
+        continue;
+      }
+      ND_PUSH(state->counted[MON_IGNORED_TRIGGERS], trigger.arrival);
+      for (long k = 0; k < state->reads.size; k++) {
+        nd_readback_t *read = &state->reads.data[k];
+        if (read->source != 0 || read->address != ignored_address || read->mask != 0xFFFF)
+          continue;
+        if (trigger.arrival < read->crossing) read->data = (read->data + 1) & 0xFFFF;
+      }
+    }
+    state->triggers.size = kept;
+  }
+}
+
 /* Self triggers from rising edges of the global hit-OR, then L1IDs in table order */
 void nd_model_self_triggers(nd_epoch_t *state) {
   long pairs = model->hitor_intervals.size / 2;
@@ -1197,31 +1289,38 @@ void nd_model_self_triggers(nd_epoch_t *state) {
     if (start > merged_end) {
       int latency, window;
       if (self_mode_at(state, start + HIT_OR_DELAY)) {
+        long reach = edge_cycle(start) + HIT_OR_CYCLES;
         nd_trigger_t trigger;
         memset(&trigger, 0, sizeof(trigger));
         written_params_before(state, start + HIT_OR_DELAY, &latency, &window);
-        trigger.arrival = start + HIT_OR_DELAY;
+        trigger.arrival = nd_model_crossing_of_cycle(reach);
         trigger.crossing = start + latency + window - 1;
+        trigger.window = window;
         trigger.self = 1;
+        trigger.early = reach == crossing_start(trigger.arrival);
         trigger.ext_tag = self_count & 0x7F;
         trigger.item = -1;
-        trigger.bcr = LONG_MIN;
+        trigger.bcr = self_trigger_bcr(state, trigger.arrival, trigger.early);
         ND_PUSH(state->triggers, trigger);
         self_count++;
       }
     }
     if (stop > merged_end) merged_end = stop;
   }
+  drain_switch_offs(state);
   if (state->triggers.size > 1)
     qsort(state->triggers.data, (size_t)state->triggers.size, sizeof(nd_trigger_t), compare_arrival);
 
   /* L1ID counts in table order, and an ECR restarts it for the triggers after it. A self
      trigger is made in phases 2 to 4 of its arrival crossing, so an ECR whose strobe opens
-     that crossing comes first. An external trigger never shares its crossing with an ECR. */
+     that crossing comes first, unless the hit-OR came in phase 0. An external trigger never
+     shares its crossing with an ECR. */
   for (long i = 0; i < state->triggers.size; i++) {
     nd_trigger_t *trigger = &state->triggers.data[i];
     int restart = 0;
-    while (ecr_index < state->ecr.size && state->ecr.data[ecr_index] <= trigger->arrival) {
+    while (ecr_index < state->ecr.size &&
+           (state->ecr.data[ecr_index] < trigger->arrival ||
+            (state->ecr.data[ecr_index] == trigger->arrival && !trigger->early))) {
       ecr_index++;
       restart = 1;
     }
@@ -1603,6 +1702,9 @@ void nd_model_symbol(long crossing, unsigned symbol) { nd_model_chip_symbol(0, c
 void nd_model_disc(long crossing, int pixel, int value) { nd_model_chip_disc(0, crossing, pixel, value); }
 void nd_model_disc_phase(long crossing, int phase, int pixel, int value) { nd_model_chip_disc_phase(0, crossing, phase, pixel, value); }
 void nd_model_inject_seen(long crossing, int pixel) { nd_model_chip_inject_seen(0, crossing, pixel); }
+void nd_model_inject_level(long crossing, int phase, int pixel, int level) {
+  nd_model_chip_inject_level(0, crossing, phase, pixel, level);
+}
 void nd_model_frame(int lane, unsigned sync, unsigned long long payload, long crossing) { nd_model_chip_frame(0, lane, sync, payload, crossing); }
 void nd_model_trim(long crossing, int pixel, unsigned value) { nd_model_chip_trim(0, crossing, pixel, value); }
 void nd_model_option(const char *name, long value) { nd_model_chip_option(0, name, value); }

@@ -50,6 +50,10 @@ void nd_model_disc_phase(long crossing, int phase, int pixel, int value);
 /* inject_o of one pixel rose in this crossing */
 void nd_model_inject_seen(long crossing, int pixel);
 
+/* inject_o of one pixel holds this level from this port phase of this crossing on, which also
+   times the pulse (use this or nd_model_inject_seen, not both) */
+void nd_model_inject_level(long crossing, int phase, int pixel, int level);
+
 /* Frame taken from a lane, payload as sent (still scrambled) */
 void nd_model_frame(int lane, unsigned sync, unsigned long long payload, long crossing);
 
@@ -113,6 +117,7 @@ void nd_model_chip_symbol(int chip, long crossing, unsigned symbol);
 void nd_model_chip_disc(int chip, long crossing, int pixel, int value);
 void nd_model_chip_disc_phase(int chip, long crossing, int phase, int pixel, int value);
 void nd_model_chip_inject_seen(int chip, long crossing, int pixel);
+void nd_model_chip_inject_level(int chip, long crossing, int phase, int pixel, int level);
 void nd_model_chip_frame(int chip, int lane, unsigned sync, unsigned long long payload,
                          long crossing);
 void nd_model_chip_trim(int chip, long crossing, int pixel, unsigned value);

@@ -263,6 +263,7 @@ typedef struct {
   long crossing;   /* crossing it names */
   unsigned ext_tag;
   int self;
+  int early;       /* self trigger made ahead of a BCR or ECR in its arrival crossing */
   unsigned l1id;
   long bcr;        /* crossing of the BCR before it, or LONG_MIN */
   int latency;
@@ -322,9 +323,15 @@ typedef struct {
   unsigned value;  /* data of that readback */
 } nd_readback_t;
 
+/* An expected injection holds its crossing f in fire. A seen one holds the port phases at
+   which inject_o rose and fell, or -1 where the testbench gave no phase or no fall came. */
 typedef struct {
   long crossing;
   int pixel;
+  long fire;
+  long fall_crossing;
+  int rise_phase;
+  int fall_phase;
 } nd_injection_t;
 
 typedef struct {
@@ -411,8 +418,10 @@ typedef struct {
   ND_VEC(nd_column_change_t) column_changes;
   ND_VEC(nd_trigger_t) triggers;
   ND_VEC(long) ecr;
+  ND_VEC(long) bcrs;
   ND_VEC(nd_settle_t) settles;
   ND_VEC(long) self_mode_changes;
+  ND_VEC(long) drain_bounds;  /* crossing of the self trigger that ends each switch-off drain */
   ND_VEC(nd_readback_t) reads;
   ND_VEC(nd_injection_t) injections_expected;
   ND_VEC(nd_injection_t) injections_seen;
@@ -449,6 +458,9 @@ void nd_scoreboard_stats(FILE *out);
 /* Model steps used by the scoreboard */
 void nd_model_edges(nd_epoch_t *epoch);
 void nd_model_self_triggers(nd_epoch_t *epoch);
+long nd_model_edge_cycle(long crossing);
+long nd_model_crossing_start(long crossing);
+long nd_model_crossing_of_cycle(long cycle);
 void nd_model_groups(nd_epoch_t *epoch, nd_decoder_t *decoder);
 int nd_model_params_at(const nd_epoch_t *epoch, long crossing, int *latency, int *window);
 

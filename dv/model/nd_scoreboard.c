@@ -89,6 +89,7 @@ struct nd_stats {
   long trigger_counter_reads;
   long trigger_counter_frames;
   long trigger_counter_exact;
+  long injections_timed;
   unsigned long modes_seen;  /* lanes 1, 2, 4; tree, raw; ToT on, off; prefix tables 0 to 7;
                                fine_time */
   ND_VEC(long) arrival_latency;
@@ -660,17 +661,45 @@ static int compare_injection(const void *a, const void *b) {
   return x->pixel - y->pixel;
 }
 
+/* inject_o rises after the crossing edge of f-1 and falls after that of f, which the seen rise
+   is matched on. A pulse seen with its phases must also last exactly from edge to edge. */
 static void check_injections(nd_epoch_t *state) {
   long e = 0, s = 0;
   nd_injection_t *expected = state->injections_expected.data;
   nd_injection_t *seen = state->injections_seen.data;
   long expected_count = state->injections_expected.size, seen_count = state->injections_seen.size;
+  for (long i = 0; i < expected_count; i++)
+    expected[i].crossing = nd_model_crossing_of_cycle(nd_model_edge_cycle(expected[i].fire - 1) + 1);
   if (expected_count > 1) qsort(expected, (size_t)expected_count, sizeof(nd_injection_t), compare_injection);
   if (seen_count > 1) qsort(seen, (size_t)seen_count, sizeof(nd_injection_t), compare_injection);
   while (e < expected_count || s < seen_count) {
     int order = e >= expected_count ? 1 : s >= seen_count ? -1 : compare_injection(&expected[e], &seen[s]);
     nd_check();
     if (order == 0) {
+      long fire = expected[e].fire;
+      long rise = nd_model_edge_cycle(fire - 1) + 1, fall = nd_model_edge_cycle(fire) + 1;
+      if (seen[s].rise_phase >= 0) {
+        long seen_rise = nd_model_crossing_start(seen[s].crossing) + seen[s].rise_phase;
+        nd_check();
+        if (seen_rise != rise) {
+          nd_error("injection of pixel %d in crossing %ld: inject_o rose at phase %d of crossing "
+                   "%ld, expected %ld cycles after the edge of crossing %ld",
+                   seen[s].pixel, fire, seen[s].rise_phase, seen[s].crossing, 1 + seen_rise - rise,
+                   fire - 1);
+        } else if (seen[s].fall_phase >= 0) {
+          long seen_fall = nd_model_crossing_start(seen[s].fall_crossing) + seen[s].fall_phase;
+          nd_check();
+          if (seen_fall != fall) {
+            nd_error("injection of pixel %d in crossing %ld: inject_o high for %ld cycles, "
+                     "expected %ld",
+                     seen[s].pixel, fire, seen_fall - seen_rise, fall - rise);
+          }
+          stats->injections_timed++;
+        } else if (nd_model_crossing_of_cycle(fall) < state->end - 1) {
+          nd_error("injection of pixel %d in crossing %ld: inject_o did not fall", seen[s].pixel,
+                   fire);
+        }
+      }
       e++;
       s++;
     } else if (order < 0) {
@@ -682,6 +711,24 @@ static void check_injections(nd_epoch_t *state) {
     } else {
       nd_error("injection of pixel %d in crossing %ld not expected", seen[s].pixel, seen[s].crossing);
       s++;
+    }
+  }
+}
+
+/* A drain after self-trigger mode is switched off is predicted from the last self trigger made
+   before the switch, which holds only when that trigger was accepted and so closes */
+static void check_drain_bounds(const nd_epoch_t *state) {
+  for (long d = 0; d < state->drain_bounds.size; d++) {
+    for (long j = 0; j < state->triggers.size; j++) {
+      const nd_trigger_t *trigger = &state->triggers.data[j];
+      if (!trigger->self || trigger->crossing != state->drain_bounds.data[d]) continue;
+      nd_check();
+      if (!trigger->accepted && trigger->item >= 0) {
+        nd_error("self trigger for crossing %ld, the last before a switch-off of self-trigger "
+                 "mode, was rejected, and the model does not predict the drain after it",
+                 trigger->crossing);
+      }
+      break;
     }
   }
 }
@@ -3162,6 +3209,7 @@ void nd_scoreboard_epoch(nd_epoch_t *state, nd_decoder_t *decoder, int cut) {
   nd_model_edges(state);
   nd_model_self_triggers(state);
   match_items(state, decoder, first, last, cut);
+  check_drain_bounds(state);
   check_rejections(state, decoder, any_timeout);
 
   /* Latency and window again, now that every apply is bounded. A trigger that
@@ -3269,6 +3317,7 @@ void nd_scoreboard_stats(FILE *out) {
           stats->register_overtakes, stats->core_overtakes);
   fprintf(out, "trigger counters       %ld reads and %ld monitor frames, %ld of them exact\n",
           stats->trigger_counter_reads, stats->trigger_counter_frames, stats->trigger_counter_exact);
+  fprintf(out, "analog pulses timed    %ld\n", stats->injections_timed);
   fprintf(out, "core counter ranges    %ld reads, %ld of them exact\n", stats->core_reads,
           stats->core_reads_exact);
   fprintf(out, "HITS_DROPPED values    %ld checked, %ld of them exact\n", stats->drop_checks,

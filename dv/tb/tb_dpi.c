@@ -50,9 +50,9 @@ int tb_model_disc_phase(int64_t crossing, int phase, int pixel, int value) {
   return 0;
 }
 
-void tb_model_inject_seen(int64_t crossing, int pixel) {
+void tb_model_inject_level(int64_t crossing, int phase, int pixel, int level) {
   handed_changes++;
-  nd_model_inject_seen((long)crossing, pixel);
+  nd_model_inject_level((long)crossing, phase, pixel, level);
 }
 
 void tb_model_frame(int lane, int sync, uint64_t payload, int64_t crossing) {

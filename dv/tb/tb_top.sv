@@ -117,9 +117,11 @@ module tb_top;
     input int pixel,
     input int value
   );
-  import "DPI-C" function void tb_model_inject_seen(
+  import "DPI-C" function void tb_model_inject_level(
     input longint crossing,
-    input int pixel
+    input int phase,
+    input int pixel,
+    input int level
   );
   import "DPI-C" function void tb_model_frame(
     input int lane,
@@ -212,6 +214,7 @@ module tb_top;
   // Run state shared by the processes below
   longint crossing;
   longint cycle;
+  longint crossing_cycle;
   longint last_data_cycle;
   longint last_take_cycle;
   longint frames[NumLanes];
@@ -329,11 +332,15 @@ module tb_top;
             (pace_x100 == 0 || credit[lane] + 100 >= threshold[lane]);
       end
 
-      // Analog injection, answered by the front end two crossings later
-      if ((inject & ~inject_seen) != '0) begin
+      // Analog injection, answered by the front end two crossings later. The
+      // level seen here is that of the cycle that ends at this edge.
+      if ((inject ^ inject_seen) != '0) begin
         for (int pixel = 0; pixel < Pixels; pixel++) begin
+          if (inject[pixel] != inject_seen[pixel]) begin
+            tb_model_inject_level(crossing, int'(cycle - crossing_cycle - 1), pixel,
+                                  int'(inject[pixel]));
+          end
           if (inject[pixel] && !inject_seen[pixel]) begin
-            tb_model_inject_seen(crossing, pixel);
             nd_stim_inject(crossing, pixel);
             injections++;
           end
@@ -764,6 +771,7 @@ module tb_top;
     if (number % SymbolCrossings == 0) start_phases(number);
 
     crossing <= number;
+    crossing_cycle <= cycle;
     hold <= NumLanes'(nd_stim_hold(number));
 
     if (number % SymbolCrossings == 0) begin
@@ -1020,6 +1028,7 @@ module tb_top;
     inject_seen = '0;
     crossing = 0;
     cycle = 0;
+    crossing_cycle = 0;
     errors = 0;
     injections = 0;
     cycles_since_release = 0;
