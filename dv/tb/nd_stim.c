@@ -115,10 +115,11 @@
  *                         COUNT reset_phase pulses SPACING crossings apart, the
  *                         i-th rising at cycle 96 + (FIRST + i) mod 48 and falling
  *                         at cycle (7 + 13 i) mod 48
- *   lock_phase = X FALL RISE [LATE]
+ *   lock_phase = X FALL RISE [LATE [bcr|ecr]]
  *                         cmd_lock_i drop (list). The first symbol taken after it
  *                         triggers the four crossings before it, and each of their
- *                         windows holds one probe hit. Its strobe comes LATE cycles
+ *                         windows holds one probe hit, or it is a BCR or ECR when
+ *                         one is named. Its strobe comes LATE cycles
  *                         (0 to 11) after the grid of the strobes before, because
  *                         the crossing before it is that much longer. A late strobe
  *                         adds probe hits in the crossings from one before it to
@@ -366,6 +367,7 @@ typedef struct {
   long first;        /* first symbol crossing the chip takes afterwards */
   long fall_effect;  /* crossing before the first symbol a lock drop keeps out */
   int late;          /* cycles the strobe of the first symbol comes after the grid */
+  int first_code;    /* BCR or ECR when that is the first symbol, else 0 */
 } phase_t;
 static phase_t *reset_phases;
 static int reset_phase_count, reset_phase_size;
@@ -845,8 +847,13 @@ static int set_key(const char *key, char *value, const char *path, int line) {
   if (strcmp(key, "reset_phase") == 0 || strcmp(key, "lock_phase") == 0) {
     phase_t phase;
     memset(&phase, 0, sizeof(phase));
-    int fields = sscanf(value, "%ld %d %d %d", &phase.at, &phase.fall, &phase.rise, &phase.late);
-    if (fields < 3 || (fields == 4 && key[0] == 'r') || phase.fall < 0 ||
+    char first[8] = "";
+    int fields = sscanf(value, "%ld %d %d %d %7s", &phase.at, &phase.fall, &phase.rise, &phase.late,
+                        first);
+    if (fields == 5 && strcmp(first, "bcr") == 0) phase.first_code = CODE_BCR;
+    else if (fields == 5 && strcmp(first, "ecr") == 0) phase.first_code = CODE_ECR;
+    else if (fields == 5) goto bad;
+    if (fields < 3 || (fields >= 4 && key[0] == 'r') || phase.fall < 0 ||
         phase.rise <= phase.fall || phase.late < 0 || phase.late >= 12)
       goto bad;
     if (key[0] == 'r') PUSH(reset_phases, reset_phase_count, reset_phase_size, phase);
@@ -1315,7 +1322,12 @@ static void queue_phases(void) {
   }
   for (int i = 0; i < lock_phase_count; i++) {
     phase_t *phase = &lock_phases[i];
-    for (int j = 0; j < 4; j++) {
+    if (phase->first_code) {
+      span_t gap = {phase->first - 4, phase->first - 1};
+      PUSH(trigger_gaps, trigger_gap_count, trigger_gap_size, gap);
+      queue_symbol(phase->first, -800000 + i, make_symbol((unsigned)phase->first_code, 0));
+    }
+    for (int j = 0; j < 4 && !phase->first_code; j++) {
       long t = phase->first - 4 + j;
       long at = t - traffic_start;
       PUSH(trigger_at, trigger_count, trigger_size, at);

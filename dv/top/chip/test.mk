@@ -182,3 +182,15 @@ $(eval $(call top_test,reads_outside_384x16,384x16,1,600))
 # A fine_enable write that starts a core's capture clock again while a slot
 # is held that was taken while the clock was stopped
 $(eval $(call top_test,fine_capture_restart,16x16,1 2 3 4,300))
+
+# Self-trigger mode switched off and on under hit-OR traffic, with external
+# triggers on both sides of the last self trigger's close
+$(eval $(call top_test,self_trigger_switch,16x16,1,300))
+
+# BCR and ECR in the crossing in which a self trigger is made, also as the
+# first symbol after lock regains of different cycle offsets
+$(eval $(call top_test,self_trigger_resets,16x16,1,300))
+
+# Analog injections due in the crossings around lock regains of different
+# cycle offsets, with inject_o timed to the cycle
+$(eval $(call top_test,injection_regain,16x16,1,300))
