@@ -13,8 +13,8 @@ Testbench
 
 The chip testbench (``dv/tb/tb_top.sv``) drives ``nd_top`` through models of
 the command deserializer, the pixel front ends and the serializer, and reports
-every symbol, discriminator change, lock change, injection and taken lane
-frame to the reference model over DPI. A chip test is a scenario in
+every symbol, discriminator change, lock change, taken lane frame and rise
+and fall of ``inject_o`` (with its phase) to the reference model over DPI. A chip test is a scenario in
 ``dv/tests/cases/`` run at one of the sizes of ``dv/top/chip/`` (16 x 16,
 32 x 32, 64 x 64, 384 x 16, 16 x 400 and the full 384 x 400). The stimulus
 generator (``dv/tb/nd_stim.c``) draws hits, clusters and triggers from the
@@ -323,19 +323,34 @@ frames while a column is held.
    * - a self trigger is made in the second crossing after its hit
      - ``top_self_trigger_ecr``
      - to the crossing, against ECRs one crossing before, at and after
+   * - a ``TRIG_CONTROL`` write applies to hit-OR rises from ``s-1`` on, and after a switch-off external triggers stay ignored up to ``t + W - 3 + D_DEC``
+     - ``top_self_trigger_switch``
+     - to the symbol, with the last ignored and the first taken symbol on both sides of the bound, under hit-OR traffic, switched off twice and on once
+   * - a self trigger takes a BCR or ECR of its arrival crossing, except when its hit-OR comes in phase 0 or in the long crossing before
+     - ``top_self_trigger_resets``
+     - every BCID and L1ID, with the command in crossings ``h-3`` to ``h+4`` and as the first symbol after regains 1, 2, 3 and 6 cycles late
+   * - ``inject_o`` lasts from the crossing edge of ``f-1`` to that of ``f``, 12 + ``k`` cycles at the first edge on the new grid
+     - ``top_injection_regain``
+     - every pulse to the cycle, with ``f`` from ``s-1`` to ``s+2`` after regains 2 to 11 cycles late
    * - strobes at the release edge refused, and in the next cycle taken
      - ``top_reset_phase_24``, offsets 31 and 32
      - exactly
 
-The model clamps an applied latency to 16 to 1,000, gives a self trigger the
-values of the last write before it, and lets an ECR that opens a self
-trigger's arrival crossing restart its L1ID. The store-full, disable and
-resync bounds are checked only at the spacing of the monitor frames, the
-hit-OR's 18 cycles only to the crossing at the ports (the ``matrix_sums``
-unit test times it to the cycle), and a self trigger's BCID against a BCR
-only by an offset learned from the first event. No scenario has an injection
-due across a reset, so the check that ``inject_o`` stays low until the
-release has only seen it low.
+The model clamps an applied latency to 16 to 1,000 and gives a self trigger
+the values of the last write before it. It places a self trigger in the
+crossing that holds the cycle 18 cycles after the crossing edge of its
+hit-OR, on the edges of a late strobe's grid, and gives it the BCR and ECR
+of every earlier strobe and of that crossing's own, unless the hit-OR came
+in phase 0. Without a BCR since reset, a self trigger's BCID is still checked
+only by an offset learned from the first event. After a switch-off it drops
+the external triggers of symbols up to ``t + W - 3 + D_DEC`` of the last
+self trigger made before the switch, and counts them in
+``IGNORED_TRIGGERS``. It times every ``inject_o`` pulse that the testbench
+reports with its phases, from the cycle after the edge of ``f-1`` to the
+edge of ``f``. The store-full, disable and resync bounds are checked only at
+the spacing of the monitor frames. No scenario has an injection due across a
+reset, so the check that ``inject_o`` stays low until the release has only
+seen it low.
 
 Far links
 ~~~~~~~~~
@@ -1206,7 +1221,8 @@ Not proved or not tested
 - The protocol models check order, room, credits and flush markers but no latency and no liveness, and neither carries readback items.
 - The 16-cycle bound of a read of a disabled column is checked at the bound by ``top_disabled_read_timing``. The full-store bound, and the disable and resync bounds merged into one, are checked by ``top_store_full_timing`` only at the spacing of the monitor frames (2 to 15 cycles). The edge that applies a resync is not seen at the ports, and the column test checks read drops only in total.
 - The 16 x 16 unit netlists of ``make equiv/split_16x16`` are proved unit by unit, but the chip they form is not the one laid out or simulated, and that the unit proofs add up to the whole chip, with every power-up state free in each unit, rests on reading the proofs' boxes and parameters, not on a tool.
-- The hit-OR's 18 cycles are timed to the cycle only by the ``matrix_sums`` unit test; at the ports ``top_self_trigger_ecr`` pins a self trigger to its crossing. No scenario has an injection due across a reset, so the testbench's check that ``inject_o`` stays low until the release has only seen it low.
+- The hit-OR's 18 cycles are timed to the cycle only by the ``matrix_sums`` unit test. At the ports ``top_self_trigger_ecr`` pins a self trigger to its crossing, and ``top_self_trigger_resets`` to phase 0 or the long crossing around a late strobe, but only for the hit-OR of ``s-2``, because a BCR or ECR can stand only on the symbol grid.
+- The drain after a switch-off of self-trigger mode is predicted from the last self trigger made before the switch. When that trigger was rejected, the model reports the case as unpredicted instead of checking it, and no test rejects one there. No scenario has an injection due across a reset, so the testbench's check that ``inject_o`` stays low until the release has only seen it low.
 - No chip test fires an injection in the word of a pixel write or puts a hit next to a column enable write.
 - The reset sweep keeps the strobe grid fixed, lock changes one or two cycles before a strobe are not driven, and no trigger names a crossing before the first strobe after a reset.
 - The one-cycle stamp and BCID step after an early strobe at lock regain was checked by reading the RTL, not by a test.
