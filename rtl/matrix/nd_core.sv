@@ -495,7 +495,8 @@ module nd_core
                                     out_ready_i}, clk_i, rst_ni)
   `ND_ASSERT(drop_only_at_strobe_a, (read_dropped != '0) |-> (crossing_stb_i || !enable_q), clk_i,
              rst_ni)
-  `ND_ASSERT(hits_dropped_by_flush_only_a, (dropped_sum != '0) |-> drop_edge_q, clk_i, rst_ni)
+  // The core's own part also counts the slots passed for tags before a restart
+  `ND_ASSERT(hits_dropped_by_flush_only_a, (region_dropped != '0) |-> drop_edge_q, clk_i, rst_ni)
   `ND_ASSERT(hits_dropped_in_range_a, dropped_sum <= CoreDropCountWidth'(CoreDropMax), clk_i,
              rst_ni)
   `ND_COVER(core_clock_idle_c, !core_enable, clk_i, rst_ni)

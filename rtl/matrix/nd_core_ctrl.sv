@@ -6,7 +6,9 @@
 // and the match sees each slot through them, so a slot can be gathered for
 // consecutive tags within one crossing and never twice for one tag. We keep a
 // running count of the pixel hits held in the queue and the chain stage, so a
-// flush knows how many it drops without looking at the entries.
+// flush knows how many it drops without looking at the entries. The tags
+// before a resync's restart tag are scanned in the same way, but their slots
+// are only advanced and their hits counted as dropped.
 
 `include "nd_assert.svh"
 
@@ -45,7 +47,6 @@ module nd_core_ctrl
   localparam int unsigned QueueDepth = CoreQueueDepth;
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam logic [TotalWidth-1:0] AllTagsClosed = TotalWidth'(NumTags);
-  localparam logic [TotalWidth-1:0] AllTagsAhead = -AllTagsClosed;
 
   // Queue entries leave out the core row, which is added at the queue output
   typedef struct packed {
@@ -78,14 +79,16 @@ module nd_core_ctrl
   // from there that the word counts as closed. The builder passes a disabled
   // column without waiting for closes, so the restart tag can lie ahead of
   // them. The count then starts below zero, and the closes of the tags before
-  // the restart bring it up to zero without a gather.
+  // the restart bring it up to zero.
   logic [TagWidth-1:0] close_next_d, close_next_q;
   logic [TotalWidth-1:0] close_total_d, close_total_q;
   nd_resync_data_t resync_data;
   logic [TagWidth-1:0] restart_tag;
+  logic restart_ahead;
 
-  assign resync_data = bcast_i.op.data;
-  assign restart_tag = resync_data.restart_tag;
+  assign resync_data   = bcast_i.op.data;
+  assign restart_tag   = resync_data.restart_tag;
+  assign restart_ahead = resync_data.closed[TotalWidth-1];
 
   always_comb begin
     close_next_d  = close_next_q;
@@ -125,6 +128,8 @@ module nd_core_ctrl
   logic [TotalWidth-1:0] gather_total_d, gather_total_q;
   logic [TotalWidth-1:0] outstanding;
   logic owed;
+  logic passing;
+  logic [TagWidth:0] pass_left_d, pass_left_q;
   logic [CoreSlots-1:0] match_now;
   logic [CoreSlots-1:0] match_d, match_q;
   logic [GroupCount-1:0] group_any;
@@ -136,12 +141,16 @@ module nd_core_ctrl
   logic end_of_tag_d, end_of_tag_q;
   logic [ScanWidth-1:0] select_index_d, select_index_q;
   logic [TagWidth-1:0] stage_tag_d, stage_tag_q;
+  logic stage_passed_d, stage_passed_q;
   logic [QueueCountWidth-1:0] queue_count;
   logic queue_room;
   logic [CoreRegions-1:0][RegionSlots-1:0][TagCountWidth-1:0] pending_d, pending_q;
 
   assign outstanding = close_total_q - gather_total_q;
-  assign owed = !outstanding[TotalWidth-1] && (outstanding != '0);
+  assign owed = (outstanding != '0);
+
+  // Tags left to pass before the restart tag
+  assign passing = (pass_left_q != '0);
 
   // Effective view: a slot matches the tag once its pending updates are taken off
   for (genvar position = 0; position < CoreRegions; position++) begin : gen_match_region
@@ -190,6 +199,8 @@ module nd_core_ctrl
     end_of_tag_d = 1'b0;
     select_index_d = select_index_q;
     stage_tag_d = stage_tag_q;
+    stage_passed_d = stage_passed_q;
+    pass_left_d = pass_left_q;
 
     case (gather_state_q)
       GatherIdle: begin
@@ -202,15 +213,20 @@ module nd_core_ctrl
       GatherScan: begin
         if (queue_room) begin
           stage_tag_d = gather_tag_q;
+          stage_passed_d = passing;
           if (|group_any) begin
             select_d = 1'b1;
             select_index_d = first_index;
             match_d[first_index] = 1'b0;
           end else begin
-            end_of_tag_d   = 1'b1;
+            // The builder has passed this column for a tag before the restart
+            end_of_tag_d   = !passing;
             gather_tag_d   = gather_tag_q + 1'b1;
             gather_total_d = gather_total_q + 1'b1;
             gather_state_d = GatherIdle;
+            if (passing) begin
+              pass_left_d = pass_left_q - 1'b1;
+            end
           end
         end
       end
@@ -221,13 +237,22 @@ module nd_core_ctrl
       gather_state_d = GatherIdle;
       gather_tag_d = close_next_q;
       gather_total_d = close_total_q;
+      pass_left_d = '0;
       select_d = 1'b0;
       end_of_tag_d = 1'b0;
     end
+    // With the restart ahead of the closes, we start at the next tag to close
+    // and pass the tags up to the restart
     if (resync_now) begin
       gather_state_d = GatherIdle;
       gather_tag_d = restart_tag;
       gather_total_d = '0;
+      pass_left_d = '0;
+      if (restart_ahead) begin
+        gather_tag_d   = restart_tag + TagWidth'(resync_data.closed);
+        gather_total_d = resync_data.closed;
+        pass_left_d    = (TagWidth + 1)'(-resync_data.closed);
+      end
       select_d = 1'b0;
       end_of_tag_d = 1'b0;
     end
@@ -253,13 +278,14 @@ module nd_core_ctrl
     queue_entry.fine = select_q ? selected_view.fine : '0;
   end
 
-  assign queue_push = (select_q || end_of_tag_q) && !flush;
+  assign queue_push = ((select_q && !stage_passed_q) || end_of_tag_q) && !flush;
 
   // Pending updates, handed to the regions at the crossing edge
   // A disable keeps the updates of the records already queued until the next
   // edge, where the regions drop the slots. A slot gathered for its last tag
   // then frees without a count, as it would at a resync, because its record
-  // is counted in the queue.
+  // is counted in the queue. A slot passed for a tag before the restart is
+  // advanced in the same way, and its hits are counted here.
   always_comb begin
     pending_d = crossing_stb_i ? '0 : pending_q;
     if (select_q && !flush) begin
@@ -283,6 +309,8 @@ module nd_core_ctrl
       end_of_tag_q <= 1'b0;
       select_index_q <= '0;
       stage_tag_q <= '0;
+      stage_passed_q <= 1'b0;
+      pass_left_q <= '0;
       pending_q <= '0;
     end else begin
       gather_state_q <= gather_state_d;
@@ -293,6 +321,8 @@ module nd_core_ctrl
       end_of_tag_q <= end_of_tag_d;
       select_index_q <= select_index_d;
       stage_tag_q <= stage_tag_d;
+      stage_passed_q <= stage_passed_d;
+      pass_left_q <= pass_left_d;
       pending_q <= pending_d;
     end
   end
@@ -335,12 +365,15 @@ module nd_core_ctrl
   // Chain stage
   logic chain_busy;
   logic [CoreReadDropWidth-1:0] read_drop_now;
+  logic [TagWidth-1:0] chain_restart_tag;
+
+  assign chain_restart_tag = resync_now ? restart_tag : close_next_q;
 
   nd_core_chain u_chain (
       .clk_i           (clk_core_i),
       .rst_ni          (rst_ni),
       .flush_i         (flush),
-      .restart_tag_i   (gather_tag_d),
+      .restart_tag_i   (chain_restart_tag),
       .is_top_i        (is_top_i),
       .queue_valid_i   (queue_valid),
       .queue_item_i    (queue_item),
@@ -362,7 +395,8 @@ module nd_core_ctrl
   // pushes into the queue, records from the core above and records to the core
   // below change the count. A flush drops what would be held after the cycle,
   // which includes a record taken from above in that cycle, because the core
-  // above has let it go.
+  // above has let it go. A slot passed for a tag before the restart is
+  // counted as dropped in the cycle it is selected.
   logic [CoreHeldHitsWidth-1:0] held_d, held_q;
   logic [CoreHeldHitsWidth-1:0] held_next;
   logic [CoreHeldHitsWidth-1:0] held_in;
@@ -370,6 +404,7 @@ module nd_core_ctrl
   logic [CoreHeldHitsWidth-1:0] drop_now;
   logic [CoreHeldHitsWidth-1:0] drop_total;
   logic [CoreHeldHitsWidth-1:0] drop_pending_d, drop_pending_q;
+  logic [CoreHeldHitsWidth-1:0] passed_hits;
   logic taken_from_above;
   logic given_below;
 
@@ -387,12 +422,17 @@ module nd_core_ctrl
     held_out = given_below ? CoreHeldHitsWidth'(nd_record_hits(out_item_o.tot)) : '0;
   end
 
+  assign passed_hits = (select_q && stage_passed_q) ? CoreHeldHitsWidth'(nd_record_hits(
+      selected_view.tot
+  )) : '0;
+
   assign held_next = held_q + held_in - held_out;
   assign held_d = flush ? '0 : held_next;
-  assign drop_now = flush ? held_next : '0;
+  assign drop_now = flush ? held_next : passed_hits;
 
-  // A disable flushes between crossing edges, so its count waits here for
-  // the next edge, where the crossing clock takes it
+  // A disable flushes between crossing edges and passed slots are counted one
+  // a cycle, so the count waits here for the next edge, where the crossing
+  // clock takes it
   assign drop_total = drop_pending_q + drop_now;
   assign drop_pending_d = crossing_stb_i ? '0 : drop_total;
   assign dropped_o = drop_total;
@@ -449,6 +489,38 @@ module nd_core_ctrl
       end
     end
   end
+
+  // Checker state: the tags before a restart that lies ahead of the closes,
+  // from the resync until a decision names them again after their close
+  logic [NumTags-1:0] passed_check_q;
+  logic [NumTags-1:0] passed_closed_check_q;
+
+  always_ff @(posedge clk_bx_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_check_q <= '0;
+      passed_closed_check_q <= '0;
+    end else if (resync_i) begin
+      passed_closed_check_q <= '0;
+      for (int offset = 1; offset <= NumTags; offset++) begin
+        passed_check_q[restart_tag-TagWidth'(offset)] <=
+            ($signed(resync_data.closed) <= -$signed(TotalWidth'(offset)));
+      end
+    end else begin
+      for (int tag = 0; tag < NumTags; tag++) begin
+        for (int offset = 0; offset < WindowMax; offset++) begin
+          if (bcast_i.decide_valid && (TagCountWidth'(offset) < bcast_i.tag_count)
+              && (bcast_i.first_tag + TagWidth'(offset) == TagWidth'(tag))
+              && passed_closed_check_q[tag]) begin
+            passed_check_q[tag] <= 1'b0;
+            passed_closed_check_q[tag] <= 1'b0;
+          end
+        end
+        if (bcast_i.close_valid && (bcast_i.close_tag == TagWidth'(tag))) begin
+          passed_closed_check_q[tag] <= passed_check_q[tag];
+        end
+      end
+    end
+  end
 `endif
 
   `ND_ASSERT(closes_in_order_a, bcast_i.close_valid |-> (bcast_i.close_tag == close_next_q),
@@ -457,8 +529,11 @@ module nd_core_ctrl
       gather_closed_only_a,
       ((gather_state_q == GatherIdle) && (gather_state_d == GatherScan)) |-> closed_check_q[gather_tag_q],
       clk_core_i, rst_ni)
-  `ND_ASSERT(outstanding_in_range_a,
-             (outstanding <= AllTagsClosed) || (outstanding >= AllTagsAhead), clk_core_i, rst_ni)
+  `ND_ASSERT(outstanding_in_range_a, outstanding <= AllTagsClosed, clk_core_i, rst_ni)
+  `ND_ASSERT(pass_left_in_range_a, pass_left_q <= (TagWidth + 1)'(NumTags), clk_core_i, rst_ni)
+  `ND_ASSERT(passed_not_gathered_a, queue_push |-> !passed_check_q[stage_tag_q], clk_core_i, rst_ni)
+  `ND_ASSERT(passed_only_before_restart_a,
+             (select_q && stage_passed_q) |-> passed_check_q[stage_tag_q], clk_core_i, rst_ni)
   `ND_ASSERT(queue_never_overflows_a, queue_push |-> queue_in_ready, clk_core_i, rst_ni)
   `ND_ASSERT(
       selected_slot_matches_a,
@@ -472,8 +547,9 @@ module nd_core_ctrl
       clk_core_i, rst_ni)
   `ND_ASSERT(held_empty_a, (!queue_valid && !out_valid_o) |-> (held_q == '0), clk_core_i, rst_ni)
   `ND_ASSERT(held_never_below_zero_a, held_out <= held_q + held_in, clk_core_i, rst_ni)
-  `ND_ASSERT(one_drop_per_crossing_a, (drop_now != '0) |-> (drop_pending_q == '0), clk_core_i,
-             rst_ni)
+  `ND_ASSERT(drop_by_flush_or_pass_a, (drop_now != '0) |-> (flush || (select_q && stage_passed_q)),
+             clk_core_i, rst_ni)
+  `ND_ASSERT(drop_total_no_wrap_a, drop_total >= drop_pending_q, clk_core_i, rst_ni)
   `ND_ASSERT(one_read_drop_per_crossing_a, (read_drop_now != '0) |-> (read_drop_pending_q == '0),
              clk_core_i, rst_ni)
   `ND_COVER(queue_full_c, !queue_in_ready, clk_core_i, rst_ni)
@@ -485,7 +561,8 @@ module nd_core_ctrl
   `ND_COVER(gather_at_edge_c, select_q && crossing_stb_i, clk_core_i, rst_ni)
   `ND_COVER(tags_beyond_queue_c, owed && (outstanding > TotalWidth'(QueueDepth)), clk_core_i,
             rst_ni)
-  `ND_COVER(restart_ahead_c, outstanding[TotalWidth-1], clk_core_i, rst_ni)
+  `ND_COVER(restart_ahead_c, passing, clk_core_i, rst_ni)
+  `ND_COVER(passed_slot_counted_c, select_q && stage_passed_q && !flush, clk_core_i, rst_ni)
   `ND_COVER(fine_record_queued_c,
             queue_push && select_q && (selected_view.fine != {RegionPixels{FineNone}}), clk_core_i,
             rst_ni)

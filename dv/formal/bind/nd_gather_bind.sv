@@ -6,6 +6,7 @@ bind nd_core nd_gather_check u_gather_check (
     .core_edge_i (core_enable),
     .slot_i      (region_slots),
     .record_i    (u_ctrl.select_q && u_ctrl.queue_push),
+    .passed_i    (u_ctrl.select_q && u_ctrl.stage_passed_q && !u_ctrl.flush),
     .end_of_tag_i(u_ctrl.end_of_tag_q && u_ctrl.queue_push),
     .region_i    (u_ctrl.selected_region),
     .slot_index_i(u_ctrl.selected_slot),

@@ -10,6 +10,7 @@ module nd_gather_check
     input logic                                                  core_edge_i,
     input nd_slot_view_t [     CoreRegions-1:0][RegionSlots-1:0] slot_i,
     input logic                                                  record_i,
+    input logic                                                  passed_i,
     input logic                                                  end_of_tag_i,
     input logic          [RegionIndexWidth-1:0]                  region_i,
     input logic          [  SlotIndexWidth-1:0]                  slot_index_i,
@@ -19,6 +20,8 @@ module nd_gather_check
   localparam int unsigned CountWidth = TagCountWidth;
 
   // Run each occupant was decided with, and how many of its tags were gathered
+  // or passed. A tag before a resync's restart tag is passed: the slot is
+  // advanced without a record.
   // Sampled on the free-running clock. The slot view changes only at region
   // edges, and a record or end-of-tag entry counts only at an edge of the
   // gated core clock.
@@ -28,6 +31,7 @@ module nd_gather_check
   logic [CoreRegions-1:0][RegionSlots-1:0][CountWidth-1:0] gathered_q;
 
   logic record;
+  logic taken;
   logic end_of_tag;
   nd_slot_view_t view;
   logic [TagWidth-1:0] expected_tag;
@@ -35,6 +39,7 @@ module nd_gather_check
   logic [CoreRegions-1:0][RegionSlots-1:0] missed;
 
   assign record = core_edge_i && record_i;
+  assign taken = record || (core_edge_i && passed_i);
   assign end_of_tag = core_edge_i && end_of_tag_i;
   assign view = slot_i[region_i][slot_index_i];
   assign expected_tag = first_q[region_i][slot_index_i] + TagWidth'(gathered_q[region_i][slot_index_i]);
@@ -64,7 +69,7 @@ module nd_gather_check
       count_q <= '0;
       gathered_q <= '0;
     end else begin
-      if (record) begin
+      if (taken) begin
         gathered_q[region_i][slot_index_i] <= gathered_q[region_i][slot_index_i] + 1'b1;
       end
       for (int region = 0; region < CoreRegions; region++) begin
@@ -80,7 +85,7 @@ module nd_gather_check
     end
   end
 
-  `ND_ASSERT(gather_matched_in_run_a, record |-> gather_in_run, clk_i, rst_ni)
+  `ND_ASSERT(gather_matched_in_run_a, taken |-> gather_in_run, clk_i, rst_ni)
   `ND_ASSERT(gather_none_missed_a, end_of_tag |-> (missed == '0), clk_i, rst_ni)
   `ND_COVER(gather_second_tag_c, record && (gathered_q[region_i][slot_index_i] != '0), clk_i,
             rst_ni)

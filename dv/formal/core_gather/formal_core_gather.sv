@@ -384,6 +384,13 @@ module formal_core_gather
   held_range_a :
   assert property (@(posedge clk_i) !rst_ni || (held_q <= AllTags));
 
+  // No resync here, so no tag is passed and the count never starts below zero
+  outstanding_range_a :
+  assert property (@(posedge clk_i) !rst_ni || (u_ctrl.outstanding <= SumWidth'(AllTags)));
+  no_passed_tags_a :
+  assert property (@(posedge clk_i) !rst_ni
+      || ((u_ctrl.pass_left_q == '0) && !u_ctrl.stage_passed_q));
+
   // Core queue flags
   queue_full_flag_a :
   assert property (@(posedge clk_i) !rst_ni
