@@ -203,6 +203,10 @@ module tb_core;
   bit tag_passed[NumTags];
   bit restart_at_builder;
   int passed_closes;
+  // Hits of slots matched for such a tag, which the core drops at its close
+  // and counts by the edge after, and the number of such slots
+  int passed_drop_next[Cores];
+  int passed_slots;
 
   // Model of the region slots
   typedef struct {
@@ -721,6 +725,12 @@ module tb_core;
       edge_drop_low   = 0;
       edge_drop_high  = 0;
       edge_drop_known = 1'b1;
+      for (int core = 0; core < Cores; core++) begin
+        edge_drop_exact[core] = passed_drop_next[core];
+        edge_drop_low += passed_drop_next[core];
+        edge_drop_high += passed_drop_next[core];
+        passed_drop_next[core] = 0;
+      end
     end
 
     // Outputs of the last edge
@@ -820,6 +830,8 @@ module tb_core;
               slots[region][index].last_tag = (first + count - 1) % NumTags;
               slots[region][index].last_close = tag_close_crossing[(first+count-1)%NumTags];
               for (int offset = 0; offset < count; offset++) begin
+                // No record for a tag the builder has passed
+                if (tag_passed[(first+offset)%NumTags]) continue;
                 tag_has_records[(first+offset)%NumTags] = 1'b1;
                 expected_records[(first+offset)%NumTags].push_back(slot_key(
                                                                    region, slots[region][index]));
@@ -997,6 +1009,27 @@ module tb_core;
     if (word.close_valid && tag_passed[word.close_tag]) begin
       tag_passed[word.close_tag] = 1'b0;
       passed_closes++;
+      // The slots matched for it are dropped and counted, and a slot with
+      // later tags in its run stays for them
+      for (int region = 0; region < AllRegions; region++) begin
+        for (int index = 0; index < slots[region].size(); index++) begin
+          int offset;
+          int run;
+          int hits;
+          if (slots[region][index].state != 2) continue;
+          offset = (int'(word.close_tag) - slots[region][index].first_tag + NumTags) % NumTags;
+          run = (slots[region][index].last_tag - slots[region][index].first_tag + NumTags)
+              % NumTags + 1;
+          if (offset >= run) continue;
+          hits = 0;
+          for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+            hits += (slots[region][index].tot[pixel] != 0);
+          end
+          passed_drop_next[region/CoreRegions] += hits;
+          passed_slots++;
+          if (offset == run - 1) slots[region][index].certain_free = 1'b1;
+        end
+      end
     end else if (word.close_valid) begin
       tag_closed[word.close_tag]  = 1'b1;
       close_cycle[word.close_tag] = cycle;
@@ -1115,6 +1148,7 @@ module tb_core;
       edge_stored[core] = 0;
       edge_lost[core] = 0;
       edge_drop_exact[core] = 0;
+      passed_drop_next[core] = 0;
       dropped_count[core] = 0;
       edge_hitor[core] = 1'b0;
     end
@@ -1463,6 +1497,45 @@ module tb_core;
     end
   endtask
 
+  // With latency 40 and window 2, stamps 84 to 92 are decided only after the
+  // column is enabled again and restarted at the tag of crossing 130. The
+  // tags of crossings 125 to 129 were passed by the builder and close after
+  // the restart, so the slots matched for them must be dropped and counted at
+  // their closes, and stamp 89, which is also selected by the trigger of
+  // crossing 130, must still come out for that tag.
+  task automatic case_passed_slots();
+    int closes_before;
+    int slots_before;
+    clear_plan();
+    crossings = 400;
+    ready_percent = 90;
+    for (int core = 0; core < Cores; core++) begin
+      for (int stamp = 84; stamp <= 92; stamp++) begin
+        pulse(pixel_index(core, (stamp % 4) * 2, (stamp % 3) * 2 + core), stamp, 1 + stamp % 3);
+      end
+    end
+    pulse(pixel_index(1, 7, 7), 89, 2);
+    for (int n = 125; n <= 132; n++) trigger_plan[n] = 1'b1;
+    for (int n = 110; n < 131; n++) disable_plan[n] = 1'b1;
+    op_plan[131] = pixel_op(BcastResync, 0, 0, 0, 16'd0);
+    random_hits(150, crossings - 40, 10, 5, 2'b11);
+    random_triggers(160, crossings, 40);
+    closes_before = passed_closes;
+    slots_before = passed_slots;
+    restart_at_builder = 1'b1;
+    start_case("slots matched for passed tags", 40, 2);
+    finish_case(80);
+    restart_at_builder = 1'b0;
+    if (passed_closes - closes_before != 5) begin
+      fail($sformatf("%0d closes came after the restart, 5 planned", passed_closes - closes_before
+           ));
+    end
+    if (passed_slots - slots_before < 10) begin
+      fail($sformatf(
+           "%0d slots matched for passed tags, at least 10 planned", passed_slots - slots_before));
+    end
+  endtask
+
   task automatic case_configuration();
     int n;
     clear_plan();
@@ -1786,6 +1859,7 @@ module tb_core;
     reads_counted_total = 0;
     restart_at_builder = 1'b0;
     passed_closes = 0;
+    passed_slots = 0;
     losses_seen = 0;
     ambiguous_resolved = 0;
     fine_values_seen = 0;
@@ -1812,6 +1886,7 @@ module tb_core;
     case_resync_before_close();
     case_column_disable();
     case_resync_ahead_of_closes();
+    case_passed_slots();
     case_flush();
     case_all_tags_waiting();
     case_configuration();
