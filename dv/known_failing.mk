@@ -1,10 +1,7 @@
 # Tests that fail on the design as it stands. Each one is listed with its
 # reason in the known issues of the README, still runs in every test target,
 # and has its failures reported, but does not fail the run.
-# top_self_trigger_passed_slots: a slot stored before a disable and decided
-# after the enable stays matched for a tag the builder passed, and its hit
-# comes out in the next event to take that tag
-KNOWN_FAILING := top_self_trigger_passed_slots
+KNOWN_FAILING :=
 
 # Known failing under Verilator only (test-verilator and coverage)
 KNOWN_FAILING_VERILATOR :=

@@ -169,9 +169,10 @@ $(eval $(call top_test,store_full_timing,16x16,1,300))
 
 # Triggers with every column disabled, whose tags are taken again once the
 # columns are enabled, and the columns enabled before such a trigger's tag
-# closes
+# closes, with and without hits stored for it before the disable
 $(eval $(call top_test,all_columns_disabled,16x16,1,300))
 $(eval $(call top_test,columns_enabled_before_close,16x16,1 2,300))
+$(eval $(call top_test,columns_enabled_passed_slots,16x16,1,300))
 
 # With every column disabled, latency and window writes applied only at the
 # last close, self triggers rejected for the open tag of an earlier trigger,
