@@ -1396,8 +1396,11 @@ hits they hold are counted (`Dropped hits`_). The column restarts at the next ta
 the builder expects from it. That tag is taken when the resync is applied,
 not when it is requested. Every core of the column then gathers from exactly
 that tag on. Every earlier tag has either closed, and its slots were dropped,
-or was passed by the builder while the column was disabled, and then the
-column holds no hits for it.
+or was passed by the builder while the column was disabled. A slot stored
+before the disable can still be decided after the enable and matched for such
+a tag. The core then drops it at the tag's close instead of gathering it,
+counts its pixel hits once for each such tag in ``HITS_DROPPED`` and in its
+own dropped counter, and keeps it only for the tags of its run from R on.
 Table entries held for it are released when the builder applies the resync
 (`Resync word`_). A resync counts ``COLUMN_RESYNCS``. A disabled column takes
 no hits. The items dropped include readback items of pixel and core counter

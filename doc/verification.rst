@@ -172,7 +172,8 @@ refuses the read as unpredictable rather than mispredicting it, so the test
 keeps the stimulus seed it was written on (``+stim_seed=928145094``). The
 model takes an on-time done marker after a run of timeouts as proof that the
 timed-out slots have left their cores. Whether a core whose token state was
-cleared can keep a slot matched for a tag it has passed was not checked.
+cleared by a timeout resync can keep a slot matched for a tag it has passed
+was not checked.
 
 Chip scenarios
 --------------
@@ -293,7 +294,9 @@ more, which find the table empty but the first trigger's tag still open and
 must be rejected with a marker. In both self-trigger tests the rises come
 from a pixel whose region is already full, so no stored hit waits for a tag
 the builder passes. ``top_self_trigger_passed_slots`` lets the first eight
-rises be stored, and fails (known failing tests).
+rises be stored, so their slots are decided after the enable and matched for
+tags that the builder passed. The model expects none of those hits in a later
+event and all eight in ``HITS_DROPPED``.
 
 A disabled column drops and counts its matched slots and core records at the
 first crossing edge at which its cores see the disable, which comes no later
@@ -395,7 +398,12 @@ last trigger of its tag is open. The ``event_builder`` unit test enables
 column 0 again while the builder waits on column 1 for a tag that has not
 closed, so the restart tag lies ahead of the closes. The ``core`` unit test
 restarts a column at such a tag and checks that the closes before it gather
-nothing.
+nothing. Its case "slots matched for passed tags" runs at latency 40 and
+window 2, so slots stored before the disable are decided after the restart
+and matched for tags before it. It checks that each core counts their hits
+as dropped in the crossing after each close, that a slot also selected by
+the restart tag still comes out for it, and that no record of those slots
+appears when their tags are taken again.
 
 Register upsets
 ~~~~~~~~~~~~~~~
@@ -1186,14 +1194,9 @@ Known issues
 
 Tests that fail on the design as it stands are listed in
 ``dv/known_failing.mk``. They run in every ``make test`` and are reported apart
-without failing it. The list of known failing tests has one entry. The list of
-formal tasks is empty, and so is the list of surviving mutants. The misses of synthesis and layout are listed in
+without failing it. The list of known failing tests is empty, and so is
+the list of formal tasks, and so is the list of surviving mutants. The misses of synthesis and layout are listed in
 the implementation document's known issues.
-
-Known failing tests
-~~~~~~~~~~~~~~~~~~~
-
-- ``top_self_trigger_passed_slots``: a slot stored while its column is enabled, and still waiting for its decision when every column is disabled and enabled again, is decided after the enable and matched for a tag that the builder passed while the column was disabled. The closes of those tags gather nothing, so the slot stays matched, and its hit comes out in the next event that takes the same tag (``record_in_window_a`` fails, and the model reports hits outside their windows and ``HITS_DROPPED`` at 0 where it expects 8). The specification's section "Column timeout and resync" says that the column then holds no hits for such a tag, which this case contradicts, so the specification does not say whether the slot should be dropped at its decision or at the close of its tag.
 
 Missed targets
 ~~~~~~~~~~~~~~
@@ -1243,7 +1246,7 @@ Not proved or not tested
 - No chip test fires an injection in the word of a pixel write or puts a hit next to a column enable write.
 - The reset sweep keeps the strobe grid fixed, lock changes one or two cycles before a strobe are not driven, and no trigger names a crossing before the first strobe after a reset.
 - The one-cycle stamp and BCID step after an early strobe at lock regain was checked by reading the RTL, not by a test.
-- Whether a core whose token state was cleared by a timeout resync can keep a slot matched for a tag it has passed was not checked. After a column disable it can (known failing tests).
+- Whether a core whose token state was cleared by a timeout resync can keep a slot matched for a tag it has passed was not checked by a test. A slot matched for a tag before the restart tag is dropped at that tag's close, which ``top_self_trigger_passed_slots``, ``top_columns_enabled_before_close`` and the ``core`` unit test drive after a column disable.
 - ``top_token_upset`` keeps the stimulus seed it was written on (``+stim_seed=928145094``), because on some other seeds the model refuses a ``HITS_LOST`` read as unpredictable.
 - The model reports a register read that meets a full readback queue after the last register readback as never answered, so the scenarios end with answered reads, and such a case could fail a test falsely.
 - The link credit count is checked through hierarchical names, so a block built on its own does not check it.

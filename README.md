@@ -183,4 +183,3 @@ doc/implementation.rst (synthesis and layout). A user should know these:
 - The layouts, their routed proofs, the chip's `make synth` and `make netlist-test` are of the RTL before the sum count register, and no layout holds the full-width periphery.
 - `make ci` took 83 minutes on two cores, over the project's aim of 80.
 - Mutant m25 is waived on a ten-piece equivalence proof, and cover point `token_held_c` is excluded on a reading of the core's timing.
-- `top_self_trigger_passed_slots` fails: a slot that waits for its decision across a disable and enable of every column is matched for a tag the builder passed, and its hit comes out in the next event that takes the same tag (doc/verification.rst, "Known failing tests").
