@@ -280,7 +280,11 @@ pixel firing, where no column-timeout token may come.
 ``top_columns_enabled_before_close`` sends one trigger between the DATA
 symbols of the write that enables the columns again, so the resync of column
 0 is applied before that trigger's tag closes, and then checks every hit of
-random traffic in its events.
+random traffic in its events. ``top_columns_enabled_passed_slots`` does the
+same after storing six hits just before the disable. Their stamps are decided
+around the resync, so their slots are matched for tags before the restart
+tag, and the model expects their hits in no later event and in
+``HITS_DROPPED``.
 ``top_settle_columns_disabled`` writes ``TRIG_LATENCY`` with every column
 disabled while an external trigger is open, so the latency is applied at that
 trigger's close rather than when its event leaves, and sends a trigger in
@@ -1246,7 +1250,7 @@ Not proved or not tested
 - No chip test fires an injection in the word of a pixel write or puts a hit next to a column enable write.
 - The reset sweep keeps the strobe grid fixed, lock changes one or two cycles before a strobe are not driven, and no trigger names a crossing before the first strobe after a reset.
 - The one-cycle stamp and BCID step after an early strobe at lock regain was checked by reading the RTL, not by a test.
-- Whether a core whose token state was cleared by a timeout resync can keep a slot matched for a tag it has passed was not checked by a test. A slot matched for a tag before the restart tag is dropped at that tag's close, which ``top_self_trigger_passed_slots``, ``top_columns_enabled_before_close`` and the ``core`` unit test drive after a column disable.
+- Whether a core whose token state was cleared by a timeout resync can keep a slot matched for a tag it has passed was not checked by a test. A slot matched for a tag before the restart tag is dropped at that tag's close, which ``top_self_trigger_passed_slots``, ``top_columns_enabled_passed_slots`` and the ``core`` unit test drive after a column disable.
 - ``top_token_upset`` keeps the stimulus seed it was written on (``+stim_seed=928145094``), because on some other seeds the model refuses a ``HITS_LOST`` read as unpredictable.
 - The model reports a register read that meets a full readback queue after the last register readback as never answered, so the scenarios end with answered reads, and such a case could fail a test falsely.
 - The link credit count is checked through hierarchical names, so a block built on its own does not check it.
