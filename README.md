@@ -50,29 +50,29 @@ event, readback and monitor frame.
 | Leading edges, eight slots per 2x2 region with 10-bit stamps, ToT to 15, latency expiry, slot overflow | `top_single_hit`, `top_one_cluster`, `top_min_latency_last_slot`, `top_hit_over_latency`, `top_high_occupancy`, `top_overflow_window_4`, `top_full_height_counters` |
 | Latency of 16 to 1,000 crossings, windows of 1 to 4, stamp wrap | `top_window_1` to `top_window_4`, `top_latency_16_window_2` to `top_latency_16_window_4`, `top_latency_1000_window_1`, `top_latency_1000_window_3`, `top_latency_1000_window_4`, `top_latency_1000_wrap`, `top_latency_limits` |
 | Trigger symbols with 4-bit patterns and tags, extended tags | `top_trigger_patterns`, `top_window_1` to `top_window_4` |
-| 32-entry trigger table, rejection markers on a full table and while settling | `top_table_full`, `top_table_full_counters`, `top_latency_limits`, `top_mode_sweep` |
+| 32-entry trigger table, rejection markers on a full table and while settling, settling with every column disabled | `top_table_full`, `top_table_full_counters`, `top_latency_limits`, `top_mode_sweep`, `top_settle_columns_disabled` |
 | BCID and L1ID per trigger, BCR and ECR under traffic, with 32 triggers held and with none | `top_counter_resets`, `top_counter_resets_full`, `top_table_full_resets`, `top_counter_resets_empty` |
-| Symbols with a CRC-4 check field, error counts, lock loss, SYNC | `top_command_errors`, `top_lock_phase`, and SYNC in every chip test |
+| Symbols with a CRC-4 check field, error counts, lock loss, regains with late strobes, SYNC | `top_command_errors`, `top_lock_phase`, `top_lock_late_strobe`, and SYNC in every chip test |
 | Register write and read, chip ID and broadcast, unlisted addresses, readback queue overflow | `top_register_readback`, `top_readback_overflow` |
-| Digital and analog injection, row and column masks with step, delays, a CAL replaced before it fires | `top_every_pixel_injected`, `top_analog_injection`, `top_calibration_commands` |
+| Digital and analog injection, row and column masks with step, delays, a CAL replaced before it fires, `inject_o` across lock regains | `top_every_pixel_injected`, `top_analog_injection`, `top_calibration_commands`, `top_injection_regain` |
 | Pixel trim, mask, injection and hit-OR enable over the column buses, with their apply timing, `trim_o` | `top_pixel_config`, `top_pixel_mask_timing`, `top_pixel_write_injection`, `top_pixel_hitor` |
-| Pixel and core counter reads in command order, dropped and counted when a store is full or a resync or disable drops them | `top_pixel_readback`, `top_matrix_read_order`, `top_matrix_read_same_core`, `top_readback_store_full`, `top_resync_readbacks`, `top_disabled_read_timing`, `top_store_full_timing` |
+| Pixel and core counter reads in command order, dropped and counted when a store is full, a resync or disable drops them, or they address cores or pixels outside the matrix | `top_pixel_readback`, `top_matrix_read_order`, `top_matrix_read_same_core`, `top_readback_store_full`, `top_resync_readbacks`, `top_disabled_read_timing`, `top_store_full_timing`, `top_reads_outside_16x16`, `top_reads_outside_16x400`, `top_reads_outside_384x16` |
 | Gather by tag, token-ordered column chains, a done marker for every tag, empty events | every chip test, `top_adjacent_cores`, `top_core_backlog`, `top_calibration_commands` |
 | Credited column links, floorplan pipelines padded to full-size depth | every chip test, `top_full_matrix`, `top_full_height`, `top_far_column_resync` |
 | Event builder in column and row order, column timeout, late discards, column resync | `top_build_timeout`, `top_stuck_column`, `top_token_upset`, `top_timeout_during_resync`, `top_resync_full_table`, `top_far_column_resync` |
-| Column enable and disable, with their resync and dropped hits | `top_column_toggle`, `top_column_disable`, `top_column_enable_timing`, `top_far_column_resync` |
+| Column enable and disable, with their resync and dropped hits, every column disabled, an enable before a tag closes, hits decided for passed tags dropped | `top_column_toggle`, `top_column_disable`, `top_column_enable_timing`, `top_far_column_resync`, `top_all_columns_disabled`, `top_columns_enabled_before_close`, `top_columns_enabled_passed_slots` |
 | Per-core stored, lost and dropped counters, hits in equal to hits out plus counted losses | `top_hit_counters`, `top_high_occupancy`, `top_table_full_counters`, `top_full_height_counters`, the resync tests |
 | Tree maps under every prefix table, raw maps, ToT off, compressed addresses | `top_output_modes`, `top_raw_tot_off`, `top_tree_tot_off`, `top_mode_change` |
 | Streams of 1 to 255 events that decode on their own, modes changed only between streams | `top_mode_change`, `top_mode_sweep`, `top_isolated_trigger` |
-| 1, 2 or 4 scrambled lanes, idle frames, per-lane backpressure | `top_lanes_1`, `top_lanes_2`, `top_lanes_4`, `top_backpressure`, `top_random_mix` |
+| 1, 2 or 4 scrambled lanes, idle frames, per-lane backpressure | `top_lanes_1`, `top_lanes_2`, `top_lanes_4`, `top_backpressure`, `top_random_mix`, `top_random_mix_64` |
 | Service frames at the set ratio, with register readback and monitor counters | every chip test, `top_service_ratio_changes`, `top_register_readback`, `top_command_errors` |
 | Monitor counters 0 to 20 (0, 8 and 9 not predicted by the model) | `top_command_errors`, `top_lock_phase`, `top_self_trigger`, `top_pixel_hitor`, `top_sum_count_timing`, `top_column_disable`, `top_readback_store_full`, `top_tmr_upset`, the resync tests |
-| Self triggers from the hit-OR | `top_self_trigger`, `top_pixel_hitor`, `top_self_trigger_min_latency`, `top_self_trigger_ecr` |
+| Self triggers from the hit-OR, the mode switched under traffic, BCR and ECR in their crossing, self triggers across a disable of every column and a settling | `top_self_trigger`, `top_pixel_hitor`, `top_self_trigger_min_latency`, `top_self_trigger_ecr`, `top_self_trigger_switch`, `top_self_trigger_resets`, `top_self_trigger_open_tag`, `top_self_trigger_settle`, `top_self_trigger_passed_slots` |
 | Triplicated global registers with voting and refresh | `top_tmr_upset`, and the `config` unit test and `make netlist-test` |
 | Reset under traffic, with a symbol in the first cycle after it | `top_reset_traffic`, `top_reset_phase_0`, `top_reset_phase_24`, `top_full_height` |
 | Occupancy from empty events to every pixel firing | `top_calibration_commands`, `top_every_pixel`, `top_every_pixel_injected`, `top_high_occupancy` |
 | Full-size matrix | `top_full_matrix`, and the target runs of `make targets` |
-| Fine time of arrival: selected pixels (`fine_enable`) timed to the 480 MHz cycle of their last rise, the record's crossing in its window, the `fine_time` output mode with its extended stream header, and digital injection at a fine phase | `top_fine_window_cycles`, `top_fine_injection_phases`, `top_fine_every_pixel_injected`, `top_fine_short_pulses`, `top_fine_region_pixels`, `top_fine_window_2` to `top_fine_window_4`, `top_fine_reset_phase`, `top_fine_lock_phase`, `top_fine_mode_sweep`, `top_fine_mode_change`, `top_fine_enable_writes`, `top_fine_stuck_column`, `top_fine_column_toggle`, `top_fine_random_64_sparse`, `top_fine_random_64_all` |
+| Fine time of arrival: selected pixels (`fine_enable`) timed to the 480 MHz cycle of their last rise, the record's crossing in its window, the `fine_time` output mode with its extended stream header, digital injection at a fine phase, and a core's capture clock stopped and started under a held slot | `top_fine_window_cycles`, `top_fine_injection_phases`, `top_fine_every_pixel_injected`, `top_fine_short_pulses`, `top_fine_region_pixels`, `top_fine_window_2` to `top_fine_window_4`, `top_fine_reset_phase`, `top_fine_lock_phase`, `top_fine_mode_sweep`, `top_fine_mode_change`, `top_fine_enable_writes`, `top_fine_stuck_column`, `top_fine_column_toggle`, `top_fine_random_64_sparse`, `top_fine_random_64_all`, `top_fine_capture_restart` |
 | Merging up to three neighbor chips' streams: three input lanes with their own descramblers, forwarding of whole streams with a source field, cut frames, `MERGE_CONTROL` with lane moves, the data pace, layout bits in idle and service frames, forwarded readbacks with their origin, readback only on lanes that carry data, input counters 21 to 32 and `STATUS` bits | `module_each_input`, `module_four_lanes`, `module_four_lanes_latency_100`, `module_two_lanes`, `module_paced_one_lane`, `module_unpaced_one_lane`, `module_readback`, `module_lane_move`, `module_merge_off`, `module_secondary_reset`, `module_primary_reset`, `module_enable_midstream`, `module_mode_changes`, `module_move_held_lane` (a primary and three secondaries, `dv/module/`), the `model_merge` C test, the `merge_rx` unit test and proof, and the one- and two-lane chip tests for the readback rule |
 | Payload buffer in sixteen 128 x 64 register file macros behind `nd_ram_1r1w` (models in `rtl/macros/`) | every chip test, and the `ram_models` unit test |
 
