@@ -685,9 +685,11 @@ run lies between the gather tag and the next tag to be accepted, that the
 core's close and gather tags agree with the trigger model, and that the
 watched slot owes the watched tag exactly while the tag is in its live run
 (we call the live run what is left of a slot's run once its pending updates
-are taken off). Two faults planted in copies of ``nd_core_ctrl``, a match that
-ignores the pending updates and a scan that never sees slot 0, fail the
-invariants at steps 9 and 6.
+are taken off). With resync tied off, two more say that the core never has a
+tag to pass before a restart and that the count of tags it owes stays between
+0 and 32 (``no_passed_tags_a``, ``outstanding_range_a``). Two faults planted
+in copies of ``nd_core_ctrl``, a match that ignores the pending updates and a
+scan that never sees slot 0, fail the invariants at steps 9 and 6.
 
 The region buffer harness computes the leading edges, frees and decisions of
 every slot itself and assumes only the core's rule that matched slots advance
@@ -767,16 +769,17 @@ request that come late.
 Limits
 ~~~~~~
 
-The gather proofs leave out resync, column disable and clock gating, and
-their trigger side releases a tag earlier than the chip does. Column disable
-cannot be added alone: induction found a slot decided while disabled, for a
-tag the core then skipped, that was still matched after the enable. In the
-chip the resync that follows every enable change drops that slot, so the two
-must be modelled together, with a trigger model that produces the resync
-word's restart tag and closed count. The event builder proofs use two columns
-with resync off, so resync, enable changes and the reject counts of entries
-are not proved, and neither is the application of a resync within three
-crossings of its mark.
+The gather proofs leave out resync, column disable and clock gating, and their
+trigger side releases a tag earlier than the chip does. The slots that a core
+passes for tags before a resync's restart tag are therefore checked only in
+simulation. Column disable cannot be added alone: induction found a slot
+decided while disabled, for a tag the core then skipped, that was still
+matched after the enable. In the chip the resync that follows every enable
+change drops that slot, so the two must be modelled together, with a trigger
+model that produces the resync word's restart tag and closed count. The event
+builder proofs use two columns with resync off, so resync, enable changes and
+the reject counts of entries are not proved, and neither is the application of
+a resync within three crossings of its mark.
 
 Mutants
 -------
@@ -1234,7 +1237,7 @@ Not proved or not tested
 - The idle-core cost of the third clock gate was not measured on a quiet machine (``make speed-cores`` not rerun), and no full-size run has been made on the RTL with the fine time.
 - The fine stand-in runs draw random rise phases, so some pixels of a cluster lead a crossing later than the rest, and their loss (0.284 %) is not comparable with the other stand-in runs.
 
-- The gather proofs leave out resync, column disable and clock gating, and the event builder proofs have two columns with resync off, because column disable cannot be modelled without the resync that follows it.
+- The gather proofs leave out resync, column disable and clock gating, so the slots passed for tags before a restart are checked only in simulation, and the event builder proofs have two columns with resync off, because column disable cannot be modelled without the resync that follows it.
 - The readback queue proof takes the input served from the queue's own ready outputs, so the inputs' turns are not proved, only that one waiting input is served in a cycle with no own entry.
 - The resync being applied within three crossings of its mark is not proved, and at ``RESYNC_BOUND`` 65535 (off) the mark is not proved at all.
 - The drop counts are checked by assertions and simulation only, and where a dropped slot still owed records the unit tests know only bounds.
