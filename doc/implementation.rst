@@ -89,13 +89,9 @@ places as timing models, sets up at the slow corner (WC) and hold at the fast
 corner (BC), and uses no wire parasitics, while synthesis's own estimate adds
 wires by fan-out. The column's model is written with its cores left out, so
 above the column the pixel ports are timed only by the core's and the
-column's own budgets. Every row is of the RTL with the merging inputs and
-the reset release shifted as data. The core's row is from its own run, whose
-RTL that change left alone, and the other rows from a run of ``make synth``
-on four threads that took 11 minutes with the core already built, in which
-no step passed 5.5 GB. The release pipe's check signals were put under
-simulation only after that run, and the column synthesized from the RTL with
-that change gave the same netlist.
+column's own budgets. Every row is of the tree as it stands, from one run of ``make
+synth`` on six jobs that took 14 minutes beside two layouts, in which no step
+passed 5.5 GB.
 
 .. list-table::
    :header-rows: 1
@@ -113,65 +109,65 @@ that change gave the same netlist.
      - Measured by
    * - core
      - 2,400
-     - 53,806
-     - 9,376
-     - 7,322.7
-     - +195.6
-     - +33.7
+     - 53,919
+     - 9,385
+     - 7,342.4
+     - +175.4
+     - +72
      - -58.6
-     - 47 s, 0.28 GB
-     - 208 s, 0.65 GB
-     - ``make build/synth/nd_core/timing.done``
+     - 19 s, 0.29 GB
+     - 43 s, 0.63 GB
+     - ``make synth``
    * - column, own logic
      - 50
-     - 15,195
+     - 15,269
      - 5,145
-     - 2,902.3
-     - +281.1
-     - +208
+     - 2,903.2
+     - +318.9
+     - +205
      - -57.6
-     - 9 s, 0.36 GB
-     - 3 s, 0.37 GB
+     - 5 s, 0.26 GB
+     - 6 s, 0.37 GB
      - ``make synth``
    * - matrix, own logic
      - 1
      - 2
      - 0
      - 0.1
-     - +776.4
+     - +774.1
      - no logic on a timed path
-     - -57.6
-     - 78 s, 4.13 GB
-     - 34 s, 3.45 GB
+     - -58.0
+     - 44 s, 3.55 GB
+     - 86 s, 3.44 GB
      - ``make synth``
    * - periphery
      - 1
-     - 565,889
-     - 133,989
-     - 85,332.9
-     - +146.0
-     - +76
+     - 542,156
+     - 134,168
+     - 83,331.0
+     - +309.0
+     - +58
      - -58.6
-     - 189 s, 2.10 GB
-     - 212 s, 2.61 GB
+     - 112 s, 1.50 GB
+     - 547 s, 2.58 GB
      - ``make synth``
    * - top, own logic
      - 1
      - 8
      - 2
      - 1.1
-     - +146.0
-     - +195
+     - +309.0
+     - +252
      - -26.5
-     - 99 s, 5.43 GB
-     - 68 s, 5.46 GB
+     - 76 s, 4.34 GB
+     - 57 s, 5.43 GB
      - ``make synth``
    * - whole chip, assembled
      - 1
-     - 130.5 M
+     - 130.7 M
      - 22.9 M
-     - 17.80 mm2
-     - +146.0
+     - 17.85 mm2
+     - +309.0
      -
      - -26.5
      -
@@ -183,8 +179,8 @@ its dropped hits as four partial counts of four regions each, which the
 column adds, because a sum of all sixteen regions on the way to the output
 missed the estimate by 3 ps, and one of eight regions by 2.1 ps, where the
 last adder drove the port. The periphery's timer is closest on a lane ready
-input into an input's forward queue (+146.0 ps), and its estimate on the
-event builder's output (+76 ps). The chip's row is the top's timing, which
+input into an input's forward queue (+309.0 ps), and its estimate on the
+event builder's tag into its skip counts (+58 ps). The chip's row is the top's timing, which
 holds the top, the matrix and the periphery as netlists and the columns as
 models.
 Hold is negative everywhere before layout (ideal clocks, 50 ps uncertainty)
@@ -194,9 +190,9 @@ path reports of synthesis (``*_synth_paths.rpt``) also begin with:
 =========  ===========================================================================
 Block      Worst path
 =========  ===========================================================================
-core       the crossing strobe input into the drop count (``drop_pending_q``)
+core       the ready input from the core below into the drop count (``drop_pending_q``)
 column     a core's dropped-hit output into the group sum (``stage_hits_dropped_q``)
-periphery  a lane ready input into the forward buffer of an input (``spill_q``)
+periphery  a lane ready input into the forward buffer of an input (``carried_q``)
 top        the same path as the periphery's
 =========  ===========================================================================
 
@@ -209,23 +205,22 @@ The twelve-cycle broadcast exception starts only at the core's word-copy
 registers, which load once per crossing, and ends only at its region
 registers (``multicycle.rpt`` of the core's timing lists both). Of the 79
 copy registers (78 bits of the word and the column enable), 69 start relaxed
-paths, and all 4,816 region registers end one, the latest arriving at
-1,163.5 ps. The other ten bits (the inject width and the close fields) start
+paths, and all 7,504 region registers end one, the latest arriving at
+1,140.5 ps (``make synth``). The other ten bits (the inject width and the close fields) start
 none. The arriving word, the slot advances and the pixel inputs reach the
 region state and the analog pulse registers in one cycle, and the paths from
-the slot advances have at most 2,020.1 ps required. The core's three clock
+the slot advances have at most 2,019.1 ps required. The core's three clock
 gates are enabled by the crossing strobe, by the core's pending work and
 chain state, and by the fine time enables of its pixels.
 
 The column's reset port keeps the budget of the other ports. The clear of
-the first hop release register meets the clock with +1,073.2 ps at WC by the
-timer (``make build/synth/nd_column/timing.done``), where the reset arrives
-at 984.3 ps (the port's 833.2 ps and two buffers) against 2,057.5 ps
-required. The timer has no wires, so the 2 mm from the foot to that register
+the first hop release register meets the clock with +1,108.1 ps at WC by the
+timer (``make synth``), where the reset arrives at 949.0 ps (the port's
+833.2 ps and two buffers) against 2,057.1 ps required. The timer has no wires, so the 2 mm from the foot to that register
 are not in the figure. The clears of the three other registers that must
-leave reset within one cycle, all at the foot, meet with +1,073.8 ps or more.
+leave reset within one cycle, all at the foot, meet with +1,086.5 ps or more.
 The column's model carries the check at its reset pin, which the matrix's
-timing meets with +1,001.3 ps (``make synth``), and the chip's timing holds it
+timing meets with +973.3 ps (``make synth``), and the chip's timing holds it
 too.
 
 What synthesis does not time:
