@@ -56,6 +56,7 @@ export FILL_CELLS =
 # cycles, because those registers take a low input when rst_ni rises.
 export PRE_CTS_TCL = $(LAYOUT_HOME)nd_periphery_reset.tcl
 export HOLD_SLACK_MARGIN = 50
+export POST_GLOBAL_ROUTE_TCL = $(LAYOUT_HOME)nd_periphery_hold.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)corner_report.tcl
 export REPORT_CLOCK_SKEW = 1
 export SKIP_LAST_GASP = 1
