@@ -356,33 +356,33 @@ the sum of the flow's step times on two threads.
      - Measured by
    * - ``nd_core``
      - one core, whole, 400 x 400 um
-     - 81,528
-     - 9,691
+     - 82,320
+     - 9,726
      - 6.2 %
-     - +138.2
-     - +77.1
-     - +654.2
-     - +21.4
-     - 246.9 / 140.1
-     - 8.53 / 13.80
+     - +109.1
+     - +60.0
+     - +655.6
+     - +11.5
+     - 193.0 / 107.9
+     - 8.14 / 13.10
      - 0
-     - 0 of 82,755
-     - 8 min
+     - 0 of 83,538
+     - 5 min
      - ``make pnr/nd_core``
    * - ``nd_periphery_10``
      - 10 columns, every unit, 16 macros, 4,000 x 200 um
-     - 314,080
-     - 41,518
-     - 5.3 %
-     - +51.5
-     - -14.4
-     - +635.2
-     - -19.4
-     - 72.5 / 47.7
-     - 98.80 / 133.00
+     - 325,521
+     - 42,608
+     - 5.5 %
+     - +62.3
+     - +71.2
+     - +634.7
+     - +19.1
+     - 64.7 / 46.4
+     - 103.00 / 141.00
      - 0
-     - 0 of 317,139
-     - 25 min
+     - 0 of 328,504
+     - 18 min
      - ``make pnr/nd_periphery_10``
    * - ``nd_hop``
      - one 2 mm hop, 131 bits, 2,000 x 40 um
@@ -401,18 +401,18 @@ the sum of the flow's step times on two threads.
      - ``make pnr/nd_hop``
    * - ``nd_top_16x16``
      - 16 x 16 pixels, flat, 800 x 900 um
-     - 468,584
-     - 61,015
+     - 470,436
+     - 61,235
      - 8.6 %
-     - +138.6
-     - +31.8
-     - +690.0
-     - +1.0
-     - 242.7 / 130.5
-     - 80.90 / 103.00
+     - +181.9
+     - +45.5
+     - +714.2
+     - +4.3
+     - 265.2 / 145.7
+     - 81.10 / 104.00
      - 0
-     - 0 of 473,961
-     - 34 min
+     - 0 of 475,865
+     - 18 min
      - ``make pnr/nd_top_16x16``
    * - ``nd_top_16x16_blocks``
      - 16 x 16 pixels, four core blocks, 866 x 976 um
@@ -430,51 +430,41 @@ the sum of the flow's step times on two threads.
      - 16 min, and 10 min for the core block
      - ``make pnr/nd_top_16x16_blocks``
 
-Every layout in the table runs on three threads and is of the RTL as it
-stands, but the chip with blocks, which is of the RTL just before the reset
+The core, periphery, hop and flat chip layouts are of the tree as it stands,
+from one run each of their ``make pnr/NAME`` targets, two or three at a time
+beside synthesis. The chip with blocks is of the RTL just before the reset
 release was shifted as data. The area and utilization of the chip with
-blocks count the core blocks and macros. The hop gave the same figures as on
-the RTL before, and its RTL has since changed only in a simulation
-assertion, so it was not laid out again. The core and the hop meet every
-target. The flat 16 x 16 chip meets every target with hold repaired to a
-margin of 50 ps, as in the core. Its first layout on this RTL, with a margin
-of 0, missed hold at BC by 3.7 ps on one end point, from a broadcast pad
-register at the foot of column 1 (``u_feed_pad`` stage 649) through one
-inverter into ``word_q[9]`` of the column's core 1, with 16 ps of clock skew
-between the two registers. The margin took the chip from 357,364 cells to
-468,584, and its worst setup path now ends in a lane framer's frame register
-(``frame_q[52]`` of lane 3). Hold in the core and the periphery is
-repaired to
-a margin of 50 ps, because with a margin of 0 the routed core missed hold by
-7.0 ps at BC on the broadcast word's input. That margin took the core from
-61,125 cells to 81,528. The hop carries the column link's valid and item
-with its fine fields (52 bits) beside the broadcast strobe and word (79
-bits). Its 2 mm register-to-register paths have at least +607.5 ps at WC,
-and the table's +289.4 ps is a reset path from the port. Every port of every
-layout has its delays. The limit on a net's load is 32 fF in the layouts and
-8 fF in synthesis, because at 8 fF the repair cut long wires into stages of
-about 10 um, which cost about 130 ps per 100 um.
+blocks count the core blocks and macros. The core, the periphery, the hop and
+the flat 16 x 16 chip meet every target. Hold in the core, the periphery and
+the flat chip is repaired to a margin of 50 ps, because with a margin of 0
+the routed core missed hold by 7.0 ps at BC on the broadcast word's input,
+and the flat chip by 3.7 ps on one end point, from a broadcast pad register
+at the foot of column 1 through one inverter into ``word_q[9]`` of the
+column's core 1, with 16 ps of clock skew between the two registers. That
+margin took the core from 61,125 cells to about 82,000 and the chip from
+357,364 to about 470,000. The worst setup paths end in the core's drop count
+(``drop_pending_q``) and in lane 3's frame register in the periphery and the
+chip. The hop carries the column link's valid and item with its fine fields
+(52 bits) beside the broadcast strobe and word (79 bits). Its 2 mm
+register-to-register paths have at least +607.5 ps at WC, and the table's
++289.4 ps is a reset path from the port. Every port of every layout has its
+delays. The limit on a net's load is 32 fF in the layouts and 8 fF in
+synthesis, because at 8 fF the repair cut long wires into stages of about
+10 um, which cost about 130 ps per 100 um.
 
-The periphery at 10 columns routes clean and meets setup at both corners,
-but misses hold. Its earlier layout, on the RTL before the merging inputs,
-missed setup by 395.1 ps on the recovery of the first foot registers of the
-fanout and of the column release at columns 0 and 9, 1.8 mm from the middle,
-whose clear nets the layout had buffered with chains of small slew buffers
-(about 35 ps for every 30 um) that its timing repair does not rebuffer. Those
-hops now carry the release as data and meet like the other data hops. The
-synchronized reset now clears every release and hop register and reaches the
-far feet about 2.8 ns after its port, which the multicycle of two covers with
-+409.9 ps. The worst data paths at WC are the lane ready inputs (+51.5 ps).
-The sum inputs, which missed hold by 29.9 ps at BC in the earlier layout, now
-meet it with the feet's own references. Hold still misses at the inputs of
-two column links, by 19.4 ps at BC and 14.4 ps at WC into the item pipe's
-first stage. The hold repair stopped at its buffer limit (RSZ-0508) both after
-the clock tree (52,057 buffers) and after global routing (62,550 buffers),
-where it left these paths at +13.7 ps, and the routed wires took about 33 ps
-more. This was the last attempt at this layout. The far side of each of these
-inputs is the column's link register, so a minimum input delay of that
-register's clock-to-output delay (about 38 ps at BC) would stand on its own
-reason, but it was not laid out.
+The flow's hold repair stops at a budget of buffers, 20 % of the instances.
+At 10 columns the periphery reached that budget both after the clock tree
+(51,786 buffers) and after global routing (62,228 buffers), and the link
+pipe inputs it had not reached missed hold by 12.3 ps at BC after routing
+(``gen_link[3]``, item pipe stage 36). The layout therefore repeats the
+repair on the global routes with a budget of 40 %
+(``syn/layout/nd_periphery_hold.tcl``), which found 7,629 end points still
+short of the margin and reached all of them with 13,370 more buffers. The
+synchronized reset clears every release and hop register, and its clears
+at the far feet have the multicycle of two.
+The release crosses the 1.8 mm hops to the outer feet as data, because as a
+clear it was buffered with chains of small slew buffers that the timing
+repair does not rebuffer, and missed setup by 395.1 ps.
 
 The chip with the core as a block misses setup at WC on 148 end points
 (-18.7 ns in all) at the core block pins, and the flat chip meets the same
@@ -559,9 +549,7 @@ Known issues
 Missed targets
 ~~~~~~~~~~~~~~
 
-- The periphery layout at 10 columns (``make pnr/nd_periphery_10``, so ``make pnr``) misses hold, though it routes with no DRC violation and meets setup (+51.5 ps at WC). Hold misses by 19.4 ps at BC and 14.4 ps at WC from the item inputs of two column links into their pipes' first stage. The hold repair stopped at its buffer limit after the clock tree and again after global routing, with 114,607 hold buffers in all, and left these paths at +13.7 ps, which the routed wires took below zero. Setup had missed by 395.1 ps on four reset release hops of 1.8 mm, whose clear nets the layout buffers with chains of small slew buffers, and the release now crosses those hops as data. A minimum delay on these inputs of the far side's clock-to-output delay (about 38 ps at BC) was not laid out.
 - The chip layout with the core as a hard block (``make pnr/nd_top_16x16_blocks``) passes the supply check with a grid of its own and routes with no DRC violation, but misses setup at WC by 353.0 ps on 148 end points at the core pins (-18.7 ns in all), so ``make pnr`` lays out the 16 x 16 chip flat. The worst path runs from the pixel input ``disc_i[204]`` at the die edge through 20 buffers (560 ps) to ``disc_i[36]`` of the far core (column 1, core 1), whose model wants it 548 ps before the core's clock pin. The next runs from ``dropped_o[14]`` of column 0, core 0 through 21 buffers (840 ps) and 16 cells of adder into the column's group sum register ``stage_hits_dropped_q[10]`` (-222.7 ps). It was laid out once, on the RTL before the reset release was shifted as data.
-- The periphery and 16 x 16 chip layouts (``make pnr/nd_periphery_10``, ``make pnr/nd_top_16x16``), the proofs and tests of their routed netlists, the chip's ``make synth`` and ``make netlist-test`` were not run again after the sum count register was added, so they are of the RTL without it. The full-width periphery was synthesized, timed and proved again with it, and so was the 16 x 16 chip netlist (rows above).
 - No layout of the full-width periphery is made; its long wires are covered by the 2 mm hop layout and the synthesis of the assembled chip.
 
 Other limits

@@ -1250,6 +1250,7 @@ Not proved or not tested
 - The 16 x 16 unit netlists of ``make equiv/split_16x16`` are proved unit by unit, but the chip they form is not the one laid out or simulated, and that the unit proofs add up to the whole chip, with every power-up state free in each unit, rests on reading the proofs' boxes and parameters, not on a tool.
 - The hit-OR's 18 cycles are timed to the cycle only by the ``matrix_sums`` unit test. At the ports ``top_self_trigger_ecr`` pins a self trigger to its crossing, and ``top_self_trigger_resets`` to phase 0 or the long crossing around a late strobe, but only for the hit-OR of ``s-2``, because a BCR or ECR can stand only on the symbol grid.
 - The drain after a switch-off of self-trigger mode is predicted from the last self trigger made before the switch. When that trigger was rejected, the model reports the case as unpredicted instead of checking it, and no test rejects one there. No scenario has an injection due across a reset, so the testbench's check that ``inject_o`` stays low until the release has only seen it low.
+- Most of the chip tests of every column disabled, self triggers across a disable, reads outside the matrix, the capture clock restart and the injection across a regain script their hits, triggers and commands, so another seed changes only the lanes' pull jitter. Seeds 2 to 6 of each passed when tried once (``make test T=NAME NAME_SEEDS="2 3 4 5 6"``), but most of them are registered with one seed. ``top_reads_outside_16x400`` and ``top_reads_outside_384x16`` pull their lanes alike, so they take their monitor frames at the same cycles and give no second sample of the 16-cycle bound.
 - No chip test fires an injection in the word of a pixel write or puts a hit next to a column enable write.
 - The reset sweep keeps the strobe grid fixed, lock changes one or two cycles before a strobe are not driven, and no trigger names a crossing before the first strobe after a reset.
 - The one-cycle stamp and BCID step after an early strobe at lock regain was checked by reading the RTL, not by a test.

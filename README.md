@@ -80,11 +80,12 @@ event, readback and monitor frame.
 
 Each figure names the matrix size it was measured on and the make target
 that measured it. A figure is of the tree as it stands unless its row says
-otherwise. The last change to the RTL, a register of 72 flops that makes the
-monitor count the crossing sums in the cycle the specification gives, came
-after most of the implementation runs, and rows that say "before the sum
-count register" are of the RTL without it. The requirement targets call for 1,000 triggers on the full
-matrix, and no such run has completed (known issues), so the target rows
+otherwise. The last mends to the RTL (lane moves away from a held lane,
+tag closes with every column disabled, reads outside the matrix, the fine
+time checker across a stop of the capture clock, and slots matched for tags
+that the builder passed) came after the target runs, and rows that say
+"before the last mends" are of the RTL without them. The requirement
+targets call for 1,000 triggers on the full matrix, and no such run has completed (known issues), so the target rows
 give the full matrix cut to 100 triggers and a stand-in of 6 core columns
 (384 x 48) with one lane paced to the chip's load per lane. These are
 indications, not target results. The supporting figures are in
@@ -93,26 +94,26 @@ indications, not target results. The supporting figures are in
 
 | Result | Requirement | Figure | Size | Measured by |
 | --- | --- | --- | --- | --- |
-| hits lost to region overflow | below 0.5 % over 1,000 triggers | 0.135 % and 0.138 % over 100 triggers, not rerun on this tree | 384 x 400 | `make target-run/tree_100_1`, `make target-run/tree_100_3` |
-| hits lost to region overflow, stand-in | below 0.5 % over 1,000 triggers | 0.141 % over 300 triggers on this tree (seed 1); 0.150 and 0.139 % for seeds 2 and 3, not rerun on this tree | 384 x 48 | `make target-run/proxy_1` to `proxy_3` |
-| rejected triggers | none | none in any of the five runs above, not rerun on this tree | 384 x 400, 384 x 48 | same runs |
-| trigger to last data frame, 99th percentile | 99 % within 10 us | 3.73 and 2.25 us, not rerun on this tree | 384 x 400 | `make target-run/tree_100_1`, `make target-run/tree_100_3` |
-| trigger to last data frame, 99th percentile, stand-in | 99 % within 10 us | 7.78 us on this tree (seed 1); 5.55 and 4.20 us for seeds 2 and 3, not rerun on this tree | 384 x 48 | `make target-run/proxy_1` to `proxy_3` |
-| tree map bits against raw 16-bit maps | at most 65 % | 58.3 and 57.9 %, not rerun on this tree | 384 x 400 | `make target-run/tree_100_1`, `make target-run/tree_100_3` |
-| tree map bits against raw 16-bit maps, stand-in | at most 65 % | 58.3 % on this tree (seed 1); 58.2 and 58.2 % for seeds 2 and 3, not rerun on this tree | 384 x 48 | `make target-run/proxy_1` to `proxy_3` |
-| synthesis, setup at WC | no negative slack at 480 MHz | every block met, chip +146.0 ps by the timer (a lane ready input into an input's forward buffer), estimate +34 ps (core) to +208 ps (column); assembled chip 130.5 M cells, 22.9 M registers, 17.80 mm2; on the RTL with the merging inputs and the reset release shifted as data, before the sum count register, and the periphery again on this tree (next rows) | 384 x 400 | `make synth` |
-| column synthesis, setup at WC | no negative slack at 480 MHz | +281.1 ps by the timer, +208 ps by the estimate, both on a core's dropped-hit output into the group sum; 15,195 cells, 5,145 registers, 2,902.3 um2 of the column's own logic, on the same RTL | column, cores as models | `make synth` |
-| matrix synthesis, setup at WC | no negative slack at 480 MHz | +776.4 ps by the timer, no logic on a timed path for the estimate; 2 cells, no register, 0.1 um2 of its own, on the same RTL | full matrix, columns as boxes | `make synth` |
-| chip top synthesis, setup at WC | no negative slack at 480 MHz | +146.0 ps by the timer with the periphery and matrix netlists, +195 ps by the estimate; 8 cells, 2 registers, 1.1 um2 of its own, on the same RTL, before the sum count register | 384 x 400 | `make synth` |
-| core synthesis with the fine time, setup at WC | no negative slack at 480 MHz | +195.6 ps by the timer, +33.7 ps by the synthesis estimate, with the dropped hits given as four partial counts; 53,806 cells, 9,376 registers, 7,323 um2 | core | `make build/synth/nd_core/timing.done` |
-| periphery synthesis with the fine time, setup at WC | no negative slack at 480 MHz | +110.9 ps by the timer, +32.7 ps by the estimate (the event builder's tag into its skip counts); 548,008 cells, 83,725 um2, on this tree. Before the sum count register: +146.0 ps, +75.6 ps, 565,889 cells | full width | `make build/synth/nd_periphery/timing.done` |
+| hits lost to region overflow | below 0.5 % over 1,000 triggers | 0.135 % and 0.138 % over 100 triggers, not rerun since | 384 x 400 | `make target-run/tree_100_1`, `make target-run/tree_100_3` |
+| hits lost to region overflow, stand-in | below 0.5 % over 1,000 triggers | 0.141 % over 300 triggers before the last mends (seed 1); 0.150 and 0.139 % for seeds 2 and 3, not rerun since | 384 x 48 | `make target-run/proxy_1` to `proxy_3` |
+| rejected triggers | none | none in any of the five runs above, not rerun since | 384 x 400, 384 x 48 | same runs |
+| trigger to last data frame, 99th percentile | 99 % within 10 us | 3.73 and 2.25 us, not rerun since | 384 x 400 | `make target-run/tree_100_1`, `make target-run/tree_100_3` |
+| trigger to last data frame, 99th percentile, stand-in | 99 % within 10 us | 7.78 us before the last mends (seed 1); 5.55 and 4.20 us for seeds 2 and 3, not rerun since | 384 x 48 | `make target-run/proxy_1` to `proxy_3` |
+| tree map bits against raw 16-bit maps | at most 65 % | 58.3 and 57.9 %, not rerun since | 384 x 400 | `make target-run/tree_100_1`, `make target-run/tree_100_3` |
+| tree map bits against raw 16-bit maps, stand-in | at most 65 % | 58.3 % before the last mends (seed 1); 58.2 and 58.2 % for seeds 2 and 3, not rerun since | 384 x 48 | `make target-run/proxy_1` to `proxy_3` |
+| synthesis, setup at WC | no negative slack at 480 MHz | every block met, chip +309.0 ps by the timer (a lane ready input into an input's forward buffer), estimate +58 ps (periphery) to +252 ps (top); assembled chip 130.7 M cells, 22.9 M registers, 17.85 mm2 | 384 x 400 | `make synth` |
+| column synthesis, setup at WC | no negative slack at 480 MHz | +318.9 ps by the timer, +205 ps by the estimate, both on a core's dropped-hit output into the group sum; the clear of the first reset release hop +1,108.1 ps by the timer, without the 2 mm wire below it; 15,269 cells, 5,145 registers, 2,903.2 um2 of the column's own logic | column, cores as models | `make synth` |
+| matrix synthesis, setup at WC | no negative slack at 480 MHz | +774.1 ps by the timer, no logic on a timed path for the estimate; 2 cells, no register, 0.1 um2 of its own | full matrix, columns as boxes | `make synth` |
+| chip top synthesis, setup at WC | no negative slack at 480 MHz | +309.0 ps by the timer with the periphery and matrix netlists, +252 ps by the estimate; 8 cells, 2 registers, 1.1 um2 of its own | 384 x 400 | `make synth` |
+| core synthesis with the fine time, setup at WC | no negative slack at 480 MHz | +175.4 ps by the timer, +72 ps by the synthesis estimate; 53,919 cells, 9,385 registers, 7,342.4 um2 | core | `make synth` |
+| periphery synthesis with the fine time, setup at WC | no negative slack at 480 MHz | +309.0 ps by the timer, +58 ps by the estimate (the event builder's tag into its skip counts); 542,156 cells, 134,168 registers, 83,331.0 um2 | full width | `make synth` |
 | flops added by the fine time | information | 164 a region (128 values, 16 stamp bits, 20 in the capture), 3,052 a core, about 7.36 M in the chip (2,400 cores and 32,912 in the periphery), on the RTL before the reset release and sum tree changes | region, core, chip | `make build/synth/nd_core/timing.done`, `make build/synth/nd_periphery/timing.done` |
 | fine time on, one pixel column in 16 selected, 3 GHz/cm2, 1 MHz | information | lane load 0.95, 99th percentile 10.55 us, no rejection, on the RTL before its last matrix changes | 384 x 48 stand-in, one lane | `make target-run/proxy_fine_sparse_1` |
-| fine time on, every pixel selected, same load | information | lane load 1.14, 99th percentile 43.65 us, no rejection over 300 triggers, 0.261 % lost, peak memory 5.0 GB, assertions off | 384 x 48 stand-in, one lane | `make target-run/proxy_fine_all_1 TARGET_ASSERTIONS=off` |
-| core layout | routed, no DRC, no negative slack at WC and BC | +138.2 ps setup at WC, +21.4 ps hold at BC, 0 DRC, with hold repaired to a margin of 50 ps | core | `make pnr/nd_core` |
-| periphery layout | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, setup +51.5 ps at WC, hold -19.4 ps at BC and -14.4 ps at WC on two column link inputs (known issues), before the sum count register | 10 columns | `make pnr/nd_periphery_10` |
-| floorplan hop, 2 mm, 131 bits | routed, no DRC, no negative slack at WC and BC | +607.5 ps on the 2 mm paths at WC, +13.1 ps hold at BC, 0 DRC, the same on this tree | 2,000 um die | `make pnr/nd_hop` |
-| chip layout | routed, no DRC, no negative slack at WC and BC | +138.6 ps setup at WC, +1.0 ps hold at BC, 0 DRC, 0 of 473,961 nets unrouted, with hold repaired to a margin of 50 ps, on the RTL with the merging inputs and the reset release shifted as data, before the sum count register | 16 x 16, flat | `make pnr/nd_top_16x16` |
+| fine time on, every pixel selected, same load | information | lane load 1.14, 99th percentile 43.65 us, no rejection over 300 triggers, 0.261 % lost, peak memory 5.0 GB, assertions off, before the last mends | 384 x 48 stand-in, one lane | `make target-run/proxy_fine_all_1 TARGET_ASSERTIONS=off` |
+| core layout | routed, no DRC, no negative slack at WC and BC | +109.1 ps setup at WC, +11.5 ps hold at BC, 0 DRC, with hold repaired to a margin of 50 ps | core | `make pnr/nd_core` |
+| periphery layout | routed, no DRC, no negative slack at WC and BC | +62.3 ps setup at WC, +19.1 ps hold at BC, 0 DRC, 0 of 328,504 nets unrouted, with hold repaired to 50 ps and a second hold repair after global routing | 10 columns | `make pnr/nd_periphery_10` |
+| floorplan hop, 2 mm, 131 bits | routed, no DRC, no negative slack at WC and BC | +607.5 ps on the 2 mm paths at WC, +13.1 ps hold at BC, 0 DRC | 2,000 um die | `make pnr/nd_hop` |
+| chip layout | routed, no DRC, no negative slack at WC and BC | +181.9 ps setup at WC, +4.3 ps hold at BC, 0 DRC, 0 of 475,865 nets unrouted, with hold repaired to a margin of 50 ps | 16 x 16, flat | `make pnr/nd_top_16x16` |
 | chip layout, core as a block | routed, no DRC, no negative slack at WC and BC | setup -353.0 ps at WC on 148 core pin paths (known issues), hold +5.3 ps at BC, 0 DRC, 0 of 149,623 nets unrouted, supply check passed, on the RTL before the reset release was shifted as data | 16 x 16, four core blocks | `make pnr/nd_top_16x16_blocks` |
 | equivalence of netlists with their RTL | proved | periphery proved on this tree (245 s, the control rule off); core, column, matrix and top, whose RTL the sum count register leaves alone, proved on the RTL with the merging inputs and the reset release shifted as data (34, 16, 49 and 36 s, the column with the control rule off), and the configuration block (4 s) | 384 x 400 blocks | `make equiv/nd_core`, `make equiv/nd_column`, `make equiv/nd_matrix`, `make equiv/nd_periphery`, `make equiv/nd_top`, `make equiv/nd_config` |
 | equivalence of the whole chip netlist | proved | proved on this tree in 180 s of the checker (306 s with synthesis), with the control rule off and a 10 GB budget, of which the run before the sum count register used 6.1 GB; also proved unit by unit on this tree (core, column, matrix, periphery and chip top at their 16 x 16 parameters, each with the units below as boxes, in 29, 2, 0, 41 and 1 s of the checker, the column and periphery with the control rule off) | 16 x 16 | `make equiv/nd_top_16x16`, `make equiv/split_16x16` |
@@ -179,7 +180,7 @@ The detailed lists, each whole, are in doc/verification.rst (waived and excluded
 doc/implementation.rst (synthesis and layout). A user should know these:
 
 - No requirement target has yet been measured over 1,000 triggers on the full matrix. Two runs of the 1,000-trigger seed stopped making progress in the simulator, at crossings 12,500 and 27,700 of about 44,200, and gave no figure (doc/verification.rst, "Missed targets"). The target rows above are the full matrix cut to 100 triggers and a 384 x 48 stand-in.
-- The periphery layout at 10 columns misses hold by 19.4 ps at BC on two column link inputs, and the 16 x 16 chip with the core as a hard block misses setup by 353.0 ps at WC, so `make pnr` lays out the 16 x 16 chip flat.
-- The layouts, their routed proofs, the chip's `make synth` and `make netlist-test` are of the RTL before the sum count register, and no layout holds the full-width periphery.
+- The 16 x 16 chip with the core as a hard block misses setup by 353.0 ps at WC on the core pins, so `make pnr` lays out the 16 x 16 chip flat. That layout was not made again on the RTL as it stands.
+- No layout holds the full-width periphery or a full-height column, so the 2 mm wire from a column's foot to its first reset release register, whose clear must arrive within one cycle, is timed only by synthesis, without wires.
 - `make ci` took 83 minutes on two cores, over the project's aim of 80.
 - Mutant m25 is waived on a ten-piece equivalence proof, and cover point `token_held_c` is excluded on a reading of the core's timing.
