@@ -512,20 +512,20 @@ runs any layout that is not built.
    * - Proof
      - Result
      - Measured by
-   * - ``make synth`` netlists of the core, column, matrix, periphery and top, on the RTL with the merging inputs and the reset release shifted as data
-     - all equivalent, 34, 16, 49, 217 and 36 s, the column and the periphery with the checker's control rule off
+   * - ``make synth`` netlists of the core, column, matrix, periphery and top
+     - all equivalent, 30, 13, 30, 115 and 26 s, the column and the periphery with the checker's control rule off
      - ``make equiv/nd_core``, ``make equiv/nd_column``, ``make equiv/nd_matrix``, ``make equiv/nd_periphery``, ``make equiv/nd_top``
    * - whole 16 x 16 chip netlist
-     - equivalent with the control rule off, 205 s, on the RTL before the merging inputs; on the RTL with the merging inputs and the reset release shifted as data no answer after 21 minutes, stopped
+     - equivalent with the control rule off, 129 s, within a 10 GB budget
      - ``make equiv/nd_top_16x16``
-   * - routed netlists of the core and the periphery at 10 columns, on the RTL as it stands
-     - equivalent, 81 and 220 s, the periphery with the control rule off
-     - ``make equiv/routed/nd_core``, ``make equiv/routed/nd_periphery_10``
-   * - routed netlist of the hop
-     - equivalent, 3 s, on the RTL with the fine time of arrival, not rerun on this tree
-     - ``make equiv/routed/nd_hop``
-   * - routed netlist of the flat 16 x 16 chip, on the RTL with the merging inputs and the reset release shifted as data
-     - no answer, the 4 GB memory budget ran out after 840 s (a failure), with the control rule off, and with 8 GB no answer after 25 minutes, stopped
+   * - 16 x 16 chip unit by unit (core, column, matrix, periphery, top, the units below as boxes)
+     - all equivalent, 18, 1, 1, 29 and 1 s, the column and the periphery with the control rule off
+     - ``make equiv/split_16x16``
+   * - routed netlists of the core, the periphery at 10 columns and the hop
+     - equivalent, 23, 69 and 0 s, the periphery with the control rule off
+     - ``make equiv/routed/nd_core``, ``make equiv/routed/nd_periphery_10``, ``make equiv/routed/nd_hop``
+   * - routed netlist of the flat 16 x 16 chip
+     - equivalent with the control rule off, 201 s, within a 10 GB budget
      - ``make equiv/routed/nd_top_16x16``
 
 The routed 16 x 16 chip also runs as a netlist (``make netlist-routed-reset``

@@ -115,9 +115,9 @@ indications, not target results. The supporting figures are in
 | floorplan hop, 2 mm, 131 bits | routed, no DRC, no negative slack at WC and BC | +607.5 ps on the 2 mm paths at WC, +13.1 ps hold at BC, 0 DRC | 2,000 um die | `make pnr/nd_hop` |
 | chip layout | routed, no DRC, no negative slack at WC and BC | +181.9 ps setup at WC, +4.3 ps hold at BC, 0 DRC, 0 of 475,865 nets unrouted, with hold repaired to a margin of 50 ps | 16 x 16, flat | `make pnr/nd_top_16x16` |
 | chip layout, core as a block | routed, no DRC, no negative slack at WC and BC | setup -353.0 ps at WC on 148 core pin paths (known issues), hold +5.3 ps at BC, 0 DRC, 0 of 149,623 nets unrouted, supply check passed, on the RTL before the reset release was shifted as data | 16 x 16, four core blocks | `make pnr/nd_top_16x16_blocks` |
-| equivalence of netlists with their RTL | proved | periphery proved on this tree (245 s, the control rule off); core, column, matrix and top, whose RTL the sum count register leaves alone, proved on the RTL with the merging inputs and the reset release shifted as data (34, 16, 49 and 36 s, the column with the control rule off), and the configuration block (4 s) | 384 x 400 blocks | `make equiv/nd_core`, `make equiv/nd_column`, `make equiv/nd_matrix`, `make equiv/nd_periphery`, `make equiv/nd_top`, `make equiv/nd_config` |
-| equivalence of the whole chip netlist | proved | proved on this tree in 180 s of the checker (306 s with synthesis), with the control rule off and a 10 GB budget, of which the run before the sum count register used 6.1 GB; also proved unit by unit on this tree (core, column, matrix, periphery and chip top at their 16 x 16 parameters, each with the units below as boxes, in 29, 2, 0, 41 and 1 s of the checker, the column and periphery with the control rule off) | 16 x 16 | `make equiv/nd_top_16x16`, `make equiv/split_16x16` |
-| equivalence of the routed netlists | proved | core on this tree (81 s); periphery before the sum count register (220 s, the control rule off); hop proved on the RTL with the fine time; the routed flat chip (its layout with hold repaired to 50 ps) before the sum count register, in 1,058 s at 6.4 GB of a 10 GB budget, with the stages of its netlist's synthesis as hints and the control rule off | core, hop, 10 columns, 16 x 16 | `make equiv/routed/nd_core`, `make equiv/routed/nd_periphery_10`, `make equiv/routed/nd_top_16x16`, `make equiv` |
+| equivalence of netlists with their RTL | proved | core, column, matrix, periphery and top of `make synth` proved in 30, 13, 30, 115 and 26 s of the checker, the column and periphery with the control rule off, and the configuration block in 3 s | 384 x 400 blocks | `make equiv/nd_core`, `make equiv/nd_column`, `make equiv/nd_matrix`, `make equiv/nd_periphery`, `make equiv/nd_top`, `make equiv/nd_config` |
+| equivalence of the whole chip netlist | proved | proved in 129 s of the checker, with the control rule off and a 10 GB budget; also proved unit by unit (core, column, matrix, periphery and chip top at their 16 x 16 parameters, each with the units below as boxes, in 18, 1, 1, 29 and 1 s of the checker, the column and periphery with the control rule off) | 16 x 16 | `make equiv/nd_top_16x16`, `make equiv/split_16x16` |
+| equivalence of the routed netlists | proved | core (23 s), periphery at 10 columns (69 s, the control rule off), hop (0 s) and the routed flat chip (201 s, a 10 GB budget, the control rule off) | core, hop, 10 columns, 16 x 16 | `make equiv/routed/nd_core`, `make equiv/routed/nd_periphery_10`, `make equiv/routed/nd_hop`, `make equiv/routed/nd_top_16x16` |
 | routed chip netlist from X | outputs known, one scenario passes | 1,315 checks over reset, `single_hit` passes (7,088 checks), on the RTL with the merging inputs and the reset release shifted as data, for the layouts with hold margins of 0 and 50 ps, before the sum count register | 16 x 16 | `make netlist-routed-reset`, `make netlist-routed-scenario` |
 | synthesized netlists from X | outputs known, scenarios pass | 190 TMR bits in three flops each, 570 of 570 upsets outvoted, reset known, four chip scenarios pass, on the RTL with the merging inputs and the reset release shifted as data, before the sum count register | configuration block, periphery, 16 x 16 | `make netlist-test` |
 | line and branch coverage | 90 % each | 99.7 % of lines, 99.5 % of branches, 93 of 94 cover points (`token_held_c` excluded), 158 of 158 bins, 194 runs, in the two-core CI run of this tree | units, 16 x 16, 32 x 32, 16 x 400 | `make coverage` |
