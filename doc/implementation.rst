@@ -531,8 +531,7 @@ runs any layout that is not built.
 The routed 16 x 16 chip also runs as a netlist (``make netlist-routed-reset``
 and ``make netlist-routed-scenario``): started from X it leaves reset with
 every control output known (1,315 checks over 192 cycles), and it passes the
-``single_hit`` scenario (7,088 checks), on the RTL with the merging inputs
-and the reset release shifted as data.
+``single_hit`` scenario (7,089 checks).
 
 The control rule is off where a flop that drives asynchronous clears (the
 reset synchronizer's, or a stage of the reset release pipeline) has no

@@ -887,14 +887,14 @@ Figure                                                          Value           
 triplicated registers, configuration block and periphery        17 registers, 190 bits, three flops each          ``make netlist-test``
 single-flop upsets, configuration block                         570 of 570 outvoted, repaired at the next edge    ``make netlist-test``
                                                                 and counted
-16 x 16 chip netlist                                            311,234 cells (58,540 registers), outputs known   ``make netlist-test``
+16 x 16 chip netlist                                            314,380 cells (58,706 registers), outputs known   ``make netlist-test``
                                                                 in and after reset, four chip scenarios pass
 routed 16 x 16 chip netlist                                     outputs known in and after reset (1,315 checks),  ``make netlist-test``
                                                                 ``single_hit`` passes
 ==============================================================  ================================================  ========================
 
-The figures are of the RTL with the merging inputs and the reset release
-shifted as data. The routed netlist is that of ``make pnr/nd_top_16x16``.
+The figures are of the tree as it stands. The routed netlist is that of
+``make pnr/nd_top_16x16``.
 
 Requirement target runs
 -----------------------

@@ -118,8 +118,8 @@ indications, not target results. The supporting figures are in
 | equivalence of netlists with their RTL | proved | core, column, matrix, periphery and top of `make synth` proved in 30, 13, 30, 115 and 26 s of the checker, the column and periphery with the control rule off, and the configuration block in 3 s | 384 x 400 blocks | `make equiv/nd_core`, `make equiv/nd_column`, `make equiv/nd_matrix`, `make equiv/nd_periphery`, `make equiv/nd_top`, `make equiv/nd_config` |
 | equivalence of the whole chip netlist | proved | proved in 129 s of the checker, with the control rule off and a 10 GB budget; also proved unit by unit (core, column, matrix, periphery and chip top at their 16 x 16 parameters, each with the units below as boxes, in 18, 1, 1, 29 and 1 s of the checker, the column and periphery with the control rule off) | 16 x 16 | `make equiv/nd_top_16x16`, `make equiv/split_16x16` |
 | equivalence of the routed netlists | proved | core (23 s), periphery at 10 columns (69 s, the control rule off), hop (0 s) and the routed flat chip (201 s, a 10 GB budget, the control rule off) | core, hop, 10 columns, 16 x 16 | `make equiv/routed/nd_core`, `make equiv/routed/nd_periphery_10`, `make equiv/routed/nd_hop`, `make equiv/routed/nd_top_16x16` |
-| routed chip netlist from X | outputs known, one scenario passes | 1,315 checks over reset, `single_hit` passes (7,088 checks), on the RTL with the merging inputs and the reset release shifted as data, for the layouts with hold margins of 0 and 50 ps, before the sum count register | 16 x 16 | `make netlist-routed-reset`, `make netlist-routed-scenario` |
-| synthesized netlists from X | outputs known, scenarios pass | 190 TMR bits in three flops each, 570 of 570 upsets outvoted, reset known, four chip scenarios pass, on the RTL with the merging inputs and the reset release shifted as data, before the sum count register | configuration block, periphery, 16 x 16 | `make netlist-test` |
+| routed chip netlist from X | outputs known, one scenario passes | 1,315 checks over reset, `single_hit` passes (7,089 checks), on the layout with hold repaired to 50 ps | 16 x 16 | `make netlist-routed-reset`, `make netlist-routed-scenario` |
+| synthesized netlists from X | outputs known, scenarios pass | 190 TMR bits in three flops each, 570 of 570 upsets outvoted, reset known, four chip scenarios pass | configuration block, periphery, 16 x 16 | `make netlist-test` |
 | line and branch coverage | 90 % each | 99.7 % of lines, 99.5 % of branches, 93 of 94 cover points (`token_held_c` excluded), 158 of 158 bins, 194 runs, in the two-core CI run of this tree | units, 16 x 16, 32 x 32, 16 x 400 | `make coverage` |
 | formal proofs | a bounded proof states its depth | 16 of 16 proved, all unbounded, in 189 s on one job in the two-core CI run of this tree | two regions, two columns, 32 tags, forward FIFO and readback queue of 16 | `make formal` |
 | mutants | 30, at most two waived | 42 of 45 rows killed, m31 and m34 equivalent with their proofs passing, and m25, the only waiver, with its ten pieces proved, in the two-core CI run of this tree (1,002 s of processor time). Three of m25's pieces and m31's proof now run on the equivalence passes that its other pieces use, which cut m25's proof from 880 s to 484 s | unit and chip tests | `make mutants` |
