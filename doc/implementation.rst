@@ -3,9 +3,9 @@ Implementation
 
 The chip is built for ASAP7 at 480 MHz (2,083 ps). Synthesis runs block by
 block on the full-size chip, the core and the periphery are laid out through
-the OpenROAD flow, and every synthesized block and routed netlist is proved
-equivalent to its RTL. The tools are named, with their notes, in the
-document "Tools" in ``tools/``.
+the OpenROAD flow, and every synthesized block and every routed netlist of
+``make pnr`` is proved equivalent to its RTL. The tools are named, with their
+notes, in the document "Tools" in ``tools/``.
 
 Floorplan
 ---------
@@ -248,10 +248,13 @@ What synthesis does not time:
 Layout
 ------
 
-``make pnr`` takes the netlists of ``make synth`` through the OpenROAD flow on
-ASAP7 at 2,083 ps. Timing is repaired at both corners after the clock tree,
-and setup and hold are checked at WC and BC after routing, with parasitics
-extracted from the routed wires. The settings are in ``syn/layout/``.
+``make pnr`` takes synthesized netlists through the OpenROAD flow on ASAP7 at
+2,083 ps. The core's netlist is that of ``make synth``, and the periphery at 10
+columns, the hop and the 16 x 16 chip are synthesized at their own sizes
+(``syn/layout/layouts.mk``). Timing is repaired at both corners after the
+clock tree, and setup and hold are checked at WC and BC after routing, with
+parasitics extracted from the routed wires. The settings are in
+``syn/layout/``.
 
 The core is laid out in a die of its own 400 um footprint. The column chain
 enters at the top edge and leaves at the bottom, where the broadcast,
@@ -332,9 +335,9 @@ utilization is that area over the core area. The skew is the flow's
 ``report_clock_skew`` without the 50 ps uncertainty, between a register and
 the enable check of a clock gate near the root of the tree. The worst hold
 skew between two registers at BC was 24 ps. The power is the flow's estimate
-with its default switching activity, which for 2,400 cores would give 13 W at
-WC and says more about that activity than about the chip. The run time is
-the sum of the flow's step times on two threads.
+with its default switching activity, which for 2,400 cores would give about 20 W
+at WC and says more about that activity than about the chip. The run time is
+the sum of the flow's step times on three threads.
 
 .. list-table::
    :header-rows: 1
@@ -459,9 +462,8 @@ pipe inputs it had not reached missed hold by 12.3 ps at BC after routing
 (``gen_link[3]``, item pipe stage 36). The layout therefore repeats the
 repair on the global routes with a budget of 40 %
 (``syn/layout/nd_periphery_hold.tcl``), which found 7,629 end points still
-short of the margin and reached all of them with 13,370 more buffers. The
-synchronized reset clears every release and hop register, and its clears
-at the far feet have the multicycle of two.
+short of the margin and reached all of them with 13,370 more buffers.
+
 The release crosses the 1.8 mm hops to the outer feet as data, because as a
 clear it was buffered with chains of small slew buffers that the timing
 repair does not rebuffer, and missed setup by 395.1 ps.
@@ -494,8 +496,8 @@ What layout does not cover:
   routed netlist was not proved equivalent.
 - The router's DRC is the only layout check. Neither a DRC nor an LVS has
   been run on the GDS.
-- The routed netlists come from the netlists of ``make synth``, which were
-  synthesized with the synthesis constraints, not the layout's.
+- Every routed netlist but the hop's was synthesized with the synthesis
+  constraints, not the layout's.
 
 Equivalence
 -----------
@@ -556,13 +558,13 @@ Other limits
 
 - Hold is negative in every block before layout (ideal clocks), the matrix is a box without a model in the top's synthesis, the column's timing model leaves out its cores, and the core's model leaves out the broadcast multicycle.
 - At full width, the periphery's 2 mm link, tree and reset release stages are timed only by the 2 mm hop layout and by their placement on the hops, because no full-width periphery is laid out.
-- At full width the synchronized reset clears registers up to 10 mm from the middle of the periphery, but the layout's reset step gives those clears two cycles, and at 10 columns the reset took 2.8 ns to reach the feet 1.8 mm out. A register h hops out takes a high input no earlier than h cycles after the reset rises, so a multicycle that grows with the hop would hold, but none is set and no full-width layout times it.
+- At full width the synchronized reset clears registers up to 10 mm from the middle of the periphery, but the layout's reset step gives those clears two cycles, and in the earlier layout at 10 columns the reset took 2.8 ns to reach the feet 1.8 mm out. A register h hops out takes a high input no earlier than h cycles after the reset rises, so a multicycle that grows with the hop would hold, but none is set and no full-width layout times it.
 - Up a full-height column the first hop's release register is cleared by the column's reset 2 mm below it and takes a high input in the cycle that reset rises, so that clear net must be reached within one cycle. Synthesis times it so without wires, and no layout covers it.
 - The RAM macro has one corner's library, used for both corners.
 - Clock skew between blocks is not covered by any layout, because each block's port delays assume the far side has its own insertion delay.
 - The layout power figure uses the flow's default switching activity.
 - The periphery die has no fill cells, and no DRC or LVS but the router's has been run on any GDS.
-- The routed netlists come from the netlists of ``make synth``, which used the synthesis constraints, not the layout's.
+- Every routed netlist but the hop's was synthesized with the synthesis constraints, not the layout's.
 - Padding every link to full-size depth costs about 230,000 flops in the chip.
 - A rejection marker's count saturates at 65,535, so a receiver takes a longer run's length from the next event's L1ID, and the stream packer stalls for a few cycles at every stream boundary.
 - A disabled column drops and counts its matched slots at the first crossing edge its cores see the disable, so ``HITS_DROPPED`` can count a disable a few crossings before its resync.

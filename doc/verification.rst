@@ -788,7 +788,7 @@ a resync within three crossings of its mark.
 Mutants
 -------
 
-``make mutants`` applies each of the 48 rows of ``dv/mutants/mutants.tsv`` to
+``make mutants`` applies each of the 45 rows of ``dv/mutants/mutants.tsv`` to
 a copy of the RTL and runs the test that row names, which must fail. A
 mutant's baseline is the run of the same test, seed and build in
 ``make test``, and a baseline that failed fails its mutants. A run cut off at
@@ -854,10 +854,10 @@ core's word copy. It leaves out the assertions, and the connections between
 its pieces were read, not proved. The matrix piece runs at 8 x 16 pixels and
 the column piece at 6 cores (two groups, one hop register), because larger
 runs held too much memory in the solver, so the chip's 50 columns and 48 cores
-a column are not proved themselves. All ten pieces pass on this tree
-(``make mutants MUTANT_IDS=m25``, 1,025 s with its test on a loaded
-machine). The proofs of m31 and m34 pass as well
-(``make mutants MUTANT_IDS="m31 m34"``).
+a column are not proved themselves. All ten pieces passed on an earlier
+tree (``make mutants MUTANT_IDS=m25``, 1,025 s with its test on a loaded
+machine) and in the last two-core CI run. The proofs of m31 and m34 passed
+as well (``make mutants MUTANT_IDS="m31 m34"``).
 
 Protocol models
 ---------------
@@ -1154,9 +1154,10 @@ column is linted without Verilator's data-flow optimizer, and the mutant
 copies reuse the C libraries of ``make test``. The simulator's compile cache is
 not used, because it skips every design with DPI imports, and neither its
 thread count nor its compile workers per test saved processor time when
-measured. The last two-core run, ``.ci/run`` under ``taskset -c 0,1`` from a clean
-clone of this tree with an empty home folder, took 83 minutes and 166 minutes
-of processor time, with every stage passing. A proof of the 16 x 16 chip ran
+measured. The last two-core run, ``.ci/run`` under ``taskset -c 0,1`` from a
+clean clone of an earlier tree (before the last fixes to the RTL) with an
+empty home folder, took 83 minutes and 166 minutes of processor time, with
+every stage passing. A proof of the 16 x 16 chip ran
 on other cores beside it.
 
 .. list-table::
@@ -1201,15 +1202,15 @@ Known issues
 
 Tests that fail on the design as it stands are listed in
 ``dv/known_failing.mk``. They run in every ``make test`` and are reported apart
-without failing it. The list of known failing tests is empty, and so is
-the list of formal tasks, and so is the list of surviving mutants. The misses of synthesis and layout are listed in
+without failing it. The lists of known failing tests and formal tasks are
+empty, and so is the list of surviving mutants. The misses of synthesis and layout are listed in
 the implementation document's known issues.
 
 Missed targets
 ~~~~~~~~~~~~~~
 
 - No requirement target has a 1,000-trigger run on the full matrix. On a quiet machine the simulator runs the full matrix at about 10 crossings a second ("Simulation speed"), so a seed of about 44,200 crossings should take a little over an hour, but both runs of seed 1 stopped making progress in the simulator. The first (``make target-run/tree_1 TARGET_ASSERTIONS=off``, with other simulations beside it at 5 to 7 crossings a second) gave its last progress line at crossing 12,500 after 2,078 s and then none for 12 minutes. The second (the same with ``TARGET_PROGRESS=100`` on a nearly idle machine, 8 to 10 crossings a second) gave its last line at crossing 27,700 after 5,172 s and then none for 42 minutes. In both the simulating thread kept one CPU busy inside the simulator's own code, with no time in the code it generates and no growth of memory (13.8 and 10.4 GB resident), and both were ended by hand, so neither gave a figure. The stall came at a different crossing of the same traffic, and in the first run the compile worker had paused the run for about 200 s once before (crossings 1,600 to 1,700 of the second run), so the stalls are taken to be the simulator's, not the design's, but this was not shown. Runs of about 12,000 crossings (four segments of 300 triggers on four seeds, 50 of them not counted) stay below both stall points and are the next step. The best figures remain those of the 100-trigger full-size runs and the stand-in. None of ``tree_1`` to ``tree_3``, ``tree_100_2``, ``square_1``, ``window_4``, ``raw_1``, ``line_1``, the every-pixel runs and ``latency_1000_wrap`` has completed at full size.
-- ``make ci`` took 83 minutes on two cores (``.ci/run`` under ``taskset -c 0,1`` from a clean clone of this tree), over its limit of 80 minutes, although every stage passed. This was the second attempt: the first, before the cuts given under Building and testing, took 101 minutes. It spent 166 minutes of processor time, of which the test stage took 71, coverage 68 and the mutants 17. Wall time is about half the processor time on two slots, with no slot left idle, so a further 8 minutes of processor time must go. The largest single jobs are ``top_full_matrix`` (876 s), m25's proof (484 s) and the Verilator chip, module and core builds (160 to 275 s each). Repeats of one long chip run with one compile worker spread from 102 s to 253 s of processor time on a loaded machine, and side-by-side pairs with more workers did not save time.
+- ``make ci`` took 83 minutes on two cores (``.ci/run`` under ``taskset -c 0,1`` from a clean clone of an earlier tree), over its limit of 80 minutes, although every stage passed. This was the second attempt: the first, before the cuts given under Building and testing, took 101 minutes. It spent 166 minutes of processor time, of which the test stage took 71, coverage 68 and the mutants 17. Wall time is about half the processor time on two slots, with no slot left idle, so a further 8 minutes of processor time must go. The largest single jobs are ``top_full_matrix`` (876 s), m25's proof (484 s) and the Verilator chip, module and core builds (160 to 275 s each). Repeats of one long chip run with one compile worker spread from 102 s to 253 s of processor time on a loaded machine, and side-by-side pairs with more workers did not save time.
 - The full-matrix figures are of the RTL before the fine time of arrival and were not rerun.
 
 Waived and excluded checks
@@ -1264,5 +1265,5 @@ Not proved or not tested
 - The Verilator target build is no faster than the main simulator at 384 x 48, has no full-size build and refuses the 64 x 64 list.
 - The chip testbench draws its stimulus seed from the simulator's random numbers, so one seed runs different traffic in the two simulators.
 - Verilator's line coverage counts unrolled combinational loops (126 lines) as hit in any run, and the block builds' wrapper edit depends on Verilator 5.052's text.
-- ``top_full_matrix`` takes up to 14.3 GB and 7 to 15 minutes with the simulator's default compile workers, and it starts from X rather than a random state. It now runs with one worker and takes a lock that the full-design Verilator lints share, because beside them and the coverage builds it was killed by the machine's memory. In the two-core ``make ci`` it passed in 624 s with one worker, at about 12.2 GB when its memory was read during the run.
+- ``top_full_matrix`` takes up to 14.3 GB and 7 to 15 minutes with the simulator's default compile workers, and it starts from X rather than a random state. It now runs with one worker and takes a lock that the full-design Verilator lints share, because beside them and the coverage builds it was killed by the machine's memory. In the first two-core ``make ci`` (101 minutes) it passed in 624 s with one worker, at about 12.2 GB when its memory was read during the run.
 - The module tests run at latency 30, where few hits are lost to overflow, except ``module_four_lanes_latency_100``, which runs the four-lane scenario at latency 100 and loses 7.5 to 8.0 % of each chip's hits to full regions (``make test T=module_four_lanes_latency_100``). The other module scenarios were not run at latency 100.
