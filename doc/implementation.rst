@@ -517,6 +517,9 @@ runs any layout that is not built.
    * - ``make synth`` netlists of the core, column, matrix, periphery and top
      - all equivalent, 30, 13, 30, 115 and 26 s, the column and the periphery with the checker's control rule off
      - ``make equiv/nd_core``, ``make equiv/nd_column``, ``make equiv/nd_matrix``, ``make equiv/nd_periphery``, ``make equiv/nd_top``
+   * - configuration block and full-width periphery, each from a synthesis run of its own
+     - equivalent, 3 and 122 s, the periphery with the control rule off
+     - ``make equiv/nd_config``, ``make equiv/nd_periphery_own``
    * - whole 16 x 16 chip netlist
      - equivalent with the control rule off, 129 s, within a 10 GB budget
      - ``make equiv/nd_top_16x16``
