@@ -1155,10 +1155,11 @@ copies reuse the C libraries of ``make test``. The simulator's compile cache is
 not used, because it skips every design with DPI imports, and neither its
 thread count nor its compile workers per test saved processor time when
 measured. The last two-core run, ``.ci/run`` under ``taskset -c 0,1`` from a
-clean clone of an earlier tree (before the last fixes to the RTL) with an
-empty home folder, took 83 minutes and 166 minutes of processor time, with
-every stage passing. A proof of the 16 x 16 chip ran
-on other cores beside it.
+clean clone of this tree with an empty home folder, took 92 minutes and 181
+minutes of processor time. Every stage passed but the mutants, where m33 had
+lost its line to the core's last change (the same text stands three times in
+the file, so the runner could not tell which was meant). Its row now names the
+moved line, and ``make mutant-run/m33`` kills it.
 
 .. list-table::
    :header-rows: 1
@@ -1169,29 +1170,29 @@ on other cores beside it.
      - Processor
      - Result
    * - lint
-     - 349 s
-     - 346 s
+     - 264 s
+     - 257 s
      - clean
    * - elab
-     - 97 s
-     - 91 s
+     - 82 s
+     - 69 s
      - clean
    * - formal
-     - 189 s
-     - 152 s
+     - 122 s
+     - 106 s
      - 16 of 16 proved
    * - test
-     - 4,465 s
-     - 4,267 s
-     - 208 runs passed, 1 known failing, ``top_full_matrix`` passed in 621 s
+     - 4,992 s
+     - 4,906 s
+     - 229 runs passed, none known failing, ``top_full_matrix`` 897 s of processor time
    * - mutants
-     - 1,421 s
-     - 1,002 s
-     - 42 killed, m31 and m34 equivalent, m25 waived, its proof taking 484 s of processor time
+     - 1,414 s
+     - 942 s
+     - 41 killed, m31 and m34 equivalent, m25 waived with its proof passing, m33 failed as gone (above)
    * - coverage
-     - 4,307 s
-     - 4,097 s
-     - 99.7 % of lines, 99.5 % of branches, 93 of 94 cover points (``token_held_c`` excluded), 158 of 158 bins, 193 of 194 runs passed, 1 known failing
+     - 4,982 s
+     - 4,596 s
+     - 99.7 % of lines, 99.5 % of branches, 101 of 102 cover points (``token_held_c`` excluded), 158 of 158 bins, 213 of 213 runs passed
 
 The test stage runs the mutants, so its wall time includes theirs and its
 processor time leaves theirs out.
@@ -1210,7 +1211,7 @@ Missed targets
 ~~~~~~~~~~~~~~
 
 - No requirement target has a 1,000-trigger run on the full matrix. On a quiet machine the simulator runs the full matrix at about 10 crossings a second ("Simulation speed"), so a seed of about 44,200 crossings should take a little over an hour, but both runs of seed 1 stopped making progress in the simulator. The first (``make target-run/tree_1 TARGET_ASSERTIONS=off``, with other simulations beside it at 5 to 7 crossings a second) gave its last progress line at crossing 12,500 after 2,078 s and then none for 12 minutes. The second (the same with ``TARGET_PROGRESS=100`` on a nearly idle machine, 8 to 10 crossings a second) gave its last line at crossing 27,700 after 5,172 s and then none for 42 minutes. In both the simulating thread kept one CPU busy inside the simulator's own code, with no time in the code it generates and no growth of memory (13.8 and 10.4 GB resident), and both were ended by hand, so neither gave a figure. The stall came at a different crossing of the same traffic, and in the first run the compile worker had paused the run for about 200 s once before (crossings 1,600 to 1,700 of the second run), so the stalls are taken to be the simulator's, not the design's, but this was not shown. Runs of about 12,000 crossings (four segments of 300 triggers on four seeds, 50 of them not counted) stay below both stall points and are the next step. The best figures remain those of the 100-trigger full-size runs and the stand-in. None of ``tree_1`` to ``tree_3``, ``tree_100_2``, ``square_1``, ``window_4``, ``raw_1``, ``line_1``, the every-pixel runs and ``latency_1000_wrap`` has completed at full size.
-- ``make ci`` took 83 minutes on two cores (``.ci/run`` under ``taskset -c 0,1`` from a clean clone of an earlier tree), over its limit of 80 minutes, although every stage passed. This was the second attempt: the first, before the cuts given under Building and testing, took 101 minutes. It spent 166 minutes of processor time, of which the test stage took 71, coverage 68 and the mutants 17. Wall time is about half the processor time on two slots, with no slot left idle, so a further 8 minutes of processor time must go. The largest single jobs are ``top_full_matrix`` (876 s), m25's proof (484 s) and the Verilator chip, module and core builds (160 to 275 s each). Repeats of one long chip run with one compile worker spread from 102 s to 253 s of processor time on a loaded machine, and side-by-side pairs with more workers did not save time.
+- ``make ci`` took 92 minutes on two cores (``.ci/run`` under ``taskset -c 0,1`` from a clean clone of this tree), over its limit of 80 minutes. It took 83 minutes before the last mends, and 101 minutes before the cuts given under Building and testing. It spent 181 minutes of processor time, of which the test stage took 82, coverage 77 and the mutants 16. Wall time is about half the processor time on two slots, with no slot left idle, so about 22 minutes of processor time must go. The largest single jobs are ``top_full_matrix`` (897 s), m25's proof (460 s) and the Verilator module, chip and core builds (135 to 293 s each).
 - The full-matrix figures are of the RTL before the fine time of arrival and were not rerun.
 
 Waived and excluded checks
