@@ -122,8 +122,9 @@ indications, not target results. The supporting figures are in
 | synthesized netlists from X | outputs known, scenarios pass | 190 TMR bits in three flops each, 570 of 570 upsets outvoted, reset known, four chip scenarios pass | configuration block, periphery, 16 x 16 | `make netlist-test` |
 | line and branch coverage | 90 % each | 99.7 % of lines, 99.5 % of branches, 101 of 102 cover points (`token_held_c` excluded), 158 of 158 bins, 213 runs, in the two-core CI run of this tree | units, 16 x 16, 32 x 32, 16 x 400 | `make coverage` |
 | formal proofs | a bounded proof states its depth | 16 of 16 proved, all unbounded, in 122 s on one job in the two-core CI run of this tree | two regions, two columns, 32 tags, forward FIFO and readback queue of 16 | `make formal` |
-| mutants | 30, at most two waived | 42 of 45 rows killed, m31 and m34 equivalent with their proofs passing, and m25, the only waiver, with its ten pieces proved. In the two-core CI run of this tree (942 s of processor time) m33 found its line three times after the core's last change and failed as gone, and it was killed by `make mutant-run/m33` once its row named the moved line | unit and chip tests | `make mutants` |
+| mutants | 30, at most two waived | 42 of 45 rows killed, m31 and m34 equivalent with their proofs passing, and m25, the only waiver, with its ten pieces proved. In the two-core CI run of this tree (942 s of processor time) m33 found its line three times after the core's last change and failed as gone, and it was killed by `make mutant-run/m33` once its row named the moved line, and in the eight-core CI run | unit and chip tests | `make mutants` |
 | `make ci` on two cores | under 80 minutes | 92 minutes, 181 minutes of processor time, every stage passed but the mutants (m33, above), on this tree (missed, see known issues); 83 minutes before the last mends | every CI stage | `make ci` |
+| `make ci` on eight cores | information | 29 minutes (1,747 s), every stage passed; lint 250 s, elab 128 s, formal 221 s, mutants 541 s (45 of 45 rows passed), coverage 1,468 s, test 1,739 s (229 runs passed) | every CI stage | `.ci/run` |
 | `make ci` on eight cores, with the fine time | information | 36 minutes; lint 739 s, elab 377 s, formal 542 s, test 2,118 s (182 runs passed), coverage 2,086 s, mutants 311 s (two rows then failed to find their moved lines, fixed since) | every CI stage | `make ci` |
 | `make ci` on eight cores, with the merging inputs | information | 66 minutes, with a 16 x 16 layout and other jobs beside it; lint 674 s, elab 254 s, formal 500 s, mutants 1,322 s, coverage 3,022 s, test 3,970 s (203 runs passed, `top_full_matrix` 3,032 s after the simulator restarted its build under the load). Coverage failed on `token_held_c`, which is excluded again since, and its report then passed on the same runs. The run was of the tree before the overflow test, the chip layout's hold margin and the exclusion | every CI stage | `make ci` |
 | `make ci` in the CI of the previous landing | information | 44 minutes (2,656 s), every stage passing, on the tree before the cuts and before the monitor took the crossing sums a register later; the core count of the machine that ran it is not recorded, and no eight-core run of this tree was made, because this tree's machine had six cores | every CI stage | `.ci/run` |
