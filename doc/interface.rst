@@ -342,9 +342,10 @@ that of crossing ``t`` as counted when the trigger is made.
 A write of ``TRIG_CONTROL`` whose last symbol has its strobe in crossing ``s``
 applies to rises of the hit-OR from crossing ``s-1`` on, and to the external
 triggers of the symbols after it, which name crossings from ``s`` on. After
-self-trigger mode is switched off, external triggers are still ignored until
-every self trigger already made has closed, so triggers stay in crossing
-order.
+self-trigger mode is switched off, external triggers are still ignored in
+symbols whose strobe comes two or more crossings before the close of the last
+self trigger already made, and taken from later symbols
+(`Ordering and collision rules`_), so triggers stay in crossing order.
 
 
 Fine time of arrival
@@ -1632,7 +1633,9 @@ read of its low half                                register, which the last
                                                     reset.
 ``PIX_READ`` with ``PIX_PAIR``'s all-rows bit set   ``PIX_READ`` ignores the
                                                     all-rows bit.
-A CAL command before the previous injection fired   The new one replaces it.
+A CAL command whose last strobe is in crossing      The new one replaces it.
+``f-2`` or earlier, with an injection pending for   One in ``f-1`` leaves it to
+``f``                                               fire.
 An analog injection around a lock regain, first     ``inject_o`` is high from
 strobe ``k`` cycles late in crossing ``s``          the crossing edge of
                                                     ``f-1`` to that of ``f``.
