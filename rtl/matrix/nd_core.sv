@@ -309,6 +309,7 @@ module nd_core
         .slot_o        (region_slots[region]),
         .slot_advance_i(region_advance[region]),
         .drop_matched_i(drop_matched),
+        .resync_i      (resync),
         .stored_o      (region_stored[region]),
         .lost_o        (region_lost[region]),
         .dropped_o     (region_dropped[region]),

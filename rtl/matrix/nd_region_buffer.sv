@@ -5,7 +5,8 @@
 // until its stamp is decided, then either frees or holds its tag run until the
 // core has gathered it for every tag. ToT counts the crossings a pixel stays
 // high after its leading edge, saturating at 15. A drop of the matched slots
-// counts the pixel hits of every slot that still had tags to give.
+// counts the pixel hits of every slot that still had tags to give, and so does
+// a slot decided by a resync's word for the tag that word closes.
 // Pixels with fine_enable are also followed on the capture clock, which runs
 // every cycle while the core has such a pixel. Each one keeps the window cycle
 // of its last rise, and a slot takes those values with its stamp's low bits
@@ -32,6 +33,7 @@ module nd_region_buffer
     output nd_slot_view_t    [         RegionSlots-1:0]                    slot_o,
     input  logic             [         RegionSlots-1:0][TagCountWidth-1:0] slot_advance_i,
     input  logic                                                           drop_matched_i,
+    input  logic                                                           resync_i,
     output logic             [ RegionHitCountWidth-1:0]                    stored_o,
     output logic             [ RegionHitCountWidth-1:0]                    lost_o,
     output logic             [RegionDropCountWidth-1:0]                    dropped_o,
@@ -125,21 +127,37 @@ module nd_region_buffer
   // Slot state
   // The label holds the stamp while a slot waits for its decision and the tag
   // run {first_tag, count} once it is matched.
-  nd_slot_state_e [RegionSlots-1:0]                    state_q;
-  nd_slot_state_e [RegionSlots-1:0]                    state_d;
-  logic           [RegionSlots-1:0][   StampWidth-1:0] label_q;
-  logic           [RegionSlots-1:0][   StampWidth-1:0] label_d;
-  tot_set_t       [RegionSlots-1:0]                    tot_q;
-  tot_set_t       [RegionSlots-1:0]                    tot_d;
-  fine_set_t      [RegionSlots-1:0]                    fine_q;
-  logic           [RegionSlots-1:0][StampLowWidth-1:0] stamp_low_q;
-  logic           [RegionSlots-1:0][ RegionPixels-1:0] counting_q;
-  logic           [RegionSlots-1:0][ RegionPixels-1:0] counting_d;
-  nd_slot_state_e [RegionSlots-1:0]                    state_freed;
-  logic           [RegionSlots-1:0][   StampWidth-1:0] label_freed;
-  logic           [RegionSlots-1:0]                    free_after;
-  logic           [RegionSlots-1:0]                    allocate;
-  logic           [RegionSlots-1:0]                    owing;
+  nd_slot_state_e [  RegionSlots-1:0]                    state_q;
+  nd_slot_state_e [  RegionSlots-1:0]                    state_d;
+  logic           [  RegionSlots-1:0][   StampWidth-1:0] label_q;
+  logic           [  RegionSlots-1:0][   StampWidth-1:0] label_d;
+  tot_set_t       [  RegionSlots-1:0]                    tot_q;
+  tot_set_t       [  RegionSlots-1:0]                    tot_d;
+  fine_set_t      [  RegionSlots-1:0]                    fine_q;
+  logic           [  RegionSlots-1:0][StampLowWidth-1:0] stamp_low_q;
+  logic           [  RegionSlots-1:0][ RegionPixels-1:0] counting_q;
+  logic           [  RegionSlots-1:0][ RegionPixels-1:0] counting_d;
+  nd_slot_state_e [  RegionSlots-1:0]                    state_freed;
+  logic           [  RegionSlots-1:0][   StampWidth-1:0] label_freed;
+  logic           [  RegionSlots-1:0]                    free_after;
+  logic           [  RegionSlots-1:0]                    allocate;
+  logic           [  RegionSlots-1:0]                    owing;
+  logic           [  RegionSlots-1:0]                    closing;
+
+  // Run of a decision at a resync
+  // The core restarts after the close that the resync's word carries, so it
+  // never gathers that tag, which is the first of the word's run. A slot
+  // decided by the word keeps only the later tags. A disabled column drops the
+  // whole run at the next edge instead, where it is counted once.
+  logic                                                  drop_closing;
+  logic                                                  closing_taken;
+  logic           [     TagWidth-1:0]                    decided_first;
+  logic           [TagCountWidth-1:0]                    decided_count;
+
+  assign drop_closing  = resync_i && enable_i && bcast_i.close_valid;
+  assign closing_taken = drop_closing && (bcast_i.tag_count != '0);
+  assign decided_first = bcast_i.first_tag + TagWidth'(closing_taken);
+  assign decided_count = bcast_i.tag_count - TagCountWidth'(closing_taken);
 
   // Frees and decisions of this edge
   for (genvar slot = 0; slot < RegionSlots; slot++) begin : gen_update
@@ -150,6 +168,10 @@ module nd_region_buffer
     assign first_tag = label_q[slot][TagWidth+TagCountWidth-1:TagCountWidth];
     assign count = label_q[slot][TagCountWidth-1:0];
     assign advance = slot_advance_i[slot];
+
+    logic decided;
+    assign decided = (state_q[slot] == SlotWaiting) && !bcast_i.flush && bcast_i.decide_valid
+        && (label_q[slot] == bcast_i.decide_stamp);
 
     always_comb begin
       state_freed[slot] = state_q[slot];
@@ -166,12 +188,12 @@ module nd_region_buffer
         SlotWaiting: begin
           if (bcast_i.flush) begin
             state_freed[slot] = SlotFree;
-          end else if (bcast_i.decide_valid && (label_q[slot] == bcast_i.decide_stamp)) begin
-            if (bcast_i.tag_count == '0) begin
+          end else if (decided) begin
+            if (decided_count == '0) begin
               state_freed[slot] = SlotFree;
             end else begin
               state_freed[slot] = SlotMatched;
-              label_freed[slot] = StampWidth'({bcast_i.first_tag, bcast_i.tag_count});
+              label_freed[slot] = StampWidth'({decided_first, decided_count});
             end
           end
         end
@@ -186,6 +208,7 @@ module nd_region_buffer
     // A slot whose last tag was gathered frees at this edge anyway, so a drop
     // does not count it
     assign owing[slot] = (state_q[slot] == SlotMatched) && (advance < count);
+    assign closing[slot] = decided && closing_taken;
   end
 
   // Lowest free slot
@@ -251,7 +274,7 @@ module nd_region_buffer
   always_comb begin
     owed_hits = '0;
     for (int slot = 0; slot < RegionSlots; slot++) begin
-      if (owing[slot]) begin
+      if (owing[slot] || closing[slot]) begin
         owed_hits = owed_hits + RegionDropCountWidth'(nd_record_hits(tot_q[slot]));
       end
     end
@@ -334,14 +357,21 @@ module nd_region_buffer
              rst_ni)
   `ND_ASSERT(pixel_counts_once_a, &counting_once, clk_bx_i, rst_ni)
   `ND_ASSERT(owing_slot_holds_hits_a,
-             (owing != '0) |-> (owed_hits >= RegionDropCountWidth'($countones(owing))), clk_bx_i,
-             rst_ni)
-  `ND_ASSERT_KNOWN(inputs_known_a, {enable_i, disc_i, force_i, drop_matched_i, slot_advance_i},
-                   clk_bx_i, rst_ni)
+             ((owing | closing) != '0) |-> (owed_hits >= RegionDropCountWidth'($countones
+             (owing | closing))), clk_bx_i, rst_ni)
+  `ND_ASSERT(closing_only_at_drop_a, (closing != '0) |-> drop_matched_i, clk_bx_i, rst_ni)
+  `ND_ASSERT(
+      close_heads_decided_run_a,
+      (drop_closing && bcast_i.decide_valid && (bcast_i.tag_count != '0)) |-> (bcast_i.first_tag == bcast_i.close_tag),
+      clk_bx_i, rst_ni)
+  `ND_ASSERT_KNOWN(inputs_known_a, {enable_i, disc_i, force_i, drop_matched_i, resync_i,
+                                    slot_advance_i}, clk_bx_i, rst_ni)
   `ND_COVER(region_full_loss_c, any_leading && !stored, clk_bx_i, rst_ni)
   `ND_COVER(free_and_reuse_c, |(allocate & in_use), clk_bx_i, rst_ni)
   `ND_COVER(drop_counted_c, drop_matched_i && (owed_hits != '0), clk_bx_i, rst_ni)
   `ND_COVER(drop_keeps_waiting_c, drop_matched_i && |(in_use & ~free_after), clk_bx_i, rst_ni)
+  `ND_COVER(closing_dropped_c, closing != '0, clk_bx_i, rst_ni)
+  `ND_COVER(closing_keeps_later_c, |(closing & ~free_after), clk_bx_i, rst_ni)
   `ND_COVER(drop_skips_gathered_c, drop_matched_i && |(in_use & advanced & ~owing), clk_bx_i,
             rst_ni)
 

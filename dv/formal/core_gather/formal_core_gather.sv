@@ -132,6 +132,7 @@ module formal_core_gather
           .slot_o        (slot[region]),
           .slot_advance_i(crossing_i ? advance[region] : '0),
           .drop_matched_i(1'b0),
+          .resync_i      (1'b0),
           .stored_o      (stored),
           .lost_o        (lost),
           .hitor_o       (hitor)

@@ -18,7 +18,8 @@ module formal_region_buffer
     input logic             [RegionPixels-1:0]                    cfg_write_i,
     input nd_pixel_config_t [  RegionSize-1:0]                    cfg_data_i,
     input logic             [ RegionSlots-1:0][TagCountWidth-1:0] slot_advance_i,
-    input logic                                                   drop_matched_i
+    input logic                                                   drop_matched_i,
+    input logic                                                   resync_i
 );
 
   typedef logic [TagWidth+TagCountWidth-1:0] run_t;
@@ -46,6 +47,7 @@ module formal_region_buffer
       .slot_o        (slot),
       .slot_advance_i(slot_advance_i),
       .drop_matched_i(drop_matched_i),
+      .resync_i      (resync_i),
       .stored_o      (stored),
       .lost_o        (lost),
       .hitor_o       (hitor)
@@ -60,6 +62,14 @@ module formal_region_buffer
 
   start_in_reset_m :
   assume property (@(posedge clk_i) started_q || !rst_ni);
+
+  // The core drops matched slots at every resync, and a close is the first
+  // tag of its word's run
+  resync_drops_m :
+  assume property (@(posedge clk_i) !resync_i || drop_matched_i);
+  close_heads_run_m :
+  assume property (@(posedge clk_i) !bcast_i.close_valid || !bcast_i.decide_valid
+      || (bcast_i.tag_count == '0) || (bcast_i.first_tag == bcast_i.close_tag));
 
   // Leading edges after masking
   logic [RegionPixels-1:0] sample;
@@ -87,6 +97,21 @@ module formal_region_buffer
   logic [RegionSlots-1:0] decided;
   logic [RegionSlots-1:0] free_after;
   logic [RegionSlots-1:0] expected_allocate;
+  logic closing;
+  run_t decided_run;
+
+  // At a resync of an enabled column a decided slot gives up the tag that the
+  // word closes
+  assign closing = resync_i && enable_i && bcast_i.close_valid;
+  always_comb begin
+    decided_run = {bcast_i.first_tag, bcast_i.tag_count};
+    if (closing) begin
+      decided_run = '0;
+      if (bcast_i.tag_count > 1) begin
+        decided_run = {bcast_i.first_tag + 1'b1, bcast_i.tag_count - 1'b1};
+      end
+    end
+  end
 
   for (genvar index = 0; index < RegionSlots; index++) begin : gen_rule
     logic waiting;
@@ -98,8 +123,9 @@ module formal_region_buffer
     assign stamp_hit = bcast_i.decide_valid && (dut.label_q[index] == bcast_i.decide_stamp);
 
     assign freed[index] = (matched && (drop_matched_i || (slot_advance_i[index] >= slot[index].count)))
-        || (waiting && (bcast_i.flush || (stamp_hit && (bcast_i.tag_count == '0))));
-    assign decided[index] = waiting && !bcast_i.flush && stamp_hit && (bcast_i.tag_count != '0);
+        || (waiting && (bcast_i.flush || (stamp_hit && (decided_run[TagCountWidth-1:0] == '0))));
+    assign decided[index] = waiting && !bcast_i.flush && stamp_hit
+        && (decided_run[TagCountWidth-1:0] != '0);
     assign free_after[index] = (slot[index].state == SlotFree) || freed[index];
 
     // The core advances only matched slots, and never past their run
@@ -159,7 +185,7 @@ module formal_region_buffer
       view_q <= slot;
       advance_q <= slot_advance_i;
       stamp_q <= bcast_i.stamp;
-      decided_run_q <= {bcast_i.first_tag, bcast_i.tag_count};
+      decided_run_q <= decided_run;
       timed_q <= timed;
       written_q <= written_q | dut.allocate;
     end

@@ -19,6 +19,7 @@ module tb_formal_region_buffer;
   nd_pixel_config_t [  RegionSize-1:0]                    cfg_data;
   logic             [ RegionSlots-1:0][TagCountWidth-1:0] slot_advance;
   logic                                                   drop_matched;
+  logic                                                   resync;
 
   formal_region_buffer harness (
       .clk_i         (clk),
@@ -33,7 +34,8 @@ module tb_formal_region_buffer;
       .cfg_write_i   (cfg_write),
       .cfg_data_i    (cfg_data),
       .slot_advance_i(slot_advance),
-      .drop_matched_i(drop_matched)
+      .drop_matched_i(drop_matched),
+      .resync_i      (resync)
   );
 
   initial begin
@@ -46,9 +48,11 @@ module tb_formal_region_buffer;
   int unsigned decisions;
   int unsigned advances;
   int unsigned fine_values;
+  int unsigned closing_decisions;
 
   initial begin
     fine_values = 0;
+    closing_decisions = 0;
     allocations = 0;
     decisions = 0;
     advances = 0;
@@ -59,6 +63,7 @@ module tb_formal_region_buffer;
       allocations += (harness.dut.allocate != '0);
       decisions += (harness.decided != '0);
       advances += (slot_advance != '0);
+      closing_decisions += harness.closing && (harness.dut.closing != '0);
       if (harness.dut.allocate != '0) begin
         for (int pixel = 0; pixel < RegionPixels; pixel++) begin
           fine_values += (harness.dut.fine_now[pixel] != FineNone);
@@ -83,6 +88,7 @@ module tb_formal_region_buffer;
     cfg_data = '0;
     slot_advance = '0;
     drop_matched = 1'b0;
+    resync = 1'b0;
     stamp = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -97,6 +103,8 @@ module tb_formal_region_buffer;
       bcast.first_tag = TagWidth'($urandom);
       bcast.tag_count = TagCountWidth'($urandom_range(4));
       bcast.flush = ($urandom_range(499) == 0);
+      bcast.close_valid = ($urandom_range(3) == 0);
+      bcast.close_tag = bcast.first_tag;
       enable = ($urandom_range(19) != 0);
       disc = RegionPixels'($urandom);
       force_hit = ($urandom_range(9) == 0) ? RegionPixels'($urandom) : '0;
@@ -109,7 +117,8 @@ module tb_formal_region_buffer;
         cfg_data[index] = nd_pixel_config_t'($urandom);
         cfg_data[index].mask = ($urandom_range(3) == 0);
       end
-      drop_matched = ($urandom_range(199) == 0);
+      resync = ($urandom_range(29) == 0);
+      drop_matched = resync || ($urandom_range(199) == 0);
 
       // Advance only matched slots, never past their run
       for (int index = 0; index < RegionSlots; index++) begin
@@ -120,9 +129,10 @@ module tb_formal_region_buffer;
       end
     end
 
-    $display("allocations %0d, decisions %0d, advances %0d, fine values %0d", allocations,
-             decisions, advances, fine_values);
-    if ((allocations == 0) || (decisions == 0) || (advances == 0) || (fine_values == 0)) begin
+    $display("allocations %0d, decisions %0d, advances %0d, fine values %0d, closing decisions %0d",
+             allocations, decisions, advances, fine_values, closing_decisions);
+    if ((allocations == 0) || (decisions == 0) || (advances == 0) || (fine_values == 0)
+        || (closing_decisions == 0)) begin
       $error("stimulus did not reach every slot transition");
     end else begin
       $display("TEST PASSED");
