@@ -14,7 +14,10 @@ module nd_gather_check
     input logic                                                  end_of_tag_i,
     input logic          [RegionIndexWidth-1:0]                  region_i,
     input logic          [  SlotIndexWidth-1:0]                  slot_index_i,
-    input logic          [        TagWidth-1:0]                  tag_i
+    input logic          [        TagWidth-1:0]                  tag_i,
+    input logic                                                  decide_i,
+    input logic          [        TagWidth-1:0]                  decide_first_i,
+    input logic          [   TagCountWidth-1:0]                  decide_count_i
 );
 
   localparam int unsigned CountWidth = TagCountWidth;
@@ -37,6 +40,7 @@ module nd_gather_check
   logic [TagWidth-1:0] expected_tag;
   logic gather_in_run;
   logic [CoreRegions-1:0][RegionSlots-1:0] missed;
+  logic [CoreRegions-1:0][RegionSlots-1:0] outlived;
 
   assign record = core_edge_i && record_i;
   assign taken = record || (core_edge_i && passed_i);
@@ -58,6 +62,29 @@ module nd_gather_check
             && (slot_i[region][slot].state == SlotMatched)
             && (CountWidth'(offset) < count_q[region][slot]) && (offset < TagWidth'(WindowMax))
             && (gathered_q[region][slot] <= CountWidth'(offset));
+      end
+    end
+  end
+
+  // A matched occupant that still owes a tag which a decision names again. A
+  // tag is reissued only after its old trigger was released, and by then every
+  // slot must have been gathered, passed or dropped for it.
+  always_comb begin
+    for (int region = 0; region < CoreRegions; region++) begin
+      for (int slot = 0; slot < RegionSlots; slot++) begin
+        outlived[region][slot] = 1'b0;
+        for (int offset = 0; offset < WindowMax; offset++) begin
+          logic [TagWidth-1:0] owed_tag;
+          logic [TagWidth-1:0] named;
+          owed_tag = first_q[region][slot] + TagWidth'(offset);
+          named = owed_tag - decide_first_i;
+          if ((state_q[region][slot] == SlotMatched) && (slot_i[region][slot].state == SlotMatched)
+              && (CountWidth'(offset) >= gathered_q[region][slot])
+              && (CountWidth'(offset) < count_q[region][slot])
+              && (CountWidth'(named) < decide_count_i) && (named < TagWidth'(WindowMax))) begin
+            outlived[region][slot] = 1'b1;
+          end
+        end
       end
     end
   end
@@ -87,6 +114,7 @@ module nd_gather_check
 
   `ND_ASSERT(gather_matched_in_run_a, taken |-> gather_in_run, clk_i, rst_ni)
   `ND_ASSERT(gather_none_missed_a, end_of_tag |-> (missed == '0), clk_i, rst_ni)
+  `ND_ASSERT(slot_tags_not_reissued_a, decide_i |-> (outlived == '0), clk_i, rst_ni)
   `ND_COVER(gather_second_tag_c, record && (gathered_q[region_i][slot_index_i] != '0), clk_i,
             rst_ni)
 
