@@ -1430,7 +1430,9 @@ unit as a pixel hit stored:
 
 * A matched slot counts its pixel hits once, whatever the number of tags
   left in its run. A slot that is still waiting for its decision is not
-  matched, and a resync does not touch it, so it is decided as usual.
+  matched, and a resync does not drop it.
+* A slot that the resync's own word decides counts its pixel hits once when
+  it gives up the tag that word closes (`Resync word`_).
 * A region record in the core's queue or its chain stage counts its pixel
   hits (its non-zero ToT values).
 * A region record on the column's link or in its end-of-column buffer counts
@@ -1531,6 +1533,16 @@ tags before R. For example, with tag 9 the last one closed and R = 12, K is
 starts the first gather. The column holds no hits for tags 10 and 11, because
 it was disabled in the crossings of their windows.
 
+A slot still waiting at the edge that applies the word is decided by that word.
+When the word also carries a close, the closed tag is the first of the decided
+run, and the core never gathers it. In an enabled column the slot therefore
+keeps only the later tags of the run, and frees if there are none, and its
+pixel hits are counted once, as a dropped slot's are. A disabled column drops
+the whole run at the next edge instead (`Dropped hits`_). For example, with
+R = 19 and K = -19 the word closes tag 31 and decides a stamp for tags 31 and 0.
+The slot keeps tag 0, which the core passes at its close, so its hits are
+counted twice in all, once for each event they miss.
+
 At the same edge the foot of the column sends a flush marker down the column
 link in place of an item, after every item that left the column before the
 edge. The marker takes no credit. It reaches the column's end-of-column
@@ -1608,6 +1620,11 @@ A resync with all 32 tags closed and held           The word carries K = 32,
                                                     and the column sends a done
                                                     marker for every tag from
                                                     R on.
+A resync, a close and a decision of stored hits in  In an enabled column the
+one word                                            decided slots keep only the
+                                                    tags after the close, and
+                                                    their hits are counted once
+                                                    for the closed tag.
 All 32 tags are closed and none is gathered yet     The core counts closes up to
                                                     32 and keeps its clock
                                                     running while any closed tag
