@@ -13,5 +13,7 @@ bind nd_core nd_gather_check u_gather_check (
     .tag_i         (u_ctrl.stage_tag_q),
     .decide_i      (crossing_stb_i && word_q.decide_valid && !word_q.flush),
     .decide_first_i(word_q.first_tag),
-    .decide_count_i(word_q.tag_count)
+    .decide_count_i(word_q.tag_count),
+    .close_i       (crossing_stb_i && word_q.close_valid),
+    .close_tag_i   (word_q.close_tag)
 );

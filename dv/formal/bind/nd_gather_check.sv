@@ -17,7 +17,9 @@ module nd_gather_check
     input logic          [        TagWidth-1:0]                  tag_i,
     input logic                                                  decide_i,
     input logic          [        TagWidth-1:0]                  decide_first_i,
-    input logic          [   TagCountWidth-1:0]                  decide_count_i
+    input logic          [   TagCountWidth-1:0]                  decide_count_i,
+    input logic                                                  close_i,
+    input logic          [        TagWidth-1:0]                  close_tag_i
 );
 
   localparam int unsigned CountWidth = TagCountWidth;
@@ -66,9 +68,30 @@ module nd_gather_check
     end
   end
 
-  // A matched occupant that still owes a tag which a decision names again. A
-  // tag is reissued only after its old trigger was released, and by then every
-  // slot must have been gathered, passed or dropped for it.
+  // Tags closed and not named by a decision since. A decision that names such
+  // a tag is for a new trigger that reuses it.
+  logic [NumTags-1:0] closed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_q <= '0;
+    end else begin
+      if (decide_i) begin
+        for (int offset = 0; offset < WindowMax; offset++) begin
+          if (TagCountWidth'(offset) < decide_count_i) begin
+            closed_q[decide_first_i+TagWidth'(offset)] <= 1'b0;
+          end
+        end
+      end
+      if (close_i) begin
+        closed_q[close_tag_i] <= 1'b1;
+      end
+    end
+  end
+
+  // A matched occupant that still owes a tag which a new trigger reuses. A tag
+  // is reused only after its old trigger was released, and by then every slot
+  // must have been gathered, passed or dropped for it.
   always_comb begin
     for (int region = 0; region < CoreRegions; region++) begin
       for (int slot = 0; slot < RegionSlots; slot++) begin
@@ -81,7 +104,8 @@ module nd_gather_check
           if ((state_q[region][slot] == SlotMatched) && (slot_i[region][slot].state == SlotMatched)
               && (CountWidth'(offset) >= gathered_q[region][slot])
               && (CountWidth'(offset) < count_q[region][slot])
-              && (CountWidth'(named) < decide_count_i) && (named < TagWidth'(WindowMax))) begin
+              && (CountWidth'(named) < decide_count_i) && (named < TagWidth'(WindowMax))
+              && closed_q[owed_tag]) begin
             outlived[region][slot] = 1'b1;
           end
         end
