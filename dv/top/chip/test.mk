@@ -182,6 +182,10 @@ $(eval $(call top_test,self_trigger_open_tag,16x16,1,300))
 $(eval $(call top_test,self_trigger_settle,16x16,1,300))
 $(eval $(call top_test,self_trigger_passed_slots,16x16,1,300))
 
+# Columns enabled again under self triggers, so that each core column's resync
+# comes in the word that closes a passed tag and decides its last stamp
+$(eval $(call top_test,self_trigger_resync_close,16x16,1 2,300))
+
 # Pixel and core counter reads of addresses outside the matrix, at the
 # smallest size and at the full width and height
 $(eval $(call top_test,reads_outside_16x16,16x16,1,300))
