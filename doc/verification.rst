@@ -301,6 +301,12 @@ the builder passes. ``top_self_trigger_passed_slots`` lets the first eight
 rises be stored, so their slots are decided after the enable and matched for
 tags that the builder passed. The model expects none of those hits in a later
 event and all eight in ``HITS_DROPPED``.
+``top_self_trigger_resync_close`` disables and enables every column four
+times while self triggers at latency 265 and window 4 are open. Each time,
+the resync of a core column comes in the word that closes a passed tag and
+decides a stamp with stored hits, for runs of one and two tags and with K at
+0 and below 0. Those hits must be in no later event, also not in the events
+of the triggers that take the same tags 32 triggers later.
 
 A disabled column drops and counts its matched slots and core records at the
 first crossing edge at which its cores see the disable, which comes no later
@@ -755,8 +761,10 @@ The full-size chip test does not include them.
 ======================  ======================  =========================================================================
 Checker                 Bound into              Assertions
 ======================  ======================  =========================================================================
-``nd_gather_check``     ``nd_core``             every record comes from a matched slot for the next tag of its run, and
-                                                at an end-of-tag entry no slot whose run holds the tag is left
+``nd_gather_check``     ``nd_core``             every record comes from a matched slot for the next tag of its run, at
+                                                an end-of-tag entry no slot whose run holds the tag is left, and no
+                                                matched slot still owes a tag when a decision names it for a new
+                                                trigger after its close
 ``nd_order_check``      ``nd_periphery``        each hand-over is for the oldest accepted trigger not yet handed over,
                                                 and headers carry the external tag and L1ID in accept order
 ``nd_timeout_check``    ``nd_event_builder``    the column timeout bound, and the resync mark between
