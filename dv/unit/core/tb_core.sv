@@ -203,6 +203,15 @@ module tb_core;
   bit tag_passed[NumTags];
   bit restart_at_builder;
   int passed_closes;
+  // Tags between the builder's position and the next tag, when the column was
+  // enabled again before the builder passed them
+  int restart_behind;
+  int tag_closes[NumTags];
+  // Resyncs by crossing, and slots decided by a resync's word for the tag that
+  // word closes
+  int resync_closed_at[int];
+  int resync_close_tag_at[int];
+  int closing_slots;
   // Hits of slots matched for such a tag, which the core drops at its close
   // and counts by the edge after, and the number of such slots
   int passed_drop_next[Cores];
@@ -376,7 +385,8 @@ module tb_core;
       int restart;
       // A builder that has handed over every event so far restarts the
       // column at the next tag, ahead of the triggers still open
-      restart = restart_at_builder ? next_tag : expected_done_tag;
+      restart = restart_at_builder ? (next_tag - restart_behind + NumTags) % NumTags :
+          expected_done_tag;
       // The word before this one is built but not yet applied, so its close
       // counts as well
       while (closed < int'(NumTags) && (tag_closed[(restart+closed)%NumTags] ||
@@ -628,6 +638,15 @@ module tb_core;
     int decide;
     bit injected_now;
     int inject_phase;
+    bit resync_now;
+
+    resync_now = (word.op.op == BcastResync) && (word.op.column == Column);
+    if (resync_now) begin
+      nd_resync_data_t resync_data;
+      resync_data = word.op.data;
+      resync_closed_at[n] = int'($signed(resync_data.closed));
+      resync_close_tag_at[n] = word.close_valid ? int'(word.close_tag) : -1;
+    end
 
     // Ambiguous leading edges of the last edge, settled by the region's own
     // lost count, which must be one of the two allowed values
@@ -822,6 +841,26 @@ module tb_core;
             int first;
             int count;
             covering_triggers(decide, first, count);
+
+            // The core restarts after the close that a resync's word carries,
+            // so a slot that word decides in an enabled column never gives
+            // that tag. Its hits count as dropped at this edge and it keeps
+            // the rest of its run.
+            if (resync_now && column_enable && (count > 0) && word.close_valid
+                && (first == int'(word.close_tag))) begin
+              int hits;
+              hits = 0;
+              for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+                hits += (slots[region][index].tot[pixel] != 0);
+              end
+              edge_drop_exact[region/CoreRegions] += hits;
+              edge_drop_low += hits;
+              edge_drop_high += hits;
+              closing_slots++;
+              first = (first + 1) % NumTags;
+              count--;
+            end
+
             if (count == 0) begin
               slots[region].delete(index);
             end else begin
@@ -1006,9 +1045,11 @@ module tb_core;
       dropped_count[core] += edge_drop_exact[core];
     end
     if (!edge_drop_known) dropped_count_known = 1'b0;
+    if (word.close_valid) tag_closes[word.close_tag]++;
     if (word.close_valid && tag_passed[word.close_tag]) begin
       tag_passed[word.close_tag] = 1'b0;
-      passed_closes++;
+      // The resync's own close is not one after the restart
+      if (!resync_now) passed_closes++;
       // The slots matched for it are dropped and counted, and a slot with
       // later tags in its run stays for them
       for (int region = 0; region < AllRegions; region++) begin
@@ -1125,11 +1166,14 @@ module tb_core;
     strobe_seen = 1'b0;
     strobe_gap  = 0;
     trigger_tag_at.delete();
+    resync_closed_at.delete();
+    resync_close_tag_at.delete();
     next_tag = 0;
     for (int tag = 0; tag < NumTags; tag++) begin
       tag_busy[tag] = 1'b0;
       tag_closed[tag] = 1'b0;
       tag_passed[tag] = 1'b0;
+      tag_closes[tag] = 0;
       tag_close_crossing[tag] = 0;
       expected_records[tag].delete();
       received_records[tag].delete();
@@ -1536,6 +1580,123 @@ module tb_core;
     end
   endtask
 
+  // A resync's word closes tag C, the trigger of crossing 191, and decides
+  // stamp 151, whose run starts at C. With latency 40 and window 3 the run is
+  // set by the triggers of crossings 191 to 193. The restart is ahead of the
+  // closes (closed below zero), next to close (zero) or behind them (above
+  // zero, a timeout resync with the output held so that two more tags wait).
+  // In the first two the column was disabled from crossing 154 and is enabled
+  // at the resync's edge, or, with disabled set, stays disabled over that edge
+  // and is enabled and resynced again four crossings later. Traffic goes on
+  // for more than a lap of tags, so C is taken and closed again.
+  task automatic case_resync_decides_closed_tag(int closed_sign, int run, int behind, bit disabled);
+    localparam int Resync = 200;
+    localparam int Stamp = 151;
+    localparam int FirstTrigger = 191;
+    int passed_before;
+    int closing_before;
+    int closed;
+    int sign;
+    int tag;
+    int first_tag;
+    int expected_closing;
+    int expected_passed;
+    int expected_slots;
+    clear_plan();
+    crossings = 420;
+    ready_percent = 100;
+
+    // Ordinary events before
+    pulse(pixel_index(0, 2, 2), 20, 2);
+    pulse(pixel_index(1, 3, 5), 21, 1);
+    trigger_plan[60] = 1'b1;
+    trigger_plan[62] = 1'b1;
+
+    // Slots of the decided stamp, in four regions of both cores
+    pulse(pixel_index(0, 2, 2), Stamp, 1);
+    pulse(pixel_index(0, 2, 3), Stamp, 3);
+    pulse(pixel_index(0, 5, 6), Stamp, 2);
+    pulse(pixel_index(1, 0, 0), Stamp, 2);
+    pulse(pixel_index(1, 1, 1), Stamp, 1);
+    pulse(pixel_index(1, 1, 0), Stamp, 2);
+    pulse(pixel_index(1, 6, 4), Stamp, 3);
+    expected_slots = 4;
+
+    for (int offset = 0; offset < run; offset++) trigger_plan[FirstTrigger+offset] = 1'b1;
+    if (closed_sign > 0) begin
+      // Two earlier tags closed and held at the output
+      trigger_plan[FirstTrigger-6] = 1'b1;
+      trigger_plan[FirstTrigger-3] = 1'b1;
+      for (int n = FirstTrigger - 11; n < Resync; n++) hold_ready_plan[n] = 1'b1;
+    end else begin
+      // Tags still open after C, outside the stamp's triggers
+      if (closed_sign < 0 && run == 1) begin
+        trigger_plan[FirstTrigger+3] = 1'b1;
+        trigger_plan[FirstTrigger+4] = 1'b1;
+      end
+      for (int n = Stamp + 3; n < (disabled ? Resync + 4 : Resync); n++) disable_plan[n] = 1'b1;
+    end
+    op_plan[Resync] = pixel_op(BcastResync, 0, 0, 0, 16'd0);
+    if (disabled) op_plan[Resync+4] = pixel_op(BcastResync, 0, 0, 0, 16'd0);
+
+    // More than a lap of tags after
+    for (int n = Resync + 10; n < Resync + 10 + 4 * 40; n += 4) trigger_plan[n] = 1'b1;
+    random_hits(Resync + 10, crossings - 60, 10, 4, 2'b11);
+
+    passed_before = passed_slots;
+    closing_before = closing_slots;
+    restart_at_builder = (closed_sign <= 0);
+    restart_behind = behind;
+    start_case($sformatf(
+               "resync word closing the first tag of its run, closed %s, run %0d%s",
+               (closed_sign < 0) ? "below zero" : ((closed_sign == 0) ? "zero" : "above zero"),
+               run,
+               disabled ? ", column disabled" : ""
+               ), 40, 3);
+    finish_case(60);
+    restart_at_builder = 1'b0;
+    restart_behind = 0;
+
+    // The planned situation came about
+    closed = resync_closed_at.exists(Resync) ? resync_closed_at[Resync] : 99;
+    tag = resync_close_tag_at.exists(Resync) ? resync_close_tag_at[Resync] : -1;
+    sign = (closed > 0) ? 1 : ((closed < 0) ? -1 : 0);
+    first_tag = trigger_tag_at.exists(FirstTrigger) ? trigger_tag_at[FirstTrigger] : -1;
+    if (!resync_closed_at.exists(Resync) || (sign != closed_sign)) begin
+      fail($sformatf("resync of crossing %0d has closed count %0d", Resync, closed));
+    end
+    if ((tag < 0) || (tag != first_tag)) begin
+      fail($sformatf(
+           "resync of crossing %0d closes tag %0d, not the decided run's first", Resync, tag));
+    end else if (tag_closes[tag] < 2) begin
+      fail($sformatf("tag %0d was not taken again after the resync", tag));
+    end
+
+    // Slots decided for the closed tag, and passed tags of their runs after
+    // it. In the disabled column the slots are matched for C as well, which
+    // the builder passed.
+    expected_closing = disabled ? 0 : expected_slots;
+    expected_passed  = 0;
+    if (disabled) expected_passed = expected_slots;
+    else if (closed < 0)
+      expected_passed = expected_slots * ((run - 1 < -closed) ? run - 1 : -closed);
+    if (closing_slots - closing_before != expected_closing) begin
+      fail($sformatf(
+           "%0d slots decided for the resync's closed tag, %0d planned",
+           closing_slots - closing_before,
+           expected_closing
+           ));
+    end
+    if (passed_slots - passed_before != expected_passed) begin
+      fail($sformatf(
+           "%0d slots matched for passed tags, %0d planned",
+           passed_slots - passed_before,
+           expected_passed
+           ));
+    end
+    if (!dropped_count_known) fail("dropped hits not known exactly");
+  endtask
+
   task automatic case_configuration();
     int n;
     clear_plan();
@@ -1858,7 +2019,9 @@ module tb_core;
     readbacks_checked = 0;
     reads_counted_total = 0;
     restart_at_builder = 1'b0;
+    restart_behind = 0;
     passed_closes = 0;
+    closing_slots = 0;
     passed_slots = 0;
     losses_seen = 0;
     ambiguous_resolved = 0;
@@ -1887,6 +2050,13 @@ module tb_core;
     case_column_disable();
     case_resync_ahead_of_closes();
     case_passed_slots();
+    case_resync_decides_closed_tag(-1, 1, 0, 1'b0);
+    case_resync_decides_closed_tag(-1, 3, 1, 1'b0);
+    case_resync_decides_closed_tag(0, 1, 0, 1'b0);
+    case_resync_decides_closed_tag(0, 2, 1, 1'b0);
+    case_resync_decides_closed_tag(1, 1, 0, 1'b0);
+    case_resync_decides_closed_tag(1, 2, 0, 1'b0);
+    case_resync_decides_closed_tag(-1, 2, 0, 1'b1);
     case_flush();
     case_all_tags_waiting();
     case_configuration();
