@@ -203,3 +203,9 @@ $(eval $(call top_test,self_trigger_resets,16x16,1,300))
 # Analog injections due in the crossings around lock regains of different
 # cycle offsets, with inject_o timed to the cycle
 $(eval $(call top_test,injection_regain,16x16,1,300))
+
+# Every column enabled again so that the word of the first resync closes the
+# tag of a trigger taken while both were off and decides its stored hits,
+# with the restart tag just past that tag, and past tags still open
+$(eval $(call top_test,columns_enabled_at_close,16x16,1 2,300))
+$(eval $(call top_test,columns_enabled_open_tags,16x16,1 2,300))
