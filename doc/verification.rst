@@ -307,6 +307,14 @@ the resync of a core column comes in the word that closes a passed tag and
 decides a stamp with stored hits, for runs of one and two tags and with K at
 0 and below 0. Those hits must be in no later event, also not in the events
 of the triggers that take the same tags 32 triggers later.
+``top_columns_enabled_at_close`` does the same with external triggers at
+window 1. Each of twelve rounds takes one or two triggers with every column
+disabled and enables the columns a few crossings later, at a different
+offset, so that in five rounds the first resync's word closes the last
+trigger's tag with K = 0 and decides its stored hits. The drop balance
+checks ``HITS_DROPPED`` exactly. ``top_columns_enabled_open_tags`` takes two
+to four triggers in one symbol at window 2, so the resync's word closes one
+tag while a later one past the restart tag is still open (K = -1).
 
 A disabled column drops and counts its matched slots and core records at the
 first crossing edge at which its cores see the disable, which comes no later
@@ -413,7 +421,12 @@ window 2, so slots stored before the disable are decided after the restart
 and matched for tags before it. It checks that each core counts their hits
 as dropped in the crossing after each close, that a slot also selected by
 the restart tag still comes out for it, and that no record of those slots
-appears when their tags are taken again.
+appears when their tags are taken again. Seven more cases apply a resync in
+the word that closes tag C and decides a waiting slot whose run starts at C,
+with K = -2, -1, 0 (twice) and 3 (twice, after timeouts), runs of one to
+three tags, and once with the column disabled over the resync's edge. They
+check that no record for C ever comes out, that the later tags are gathered
+or passed, and that each core's dropped count at that edge is exact.
 
 Register upsets
 ~~~~~~~~~~~~~~~
@@ -1264,7 +1277,8 @@ Not proved or not tested
 - No chip test fires an injection in the word of a pixel write or puts a hit next to a column enable write.
 - The reset sweep keeps the strobe grid fixed, lock changes one or two cycles before a strobe are not driven, and no trigger names a crossing before the first strobe after a reset.
 - The one-cycle stamp and BCID step after an early strobe at lock regain was checked by reading the RTL, not by a test.
-- Whether a core whose token state was cleared by a timeout resync can keep a slot matched for a tag it has passed was not checked by a test. A slot matched for a tag before the restart tag is dropped at that tag's close, which ``top_self_trigger_passed_slots``, ``top_columns_enabled_passed_slots`` and the ``core`` unit test drive after a column disable.
+- Whether a core whose token state was cleared by a timeout resync can keep a slot matched for a tag it has passed was not checked by a chip test. The ``core`` unit test does check a timeout resync (K = 3) whose word closes a tag and decides a slot for it. A chip scenario with a trigger and a stored hit in every crossing, ``BUILD_TIMEOUT`` at 2 and ``RESYNC_BOUND`` at 1 reached that case in each of its ten resyncs, but it passed on the RTL before the mend too, because the model takes the hits of a timed-out column as optional and the drop balance held, so it was not registered.
+- The chip tests of a resync in the word of a close (``top_self_trigger_resync_close``, ``top_columns_enabled_at_close``, ``top_columns_enabled_open_tags``) line their crossings up with resyncs applied at ``s+2`` for the first column and ``s+5`` for the second, which this design does and the specification bounds only from above. If that timing moved, they would pass without reaching the case. A slot matched for a tag before the restart tag is dropped at that tag's close, which ``top_self_trigger_passed_slots``, ``top_columns_enabled_passed_slots`` and the ``core`` unit test drive after a column disable.
 - ``top_token_upset`` keeps the stimulus seed it was written on (``+stim_seed=928145094``), because on some other seeds the model refuses a ``HITS_LOST`` read as unpredictable.
 - The model reports a register read that meets a full readback queue after the last register readback as never answered, so the scenarios end with answered reads, and such a case could fail a test falsely.
 - The link credit count is checked through hierarchical names, so a block built on its own does not check it.
