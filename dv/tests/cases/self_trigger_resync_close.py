@@ -14,8 +14,8 @@ HIT_OR_PIXELS = [(row, 3) for row in range(0, 16, 2)] + [(row, 12) for row in ra
 # Enable crossing X, rise offsets from X and the comment above them
 REPEATS = [
     (300, [-274, -272, -270, -268, -265, -263, -261, -259],
-     "# Rises every other crossing, so each stamp decided at a resync belongs to\n"
-     "# two tags, with several tags still to close (K negative). X = 300"),
+     "# Rises two or three crossings apart, so each stamp decided at a resync is\n"
+     "# in two windows, with several tags still to close (K negative). X = 300"),
     (900, [-284, -280, -276, -272, -268],
      "# Rises four crossings apart, the last one in X-268, so that column 0's\n"
      "# resync word decides a stamp of one tag only and closes the last tag before\n"
