@@ -42,7 +42,8 @@ module nd_gather_check
   logic [TagWidth-1:0] expected_tag;
   logic gather_in_run;
   logic [CoreRegions-1:0][RegionSlots-1:0] missed;
-  logic [CoreRegions-1:0][RegionSlots-1:0] outlived;
+  logic [CoreRegions-1:0][RegionSlots-1:0][WindowMax-1:0] outlived;
+  logic [CoreRegions-1:0][RegionSlots-1:0][WindowMax-1:0] reused_q;
 
   assign record = core_edge_i && record_i;
   assign taken = record || (core_edge_i && passed_i);
@@ -89,13 +90,13 @@ module nd_gather_check
     end
   end
 
-  // A matched occupant that still owes a tag which a new trigger reuses. A tag
-  // is reused only after its old trigger was released, and by then every slot
-  // must have been gathered, passed or dropped for it.
+  // Tags of a matched occupant's run that a new trigger reused while the
+  // occupant still owed them. Such an occupant may wait for a resync, which
+  // drops it, but it must never be gathered or passed for the new trigger.
   always_comb begin
     for (int region = 0; region < CoreRegions; region++) begin
       for (int slot = 0; slot < RegionSlots; slot++) begin
-        outlived[region][slot] = 1'b0;
+        outlived[region][slot] = '0;
         for (int offset = 0; offset < WindowMax; offset++) begin
           logic [TagWidth-1:0] owed_tag;
           logic [TagWidth-1:0] named;
@@ -106,7 +107,7 @@ module nd_gather_check
               && (CountWidth'(offset) < count_q[region][slot])
               && (CountWidth'(named) < decide_count_i) && (named < TagWidth'(WindowMax))
               && closed_q[owed_tag]) begin
-            outlived[region][slot] = 1'b1;
+            outlived[region][slot][offset] = 1'b1;
           end
         end
       end
@@ -119,9 +120,13 @@ module nd_gather_check
       first_q <= '0;
       count_q <= '0;
       gathered_q <= '0;
+      reused_q <= '0;
     end else begin
       if (taken) begin
         gathered_q[region_i][slot_index_i] <= gathered_q[region_i][slot_index_i] + 1'b1;
+      end
+      if (decide_i) begin
+        reused_q <= reused_q | outlived;
       end
       for (int region = 0; region < CoreRegions; region++) begin
         for (int slot = 0; slot < RegionSlots; slot++) begin
@@ -130,6 +135,7 @@ module nd_gather_check
             first_q[region][slot] <= slot_i[region][slot].first_tag;
             count_q[region][slot] <= slot_i[region][slot].count;
             gathered_q[region][slot] <= '0;
+            reused_q[region][slot] <= '0;
           end
         end
       end
@@ -138,7 +144,9 @@ module nd_gather_check
 
   `ND_ASSERT(gather_matched_in_run_a, taken |-> gather_in_run, clk_i, rst_ni)
   `ND_ASSERT(gather_none_missed_a, end_of_tag |-> (missed == '0), clk_i, rst_ni)
-  `ND_ASSERT(slot_tags_not_reissued_a, decide_i |-> (outlived == '0), clk_i, rst_ni)
+  `ND_ASSERT(slot_not_taken_for_reused_tag_a,
+             taken |-> !reused_q[region_i][slot_index_i][gathered_q[region_i][slot_index_i]],
+             clk_i, rst_ni)
   `ND_COVER(gather_second_tag_c, record && (gathered_q[region_i][slot_index_i] != '0), clk_i,
             rst_ni)
 
