@@ -90,7 +90,7 @@ corner (BC), and uses no wire parasitics, while synthesis's own estimate adds
 wires by fan-out. The column's model is written with its cores left out, so
 above the column the pixel ports are timed only by the core's and the
 column's own budgets. Every row is of the tree as it stands, from one run of ``make
-synth`` on six jobs that took 14 minutes beside two layouts, in which no step
+synth`` that took 15 minutes beside a layout and simulations, in which no step
 passed 5.5 GB.
 
 .. list-table::
@@ -109,36 +109,36 @@ passed 5.5 GB.
      - Measured by
    * - core
      - 2,400
-     - 53,919
+     - 54,802
      - 9,385
-     - 7,342.4
-     - +175.4
-     - +72
+     - 7,399.6
+     - +118.6
+     - +20
      - -58.6
-     - 19 s, 0.29 GB
-     - 43 s, 0.63 GB
+     - 15 s, 0.28 GB
+     - 44 s, 0.69 GB
      - ``make synth``
    * - column, own logic
      - 50
-     - 15,269
+     - 15,410
      - 5,145
-     - 2,903.2
-     - +318.9
-     - +205
+     - 2,912.9
+     - +282.2
+     - +141
      - -57.6
-     - 5 s, 0.26 GB
-     - 6 s, 0.37 GB
+     - 7 s, 0.26 GB
+     - 2 s, 0.37 GB
      - ``make synth``
    * - matrix, own logic
      - 1
      - 2
      - 0
      - 0.1
-     - +774.1
+     - +799.9
      - no logic on a timed path
-     - -58.0
-     - 44 s, 3.55 GB
-     - 86 s, 3.44 GB
+     - -57.6
+     - 51 s, 3.55 GB
+     - 22 s, 3.44 GB
      - ``make synth``
    * - periphery
      - 1
@@ -148,8 +148,8 @@ passed 5.5 GB.
      - +309.0
      - +58
      - -58.6
-     - 112 s, 1.50 GB
-     - 547 s, 2.58 GB
+     - 128 s, 1.49 GB
+     - 242 s, 2.56 GB
      - ``make synth``
    * - top, own logic
      - 1
@@ -159,14 +159,14 @@ passed 5.5 GB.
      - +309.0
      - +252
      - -26.5
-     - 76 s, 4.34 GB
-     - 57 s, 5.43 GB
+     - 73 s, 4.33 GB
+     - 56 s, 5.42 GB
      - ``make synth``
    * - whole chip, assembled
      - 1
-     - 130.7 M
+     - 132.8 M
      - 22.9 M
-     - 17.85 mm2
+     - 17.99 mm2
      - +309.0
      -
      - -26.5
@@ -214,13 +214,14 @@ gates are enabled by the crossing strobe, by the core's pending work and
 chain state, and by the fine time enables of its pixels.
 
 The column's reset port keeps the budget of the other ports. The clear of
-the first hop release register meets the clock with +1,108.1 ps at WC by the
-timer (``make synth``), where the reset arrives at 949.0 ps (the port's
+the first hop release register meets the clock with +1,098.2 ps at WC by the
+timer (``make synth``), where the reset arrives at 958.9 ps (the port's
 833.2 ps and two buffers) against 2,057.1 ps required. The timer has no wires, so the 2 mm from the foot to that register
 are not in the figure. The clears of the three other registers that must
-leave reset within one cycle, all at the foot, meet with +1,086.5 ps or more.
+leave reset within one cycle, all at the foot, meet with +1,097.0 ps or more.
 The column's model carries the check at its reset pin, which the matrix's
-timing meets with +973.3 ps (``make synth``), and the chip's timing holds it
+timing met with +973.3 ps (``make synth`` before the last mend of the core,
+not read again), and the chip's timing holds it
 too.
 
 What synthesis does not time:
@@ -359,18 +360,18 @@ the sum of the flow's step times on three threads.
      - Measured by
    * - ``nd_core``
      - one core, whole, 400 x 400 um
-     - 82,320
-     - 9,726
-     - 6.2 %
-     - +109.1
-     - +60.0
-     - +655.6
-     - +11.5
-     - 193.0 / 107.9
-     - 8.14 / 13.10
+     - 82,984
+     - 9,822
+     - 6.3 %
+     - +73.9
+     - +91.0
+     - +640.2
+     - +19.9
+     - 225.0 / 123.1
+     - 9.08 / 14.60
      - 0
-     - 0 of 83,538
-     - 5 min
+     - 0 of 84,224
+     - 4 min
      - ``make pnr/nd_core``
    * - ``nd_periphery_10``
      - 10 columns, every unit, 16 macros, 4,000 x 200 um
@@ -404,39 +405,40 @@ the sum of the flow's step times on three threads.
      - ``make pnr/nd_hop``
    * - ``nd_top_16x16``
      - 16 x 16 pixels, flat, 800 x 900 um
-     - 470,436
-     - 61,235
+     - 471,005
+     - 61,168
      - 8.6 %
-     - +181.9
-     - +45.5
-     - +714.2
-     - +4.3
-     - 265.2 / 145.7
-     - 81.10 / 104.00
+     - +171.1
+     - +29.7
+     - +731.7
+     - +5.9
+     - 250.8 / 134.2
+     - 78.60 / 99.70
      - 0
-     - 0 of 475,865
-     - 18 min
+     - 0 of 476,534
+     - 17 min
      - ``make pnr/nd_top_16x16``
    * - ``nd_top_16x16_blocks``
      - 16 x 16 pixels, four core blocks, 866 x 976 um
-     - 146,289 and 20 macros
-     - 663,107
-     - 79.2 %
-     - -353.0
-     - +22.9
-     - +429.6
-     - +5.3
-     - 428.1 / 247.8
-     - 66.40 / 80.70
+     - 150,242 and 20 macros
+     - 663,614
+     - 79.3 %
+     - -323.5
+     - +33.0
+     - +439.0
+     - +5.9
+     - 402.2 / 219.4
+     - 67.40 / 82.40
      - 0
-     - 0 of 149,623
-     - 16 min, and 10 min for the core block
+     - 0 of 153,535
+     - 13 min with the core block
      - ``make pnr/nd_top_16x16_blocks``
 
-The core, periphery, hop and flat chip layouts are of the tree as it stands,
-from one run each of their ``make pnr/NAME`` targets, two or three at a time
-beside synthesis. The chip with blocks is of the RTL just before the reset
-release was shifted as data. The area and utilization of the chip with
+Every layout is of the tree as it stands, from one run each of its ``make
+pnr/NAME`` target, two or three at a time beside synthesis. The periphery and
+the hop hold no core, and their RTL has not changed since they were laid
+out. The core and both 16 x 16 chips were laid out again after the last mend
+of the core. The area and utilization of the chip with
 blocks count the core blocks and macros. The core, the periphery, the hop and
 the flat 16 x 16 chip meet every target. Hold in the core, the periphery and
 the flat chip is repaired to a margin of 50 ps, because with a margin of 0
@@ -445,9 +447,9 @@ and the flat chip by 3.7 ps on one end point, from a broadcast pad register
 at the foot of column 1 through one inverter into ``word_q[9]`` of the
 column's core 1, with 16 ps of clock skew between the two registers. That
 margin took the core from 61,125 cells to about 82,000 and the chip from
-357,364 to about 470,000. The worst setup paths end in the core's drop count
-(``drop_pending_q``) and in lane 3's frame register in the periphery and the
-chip. The hop carries the column link's valid and item with its fine fields
+357,364 to about 470,000. The worst setup paths end in a region's label (``label_q``) in the core, in
+lane 3's frame register in the periphery, and in the trigger unit's broadcast
+word (``bcast_q``) in the flat chip. The hop carries the column link's valid and item with its fine fields
 (52 bits) beside the broadcast strobe and word (79 bits). Its 2 mm
 register-to-register paths have at least +607.5 ps at WC, and the table's
 +289.4 ps is a reset path from the port. Every port of every layout has its
@@ -468,21 +470,21 @@ The release crosses the 1.8 mm hops to the outer feet as data, because as a
 clear it was buffered with chains of small slew buffers that the timing
 repair does not rebuffer, and missed setup by 395.1 ps.
 
-The chip with the core as a block misses setup at WC on 148 end points
-(-18.7 ns in all) at the core block pins, and the flat chip meets the same
-paths because its placer can move the core's registers. The worst are the
-pixel inputs into the far core (column 1, core 1), whose ports sit at the die
-edge. From ``disc_i[204]`` to that core's ``disc_i[36]`` pin, 20 buffers
-(560 ps) carry the signal over the die after the port's 833 ps, and the
-core's model asks for it 548 ps before the clock reaches the core pin, so the
-path misses by 353.0 ps. Next come the top cores' dropped-hit outputs into
-the column's group sum, where ``dropped_o[14]`` of column 0, core 0 leaves
-the block at 1,192 ps after its clock pin, 21 buffers take 840 ps to the
-column's logic, and 16 cells of adder reach ``stage_hits_dropped_q[10]``
-222.7 ps late. In the full chip the pixel inputs come from the bumps above
-each core rather than from a die edge, so the first class belongs to this
-reduced floorplan. The second is a one-cycle add after a long wire from a
-core, which the core budgets alone do not cover.
+The chip with the core as a block misses setup at WC by 323.5 ps (-23.7 ns in
+all) at the core block pins, and the flat chip meets the same paths because
+its placer can move the core's registers. The worst are the pixel inputs
+into the far core (column 1, core 1), whose ports sit at the die edge, here
+from ``disc_i[252]`` to that core's ``disc_i[60]`` pin. In the run before the
+last mend of the core, the worst such path took 20 buffers (560 ps) over the
+die after the port's 833 ps, and the core's model asked for it 548 ps before
+the clock reached the core pin. The next class was the top cores'
+dropped-hit outputs into the column's group sum, where ``dropped_o[14]`` of
+column 0, core 0 left the block 1,192 ps after its clock pin, 21 buffers took
+840 ps to the column's logic, and 16 cells of adder reached
+``stage_hits_dropped_q[10]`` 222.7 ps late. In the full chip the pixel inputs
+come from the bumps above each core rather than from a die edge, so the first
+class belongs to this reduced floorplan. The second is a one-cycle add after
+a long wire from a core, which the core budgets alone do not cover.
 
 What layout does not cover:
 
@@ -515,22 +517,22 @@ runs any layout that is not built.
      - Result
      - Measured by
    * - ``make synth`` netlists of the core, column, matrix, periphery and top
-     - all equivalent, 30, 13, 30, 115 and 26 s, the column and the periphery with the checker's control rule off
+     - all equivalent, 47, 14, 47, 250 and 26 s, the column and the periphery with the checker's control rule off
      - ``make equiv/nd_core``, ``make equiv/nd_column``, ``make equiv/nd_matrix``, ``make equiv/nd_periphery``, ``make equiv/nd_top``
    * - configuration block and full-width periphery, each from a synthesis run of its own
-     - equivalent, 3 and 122 s, the periphery with the control rule off
+     - equivalent, 3 and 170 s, the periphery with the control rule off
      - ``make equiv/nd_config``, ``make equiv/nd_periphery_own``
    * - whole 16 x 16 chip netlist
-     - equivalent with the control rule off, 129 s, within a 10 GB budget
+     - equivalent with the control rule off, 179 s, within a 10 GB budget
      - ``make equiv/nd_top_16x16``
    * - 16 x 16 chip unit by unit (core, column, matrix, periphery, top, the units below as boxes)
-     - all equivalent, 18, 1, 1, 29 and 1 s, the column and the periphery with the control rule off
+     - all equivalent, 18, 1, 1, 32 and 1 s, the column and the periphery with the control rule off
      - ``make equiv/split_16x16``
    * - routed netlists of the core, the periphery at 10 columns and the hop
-     - equivalent, 23, 69 and 0 s, the periphery with the control rule off
+     - equivalent, 43, 69 and 0 s, the periphery with the control rule off (the periphery and the hop before the last mend of the core, which they do not hold)
      - ``make equiv/routed/nd_core``, ``make equiv/routed/nd_periphery_10``, ``make equiv/routed/nd_hop``
    * - routed netlist of the flat 16 x 16 chip
-     - equivalent with the control rule off, 201 s, within a 10 GB budget
+     - equivalent with the control rule off, 180 s, within a 10 GB budget
      - ``make equiv/routed/nd_top_16x16``
 
 The routed 16 x 16 chip also runs as a netlist (``make netlist-routed-reset``
@@ -553,7 +555,7 @@ Known issues
 Missed targets
 ~~~~~~~~~~~~~~
 
-- The chip layout with the core as a hard block (``make pnr/nd_top_16x16_blocks``) passes the supply check with a grid of its own and routes with no DRC violation, but misses setup at WC by 353.0 ps on 148 end points at the core pins (-18.7 ns in all), so ``make pnr`` lays out the 16 x 16 chip flat. The worst path runs from the pixel input ``disc_i[204]`` at the die edge through 20 buffers (560 ps) to ``disc_i[36]`` of the far core (column 1, core 1), whose model wants it 548 ps before the core's clock pin. The next runs from ``dropped_o[14]`` of column 0, core 0 through 21 buffers (840 ps) and 16 cells of adder into the column's group sum register ``stage_hits_dropped_q[10]`` (-222.7 ps). It was laid out once, on the RTL before the reset release was shifted as data.
+- The chip layout with the core as a hard block (``make pnr/nd_top_16x16_blocks``) passes the supply check with a grid of its own and routes with no DRC violation, but misses setup at WC by 323.5 ps at the core pins (-23.7 ns in all), so ``make pnr`` lays out the 16 x 16 chip flat. The worst path runs from the pixel input ``disc_i[252]`` at the die edge to ``disc_i[60]`` of the far core (column 1, core 1). The paths of the last run were not read past the worst one (see Layout).
 - No layout of the full-width periphery is made; its long wires are covered by the 2 mm hop layout and the synthesis of the assembled chip.
 
 Other limits
