@@ -121,11 +121,11 @@ indications, not target results. The supporting figures are in
 | equivalence of the routed netlists | proved | core (43 s) and the routed flat chip (180 s, a 10 GB budget, the control rule off); periphery at 10 columns (69 s, the control rule off) and hop (0 s) of their unchanged RTL, not rerun | core, hop, 10 columns, 16 x 16 | `make equiv/routed/nd_core`, `make equiv/routed/nd_periphery_10`, `make equiv/routed/nd_hop`, `make equiv/routed/nd_top_16x16` |
 | routed chip netlist from X | outputs known, one scenario passes | 1,315 checks over reset, `single_hit` passes (7,089 checks), on the layout with hold repaired to 50 ps | 16 x 16 | `make netlist-routed-reset`, `make netlist-routed-scenario` |
 | synthesized netlists from X | outputs known, scenarios pass | 190 TMR bits in three flops each, 570 of 570 upsets outvoted, reset known, four chip scenarios pass | configuration block, periphery, 16 x 16 | `make netlist-test` |
-| line and branch coverage | 90 % each | 99.7 % of lines, 99.5 % of branches, 101 of 102 cover points (`token_held_c` excluded), 158 of 158 bins, 213 runs, in the two-core CI run of this tree | units, 16 x 16, 32 x 32, 16 x 400 | `make coverage` |
-| formal proofs | a bounded proof states its depth | 16 of 16 proved, all unbounded, in 122 s on one job in the two-core CI run of this tree | two regions, two columns, 32 tags, forward FIFO and readback queue of 16 | `make formal` |
-| mutants | 30, at most two waived | 42 of 45 rows killed, m31 and m34 equivalent with their proofs passing, and m25, the only waiver, with its ten pieces proved. In the two-core CI run of this tree (942 s of processor time) m33 found its line three times after the core's last change and failed as gone, and it was killed by `make mutant-run/m33` once its row named the moved line, and in the eight-core CI run | unit and chip tests | `make mutants` |
-| `make ci` on two cores | under 80 minutes | 92 minutes, 181 minutes of processor time, every stage passed but the mutants (m33, above), on this tree (missed, see known issues); 83 minutes before the last mends | every CI stage | `make ci` |
-| `make ci` on eight cores | information | 29 minutes (1,747 s), every stage passed; lint 250 s, elab 128 s, formal 221 s, mutants 541 s (45 of 45 rows passed), coverage 1,468 s, test 1,739 s (229 runs passed) | every CI stage | `.ci/run` |
+| line and branch coverage | 90 % each | 99.7 % of lines, 99.5 % of branches, 103 of 104 cover points (`token_held_c` excluded), 158 of 158 bins, 219 runs, in the eight-core CI run of this tree | units, 16 x 16, 32 x 32, 16 x 400 | `make coverage` |
+| formal proofs | a bounded proof states its depth | 16 of 16 proved, all unbounded, in 159 s on one job in the eight-core CI run of this tree | two regions, two columns, 32 tags, forward FIFO and readback queue of 16 | `make formal` |
+| mutants | 30, at most two waived | 45 of 45 rows passed in the eight-core CI run of this tree: 42 killed, m31 and m34 equivalent with their proofs passing, and m25, the only waiver, with its ten pieces proved | unit and chip tests | `make mutants` |
+| `make ci` on two cores | under 80 minutes | 92 minutes, 181 minutes of processor time, every stage passed but the mutants (m33, above), on the tree before the last mend of the core, not rerun since (missed, see known issues) | every CI stage | `make ci` |
+| `make ci` on eight cores | information | 34 minutes (2,036 s), every stage passed; lint 227 s, elab 103 s, formal 159 s, mutants 664 s (45 of 45 rows passed), coverage 1,793 s, test 2,030 s (235 runs passed), on this tree | every CI stage | `.ci/run` |
 | `make ci` on eight cores, with the fine time | information | 36 minutes; lint 739 s, elab 377 s, formal 542 s, test 2,118 s (182 runs passed), coverage 2,086 s, mutants 311 s (two rows then failed to find their moved lines, fixed since) | every CI stage | `make ci` |
 | `make ci` on eight cores, with the merging inputs | information | 66 minutes, with a 16 x 16 layout and other jobs beside it; lint 674 s, elab 254 s, formal 500 s, mutants 1,322 s, coverage 3,022 s, test 3,970 s (203 runs passed, `top_full_matrix` 3,032 s after the simulator restarted its build under the load). Coverage failed on `token_held_c`, which is excluded again since, and its report then passed on the same runs. The run was of the tree before the overflow test, the chip layout's hold margin and the exclusion | every CI stage | `make ci` |
 | `make ci` in the CI of the previous landing | information | 44 minutes (2,656 s), every stage passing, on the tree before the cuts and before the monitor took the crossing sums a register later; the core count of the machine that ran it is not recorded, and no eight-core run of this tree was made, because this tree's machine had six cores | every CI stage | `.ci/run` |
@@ -164,7 +164,7 @@ and `ccache` first.
 | `make formal-runner-check` | a check that the formal runner fails an undecided or timed-out proof (outside CI) |
 | `make speed-cores` | the simulator's time for 288 idle cores, part by part (outside CI) |
 
-On two cores `make ci` took 92 minutes (`taskset -c 0,1`, from a clean
+On two cores `make ci` took 92 minutes on the tree before the last mend of the core (`taskset -c 0,1`, from a clean
 clone), and its stage times are in doc/verification.rst, "Continuous
 integration".
 
@@ -184,7 +184,7 @@ doc/implementation.rst (synthesis and layout). A user should know these:
 - No requirement target has yet been measured over 1,000 triggers on the full matrix. Two runs of the 1,000-trigger seed stopped making progress in the simulator, at crossings 12,500 and 27,700 of about 44,200, and gave no figure (doc/verification.rst, "Missed targets"). The target rows above are the full matrix cut to 100 triggers and a 384 x 48 stand-in.
 - The 16 x 16 chip with the core as a hard block misses setup by 323.5 ps at WC on the core pins (`make pnr/nd_top_16x16_blocks`), so `make pnr` lays out the 16 x 16 chip flat.
 - No layout holds the full-width periphery or a full-height column. The clear of a column's first reset release register, 2 mm above the foot, must arrive within one cycle, and only synthesis times it, without that wire.
-- `make ci` took 92 minutes on two cores, over the project's aim of 80.
+- `make ci` took 92 minutes on two cores, over the project's aim of 80, on the tree before the last mend of the core. It was not run on two cores since; the eight-core run of this tree took 34 minutes.
 - A column enabled again far behind the resyncs of many other columns can hold more than 32 closed tags while it waits for its own, and the core's assertion `outstanding_in_range_a` then fails. A probe at 16 x 400 reached it, every event was right, and no registered test reaches it (doc/verification.rst).
 - The model takes a column's resync to come within a bound of its own enable write, so it can report hits as missing when enables of many columns are written close together and a late resync drops hits decided before it, as the specification allows. No registered test writes enables that way.
 - Mutant m25 is waived on a ten-piece equivalence proof, and cover point `token_held_c` is excluded on a reading of the core's timing.
