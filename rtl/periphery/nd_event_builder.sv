@@ -295,7 +295,7 @@ module nd_event_builder
       push = 1'b1;
       push_item = '0;
       push_item.kind = BuildEnd;
-      reject_d.first_l1id = entry_q.l1id + 1'b1;
+      reject_d.first_l1id = entry_q.reject_l1id;
       reject_d.count = reject_count;
       state_d = (reject_count == '0) ? StateIdle : StateReject;
     end

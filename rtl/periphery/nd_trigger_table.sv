@@ -2,7 +2,8 @@
 // L1ID and either the next round-robin tag or a rejection. A rejection is added
 // to the last accepted entry while its event is still waiting for the encoder,
 // and otherwise to the pending marker, so rejections always follow the event
-// they came after. With every column disabled an event leaves before its tag
+// they came after. The entry keeps the L1ID of its first rejection, because an
+// ECR can come between the event and that rejection. With every column disabled an event leaves before its tag
 // closes, so a tag is taken again only once its entry is free and its last
 // trigger has closed, and a close marks only an entry still held.
 
@@ -117,11 +118,15 @@ module nd_trigger_table
           entries_q[tag].l1id <= l1id_now;
           entries_q[tag].self_trigger <= cand_self_i;
           entries_q[tag].reject_count <= '0;
+          entries_q[tag].reject_l1id <= '0;
           entries_q[tag].window_start <= cand_window_start_i;
           targets_q[tag] <= cand_target_i;
         end else if (reject && attach && (last_tag_q == TagWidth'(tag)) &&
                      (entries_q[tag].reject_count != RejectCountMax)) begin
           entries_q[tag].reject_count <= entries_q[tag].reject_count + RejectCountWidth'(1);
+          if (entries_q[tag].reject_count == '0) begin
+            entries_q[tag].reject_l1id <= l1id_now;
+          end
         end
         if (emit_i && (emit_tag_i == TagWidth'(tag))) begin
           emitted_q[tag] <= 1'b1;
@@ -189,6 +194,9 @@ module nd_trigger_table
   `ND_ASSERT(take_only_pending_a, marker_take_i |-> marker_pending_q, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(decision_known_a, {cand_valid_i, accept_o, reject}, clk_i, rst_ni)
   `ND_COVER(rejection_attached_c, reject && attach, clk_i, rst_ni)
+  `ND_COVER(rejection_after_ecr_c,
+            reject && attach && (entries_q[last_tag_q].reject_count == '0)
+            && (l1id_now != entries_q[last_tag_q].l1id + L1idWidth'(1)), clk_i, rst_ni)
   `ND_COVER(rejection_meets_emit_c, reject && emit_i && (emit_tag_i == last_tag_q), clk_i, rst_ni)
   `ND_COVER(close_after_release_c, close_set_i && !valid_q[close_set_tag_i], clk_i, rst_ni)
   `ND_COVER(full_by_open_tag_c, rejected_full_o && !valid_q[next_tag_q], clk_i, rst_ni)

@@ -417,6 +417,8 @@ package nd_pkg;
     logic [L1idWidth-1:0] l1id;
     logic self_trigger;
     logic [RejectCountWidth-1:0] reject_count;
+    // L1ID of the first rejection counted here
+    logic [L1idWidth-1:0] reject_l1id;
     // Low stamp bits of the first crossing of the trigger's window
     logic [StampLowWidth-1:0] window_start;
   } nd_trig_entry_t;

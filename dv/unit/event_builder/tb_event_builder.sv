@@ -367,6 +367,9 @@ module tb_event_builder;
   function automatic void reject_trigger();
     if (last_accepted_tag >= 0 && table_valid[last_accepted_tag]
         && !table_emitted[last_accepted_tag]) begin
+      if (table_entry[last_accepted_tag].reject_count == 0) begin
+        table_entry[last_accepted_tag].reject_l1id = L1idWidth'(l1id_count);
+      end
       table_entry[last_accepted_tag].reject_count++;
     end else if (pending_valid) begin
       pending.count++;

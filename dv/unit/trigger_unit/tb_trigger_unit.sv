@@ -451,6 +451,9 @@ module tb_trigger_unit;
               end
               if (attach) begin
                 count_attached++;
+                if (model_entry[model_last_tag].reject_count == '0) begin
+                  model_entry[model_last_tag].reject_l1id = offer.l1id;
+                end
                 if (model_entry[model_last_tag].reject_count != '1) begin
                   model_entry[model_last_tag].reject_count++;
                 end
@@ -477,6 +480,7 @@ module tb_trigger_unit;
                   l1id: offer.l1id,
                   self_trigger: offer.self_made,
                   reject_count: '0,
+                  reject_l1id: '0,
                   window_start:
                   2'(
                   offer.target - longint'(model_latency) - longint'(model_window) + 1
