@@ -82,6 +82,8 @@ module nd_core_ctrl
   // the restart bring it up to zero.
   logic [TagWidth-1:0] close_next_d, close_next_q;
   logic [TotalWidth-1:0] close_total_d, close_total_q;
+  logic [TotalWidth-1:0] gather_total_d, gather_total_q;
+  logic [TotalWidth-1:0] outstanding;
   nd_resync_data_t resync_data;
   logic [TagWidth-1:0] restart_tag;
   logic restart_ahead;
@@ -90,12 +92,25 @@ module nd_core_ctrl
   assign restart_tag   = resync_data.restart_tag;
   assign restart_ahead = resync_data.closed[TotalWidth-1];
 
+  // A column enabled again is not read until its resync, which can come over
+  // a hundred crossings later when many columns wait for theirs. Its cores
+  // stall on the full link while the closes go on, so the count would pass
+  // every tag and wrap. We hold it at that bound instead, because the resync
+  // replaces it. Elsewhere a tag closes again only after every core has
+  // gathered it, so the bound is never reached.
+  logic close_counted;
+
+  assign outstanding = close_total_q - gather_total_q;
+  assign close_counted = bcast_i.close_valid && (outstanding < AllTagsClosed);
+
   always_comb begin
     close_next_d  = close_next_q;
     close_total_d = close_total_q;
 
     if (bcast_i.close_valid) begin
-      close_next_d  = bcast_i.close_tag + 1'b1;
+      close_next_d = bcast_i.close_tag + 1'b1;
+    end
+    if (close_counted) begin
       close_total_d = close_total_q + 1'b1;
     end
 
@@ -125,8 +140,6 @@ module nd_core_ctrl
   // Gather engine
   gather_state_e gather_state_d, gather_state_q;
   logic [TagWidth-1:0] gather_tag_d, gather_tag_q;
-  logic [TotalWidth-1:0] gather_total_d, gather_total_q;
-  logic [TotalWidth-1:0] outstanding;
   logic owed;
   logic passing;
   logic [TagWidth:0] pass_left_d, pass_left_q;
@@ -146,7 +159,6 @@ module nd_core_ctrl
   logic queue_room;
   logic [CoreRegions-1:0][RegionSlots-1:0][TagCountWidth-1:0] pending_d, pending_q;
 
-  assign outstanding = close_total_q - gather_total_q;
   assign owed = (outstanding != '0);
 
   // Tags left to pass before the restart tag
@@ -490,6 +502,20 @@ module nd_core_ctrl
     end
   end
 
+  // Checker state: the column was disabled and its resync has not yet come
+  // with it enabled again, so the builder does not read it
+  logic resync_wait_check_q;
+
+  always_ff @(posedge clk_bx_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resync_wait_check_q <= 1'b0;
+    end else if (!column_enable_i) begin
+      resync_wait_check_q <= 1'b1;
+    end else if (resync_i) begin
+      resync_wait_check_q <= 1'b0;
+    end
+  end
+
   // Checker state: the tags before a restart that lies ahead of the closes,
   // from the resync until a decision names them again after their close
   logic [NumTags-1:0] passed_check_q;
@@ -530,6 +556,8 @@ module nd_core_ctrl
       ((gather_state_q == GatherIdle) && (gather_state_d == GatherScan)) |-> closed_check_q[gather_tag_q],
       clk_core_i, rst_ni)
   `ND_ASSERT(outstanding_in_range_a, outstanding <= AllTagsClosed, clk_core_i, rst_ni)
+  `ND_ASSERT(close_held_only_in_resync_wait_a,
+             (bcast_i.close_valid && !close_counted) |-> resync_wait_check_q, clk_bx_i, rst_ni)
   `ND_ASSERT(pass_left_in_range_a, pass_left_q <= (TagWidth + 1)'(NumTags), clk_core_i, rst_ni)
   `ND_ASSERT(passed_not_gathered_a, queue_push |-> !passed_check_q[stage_tag_q], clk_core_i, rst_ni)
   `ND_ASSERT(passed_only_before_restart_a,
@@ -562,6 +590,7 @@ module nd_core_ctrl
   `ND_COVER(tags_beyond_queue_c, owed && (outstanding > TotalWidth'(QueueDepth)), clk_core_i,
             rst_ni)
   `ND_COVER(restart_ahead_c, passing, clk_core_i, rst_ni)
+  `ND_COVER(close_held_c, bcast_i.close_valid && !close_counted, clk_bx_i, rst_ni)
   `ND_COVER(passed_slot_counted_c, select_q && stage_passed_q && !flush, clk_core_i, rst_ni)
   `ND_COVER(fine_record_queued_c,
             queue_push && select_q && (selected_view.fine != {RegionPixels{FineNone}}), clk_core_i,
