@@ -100,7 +100,7 @@ module nd_core_ctrl
   // gathered it, so the bound is never reached.
   logic close_counted;
 
-  assign outstanding = close_total_q - gather_total_q;
+  assign outstanding   = close_total_q - gather_total_q;
   assign close_counted = bcast_i.close_valid && (outstanding < AllTagsClosed);
 
   always_comb begin

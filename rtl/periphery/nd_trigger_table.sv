@@ -194,9 +194,10 @@ module nd_trigger_table
   `ND_ASSERT(take_only_pending_a, marker_take_i |-> marker_pending_q, clk_i, rst_ni)
   `ND_ASSERT_KNOWN(decision_known_a, {cand_valid_i, accept_o, reject}, clk_i, rst_ni)
   `ND_COVER(rejection_attached_c, reject && attach, clk_i, rst_ni)
-  `ND_COVER(rejection_after_ecr_c,
-            reject && attach && (entries_q[last_tag_q].reject_count == '0)
-            && (l1id_now != entries_q[last_tag_q].l1id + L1idWidth'(1)), clk_i, rst_ni)
+  `ND_COVER(
+      rejection_after_ecr_c,
+      reject && attach && (entries_q[last_tag_q].reject_count == '0) && (l1id_now != entries_q[last_tag_q].l1id + L1idWidth'(1)),
+      clk_i, rst_ni)
   `ND_COVER(rejection_meets_emit_c, reject && emit_i && (emit_tag_i == last_tag_q), clk_i, rst_ni)
   `ND_COVER(close_after_release_c, close_set_i && !valid_q[close_set_tag_i], clk_i, rst_ni)
   `ND_COVER(full_by_open_tag_c, rejected_full_o && !valid_q[next_tag_q], clk_i, rst_ni)
