@@ -441,6 +441,33 @@ the synthesized netlists.
 No chip test fires an injection in the word of a pixel write, or puts a hit
 next to a column enable write.
 
+Rejection markers
+~~~~~~~~~~~~~~~~~
+
+A marker must start at the L1ID of the first rejected trigger of its run,
+which the scoreboard checks against the model's trigger. These tests put an
+ECR between an accepted trigger whose event still waits in the builder and
+the first rejection after it, so the marker after that event starts at the
+count from the ECR. They also put an ECR inside a run of rejections, which
+keeps the L1ID of its first trigger. The external tests hold the lanes until
+bursts of raw maps fill the payload buffer, so the builder stalls, and the
+self-trigger tests keep their events waiting for tags that close about 250
+crossings after the trigger.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Chip test
+   * - An ECR and a ``TRIG_LATENCY`` write after an accepted trigger whose event waits, then triggers rejected by settling, with a second ECR inside the run, and again with the ECR after the first rejections
+     - ``top_ecr_settling_waiting``
+   * - Single triggers and ECRs in turn until the table is full behind the stalled builder, and a table filled without ECRs with one ECR inside the run
+     - ``top_ecr_table_full_waiting``
+   * - 32 self triggers at latency 248 and W = 2 that fill the table, with an ECR in the crossing in which the first rejected one is made, between the last accepted and the first rejected, after three rejected, and in the crossing of the last accepted
+     - ``top_self_trigger_ecr_full``
+   * - Hit-OR rises two to four crossings apart that keep the table full of self triggers, so accepted triggers and runs of rejections alternate, with single and paired ECRs at random strobes
+     - ``top_self_trigger_ecr_steady``
+
 Module testbench
 ----------------
 

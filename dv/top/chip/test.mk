@@ -213,3 +213,11 @@ $(eval $(call top_test,injection_regain,16x16,1,300))
 # with the restart tag just past that tag, and past tags still open
 $(eval $(call top_test,columns_enabled_at_close,16x16,1 2,300))
 $(eval $(call top_test,columns_enabled_open_tags,16x16,1 2,300))
+
+# ECRs between an accepted trigger whose event still waits in the builder and
+# the first trigger rejected after it, by settling, by a table full behind held
+# lanes and by a table full of self triggers, and ECRs inside runs of rejections
+$(eval $(call top_test,ecr_settling_waiting,32x32,1,300))
+$(eval $(call top_test,ecr_table_full_waiting,32x32,1,300))
+$(eval $(call top_test,self_trigger_ecr_full,16x16,1,300))
+$(eval $(call top_test,self_trigger_ecr_steady,16x16,1,300))

@@ -51,7 +51,7 @@ event, readback and monitor frame.
 | Latency of 16 to 1,000 crossings, windows of 1 to 4, stamp wrap | `top_window_1` to `top_window_4`, `top_latency_16_window_2` to `top_latency_16_window_4`, `top_latency_1000_window_1`, `top_latency_1000_window_3`, `top_latency_1000_window_4`, `top_latency_1000_wrap`, `top_latency_limits` |
 | Trigger symbols with 4-bit patterns and tags, extended tags | `top_trigger_patterns`, `top_window_1` to `top_window_4` |
 | 32-entry trigger table, rejection markers on a full table and while settling, settling with every column disabled | `top_table_full`, `top_table_full_counters`, `top_latency_limits`, `top_mode_sweep`, `top_settle_columns_disabled` |
-| BCID and L1ID per trigger, BCR and ECR under traffic, with 32 triggers held and with none | `top_counter_resets`, `top_counter_resets_full`, `top_table_full_resets`, `top_counter_resets_empty` |
+| BCID and L1ID per trigger, BCR and ECR under traffic, with 32 triggers held and with none, rejection markers after an ECR while the last accepted event waits | `top_counter_resets`, `top_counter_resets_full`, `top_table_full_resets`, `top_counter_resets_empty`, `top_ecr_settling_waiting`, `top_ecr_table_full_waiting`, `top_self_trigger_ecr_full`, `top_self_trigger_ecr_steady` |
 | Symbols with a CRC-4 check field, error counts, lock loss, regains with late strobes, SYNC | `top_command_errors`, `top_lock_phase`, `top_lock_late_strobe`, and SYNC in every chip test |
 | Register write and read, chip ID and broadcast, unlisted addresses, readback queue overflow | `top_register_readback`, `top_readback_overflow` |
 | Digital and analog injection, row and column masks with step, delays, a CAL replaced before it fires, `inject_o` across lock regains | `top_every_pixel_injected`, `top_analog_injection`, `top_calibration_commands`, `top_injection_regain` |
