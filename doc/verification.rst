@@ -89,6 +89,17 @@ hit seen in an event is counted stored, and a hit missing from an event whose
 window holds it is counted lost. The model and decoder have C tests of their own
 (``model_reference`` and ``model_decoder``).
 
+The scoreboard walks the triggers in table order against the decoded events and
+markers. A marker must start at the L1ID of the first trigger not yet
+accounted for, and its count must not run past the triggers that are left.
+Behind a marker whose count is 65,535 the run may go on unmarked, so the
+triggers up to the next item's own go into that marker's run, and so does the
+rest of the run when no item follows. The model's own tests pin marker L1IDs
+after an ECR behind an accepted event, with an ECR inside a run, for settling
+and for a full table, for self triggers with an ECR in their arrival crossing
+and in the crossings either side of it or at a lock regain, and for a run of
+65,540 rejections.
+
 Pixel configuration follows the specification's section "Pixel configuration
 timing". A pixel write applies from the broadcast word two crossings after
 its last symbol, or three when that word carries an injection, and a column
@@ -151,6 +162,9 @@ Where a quantity is not seen at the chip's ports, the model's check is loose:
    * - acceptance against the trigger table
      - a rejection is accepted as plausible when settling may have been in progress, 32 entries may have been held, or the trigger that last took the tag it would get may not have closed. An acceptance is an error while settling surely goes on or while that trigger surely has not closed. A close is placed at ``t + W - 1 + D_DEC`` to within two crossings, and an apply at one crossing before the last close of a trigger accepted before the write at the earliest, and at two after that close or the last event at the latest
      - the table's entries and open tags are not seen, and a close and a register write are placed only to their crossing
+   * - triggers behind a marker of count 65,535
+     - taken as rejected up to the trigger of the next event, found by tag and L1ID, or of the next marker, found by its first L1ID, and to the end of the run when no item follows
+     - the count saturates, and the rest of the run shows only in the L1ID of the next event
    * - trigger counters (received, accepted, both rejections, self triggers)
      - exact, except that a trigger or clear in the crossing a lane chose the monitor frame may count either way, a rejection that met both a held entry and settling may go to either counter, and a trigger cut off by a reset to any of the three
      - the testbench gives each take only its crossing, and the end of settling and the table's fill are known only to within a few crossings
@@ -1272,6 +1286,7 @@ Not proved or not tested
 - The 16-cycle bound of a read of a disabled column is checked at the bound by ``top_disabled_read_timing``. The full-store bound, and the disable and resync bounds merged into one, are checked by ``top_store_full_timing`` only at the spacing of the monitor frames (2 to 15 cycles). The edge that applies a resync is not seen at the ports, and the column test checks read drops only in total.
 - The 16 x 16 unit netlists of ``make equiv/split_16x16`` are proved unit by unit, but the chip they form is not the one laid out or simulated, and that the unit proofs add up to the whole chip, with every power-up state free in each unit, rests on reading the proofs' boxes and parameters, not on a tool.
 - The hit-OR's 18 cycles are timed to the cycle only by the ``matrix_sums`` unit test. At the ports ``top_self_trigger_ecr`` pins a self trigger to its crossing, and ``top_self_trigger_resets`` to phase 0 or the long crossing around a late strobe, but only for the hit-OR of ``s-2``, because a BCR or ECR can stand only on the symbol grid.
+- Behind a saturated marker the next marker is placed by its first L1ID alone, so when 256 or more triggers of the run go unmarked that L1ID is not checked. With ``l1id_enable`` off the next event is placed by its tag alone, or for a self trigger by its flag, and only its BCID and self-trigger tag then show a wrong place. No chip test runs long enough for 65,535 rejections, so the saturated count is tested only in ``model_reference``.
 - The drain after a switch-off of self-trigger mode is predicted from the last self trigger made before the switch. When that trigger was rejected, the model reports the case as unpredicted instead of checking it, and no test rejects one there. No scenario has an injection due across a reset, so the testbench's check that ``inject_o`` stays low until the release has only seen it low.
 - Most of the chip tests of every column disabled, self triggers across a disable, reads outside the matrix, the capture clock restart and the injection across a regain script their hits, triggers and commands, so another seed changes only the lanes' pull jitter. Seeds 2 to 6 of each passed when tried once (``make test T=NAME NAME_SEEDS="2 3 4 5 6"``), but most of them are registered with one seed. ``top_reads_outside_16x400`` and ``top_reads_outside_384x16`` pull their lanes alike, so they take their monitor frames at the same cycles and give no second sample of the 16-cycle bound.
 - No chip test fires an injection in the word of a pixel write or puts a hit next to a column enable write.

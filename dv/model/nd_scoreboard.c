@@ -7,7 +7,7 @@
 
 #include "nd_model_priv.h"
 
-enum { TABLE_ENTRIES = 32, SETTLE_CROSSINGS = 1024 };
+enum { TABLE_ENTRIES = 32, SETTLE_CROSSINGS = 1024, MARKER_SATURATED = 65535 };
 
 /* A resync is applied at most this many crossings after its bound ran out */
 enum { RESYNC_APPLY_MARGIN = 32, DECIDE_DELAY = 7, COLUMN_REACH = 16, REG_RESYNC_BOUND = 0x08 };
@@ -122,39 +122,65 @@ static int compare_long(const void *a, const void *b) {
   return x < y ? -1 : x > y;
 }
 
+/* Triggers rejected in the run of one marker */
+static void take_rejected(nd_epoch_t *state, long from, long to, long item) {
+  for (long t = from; t < to; t++) {
+    state->triggers.data[t].accepted = 0;
+    state->triggers.data[t].item = item;
+    stats->rejected++;
+  }
+}
+
 /* Triggers against events and markers, in order */
 static void match_items(nd_epoch_t *state, nd_decoder_t *decoder, long first, long last, int cut) {
   long t = 0;
   long count = state->triggers.size;
   int self_offset = -1;
   long bcid_offset = -1;
+  long saturated = -1;
 
   for (long i = first; i < last; i++) {
     nd_item_t *item = &decoder->items.data[i];
     if (item->kind == ND_ITEM_MARKER) {
+      long start = t;
       nd_check();
       if (t >= count) {
         nd_error("item %ld: marker L1ID %u count %u, but every trigger is accounted for", i - first,
                  item->first_l1id, item->count);
+        saturated = -1;
         continue;
       }
-      if (item->first_l1id != state->triggers.data[t].l1id) {
+
+      /* A run behind a saturated count may go on unmarked up to this marker's first trigger */
+      if (saturated >= 0) {
+        while (start < count && state->triggers.data[start].l1id != item->first_l1id) start++;
+        if (start == count) start = t;
+      }
+      if (item->first_l1id != state->triggers.data[start].l1id) {
         nd_error("item %ld: marker first L1ID %u, expected %u (trigger at crossing %ld)", i - first,
-                 item->first_l1id, state->triggers.data[t].l1id, state->triggers.data[t].crossing);
+                 item->first_l1id, state->triggers.data[start].l1id,
+                 state->triggers.data[start].crossing);
       }
-      for (unsigned c = 0; c < item->count && t < count; c++, t++) {
-        state->triggers.data[t].accepted = 0;
-        state->triggers.data[t].item = i;
-        stats->rejected++;
+      take_rejected(state, t, start, saturated);
+      t = start;
+
+      nd_check();
+      if (item->count > count - t) {
+        nd_error("item %ld: marker first L1ID %u count %u, but only %ld triggers are left",
+                 i - first, item->first_l1id, item->count, count - t);
       }
+      take_rejected(state, t, item->count > count - t ? count : t + item->count, i);
+      t = item->count > count - t ? count : t + item->count;
+      saturated = item->count == MARKER_SATURATED ? i : -1;
       stats->markers++;
       continue;
     }
 
-    /* Event: find its trigger, allowing a few unexplained ones to be skipped */
+    /* Event: find its trigger, allowing a few unexplained ones to be skipped, or any number
+       behind a saturated marker */
     {
       long found = -1;
-      for (long j = t; j < count && j < t + 64; j++) {
+      for (long j = t; j < count && (saturated >= 0 || j < t + 64); j++) {
         nd_trigger_t *trigger = &state->triggers.data[j];
         int tag_ok = trigger->self ? 1 : item->ext_tag == trigger->ext_tag;
         int l1id_ok = !item->mode.l1id_enable || item->l1id == trigger->l1id;
@@ -171,14 +197,18 @@ static void match_items(nd_epoch_t *state, nd_decoder_t *decoder, long first, lo
                  t < count ? state->triggers.data[t].ext_tag : 0,
                  t < count ? state->triggers.data[t].l1id : 0,
                  t < count ? state->triggers.data[t].crossing : -1L);
+        saturated = -1;
         continue;
       }
-      if (found > t) {
+      if (found > t && saturated >= 0) {
+        take_rejected(state, t, found, saturated);
+      } else if (found > t) {
         nd_error("triggers %ld to %ld (first at crossing %ld, tag 0x%02x) have neither event nor "
                  "marker",
                  t, found - 1, state->triggers.data[t].crossing, state->triggers.data[t].ext_tag);
       }
       t = found;
+      saturated = -1;
     }
     {
       nd_trigger_t *trigger = &state->triggers.data[t];
@@ -216,6 +246,13 @@ static void match_items(nd_epoch_t *state, nd_decoder_t *decoder, long first, lo
       ND_PUSH(stats->arrival_latency, item->last_crossing - trigger->arrival);
       t++;
     }
+  }
+  if (t < count && saturated >= 0) {
+    nd_note("%ld triggers from crossing %ld go on the run of a saturated marker with no event after "
+            "it",
+            count - t, state->triggers.data[t].crossing);
+    take_rejected(state, t, count, saturated);
+    t = count;
   }
   if (t < count) {
     if (cut) {
