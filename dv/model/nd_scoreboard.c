@@ -293,21 +293,48 @@ static void close_bounds(const nd_epoch_t *state, const nd_trigger_t *trigger, l
   *high = trigger->crossing + wide - 1 + DECIDE_DELAY;
 }
 
-/* The accepted trigger that last took the tag trigger j would get, or -1. Tags go round
-   robin over the accepted triggers of the reset period. */
-static long tag_owner(const nd_epoch_t *state, long j) {
-  long accepted = 0;
-  for (long k = j - 1; k >= 0; k--) {
-    const nd_trigger_t *earlier = &state->triggers.data[k];
-    if (earlier->item < 0 || !earlier->accepted) continue;
-    if (++accepted == TABLE_ENTRIES) return k;
+/* Accepted triggers of the reset period in order. For each trigger, the accepted trigger
+   that last took the tag it would get, or -1, because tags go round robin over the accepted
+   triggers. Runs of tens of thousands of rejections are checked, so this is worked out once
+   instead of by a search back from every trigger. */
+typedef struct {
+  long *accepted;
+  long accepted_count;
+  long *owner;
+} accept_order_t;
+
+static void accept_order(const nd_epoch_t *state, accept_order_t *order) {
+  long count = state->triggers.size;
+  order->accepted = malloc((size_t)(count + 1) * sizeof(long));
+  order->owner = malloc((size_t)(count + 1) * sizeof(long));
+  order->accepted_count = 0;
+  for (long j = 0; j < count; j++) {
+    const nd_trigger_t *trigger = &state->triggers.data[j];
+    long taken = order->accepted_count;
+    order->owner[j] = taken >= TABLE_ENTRIES ? order->accepted[taken - TABLE_ENTRIES] : -1;
+    if (trigger->item >= 0 && trigger->accepted) order->accepted[order->accepted_count++] = j;
   }
-  return -1;
+}
+
+static void free_accept_order(accept_order_t *order) {
+  free(order->accepted);
+  free(order->owner);
+}
+
+/* Accepted triggers before trigger j whose events left in its arrival crossing or later */
+static long held_at(const nd_epoch_t *state, const nd_decoder_t *decoder,
+                    const accept_order_t *order, long j) {
+  long held = 0;
+  for (long a = 0; a < order->accepted_count && order->accepted[a] < j; a++) {
+    const nd_trigger_t *earlier = &state->triggers.data[order->accepted[a]];
+    if (decoder->items.data[earlier->item].last_crossing >= state->triggers.data[j].arrival) held++;
+  }
+  return held;
 }
 
 /* Whether the tag trigger j would get may still have been open at its arrival */
-static int tag_open_possible(const nd_epoch_t *state, long j) {
-  long owner = tag_owner(state, j), low, high;
+static int tag_open_possible(const nd_epoch_t *state, const accept_order_t *order, long j) {
+  long owner = order->owner[j], low, high;
   if (owner < 0) return 0;
   close_bounds(state, &state->triggers.data[owner], state->settles.size, &low, &high);
   return high + CLOSE_MARGIN >= state->triggers.data[j].arrival;
@@ -315,6 +342,7 @@ static int tag_open_possible(const nd_epoch_t *state, long j) {
 
 /* Settling bounds and the plausibility of every rejection */
 static void check_rejections(nd_epoch_t *state, nd_decoder_t *decoder, int any_timeout) {
+  accept_order_t order;
   for (long s = 0; s < state->settles.size; s++) {
     nd_settle_t *settle = &state->settles.data[s];
     long latest = settle->write, closed = settle->write;
@@ -344,6 +372,7 @@ static void check_rejections(nd_epoch_t *state, nd_decoder_t *decoder, int any_t
             settle->latency, settle->window, settle->write, settle->apply_low, settle->apply_high);
   }
 
+  accept_order(state, &order);
   for (long j = 0; j < state->triggers.size; j++) {
     nd_trigger_t *trigger = &state->triggers.data[j];
     int settling_possible = 0, settling_certain = 0;
@@ -359,7 +388,7 @@ static void check_rejections(nd_epoch_t *state, nd_decoder_t *decoder, int any_t
     }
     nd_check();
     if (trigger->accepted) {
-      long owner = tag_owner(state, j);
+      long owner = order.owner[j];
       if (settling_certain) {
         nd_error("trigger at crossing %ld (tag 0x%02x) accepted in crossing %ld while settling",
                  trigger->crossing, trigger->ext_tag, trigger->arrival);
@@ -377,14 +406,9 @@ static void check_rejections(nd_epoch_t *state, nd_decoder_t *decoder, int any_t
       }
       continue;
     }
-    if (settling_possible || any_timeout || tag_open_possible(state, j)) continue;
+    if (settling_possible || any_timeout || tag_open_possible(state, &order, j)) continue;
     {
-      long held = 0;
-      for (long k = 0; k < j; k++) {
-        const nd_trigger_t *earlier = &state->triggers.data[k];
-        if (earlier->accepted && decoder->items.data[earlier->item].last_crossing >= trigger->arrival)
-          held++;
-      }
+      long held = held_at(state, decoder, &order, j);
       if (held < TABLE_ENTRIES) {
         nd_error("trigger at crossing %ld (L1ID %u) rejected, but at most %ld table entries were "
                  "held, the tag it would take had closed and no settling was in progress",
@@ -392,6 +416,7 @@ static void check_rejections(nd_epoch_t *state, nd_decoder_t *decoder, int any_t
       }
     }
   }
+  free_accept_order(&order);
 }
 
 /* Hits of one event */
@@ -1244,11 +1269,11 @@ static const int trigger_counters[TRIGGER_COUNTERS] = {
     MON_SELF_TRIGGERS};
 
 /* Counters a trigger goes to: bit set in certain if always, in possible if maybe */
-static void trigger_classes(const nd_epoch_t *state, const nd_decoder_t *decoder, long j,
-                            int any_timeout, unsigned *certain, unsigned *possible) {
+static void trigger_classes(const nd_epoch_t *state, const nd_decoder_t *decoder,
+                            const accept_order_t *order, long j, int any_timeout,
+                            unsigned *certain, unsigned *possible) {
   const nd_trigger_t *trigger = &state->triggers.data[j];
   int settling = 0, full = any_timeout;
-  long held = 0;
   *certain = 1u << 0;
   *possible = 1u << 0;
   if (trigger->self) {
@@ -1270,13 +1295,8 @@ static void trigger_classes(const nd_epoch_t *state, const nd_decoder_t *decoder
         trigger->arrival <= settle->apply_high + SETTLE_CROSSINGS + 2)
       settling = 1;
   }
-  for (long k = 0; k < j; k++) {
-    const nd_trigger_t *earlier = &state->triggers.data[k];
-    if (earlier->accepted && earlier->item >= 0 &&
-        decoder->items.data[earlier->item].last_crossing >= trigger->arrival)
-      held++;
-  }
-  if (held >= TABLE_ENTRIES || tag_open_possible(state, j)) full = 1;
+  if (held_at(state, decoder, order, j) >= TABLE_ENTRIES || tag_open_possible(state, order, j))
+    full = 1;
   if (full == settling) {
     *possible |= 3u << 2;
   } else {
@@ -1310,8 +1330,11 @@ static void check_trigger_counters(nd_epoch_t *state, const nd_decoder_t *decode
   unsigned *certain = malloc((size_t)(count + 1) * sizeof(unsigned));
   unsigned *possible = malloc((size_t)(count + 1) * sizeof(unsigned));
   long low[TRIGGER_COUNTERS], high[TRIGGER_COUNTERS];
+  accept_order_t order;
+  accept_order(state, &order);
   for (long j = 0; j < count; j++)
-    trigger_classes(state, decoder, j, any_timeout, &certain[j], &possible[j]);
+    trigger_classes(state, decoder, &order, j, any_timeout, &certain[j], &possible[j]);
+  free_accept_order(&order);
 
   /* Register reads, the high half only straight after the low half of the same counter */
   for (long k = 0; k < state->reads.size; k++) {
