@@ -105,14 +105,14 @@ enum {
   FAULT_LOST_HIT_SENT,
   FAULT_STORED_HIT_DROPPED,
   FAULT_BAD_REJECTION,
-  FAULT_MARKER_L1ID,
+  FAULT_STRAY_MARKER,
   FAULT_COUNT
 };
 
 static const char *const fault_name[FAULT_COUNT] = {
     "none", "wrong ToT", "missing hit", "extra hit", "wrong BCID", "missing event",
     "wrong readback", "hit of a full region sent", "stored hit dropped", "rejection with the table empty",
-    "marker with a wrong L1ID"};
+    "marker with no trigger left"};
 
 /*
  * Triggers at minimum settings: L = 500, W = 1, BCR at crossing 8.
@@ -185,7 +185,7 @@ static int run_scenario(int fault) {
   event_header(&items[0], 8 << 2 | 3, 1008 - 8, 4);
   if (fault == FAULT_LOST_HIT_SENT) add_hit(&items[0], 8, 8, 1);
   send_stream(3, items, 1, 1150);
-  if (fault == FAULT_MARKER_L1ID) {
+  if (fault == FAULT_STRAY_MARKER) {
     memset(&items[0], 0, sizeof(items[0]));
     items[0].is_marker = 1;
     items[0].mode.bcid_enable = items[0].mode.l1id_enable = 1;
@@ -1270,7 +1270,443 @@ static int run_trigger_counts(int fault) {
   return errors;
 }
 
+static void marker(test_item_t *item, unsigned first_l1id, unsigned count) {
+  memset(item, 0, sizeof(*item));
+  item->is_marker = 1;
+  item->mode.bcid_enable = item->mode.l1id_enable = 1;
+  item->first_l1id = first_l1id;
+  item->count = count;
+}
+
+/*
+ * Rejection markers around ECRs, external triggers, L = 500, W = 1, BCR at 8.
+ * The triggers in the symbols of 604 and 704 are accepted with L1IDs 0 and 1. A
+ * TRIG_LATENCY write ends at 720 and settling rejects those of 728, 732 and 740,
+ * while the event of 704 has not left yet. ECRs at 724 and 736 give them L1IDs
+ * 0, 1 and 0. The trigger of 2004 comes after settling and gets 1. A second
+ * write ends at 2112, an ECR at 2116 restarts the count, and the triggers of
+ * 2120 and 2124 are rejected with L1IDs 0 and 1, after the last event. The
+ * specification does not say whether an ECR splits a run, so one marker over
+ * the ECR passes, and so do markers split at it.
+ */
+enum {
+  ECR_ONE_MARKER,
+  ECR_SPLIT_AT_ECR,
+  ECR_SPLIT_BEFORE_ECR,
+  ECR_EVENT_PLUS_ONE,
+  ECR_COUNTED_ON,
+  ECR_RUN_SHORT,
+  ECR_MARKER_AHEAD,
+  ECR_LAST_PLUS_ONE,
+  ECR_LAST_SHORT,
+  ECR_LAST_LONG,
+  ECR_LATE_EVENT_L1ID,
+  ECR_CASES
+};
+
+static const char *const ecr_name[ECR_CASES] = {
+    "none, one marker over the ECR", "none, markers split at the ECR",
+    "none, markers split before the ECR", "marker after the event with its L1ID + 1",
+    "second marker counting on through the ECR", "marker one trigger short",
+    "marker ahead of the event before its run", "last marker with the last event's L1ID + 1",
+    "last marker one trigger short", "last marker one trigger long",
+    "event after the run with the ECR ignored"};
+
+static int run_ecr_markers(int fault) {
+  unsigned symbols[16];
+  int count, errors;
+  test_item_t items[4];
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("free_service_positions", 1);
+
+  for (long s = 4; s < 2400; s += 4) {
+    count = 0;
+    if (s == 8) {
+      symbol(s, 2, 0);
+    } else if (s == 604 || s == 704 || s == 728 || s == 732 || s == 740 || s == 2004 ||
+               s == 2120 || s == 2124) {
+      symbol(s, 1, 0x8 << 5 | (unsigned)(s / 4 % 32));
+    } else if (s == 712 || s == 2104) {
+      queue_write(symbols, &count, 0x01, 500);
+    } else if (s == 724 || s == 736 || s == 2116) {
+      symbol(s, 3, 0);
+    } else if ((s > 712 && s <= 720) || (s > 2104 && s <= 2112)) {
+      continue;
+    } else {
+      symbol(s, 4, 0);
+    }
+    if (count) send_at(s, symbols, count);
+  }
+
+  event_header(&items[0], (604 / 4 % 32) << 2 | 3, 600 - 8, 0);
+  send_stream(0, items, 1, 650);
+
+  /* The run of 728 to 740, behind the event of 704 */
+  event_header(&items[0], (704 / 4 % 32) << 2 | 3, 700 - 8, 1);
+  count = 1;
+  if (fault == ECR_SPLIT_AT_ECR || fault == ECR_COUNTED_ON) {
+    marker(&items[count++], 0, 2);
+    marker(&items[count++], fault == ECR_COUNTED_ON ? 2 : 0, 1);
+  } else if (fault == ECR_SPLIT_BEFORE_ECR) {
+    marker(&items[count++], 0, 1);
+    marker(&items[count++], 1, 2);
+  } else {
+    marker(&items[count++], fault == ECR_EVENT_PLUS_ONE ? 2 : 0, fault == ECR_RUN_SHORT ? 2 : 3);
+  }
+  if (fault == ECR_MARKER_AHEAD) {
+    test_item_t event = items[0];
+    items[0] = items[1];
+    items[1] = event;
+  }
+  send_stream(1, items, count, 750);
+
+  event_header(&items[0], (2004 / 4 % 32) << 2 | 3, 2000 - 8, fault == ECR_LATE_EVENT_L1ID ? 3 : 1);
+  send_stream(2, items, 1, 2050);
+
+  /* The run of 2120 and 2124, after the last event */
+  marker(&items[0], fault == ECR_LAST_PLUS_ONE ? 2 : 0,
+         fault == ECR_LAST_SHORT ? 1 : fault == ECR_LAST_LONG ? 3 : 2);
+  send_stream(3, items, 1, 2200);
+
+  errors = nd_model_finish();
+  printf("markers around ECRs with fault '%s': %d errors, %ld checks\n", ecr_name[fault], errors,
+         nd_model_checks());
+  return errors;
+}
+
+/*
+ * Self triggers of pixel (0,0) around ECRs, L = 500, W = 1, BCR at 8. A hit-OR
+ * rise in h is made into a trigger in h + 2 for crossing h + 500. The ECR of 200
+ * meets the trigger of the rise in 198 and gives it L1ID 0, the one of 300 comes
+ * after that of the rise in 297 (L1ID 2), and the one of 400 before that of the
+ * rise in 399 (L1ID 0). A TRIG_LATENCY write ends at 508 and an ECR follows at
+ * 512, so the rises in 520, 560 and 580 are rejected with L1IDs 0, 0 (after the
+ * ECR of 540) and 1, while the event of 899 (L1ID 0) is still to leave. The rise
+ * in 2100 comes after settling, so its trigger has L1ID 2 and tag 11.
+ */
+enum {
+  SELF_ONE_MARKER,
+  SELF_SPLIT_AT_ECR,
+  SELF_ECR_AT_ARRIVAL_OLD,
+  SELF_ECR_AFTER_NEW,
+  SELF_ECR_BEFORE_OLD,
+  SELF_EVENT_PLUS_ONE,
+  SELF_COUNTED_ON,
+  SELF_LATE_EVENT_L1ID,
+  SELF_CASES
+};
+
+static const char *const self_name[SELF_CASES] = {
+    "none, one marker over the ECR", "none, markers split at the ECR",
+    "ECR of the arrival crossing after the trigger", "ECR of the next crossing before the trigger",
+    "ECR of the crossing before ignored", "marker after the event with its L1ID + 1",
+    "second marker counting on through the ECR", "event after the run with the ECR ignored"};
+
+static int run_self_ecr(int fault) {
+  static const long rises[] = {100, 150, 198, 230, 297, 330, 360, 399, 520, 560, 580, 2100};
+  static const int accepted[] = {1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0, 1};
+  unsigned l1ids[] = {0, 1, 0, 1, 2, 0, 1, 0, 0, 0, 1, 2};
+  unsigned symbols[16];
+  int count, errors, stream = 0;
+  test_item_t items[3];
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("free_service_positions", 1);
+
+  if (fault == SELF_ECR_AT_ARRIVAL_OLD) l1ids[2] = 2;
+  if (fault == SELF_ECR_AFTER_NEW) l1ids[4] = 0;
+  if (fault == SELF_ECR_BEFORE_OLD) l1ids[7] = 2;
+  if (fault == SELF_LATE_EVENT_L1ID) l1ids[11] = 3;
+
+  for (long s = 4; s < 2700; s += 4) {
+    count = 0;
+    if (s == 8) {
+      symbol(s, 2, 0);
+    } else if (s == 20) {
+      queue_write(symbols, &count, 0x12, 0x0040);
+    } else if (s == 32) {
+      queue_write(symbols, &count, 0x03, 1);
+    } else if (s == 500) {
+      queue_write(symbols, &count, 0x01, 500);
+    } else if (s == 200 || s == 300 || s == 400 || s == 512 || s == 540) {
+      symbol(s, 3, 0);
+    } else if ((s > 20 && s <= 28) || (s > 32 && s <= 40) || (s > 500 && s <= 508)) {
+      continue;
+    } else {
+      symbol(s, 4, 0);
+    }
+    if (count) send_at(s, symbols, count);
+  }
+  for (int k = 0; k < 12; k++) hit(0, 0, rises[k], rises[k] + 1);
+
+  for (int k = 0; k < 12; k++) {
+    long t = rises[k] + 500;
+    if (!accepted[k]) continue;
+    event_header(&items[0], (unsigned)k, (unsigned)(t - 8), l1ids[k]);
+    items[0].flags = 2;
+    add_hit(&items[0], 0, 0, 1);
+    count = 1;
+
+    /* The run of rejections leaves behind the event of 899 */
+    if (k == 7 && (fault == SELF_SPLIT_AT_ECR || fault == SELF_COUNTED_ON)) {
+      marker(&items[count++], 0, 1);
+      marker(&items[count++], fault == SELF_COUNTED_ON ? 1 : 0, 2);
+    } else if (k == 7) {
+      marker(&items[count++], fault == SELF_EVENT_PLUS_ONE ? 1 : 0, 3);
+    }
+    send_stream((unsigned)(stream++ % 16), items, count, t + 15);
+  }
+
+  errors = nd_model_finish();
+  printf("self triggers around ECRs with fault '%s': %d errors, %ld checks\n", self_name[fault],
+         errors, nd_model_checks());
+  return errors;
+}
+
+/*
+ * A run of 65,540 rejected triggers, longer than a marker's count can hold. The
+ * trigger for 100 is accepted with L1ID 0. TRIG_LATENCY is written every 800
+ * crossings from 200 on, so settling rejects every trigger of the symbols after
+ * the first write, four to a symbol, until the run is complete. The run starts at
+ * L1ID 1, and its last five triggers, past the 65,535 a marker can count, have
+ * L1IDs 0 to 4. The trigger after settling has L1ID 5. The rest of the run may
+ * follow in a marker of its own, or be seen only from that L1ID. With no event
+ * after the run the rest is not seen at all, which the specification does not
+ * rule on, and the model takes it as unmarked.
+ */
+enum {
+  SAT_SPLIT,
+  SAT_UNMARKED,
+  SAT_LATE_SPLIT,
+  SAT_NO_EVENT,
+  SAT_SHORT,
+  SAT_WRONG_CONTINUATION,
+  SAT_CONTINUATION_LONG,
+  SAT_EVENT_L1ID,
+  SAT_CASES
+};
+
+static const char *const saturation_name[SAT_CASES] = {
+    "none, rest in a second marker", "none, rest seen from the next event",
+    "none, second marker after two unmarked triggers", "none, no event after the run",
+    "marker short of 65,535 with the rest unmarked", "second marker with an L1ID outside the run",
+    "second marker one trigger long", "event after the run with a wrong L1ID"};
+
+enum { SAT_RUN = 65540 };
+
+static int run_saturation(int fault) {
+  unsigned symbols[16];
+  int count, errors;
+  long rejected = 0, last_write = 0, after;
+  test_item_t items[3];
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("free_service_positions", 1);
+
+  symbol(4, 4, 0);
+  symbol(8, 2, 0);
+  for (long s = 12; s < 200; s += 4) symbol(s, s == 104 ? 1 : 4, s == 104 ? 0x8 << 5 | 26 : 0);
+  for (long s = 200; rejected < SAT_RUN; s += 4) {
+    if (s % 800 == 200) {
+      count = 0;
+      queue_write(symbols, &count, 0x01, 500);
+      send_at(s, symbols, count);
+      last_write = s + 8;
+      s += 8;
+    } else {
+      unsigned pattern = SAT_RUN - rejected >= 4 ? 0xF : (1u << (SAT_RUN - rejected)) - 1;
+      symbol(s, 1, pattern << 5 | (unsigned)(s / 4 % 32));
+      rejected += SAT_RUN - rejected >= 4 ? 4 : SAT_RUN - rejected;
+    }
+  }
+  after = (last_write + 1200) / 4 * 4;
+  for (long s = last_write + 4; s < after + 200; s += 4) {
+    if (s == after && fault != SAT_NO_EVENT) {
+      symbol(s, 1, 0x8 << 5 | (unsigned)(s / 4 % 32));
+    } else {
+      symbol(s, 4, 0);
+    }
+  }
+
+  event_header(&items[0], 26 << 2 | 3, 100 - 8, 0);
+  send_stream(0, items, 1, 150);
+
+  count = 0;
+  marker(&items[count++], 1, fault == SAT_SHORT ? 65534 : 65535);
+  if (fault == SAT_SPLIT || fault == SAT_CONTINUATION_LONG) {
+    marker(&items[count++], 0, fault == SAT_CONTINUATION_LONG ? 6 : 5);
+  } else if (fault == SAT_LATE_SPLIT) {
+    marker(&items[count++], 2, 3);
+  } else if (fault == SAT_WRONG_CONTINUATION) {
+    marker(&items[count++], 7, 5);
+  }
+  if (fault != SAT_NO_EVENT) {
+    event_header(&items[count++], (unsigned)(after / 4 % 32) << 2 | 3, (unsigned)(after - 4 - 8),
+                 fault == SAT_EVENT_L1ID ? 6 : 5);
+  }
+  send_stream(1, items, count, after + 100);
+
+  errors = nd_model_finish();
+  printf("saturated marker with fault '%s': %d errors, %ld checks\n", saturation_name[fault],
+         errors, nd_model_checks());
+  return errors;
+}
+
+/*
+ * An ECR as the first symbol after a lock regain, in crossing 300, with the
+ * hit-OR rise of pixel (0,0) in 298. With the strobe 2 cycles late the hit-OR
+ * reaches the trigger unit in phase 0 of 300, ahead of the ECR, so the trigger
+ * keeps the old count (L1ID 1) and the rise in 330 gets 0. With the strobe 1
+ * cycle late it arrives in phase 1 and takes the new count, 0 and then 1.
+ */
+enum { REGAIN_TWO, REGAIN_ONE, REGAIN_TWO_NEW, REGAIN_ONE_OLD, REGAIN_CASES };
+
+static const char *const regain_name[REGAIN_CASES] = {
+    "none, 2 cycles late", "none, 1 cycle late", "2 cycles late with the new count",
+    "1 cycle late with the old count"};
+
+static int run_regain_ecr(int fault) {
+  static const long rises[] = {100, 298, 330};
+  int late = fault == REGAIN_TWO || fault == REGAIN_TWO_NEW ? 2 : 1;
+  int old_count = fault == REGAIN_TWO || fault == REGAIN_ONE_OLD;
+  unsigned l1ids[] = {0, old_count ? 1 : 0, old_count ? 0 : 1};
+  unsigned symbols[16];
+  int count, errors;
+  test_item_t item;
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("free_service_positions", 1);
+
+  nd_model_lock(200, 0);
+  nd_model_lock(290, 1);
+  nd_model_strobe_late(300, late);
+  for (long s = 4; s < 1000; s += 4) {
+    count = 0;
+    if (s == 8) {
+      symbol(s, 2, 0);
+    } else if (s == 20) {
+      queue_write(symbols, &count, 0x12, 0x0040);
+    } else if (s == 32) {
+      queue_write(symbols, &count, 0x03, 1);
+    } else if (s == 300) {
+      symbol(s, 3, 0);
+    } else if ((s > 20 && s <= 28) || (s > 32 && s <= 40)) {
+      continue;
+    } else {
+      symbol(s, 4, 0);
+    }
+    if (count) send_at(s, symbols, count);
+  }
+  for (int k = 0; k < 3; k++) hit(0, 0, rises[k], rises[k] + 1);
+
+  for (int k = 0; k < 3; k++) {
+    long t = rises[k] + 500;
+    event_header(&item, (unsigned)k, (unsigned)(t - 8), l1ids[k]);
+    item.flags = 2;
+    add_hit(&item, 0, 0, 1);
+    send_stream((unsigned)k, &item, 1, t + 15);
+  }
+
+  errors = nd_model_finish();
+  printf("ECR at a lock regain with fault '%s': %d errors, %ld checks\n", regain_name[fault],
+         errors, nd_model_checks());
+  return errors;
+}
+
+/*
+ * Rejections of a full table around an ECR, L = 500, W = 1, BCR at 8. The
+ * symbols of 604 to 632 carry four triggers each, for crossings 600 to 631, with
+ * L1IDs 0 to 31, and their events stay in the table until 700. An ECR at 636
+ * comes before the triggers of 640 and 644, which the full table rejects with
+ * L1IDs 0 and 1. The trigger of 804 is accepted with L1ID 2.
+ */
+enum { FULL_CLEAN, FULL_EVENT_PLUS_ONE, FULL_NO_RESTART, FULL_MARKER_EARLY, FULL_CASES };
+
+static const char *const full_name[FULL_CASES] = {
+    "none", "marker after the last event with its L1ID + 1", "event after the run with the ECR ignored",
+    "marker between the events of the full table"};
+
+static int run_full_ecr(int fault) {
+  static test_item_t items[18];
+  int count, errors;
+  lane_state = (1ULL << 58) - 1;
+  nd_model_init(ROWS, COLS, CHIP);
+  nd_model_option("free_service_positions", 1);
+
+  for (long s = 4; s < 900; s += 4) {
+    if (s == 8) {
+      symbol(s, 2, 0);
+    } else if (s >= 604 && s <= 632) {
+      symbol(s, 1, 0xF << 5 | (unsigned)(s / 4 % 32));
+    } else if (s == 636) {
+      symbol(s, 3, 0);
+    } else if (s == 640 || s == 644 || s == 804) {
+      symbol(s, 1, 0x8 << 5 | (unsigned)(s / 4 % 32));
+    } else {
+      symbol(s, 4, 0);
+    }
+  }
+
+  for (int half = 0; half < 2; half++) {
+    count = 0;
+    for (int k = 16 * half; k < 16 * half + 16; k++) {
+      long symbol_crossing = 604 + 4 * (k / 4);
+      unsigned bit = 3 - (unsigned)(k % 4);
+      event_header(&items[count++], (unsigned)(symbol_crossing / 4 % 32) << 2 | bit,
+                   (unsigned)(symbol_crossing - 1 - bit - 8), (unsigned)k);
+      if (k == 27 && fault == FULL_MARKER_EARLY) marker(&items[count++], 0, 2);
+    }
+    if (half == 1 && fault != FULL_MARKER_EARLY)
+      marker(&items[count++], fault == FULL_EVENT_PLUS_ONE ? 32 : 0, 2);
+    send_stream((unsigned)half, items, count, 700 + 20 * half);
+  }
+
+  event_header(&items[0], (804 / 4 % 32) << 2 | 3, 800 - 8, fault == FULL_NO_RESTART ? 34 : 2);
+  send_stream(2, items, 1, 850);
+
+  errors = nd_model_finish();
+  printf("full table around an ECR with fault '%s': %d errors, %ld checks\n", full_name[fault],
+         errors, nd_model_checks());
+  return errors;
+}
+
 int main(void) {
+  for (int fault = 0; fault < ECR_CASES; fault++) {
+    char what[112];
+    int clean = fault <= ECR_SPLIT_BEFORE_ECR;
+    snprintf(what, sizeof(what), "ECR marker case '%s' must %s", ecr_name[fault],
+             clean ? "pass" : "be reported");
+    expect(clean ? run_ecr_markers(fault) == 0 : run_ecr_markers(fault) > 0, what);
+  }
+  expect(run_full_ecr(FULL_CLEAN) == 0, "a full table's marker after an ECR must pass");
+  for (int fault = FULL_EVENT_PLUS_ONE; fault < FULL_CASES; fault++) {
+    char what[112];
+    snprintf(what, sizeof(what), "full table fault '%s' must be reported", full_name[fault]);
+    expect(run_full_ecr(fault) > 0, what);
+  }
+  for (int fault = 0; fault < SELF_CASES; fault++) {
+    char what[112];
+    int clean = fault <= SELF_SPLIT_AT_ECR;
+    snprintf(what, sizeof(what), "self-trigger ECR case '%s' must %s", self_name[fault],
+             clean ? "pass" : "be reported");
+    expect(clean ? run_self_ecr(fault) == 0 : run_self_ecr(fault) > 0, what);
+  }
+  for (int fault = 0; fault < REGAIN_CASES; fault++) {
+    char what[112];
+    int clean = fault <= REGAIN_ONE;
+    snprintf(what, sizeof(what), "regain ECR case '%s' must %s", regain_name[fault],
+             clean ? "pass" : "be reported");
+    expect(clean ? run_regain_ecr(fault) == 0 : run_regain_ecr(fault) > 0, what);
+  }
+  for (int fault = 0; fault < SAT_CASES; fault++) {
+    char what[112];
+    int clean = fault <= SAT_NO_EVENT;
+    snprintf(what, sizeof(what), "saturation case '%s' must %s", saturation_name[fault],
+             clean ? "pass" : "be reported");
+    expect(clean ? run_saturation(fault) == 0 : run_saturation(fault) > 0, what);
+  }
+
   expect(run_mask(MASK_CLEAN) == 0, "a mask applied with the word two crossings on must pass");
   expect(run_mask(MASK_INJECTION) == 0,
          "a mask moved past an injection word must pass");
