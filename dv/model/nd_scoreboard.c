@@ -7,7 +7,7 @@
 
 #include "nd_model_priv.h"
 
-enum { TABLE_ENTRIES = 32, SETTLE_CROSSINGS = 1024 };
+enum { TABLE_ENTRIES = 32, SETTLE_CROSSINGS = 1024, MARKER_SATURATED = 65535 };
 
 /* A resync is applied at most this many crossings after its bound ran out */
 enum { RESYNC_APPLY_MARGIN = 32, DECIDE_DELAY = 7, COLUMN_REACH = 16, REG_RESYNC_BOUND = 0x08 };
@@ -122,39 +122,65 @@ static int compare_long(const void *a, const void *b) {
   return x < y ? -1 : x > y;
 }
 
+/* Triggers rejected in the run of one marker */
+static void take_rejected(nd_epoch_t *state, long from, long to, long item) {
+  for (long t = from; t < to; t++) {
+    state->triggers.data[t].accepted = 0;
+    state->triggers.data[t].item = item;
+    stats->rejected++;
+  }
+}
+
 /* Triggers against events and markers, in order */
 static void match_items(nd_epoch_t *state, nd_decoder_t *decoder, long first, long last, int cut) {
   long t = 0;
   long count = state->triggers.size;
   int self_offset = -1;
   long bcid_offset = -1;
+  long saturated = -1;
 
   for (long i = first; i < last; i++) {
     nd_item_t *item = &decoder->items.data[i];
     if (item->kind == ND_ITEM_MARKER) {
+      long start = t;
       nd_check();
       if (t >= count) {
         nd_error("item %ld: marker L1ID %u count %u, but every trigger is accounted for", i - first,
                  item->first_l1id, item->count);
+        saturated = -1;
         continue;
       }
-      if (item->first_l1id != state->triggers.data[t].l1id) {
+
+      /* A run behind a saturated count may go on unmarked up to this marker's first trigger */
+      if (saturated >= 0) {
+        while (start < count && state->triggers.data[start].l1id != item->first_l1id) start++;
+        if (start == count) start = t;
+      }
+      if (item->first_l1id != state->triggers.data[start].l1id) {
         nd_error("item %ld: marker first L1ID %u, expected %u (trigger at crossing %ld)", i - first,
-                 item->first_l1id, state->triggers.data[t].l1id, state->triggers.data[t].crossing);
+                 item->first_l1id, state->triggers.data[start].l1id,
+                 state->triggers.data[start].crossing);
       }
-      for (unsigned c = 0; c < item->count && t < count; c++, t++) {
-        state->triggers.data[t].accepted = 0;
-        state->triggers.data[t].item = i;
-        stats->rejected++;
+      take_rejected(state, t, start, saturated);
+      t = start;
+
+      nd_check();
+      if (item->count > count - t) {
+        nd_error("item %ld: marker first L1ID %u count %u, but only %ld triggers are left",
+                 i - first, item->first_l1id, item->count, count - t);
       }
+      take_rejected(state, t, item->count > count - t ? count : t + item->count, i);
+      t = item->count > count - t ? count : t + item->count;
+      saturated = item->count == MARKER_SATURATED ? i : -1;
       stats->markers++;
       continue;
     }
 
-    /* Event: find its trigger, allowing a few unexplained ones to be skipped */
+    /* Event: find its trigger, allowing a few unexplained ones to be skipped, or any number
+       behind a saturated marker */
     {
       long found = -1;
-      for (long j = t; j < count && j < t + 64; j++) {
+      for (long j = t; j < count && (saturated >= 0 || j < t + 64); j++) {
         nd_trigger_t *trigger = &state->triggers.data[j];
         int tag_ok = trigger->self ? 1 : item->ext_tag == trigger->ext_tag;
         int l1id_ok = !item->mode.l1id_enable || item->l1id == trigger->l1id;
@@ -171,14 +197,18 @@ static void match_items(nd_epoch_t *state, nd_decoder_t *decoder, long first, lo
                  t < count ? state->triggers.data[t].ext_tag : 0,
                  t < count ? state->triggers.data[t].l1id : 0,
                  t < count ? state->triggers.data[t].crossing : -1L);
+        saturated = -1;
         continue;
       }
-      if (found > t) {
+      if (found > t && saturated >= 0) {
+        take_rejected(state, t, found, saturated);
+      } else if (found > t) {
         nd_error("triggers %ld to %ld (first at crossing %ld, tag 0x%02x) have neither event nor "
                  "marker",
                  t, found - 1, state->triggers.data[t].crossing, state->triggers.data[t].ext_tag);
       }
       t = found;
+      saturated = -1;
     }
     {
       nd_trigger_t *trigger = &state->triggers.data[t];
@@ -216,6 +246,13 @@ static void match_items(nd_epoch_t *state, nd_decoder_t *decoder, long first, lo
       ND_PUSH(stats->arrival_latency, item->last_crossing - trigger->arrival);
       t++;
     }
+  }
+  if (t < count && saturated >= 0) {
+    nd_note("%ld triggers from crossing %ld go on the run of a saturated marker with no event after "
+            "it",
+            count - t, state->triggers.data[t].crossing);
+    take_rejected(state, t, count, saturated);
+    t = count;
   }
   if (t < count) {
     if (cut) {
@@ -256,21 +293,48 @@ static void close_bounds(const nd_epoch_t *state, const nd_trigger_t *trigger, l
   *high = trigger->crossing + wide - 1 + DECIDE_DELAY;
 }
 
-/* The accepted trigger that last took the tag trigger j would get, or -1. Tags go round
-   robin over the accepted triggers of the reset period. */
-static long tag_owner(const nd_epoch_t *state, long j) {
-  long accepted = 0;
-  for (long k = j - 1; k >= 0; k--) {
-    const nd_trigger_t *earlier = &state->triggers.data[k];
-    if (earlier->item < 0 || !earlier->accepted) continue;
-    if (++accepted == TABLE_ENTRIES) return k;
+/* Accepted triggers of the reset period in order. For each trigger, the accepted trigger
+   that last took the tag it would get, or -1, because tags go round robin over the accepted
+   triggers. Runs of tens of thousands of rejections are checked, so this is worked out once
+   instead of by a search back from every trigger. */
+typedef struct {
+  long *accepted;
+  long accepted_count;
+  long *owner;
+} accept_order_t;
+
+static void accept_order(const nd_epoch_t *state, accept_order_t *order) {
+  long count = state->triggers.size;
+  order->accepted = malloc((size_t)(count + 1) * sizeof(long));
+  order->owner = malloc((size_t)(count + 1) * sizeof(long));
+  order->accepted_count = 0;
+  for (long j = 0; j < count; j++) {
+    const nd_trigger_t *trigger = &state->triggers.data[j];
+    long taken = order->accepted_count;
+    order->owner[j] = taken >= TABLE_ENTRIES ? order->accepted[taken - TABLE_ENTRIES] : -1;
+    if (trigger->item >= 0 && trigger->accepted) order->accepted[order->accepted_count++] = j;
   }
-  return -1;
+}
+
+static void free_accept_order(accept_order_t *order) {
+  free(order->accepted);
+  free(order->owner);
+}
+
+/* Accepted triggers before trigger j whose events left in its arrival crossing or later */
+static long held_at(const nd_epoch_t *state, const nd_decoder_t *decoder,
+                    const accept_order_t *order, long j) {
+  long held = 0;
+  for (long a = 0; a < order->accepted_count && order->accepted[a] < j; a++) {
+    const nd_trigger_t *earlier = &state->triggers.data[order->accepted[a]];
+    if (decoder->items.data[earlier->item].last_crossing >= state->triggers.data[j].arrival) held++;
+  }
+  return held;
 }
 
 /* Whether the tag trigger j would get may still have been open at its arrival */
-static int tag_open_possible(const nd_epoch_t *state, long j) {
-  long owner = tag_owner(state, j), low, high;
+static int tag_open_possible(const nd_epoch_t *state, const accept_order_t *order, long j) {
+  long owner = order->owner[j], low, high;
   if (owner < 0) return 0;
   close_bounds(state, &state->triggers.data[owner], state->settles.size, &low, &high);
   return high + CLOSE_MARGIN >= state->triggers.data[j].arrival;
@@ -278,6 +342,7 @@ static int tag_open_possible(const nd_epoch_t *state, long j) {
 
 /* Settling bounds and the plausibility of every rejection */
 static void check_rejections(nd_epoch_t *state, nd_decoder_t *decoder, int any_timeout) {
+  accept_order_t order;
   for (long s = 0; s < state->settles.size; s++) {
     nd_settle_t *settle = &state->settles.data[s];
     long latest = settle->write, closed = settle->write;
@@ -307,6 +372,7 @@ static void check_rejections(nd_epoch_t *state, nd_decoder_t *decoder, int any_t
             settle->latency, settle->window, settle->write, settle->apply_low, settle->apply_high);
   }
 
+  accept_order(state, &order);
   for (long j = 0; j < state->triggers.size; j++) {
     nd_trigger_t *trigger = &state->triggers.data[j];
     int settling_possible = 0, settling_certain = 0;
@@ -322,7 +388,7 @@ static void check_rejections(nd_epoch_t *state, nd_decoder_t *decoder, int any_t
     }
     nd_check();
     if (trigger->accepted) {
-      long owner = tag_owner(state, j);
+      long owner = order.owner[j];
       if (settling_certain) {
         nd_error("trigger at crossing %ld (tag 0x%02x) accepted in crossing %ld while settling",
                  trigger->crossing, trigger->ext_tag, trigger->arrival);
@@ -340,14 +406,9 @@ static void check_rejections(nd_epoch_t *state, nd_decoder_t *decoder, int any_t
       }
       continue;
     }
-    if (settling_possible || any_timeout || tag_open_possible(state, j)) continue;
+    if (settling_possible || any_timeout || tag_open_possible(state, &order, j)) continue;
     {
-      long held = 0;
-      for (long k = 0; k < j; k++) {
-        const nd_trigger_t *earlier = &state->triggers.data[k];
-        if (earlier->accepted && decoder->items.data[earlier->item].last_crossing >= trigger->arrival)
-          held++;
-      }
+      long held = held_at(state, decoder, &order, j);
       if (held < TABLE_ENTRIES) {
         nd_error("trigger at crossing %ld (L1ID %u) rejected, but at most %ld table entries were "
                  "held, the tag it would take had closed and no settling was in progress",
@@ -355,6 +416,7 @@ static void check_rejections(nd_epoch_t *state, nd_decoder_t *decoder, int any_t
       }
     }
   }
+  free_accept_order(&order);
 }
 
 /* Hits of one event */
@@ -1207,11 +1269,11 @@ static const int trigger_counters[TRIGGER_COUNTERS] = {
     MON_SELF_TRIGGERS};
 
 /* Counters a trigger goes to: bit set in certain if always, in possible if maybe */
-static void trigger_classes(const nd_epoch_t *state, const nd_decoder_t *decoder, long j,
-                            int any_timeout, unsigned *certain, unsigned *possible) {
+static void trigger_classes(const nd_epoch_t *state, const nd_decoder_t *decoder,
+                            const accept_order_t *order, long j, int any_timeout,
+                            unsigned *certain, unsigned *possible) {
   const nd_trigger_t *trigger = &state->triggers.data[j];
   int settling = 0, full = any_timeout;
-  long held = 0;
   *certain = 1u << 0;
   *possible = 1u << 0;
   if (trigger->self) {
@@ -1233,13 +1295,8 @@ static void trigger_classes(const nd_epoch_t *state, const nd_decoder_t *decoder
         trigger->arrival <= settle->apply_high + SETTLE_CROSSINGS + 2)
       settling = 1;
   }
-  for (long k = 0; k < j; k++) {
-    const nd_trigger_t *earlier = &state->triggers.data[k];
-    if (earlier->accepted && earlier->item >= 0 &&
-        decoder->items.data[earlier->item].last_crossing >= trigger->arrival)
-      held++;
-  }
-  if (held >= TABLE_ENTRIES || tag_open_possible(state, j)) full = 1;
+  if (held_at(state, decoder, order, j) >= TABLE_ENTRIES || tag_open_possible(state, order, j))
+    full = 1;
   if (full == settling) {
     *possible |= 3u << 2;
   } else {
@@ -1273,8 +1330,11 @@ static void check_trigger_counters(nd_epoch_t *state, const nd_decoder_t *decode
   unsigned *certain = malloc((size_t)(count + 1) * sizeof(unsigned));
   unsigned *possible = malloc((size_t)(count + 1) * sizeof(unsigned));
   long low[TRIGGER_COUNTERS], high[TRIGGER_COUNTERS];
+  accept_order_t order;
+  accept_order(state, &order);
   for (long j = 0; j < count; j++)
-    trigger_classes(state, decoder, j, any_timeout, &certain[j], &possible[j]);
+    trigger_classes(state, decoder, &order, j, any_timeout, &certain[j], &possible[j]);
+  free_accept_order(&order);
 
   /* Register reads, the high half only straight after the low half of the same counter */
   for (long k = 0; k < state->reads.size; k++) {
