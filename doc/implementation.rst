@@ -571,5 +571,5 @@ Other limits
 - The periphery die has no fill cells, and no DRC or LVS but the router's has been run on any GDS.
 - Every routed netlist but the hop's was synthesized with the synthesis constraints, not the layout's.
 - Padding every link to full-size depth costs about 230,000 flops in the chip.
-- A rejection marker's count saturates at 65,535, so a receiver takes a longer run's length from the next event's L1ID, and the stream packer stalls for a few cycles at every stream boundary.
+- A rejection marker's count saturates at 65,535, so a receiver takes a longer run's length from the next event's L1ID, which gives only the part after an ECR inside the run. The stream packer stalls for a few cycles at every stream boundary.
 - A disabled column drops and counts its matched slots at the first crossing edge its cores see the disable, so ``HITS_DROPPED`` can count a disable a few crossings before its resync.

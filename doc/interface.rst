@@ -305,8 +305,14 @@ consecutive, and it still takes an L1ID. It leaves a marker in the output. A
 marker gives the L1ID of the first of a run of consecutive rejected triggers
 and their count. A run can be split over several adjacent markers, and the
 markers between two events stand for the triggers that came between them.
+For example, while the event with L1ID 1 still waits in the event builder,
+an ECR comes and the next two triggers are rejected. They take L1IDs 0 and 1,
+so the marker after the event gives L1ID 0 and count 2.
+
 The count saturates at 65,535. A longer run is still seen in full from the
 L1ID of the event after the marker, because every trigger takes an L1ID.
+When an ECR falls inside such a run, that L1ID gives only the part of the
+run after the ECR.
 
 Settling
 ~~~~~~~~

@@ -89,6 +89,12 @@ hit seen in an event is counted stored, and a hit missing from an event whose
 window holds it is counted lost. The model and decoder have C tests of their own
 (``model_reference`` and ``model_decoder``).
 
+The scoreboard checks every marker's first L1ID against the model's L1ID of
+the first trigger not yet accounted for, so a run that starts after an ECR is
+checked like any other. The cover point ``rejection_after_ecr_c`` of
+``nd_trigger_table`` marks a rejection that joins a waiting event with an ECR
+between them.
+
 Pixel configuration follows the specification's section "Pixel configuration
 timing". A pixel write applies from the broadcast word two crossings after
 its last symbol, or three when that word carries an injection, and a column
