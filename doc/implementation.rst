@@ -573,3 +573,4 @@ Other limits
 - Padding every link to full-size depth costs about 230,000 flops in the chip.
 - A rejection marker's count saturates at 65,535, so a receiver takes a longer run's length from the next event's L1ID, which gives only the part after an ECR inside the run. The stream packer stalls for a few cycles at every stream boundary.
 - A disabled column drops and counts its matched slots at the first crossing edge its cores see the disable, so ``HITS_DROPPED`` can count a disable a few crossings before its resync.
+- A core's count of closed tags not yet gathered stops at 32 while its column waits for the resync that follows an enable. The builder does not read the column until then, so its cores stall on the full link while the closes go on, and the resync replaces the count. Elsewhere a tag closes again only after every core has gathered it, so the count never passes 32.
