@@ -309,10 +309,13 @@ For example, while the event with L1ID 1 still waits in the event builder,
 an ECR comes and the next two triggers are rejected. They take L1IDs 0 and 1,
 so the marker after the event gives L1ID 0 and count 2.
 
-The count saturates at 65,535. A longer run is still seen in full from the
-L1ID of the event after the marker, because every trigger takes an L1ID.
-When an ECR falls inside such a run, that L1ID gives only the part of the
-run after the ECR.
+An ECR inside a run does not end it. The marker then counts the triggers
+after the ECR too, and their L1IDs start again from 0, so the marker gives
+L1ID 5 and count 2 for two rejected triggers with an ECR between them.
+
+The count saturates at 65,535. The length of a longer run can still be taken,
+modulo 256, from the L1ID of the event after the marker, because every
+trigger takes an L1ID, but only for the part of the run after its last ECR.
 
 Settling
 ~~~~~~~~
