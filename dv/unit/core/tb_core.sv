@@ -134,6 +134,30 @@ module tb_core;
       most_waiting_tags = int'(u_second.u_ctrl.outstanding);
   end
 
+  // Closes a core did not add to its count, seen at its crossing clock. A
+  // resync edge replaces the count, so its close is left out.
+  int closes_held;
+  bit [Cores-1:0] close_due;
+  logic [Cores-1:0][ClosedCountWidth-1:0] total_before;
+
+  always @(posedge u_top.clk_bx) begin
+    if (rst_n && close_due[0]
+        && (u_top.u_ctrl.close_total_q != ClosedCountWidth'(total_before[0] + 1'b1))) begin
+      closes_held++;
+    end
+    close_due[0] = rst_n && u_top.u_ctrl.bcast_i.close_valid && !u_top.u_ctrl.resync_i;
+    total_before[0] = u_top.u_ctrl.close_total_q;
+  end
+
+  always @(posedge u_second.clk_bx) begin
+    if (rst_n && close_due[1]
+        && (u_second.u_ctrl.close_total_q != ClosedCountWidth'(total_before[1] + 1'b1))) begin
+      closes_held++;
+    end
+    close_due[1] = rst_n && u_second.u_ctrl.bcast_i.close_valid && !u_second.u_ctrl.resync_i;
+    total_before[1] = u_second.u_ctrl.close_total_q;
+  end
+
   // A resync drops whatever the chain holds, so an item may vanish at its
   // edge, and a disabled core drops it in any cycle
   logic resync_edge;
@@ -192,6 +216,13 @@ module tb_core;
   // Cycles the output is held from phase 5 of the crossing before
   int hold_cycles_plan[int];
   bit disable_plan[int];
+  // Crossings in which the builder hands over every closed tag without this
+  // column, as it does while the column is disabled or waits for its resync
+  bit hand_over_plan[int];
+  int waiting_closes;
+  int handed_over_tags;
+  // Most tags closed at once and not yet seen at the output
+  int most_closed_tags;
   // Trigger unit played by the testbench
   int trigger_tag_at[int];
   int next_tag;
@@ -229,6 +260,8 @@ module tb_core;
     int last_close;
     bit certain_free;
     bit tentative;
+    // Tags of the run that the builder handed over without this column
+    bit [WindowMax-1:0] handed_over;
   } model_slot_t;
 
   model_slot_t slots[AllRegions][$];
@@ -442,6 +475,12 @@ module tb_core;
       int tag;
       bit received;
       tag = (slot.first_tag + offset) % NumTags;
+      // The builder passed the column for this tag, so its record is still
+      // in the core or its slot still owes it
+      if (slot.handed_over[offset]) begin
+        closed_left++;
+        continue;
+      end
       received = 1'b0;
       foreach (received_records[tag][item]) begin
         if (received_records[tag][item] == key) received = 1'b1;
@@ -463,6 +502,35 @@ module tb_core;
       for (int index = 0; index < slots[region].size(); index++) begin
         if (slots[region][index].state == 2) drop_bounds(region, index);
       end
+    end
+  endfunction
+
+  // The builder hands the closed tags over in order without this column, and
+  // the trigger side takes them again. The slots matched for them stay in
+  // the regions until a resync or disable drops them.
+  function automatic void hand_over_closed();
+    while (tag_closed[expected_done_tag]) begin
+      int tag;
+      tag = expected_done_tag;
+      for (int region = 0; region < AllRegions; region++) begin
+        for (int index = 0; index < slots[region].size(); index++) begin
+          int offset;
+          int run;
+          if (slots[region][index].state != 2) continue;
+          offset = (tag - slots[region][index].first_tag + NumTags) % NumTags;
+          run = (slots[region][index].last_tag - slots[region][index].first_tag + NumTags)
+              % NumTags + 1;
+          if (offset < run) slots[region][index].handed_over[offset] = 1'b1;
+        end
+      end
+      expected_records[tag].delete();
+      received_records[tag].delete();
+      last_rank[tag] = 0;
+      tag_has_records[tag] = 1'b0;
+      tag_busy[tag] = 1'b0;
+      tag_closed[tag] = 1'b0;
+      expected_done_tag = (tag + 1) % NumTags;
+      handed_over_tags++;
     end
   endfunction
 
@@ -968,6 +1036,7 @@ module tb_core;
         slot.last_close = 0;
         slot.certain_free = 1'b0;
         slot.tentative = 1'b0;
+        slot.handed_over = '0;
         if (busy + unsure < RegionSlots) begin
           slots[region].push_back(slot);
           edge_stored[core] += lead_count;
@@ -1075,6 +1144,17 @@ module tb_core;
       tag_closed[word.close_tag]  = 1'b1;
       close_cycle[word.close_tag] = cycle;
     end
+    if (hand_over_plan.exists(n)) begin
+      if (word.close_valid && column_enable) waiting_closes++;
+      hand_over_closed();
+    end
+
+    begin
+      int closed_tags;
+      closed_tags = 0;
+      for (int tag = 0; tag < NumTags; tag++) closed_tags += tag_closed[tag];
+      if (closed_tags > most_closed_tags) most_closed_tags = closed_tags;
+    end
 
     // Trigger of this crossing
     if (trigger_plan.exists(n) && !tag_busy[next_tag]) begin
@@ -1152,6 +1232,7 @@ module tb_core;
     hold_ready_plan.delete();
     hold_cycles_plan.delete();
     disable_plan.delete();
+    hand_over_plan.delete();
   endtask
 
   task automatic start_case(string name, int case_latency, int case_window);
@@ -1842,6 +1923,118 @@ module tb_core;
     if (most_waiting_tags <= 16) fail("no core held more closed tags than its queue depth");
   endtask
 
+  // The column is disabled and enabled again under a stalled output, and its
+  // resync comes only after many more closes, which the builder hands over
+  // without it. The cores stall on the full chain while the tags close, so
+  // their count of owed tags reaches every tag and must stop there until the
+  // resync replaces it. With hits in the wait, the first tags after the
+  // enable come every third crossing, so the core queues take records for
+  // them before they fill, and the resync drops those records and the slots
+  // still matched.
+  task automatic case_late_resync(int resync, int closes_planned, bit hits_in_wait);
+    localparam int Enable = 180;
+    int held_before;
+    clear_plan();
+    crossings = resync + 200;
+    ready_percent = 90;
+
+    // Ordinary traffic, all handed over before the output stalls
+    random_hits(5, 110, 10, 5, 2'b11);
+    random_triggers(25, 130, 40);
+    for (int n = 145; n <= resync; n++) hold_ready_plan[n] = 1'b1;
+
+    // Disabled from 150, enabled at 180
+    for (int n = 150; n < Enable; n++) disable_plan[n] = 1'b1;
+    for (int n = 150; n <= resync - 2; n++) hand_over_plan[n] = 1'b1;
+    random_hits(150, Enable - 1, 10, 5, 2'b11);
+    for (int n = 150; n < Enable; n += 2) trigger_plan[n] = 1'b1;
+    if (hits_in_wait) begin
+      random_hits(Enable, Enable + 40, 15, 3, 2'b11);
+      random_hits(Enable + 41, resync - 30, 4, 4, 2'b11);
+      for (int n = Enable; n < Enable + 60; n += 3) trigger_plan[n] = 1'b1;
+      for (int n = Enable + 60; n <= resync - 8; n++) trigger_plan[n] = 1'b1;
+    end else begin
+      for (int n = Enable; n <= resync - 8; n++) trigger_plan[n] = 1'b1;
+    end
+    op_plan[resync] = pixel_op(BcastResync, 0, 0, 0, 16'd0);
+
+    // Ordinary traffic after the resync
+    random_hits(resync + 2, crossings - 40, 10, 5, 2'b11);
+    random_triggers(resync + 5, crossings, 40);
+
+    waiting_closes = 0;
+    handed_over_tags = 0;
+    most_waiting_tags = 0;
+    held_before = closes_held;
+    start_case($sformatf(
+               "resync %0d crossings after the enable, output stalled%s",
+               resync - Enable,
+               hits_in_wait ? ", hits in the wait" : ""
+               ), 20, 2);
+    finish_case(80);
+    $display("[%s] %0d closes in the wait, %0d tags handed over, %0d closes held back", case_name,
+             waiting_closes, handed_over_tags, closes_held - held_before);
+
+    // The planned situation came about
+    if (waiting_closes <= closes_planned) begin
+      fail($sformatf(
+           "%0d closes between the enable and the resync, more than %0d planned",
+           waiting_closes,
+           closes_planned
+           ));
+    end
+    if (closes_held == held_before) fail("no core held a close back");
+    if (most_waiting_tags != NumTags) begin
+      fail($sformatf("a core owed at most %0d closed tags, not %0d", most_waiting_tags, NumTags));
+    end
+  endtask
+
+  // Every region of both cores holds four slots, one a crossing, that the
+  // first tag selects, so neither core ends that tag while the output
+  // stalls, and every other tag closes behind it. Then the trigger side
+  // refuses triggers until the first done token, and no close can come that
+  // the count would have to hold back. Triggers go on once the output runs.
+  task automatic case_every_tag_owed();
+    localparam int Stamp = 10;
+    int held_before;
+    int dones_before;
+    clear_plan();
+    crossings = 200;
+    ready_percent = 100;
+    for (int region = 0; region < AllRegions; region++) begin
+      for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+        pulse(pixel_of_region(region, pixel), Stamp + pixel, 1 + (region + pixel) % 3);
+      end
+    end
+
+    // Latency 16 and window 4: the trigger of crossing 29 selects stamps 10 to 13
+    for (int n = Stamp + 19; n < 170; n++) trigger_plan[n] = 1'b1;
+    for (int n = 20; n < 110; n++) hold_ready_plan[n] = 1'b1;
+    random_hits(120, crossings - 40, 10, 5, 2'b11);
+
+    most_waiting_tags = 0;
+    most_closed_tags = 0;
+    held_before = closes_held;
+    dones_before = dones_checked;
+    start_case("every tag closed and owed behind a stalled output", 16, 4);
+    finish_case(60);
+    $display("[%s] %0d tags, at most %0d closed and %0d owed by a core, %0d closes held back",
+             case_name, trigger_tag_at.size(), most_closed_tags, most_waiting_tags,
+             closes_held - held_before);
+
+    if (most_waiting_tags != NumTags) begin
+      fail($sformatf("a core owed at most %0d closed tags, not %0d", most_waiting_tags, NumTags));
+    end
+    if (closes_held != held_before) begin
+      fail($sformatf("%0d closes held back in a column never disabled", closes_held - held_before));
+    end
+    if (most_closed_tags != NumTags) fail($sformatf("at most %0d tags closed", most_closed_tags));
+    if (dones_checked - dones_before != trigger_tag_at.size()) begin
+      fail($sformatf(
+           "%0d done tokens for %0d tags", dones_checked - dones_before, trigger_tag_at.size()));
+    end
+  endtask
+
   task automatic case_flush();
     clear_plan();
     crossings = 400;
@@ -2017,6 +2210,7 @@ module tb_core;
     records_checked = 0;
     dones_checked = 0;
     readbacks_checked = 0;
+    closes_held = 0;
     reads_counted_total = 0;
     restart_at_builder = 1'b0;
     restart_behind = 0;
@@ -2059,6 +2253,9 @@ module tb_core;
     case_resync_decides_closed_tag(-1, 2, 0, 1'b1);
     case_flush();
     case_all_tags_waiting();
+    case_every_tag_owed();
+    case_late_resync(255, 40, 1'b0);
+    case_late_resync(400, 128, 1'b1);
     case_configuration();
     case_readback_release();
     case_readback_flush();
