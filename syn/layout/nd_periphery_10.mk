@@ -49,13 +49,14 @@ export GPL_TIMING_DRIVEN = 0
 export FILL_CELLS =
 
 # Timing
-# Hold is repaired to a margin of 50 ps, because the routed wires of a link
+# Hold is repaired to a margin of 70 ps, because the routed wires of a link
 # pipe took up to 32 ps more hold slack at BC than placement's estimate had
-# shown when hold was repaired to zero. The reset step times the clears from
+# shown when hold was repaired to zero, and at a margin of 50 ps one link
+# pipe input still missed hold by 15 ps after routing. The reset step times the clears from
 # placement on, and gives every clear from rst_ni but the release root's two
 # cycles, because those registers take a low input when rst_ni rises.
 export PRE_CTS_TCL = $(LAYOUT_HOME)nd_periphery_reset.tcl
-export HOLD_SLACK_MARGIN = 50
+export HOLD_SLACK_MARGIN = 70
 export POST_GLOBAL_ROUTE_TCL = $(LAYOUT_HOME)nd_periphery_hold.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)corner_report.tcl
 export REPORT_CLOCK_SKEW = 1
