@@ -164,7 +164,10 @@ module tb_trigger_unit;
     PlanSync,
     PlanTrigger,
     PlanBcr,
-    PlanEcr
+    PlanEcr,
+    // A trigger symbol with an ECR in the cycle of its first offer, off the
+    // symbol grid, so that the table sees both in one cycle
+    PlanTriggerEcr
   } plan_kind_e;
 
   typedef struct {
@@ -175,7 +178,8 @@ module tb_trigger_unit;
 
   plan_t symbol_plan[$];
 
-  // Offered triggers, in the order the model expects them
+  // Offered triggers, in the order the model expects them. The L1ID is given
+  // when the table takes the trigger, after any ECR of that cycle.
   typedef struct {
     logic self_made;
     logic [6:0] ext_tag;
@@ -183,6 +187,8 @@ module tb_trigger_unit;
     logic [7:0] l1id;
     longint target;
     longint queued;
+    // Cycle of an external trigger's offer, one a cycle from bit 3 down
+    longint due;
   } offer_t;
 
   offer_t offers[$];
@@ -195,10 +201,12 @@ module tb_trigger_unit;
 
   outcome_t outcomes[$];
 
+  // An event carries the marker written after it, which is empty for a count of 0
   typedef struct {
     logic is_event;
     logic [7:0] l1id;
     int unsigned count;
+    logic [7:0] first_rejected;
   } output_item_t;
 
   output_item_t builder_output[$];
@@ -213,6 +221,9 @@ module tb_trigger_unit;
   int unsigned model_next_tag;
   int model_last_tag;
   logic [7:0] model_l1id;
+  // ECRs so far, and their count when each entry was taken
+  int unsigned model_ecrs;
+  int unsigned entry_ecrs[32];
   longint model_bcr_crossing;
   int unsigned model_self_count;
   logic model_marker_pending;
@@ -256,6 +267,13 @@ module tb_trigger_unit;
   int unsigned count_full_open;
   int unsigned count_wait_close;
   int unsigned count_wrapped_decisions;
+  // First rejection counted in an entry after an ECR, full and settling
+  int unsigned count_ecr_between[2];
+  // ECR in the cycle of an entry's first counted rejection, full and settling
+  int unsigned count_ecr_first[2];
+  int unsigned count_ecr_later;
+  int unsigned count_ecr_marker;
+  int unsigned count_marker_after_ecr;
   int unsigned count_window[5];
   int unsigned count_latency_seen[int unsigned];
 
@@ -279,6 +297,7 @@ module tb_trigger_unit;
   int unsigned release_queue[$];
   logic timing_write_request;
   logic hitor_bits[longint];
+  logic extra_ecr[longint];
 
   // Apply the rules of one crossing edge to the model
   function automatic nd_bcast_t model_word(input longint word);
@@ -419,6 +438,12 @@ module tb_trigger_unit;
           count_ignored += $countones(trig_pattern);
         end
 
+        // An ECR restarts the count for a trigger taken in the same cycle
+        if (ecr) begin
+          model_l1id = '0;
+          model_ecrs++;
+        end
+
         // The trigger offered in this cycle
         if (mon_received != 0) begin
           offer_t offer;
@@ -429,6 +454,12 @@ module tb_trigger_unit;
           end else begin
             offer = offers.pop_front();
             if (cycle - offer.queued > OfferLimit) fail("trigger offered late");
+            if (!offer.self_made && cycle != offer.due) begin
+              fail($sformatf("external trigger offered in cycle %0d, expected %0d", cycle, offer.due
+                   ));
+            end
+            offer.l1id = model_l1id;
+            model_l1id++;
             expect_received = 3'd1;
             expect_self = '0;
             reject = 1'b0;
@@ -453,13 +484,21 @@ module tb_trigger_unit;
                 count_attached++;
                 if (model_entry[model_last_tag].reject_count == '0) begin
                   model_entry[model_last_tag].reject_l1id = offer.l1id;
+                  if (model_ecrs != entry_ecrs[model_last_tag]) begin
+                    count_ecr_between[model_settling]++;
+                  end
+                  if (ecr) count_ecr_first[model_settling]++;
+                end else if (ecr) begin
+                  count_ecr_later++;
                 end
                 if (model_entry[model_last_tag].reject_count != '1) begin
                   model_entry[model_last_tag].reject_count++;
                 end
               end else if (model_marker_pending && !marker_take) begin
+                if (ecr) count_ecr_marker++;
                 model_marker.count++;
               end else begin
+                if (ecr) count_ecr_marker++;
                 if (marker_take) count_take_meet++;
                 model_marker_pending = 1'b1;
                 model_marker.first_l1id = offer.l1id;
@@ -474,6 +513,7 @@ module tb_trigger_unit;
               model_closed[model_next_tag] = 1'b0;
               model_open[model_next_tag] = 1'b1;
               model_accepts++;
+              entry_ecrs[model_next_tag] = model_ecrs;
               model_entry[model_next_tag] = '{
                   ext_tag: offer.ext_tag,
                   bcid: offer.bcid,
@@ -511,11 +551,12 @@ module tb_trigger_unit;
             fail("emit of an entry not closed");
           model_emitted[emit_tag] = 1'b1;
           builder_output.push_back('{is_event: 1'b1, l1id: entries[emit_tag].l1id,
-                                   count: entries[emit_tag].reject_count});
+                                   count: entries[emit_tag].reject_count,
+                                   first_rejected: entries[emit_tag].reject_l1id});
         end
         if (marker_take) begin
-          builder_output.push_back('{is_event: 1'b0, l1id: marker.first_l1id, count: marker.count
-                                   });
+          builder_output.push_back('{is_event: 1'b0, l1id: marker.first_l1id,
+                                   count: marker.count, first_rejected: marker.first_l1id});
         end
         if (release_valid) begin
           model_valid[release_tag]  = 1'b0;
@@ -532,9 +573,9 @@ module tb_trigger_unit;
             offer.ext_tag = 7'(model_self_count);
             offer.target = hit_crossing + longint'(model_latency) + longint'(model_window) - 1;
             offer.bcid = 12'(offer.target - model_bcr_crossing);
-            offer.l1id = model_l1id;
+            offer.l1id = '0;
             offer.queued = cycle;
-            model_l1id++;
+            offer.due = -1;
             model_self_count++;
             offers.push_back(offer);
             expect_self = 3'd1;
@@ -544,8 +585,9 @@ module tb_trigger_unit;
 
         // Symbols
         if (bcr) model_bcr_crossing = crossing;
-        if (ecr) model_l1id = '0;
         if (trig_valid && !config_value.self_trigger) begin
+          longint due;
+          due = cycle + 1;
           for (int bit_index = 3; bit_index >= 0; bit_index--) begin
             if (trig_pattern[bit_index]) begin
               offer_t offer;
@@ -553,9 +595,10 @@ module tb_trigger_unit;
               offer.ext_tag = {trig_tag, 2'(bit_index)};
               offer.target = crossing - 4 + (3 - bit_index);
               offer.bcid = 12'(offer.target - model_bcr_crossing);
-              offer.l1id = model_l1id;
+              offer.l1id = '0;
               offer.queued = cycle;
-              model_l1id++;
+              offer.due = due;
+              due++;
               offers.push_back(offer);
             end
           end
@@ -686,10 +729,20 @@ module tb_trigger_unit;
             trig_pattern = plan.pattern;
             trig_tag = plan.tag;
           end
+          PlanTriggerEcr: begin
+            trig_valid = 1'b1;
+            trig_pattern = plan.pattern;
+            trig_tag = plan.tag;
+            extra_ecr[next_cycle+1] = 1'b1;
+          end
           PlanBcr: bcr = 1'b1;
           PlanEcr: ecr = 1'b1;
           default: ;
         endcase
+      end
+      if (extra_ecr.exists(next_cycle)) begin
+        ecr = 1'b1;
+        extra_ecr.delete(next_cycle);
       end
 
       // Hit-OR of three crossings before
@@ -779,12 +832,21 @@ module tb_trigger_unit;
     symbol_plan.push_back('{kind: PlanTrigger, pattern: pattern, tag: 5'($urandom)});
   endtask
 
+  task automatic queue_ecr_trigger(input logic [3:0] pattern);
+    symbol_plan.push_back('{kind: PlanTriggerEcr, pattern: pattern, tag: 5'($urandom)});
+  endtask
+
+  task automatic queue_ecr();
+    symbol_plan.push_back('{kind: PlanEcr, pattern: '0, tag: '0});
+  endtask
+
   task automatic queue_random(input int unsigned count);
     for (int unsigned n = 0; n < count; n++) begin
       int unsigned pick;
       pick = $urandom_range(99);
       if (pick < 3) symbol_plan.push_back('{kind: PlanBcr, pattern: '0, tag: '0});
-      else if (pick < 6) symbol_plan.push_back('{kind: PlanEcr, pattern: '0, tag: '0});
+      else if (pick < 6) queue_ecr();
+      else if (pick < 8) queue_ecr_trigger(4'($urandom));
       else if (pick < 15) symbol_plan.push_back('{kind: PlanSync, pattern: '0, tag: '0});
       else queue_trigger(4'($urandom));
     end
@@ -891,6 +953,13 @@ module tb_trigger_unit;
     model_next_tag = 0;
     model_last_tag = -1;
     model_l1id = '0;
+    model_ecrs = 0;
+    for (int tag = 0; tag < 32; tag++) entry_ecrs[tag] = 0;
+    count_ecr_between = '{0, 0};
+    count_ecr_first = '{0, 0};
+    count_ecr_later = 0;
+    count_ecr_marker = 0;
+    count_marker_after_ecr = 0;
     model_bcr_crossing = 0;
     model_self_count = 0;
     model_marker_pending = 1'b0;
@@ -969,6 +1038,68 @@ module tb_trigger_unit;
       builder_enable = 1'b1;
       wait_plan_done();
       emit_phase = -1;
+      while (settling) @(posedge clk);
+      drain();
+    end
+
+    // ECRs while rejections join the last entry of a full table, then while
+    // they start markers after the last event has been handed over
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      int unsigned guard;
+      builder_enable = 1'b0;
+      repeat (8) queue_trigger(4'b1111);
+      if (pass == 0) begin
+        queue_ecr();
+        queue_trigger(4'b1011);
+        queue_ecr_trigger(4'b1101);
+      end else begin
+        queue_ecr_trigger(4'b1111);
+        queue_ecr();
+        queue_trigger(4'b0110);
+      end
+      wait_plan_done();
+      if (entry_valid != '1) fail("table not full with the builder stopped");
+      emit_percent = 100;
+      release_percent = 0;
+      take_percent = 30;
+      builder_enable = 1'b1;
+      guard = 0;
+      while (emitted_by_builder != '1 && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      if (guard >= 20000) fail("events of the full table not handed over");
+      queue_ecr_trigger(4'b1111);
+      queue_trigger(4'b0011);
+      queue_ecr();
+      queue_ecr_trigger(4'b1001);
+      wait_plan_done();
+      drain();
+    end
+
+    // ECRs while settling rejections join the last entry
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      builder_enable = 1'b0;
+      queue_trigger(4'b0001);
+      if (pass == 0) queue_ecr();
+      wait_plan_done();
+      pending_latency = model_latency;
+      pending_window  = model_window;
+      @(negedge clk);
+      timing_write_request = 1'b1;
+      if (pass == 0) begin
+        queue_trigger(4'b1111);
+        queue_ecr_trigger(4'b0101);
+      end else begin
+        queue_ecr_trigger(4'b1111);
+        queue_ecr();
+        queue_trigger(4'b0011);
+      end
+      wait_plan_done();
+      emit_percent = 50;
+      release_percent = 50;
+      take_percent = 50;
+      builder_enable = 1'b1;
       while (settling) @(posedge clk);
       drain();
     end
@@ -1084,9 +1215,20 @@ module tb_trigger_unit;
     $display("%0d closes after the release, %0d crossings of an apply waiting for a close",
              count_close_released, count_wait_close);
     $display("%0d rejected full while the tag's last trigger was open", count_full_open);
+    $display("%0d and %0d first rejections of an entry after an ECR (full, settling)",
+             count_ecr_between[0], count_ecr_between[1]);
+    $display("%0d and %0d of them in the ECR's cycle, %0d later ones in an ECR's cycle",
+             count_ecr_first[0], count_ecr_first[1], count_ecr_later);
+    $display("%0d rejections into the pending marker in an ECR's cycle", count_ecr_marker);
+    $display("%0d markers after an event not from the event's l1id + 1", count_marker_after_ecr);
+    if (count_ecr_between[0] == 0 || count_ecr_between[1] == 0 || count_ecr_first[0] == 0 ||
+        count_ecr_first[1] == 0 || count_ecr_later == 0 || count_ecr_marker == 0 ||
+        count_marker_after_ecr == 0) begin
+      fail("some ECR case was never exercised");
+    end
     if (count_accepted == 0 || count_full == 0 || count_settle == 0 || count_self == 0 ||
         count_ignored == 0 || count_attached == 0 || count_emit_meet == 0 ||
-        count_take_meet == 0 || count_closes == 0 || count_flush != 13 || count_inject == 0 ||
+        count_take_meet == 0 || count_closes == 0 || count_flush != 15 || count_inject == 0 ||
         count_close_released == 0 || count_wait_close == 0 || count_full_open == 0 ||
         count_resync == 0 || count_cfg == 0 || count_wrapped_decisions == 0 ||
         realign_checks == 0) begin
@@ -1120,10 +1262,28 @@ module tb_trigger_unit;
           fail($sformatf("event l1id %0d out of order", item.l1id));
         end
         position++;
+        if (item.count != 0) begin
+          if (position >= outcomes.size() || outcomes[position].accepted ||
+              outcomes[position].l1id != item.first_rejected) begin
+            fail($sformatf(
+                 "marker after event l1id %0d from l1id %0d, expected %0d",
+                 item.l1id,
+                 item.first_rejected,
+                 (position < outcomes.size()) ? int'(outcomes[position].l1id) : -1
+                 ));
+          end
+          if (position < outcomes.size() && outcomes[position].l1id != item.l1id + 8'd1) begin
+            count_marker_after_ecr++;
+          end
+        end
       end else begin
         if (position >= outcomes.size() || outcomes[position].accepted ||
             outcomes[position].l1id != item.l1id) begin
-          fail($sformatf("marker l1id %0d out of order", item.l1id));
+          fail($sformatf(
+               "marker from l1id %0d, expected the rejected trigger of l1id %0d",
+               item.l1id,
+               (position < outcomes.size()) ? int'(outcomes[position].l1id) : -1
+               ));
         end
       end
       for (int unsigned n = 0; n < item.count; n++) begin
