@@ -144,7 +144,11 @@ module tb_event_builder;
   longint close_at[Tags];
   int next_seq;
   int close_seq;
+  // L1ID counter with ECR, and every trigger's L1ID and outcome in order
   int l1id_count;
+  bit ecr_now;
+  bit trigger_accepted[$];
+  logic [L1idWidth-1:0] trigger_l1id[$];
   int last_accepted_tag;
   longint last_close_at;
   bit pending_valid;
@@ -182,7 +186,8 @@ module tb_event_builder;
   int event_tag;
   int column_pointer;
   int column_count;
-  int next_l1id;
+  int next_trigger;
+  logic [L1idWidth-1:0] event_l1id;
   int next_event_seq;
   bit last_was_end;
   longint last_header_cycle;
@@ -257,6 +262,9 @@ module tb_event_builder;
   int markers_out;
   int reject_markers_out;
   int pending_markers_out;
+  int ecr_markers_out;
+  int ecr_first_rejects;
+  int ecr_per_mille;
   int releases;
   int case_timeouts;
   int case_resyncs;
@@ -344,6 +352,8 @@ module tb_event_builder;
     table_entry[tag].ext_tag = ExtTagWidth'($urandom);
     table_entry[tag].bcid = BcidWidth'($urandom);
     table_entry[tag].l1id = L1idWidth'(l1id_count);
+    trigger_accepted.push_back(1'b1);
+    trigger_l1id.push_back(L1idWidth'(l1id_count));
     table_entry[tag].self_trigger = 1'($urandom_range(1));
     table_entry[tag].window_start = StampLowWidth'($urandom);
     close_at[tag] = cycle + $urandom_range(close_delay_min, close_delay_max);
@@ -369,6 +379,7 @@ module tb_event_builder;
         && !table_emitted[last_accepted_tag]) begin
       if (table_entry[last_accepted_tag].reject_count == 0) begin
         table_entry[last_accepted_tag].reject_l1id = L1idWidth'(l1id_count);
+        if (ecr_now) ecr_first_rejects++;
       end
       table_entry[last_accepted_tag].reject_count++;
     end else if (pending_valid) begin
@@ -378,7 +389,15 @@ module tb_event_builder;
       pending.first_l1id = L1idWidth'(l1id_count);
       pending.count = 1;
     end
+    trigger_accepted.push_back(1'b0);
+    trigger_l1id.push_back(L1idWidth'(l1id_count));
     l1id_count++;
+  endfunction
+
+  // The next trigger, in this cycle or later, gets L1ID 0
+  function automatic void event_counter_reset();
+    l1id_count = 0;
+    ecr_now = 1'b1;
   endfunction
 
   // Output checker
@@ -433,9 +452,19 @@ module tb_event_builder;
               && item.entry.self_trigger == table_entry[tag].self_trigger
               && item.entry.window_start == table_entry[tag].window_start,
             $sformatf("header fields of tag %0d", tag));
-        check(item.entry.l1id == L1idWidth'(next_l1id), $sformatf(
-              "header l1id %0d, expected %0d", item.entry.l1id, next_l1id % 256));
-        next_l1id++;
+        if (next_trigger >= trigger_l1id.size()) begin
+          fail($sformatf("header l1id %0d after the last trigger", item.entry.l1id));
+        end else begin
+          check(trigger_accepted[next_trigger] && item.entry.l1id == trigger_l1id[next_trigger],
+                $sformatf(
+                "header l1id %0d, expected %s trigger of l1id %0d",
+                item.entry.l1id,
+                trigger_accepted[next_trigger] ? "the accepted" : "the rejected",
+                trigger_l1id[next_trigger]
+                ));
+        end
+        next_trigger++;
+        event_l1id = item.entry.l1id;
         if (last_header_cycle >= 0) begin
           header_cycles += cycle - last_header_cycle;
           header_records += event_records;
@@ -560,14 +589,43 @@ module tb_event_builder;
       end
 
       BuildMarker: begin
+        int first_trigger;
+        first_trigger = next_trigger;
         check(!in_event, "marker inside an event");
         check(item.marker.count != 0, "empty marker");
-        check(item.marker.first_l1id == L1idWidth'(next_l1id), $sformatf(
-              "marker from l1id %0d, expected %0d", item.marker.first_l1id, next_l1id % 256));
-        next_l1id += int'(item.marker.count);
+        if (next_trigger >= trigger_l1id.size()) begin
+          fail($sformatf("marker from l1id %0d after the last trigger", item.marker.first_l1id));
+        end else begin
+          check(
+              !trigger_accepted[next_trigger]
+                && item.marker.first_l1id == trigger_l1id[next_trigger],
+              $sformatf(
+              "marker from l1id %0d, expected %s trigger of l1id %0d",
+              item.marker.first_l1id,
+              trigger_accepted[next_trigger] ? "the accepted" : "the rejected",
+              trigger_l1id[next_trigger]
+              ));
+        end
+        for (int index = 0; index < int'(item.marker.count); index++) begin
+          if (next_trigger < trigger_l1id.size() && trigger_accepted[next_trigger]) begin
+            fail($sformatf(
+                 "marker from l1id %0d counts the accepted trigger of l1id %0d",
+                 item.marker.first_l1id,
+                 trigger_l1id[next_trigger]
+                 ));
+          end
+          next_trigger++;
+        end
         markers_out++;
-        if (last_was_end) reject_markers_out++;
-        else pending_markers_out++;
+        if (last_was_end) begin
+          reject_markers_out++;
+          if (first_trigger < trigger_l1id.size()
+              && trigger_l1id[first_trigger] != event_l1id + 1'b1) begin
+            ecr_markers_out++;
+          end
+        end else begin
+          pending_markers_out++;
+        end
         last_was_end = 1'b0;
       end
 
@@ -813,7 +871,9 @@ module tb_event_builder;
       end
 
       // Triggers, rejections and closes
+      ecr_now = 1'b0;
       if (triggers_on) begin
+        if ($urandom_range(999) < ecr_per_mille) event_counter_reset();
         if (burst_left > 0) begin
           if ($urandom_range(1) == 0) begin
             accept_trigger();
@@ -924,6 +984,7 @@ module tb_event_builder;
   task automatic set_defaults();
     trigger_per_mille = 8;
     reject_per_mille = 4;
+    ecr_per_mille = 3;
     ready_percent = 70;
     close_delay_min = 20;
     close_delay_max = 60;
@@ -1167,6 +1228,10 @@ module tb_event_builder;
     next_seq = 0;
     close_seq = 0;
     l1id_count = 0;
+    ecr_now = 1'b0;
+    ecr_markers_out = 0;
+    ecr_first_rejects = 0;
+    event_l1id = '0;
     last_accepted_tag = -1;
     last_close_at = 0;
     restarts_ahead = 0;
@@ -1176,7 +1241,7 @@ module tb_event_builder;
     building_tag = -1;
     pending_idle_cycles = 0;
     in_event = 1'b0;
-    next_l1id = 0;
+    next_trigger = 0;
     next_event_seq = 0;
     last_was_end = 1'b0;
     last_header_cycle = -1;
@@ -1231,6 +1296,31 @@ module tb_event_builder;
     accept_trigger();
     accept_trigger();
     reject_trigger();
+    reject_trigger();
+    reject_trigger();
+    drain();
+
+    // ECRs between events and their rejections, and before a pending marker
+    start_case("ecr markers");
+    close_delay_min = 200;
+    close_delay_max = 200;
+    repeat (20) @(negedge clk);
+    accept_trigger();
+    event_counter_reset();
+    reject_trigger();
+    reject_trigger();
+    accept_trigger();
+    repeat (5) @(negedge clk);
+    event_counter_reset();
+    repeat (5) @(negedge clk);
+    reject_trigger();
+    accept_trigger();
+    reject_trigger();
+    event_counter_reset();
+    reject_trigger();
+    accept_trigger();
+    drain();
+    event_counter_reset();
     reject_trigger();
     reject_trigger();
     drain();
@@ -1377,8 +1467,8 @@ module tb_event_builder;
 
     // Totals
     repeat (10) @(negedge clk);
-    check(next_l1id == l1id_count, $sformatf(
-          "markers and events cover %0d triggers of %0d", next_l1id, l1id_count));
+    check(next_trigger == trigger_l1id.size(), $sformatf(
+          "markers and events cover %0d triggers of %0d", next_trigger, trigger_l1id.size()));
     check(hits_out_sum == emitted_hits, $sformatf(
           "hits out %0d, records carried %0d", hits_out_sum, emitted_hits));
     check(late_discard_sum == popped_hits - emitted_hits, $sformatf(
@@ -1387,6 +1477,8 @@ module tb_event_builder;
     check(late_discard_sum > 0, "no late discard seen");
     check(reject_markers_out > 0, "no rejection marker after an event");
     check(pending_markers_out > 0, "no pending marker");
+    check(ecr_markers_out > 0, "no marker after an event with an ECR before its rejections");
+    check(ecr_first_rejects > 0, "no first rejection of an entry in the cycle of an ECR");
     check(timeout_cycle.size() == 0, "timeout pulses without timeout items");
     for (column = 0; column < NumColumns; column++) begin
       check(resync_requests[column] == resync_acks[column], "resync request without ack");
@@ -1395,6 +1487,8 @@ module tb_event_builder;
     $display("events %0d, records %0d, timeouts %0d, markers %0d (%0d after events), releases %0d",
              events_out, records_out, timeouts_out, markers_out, reject_markers_out, releases);
     $display("hits out %0d, late discards %0d, checks %0d", hits_out_sum, late_discard_sum, checks);
+    $display("%0d markers after events with an ECR before their rejections", ecr_markers_out);
+    $display("%0d entries with their first rejection in the cycle of an ECR", ecr_first_rejects);
     $display("flush markers before their ack %0d, cycles with two or more markers on the way %0d",
              early_markers, waiting_overlaps);
     check(early_markers == planned_early && planned_early > 0, $sformatf(
