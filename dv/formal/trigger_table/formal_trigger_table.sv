@@ -1,7 +1,7 @@
-// Formal harness of nd_trigger_table: tag allocation and occupancy.
-// The builder side (hand-overs, releases and marker takes) follows the table's
-// own input rules, which are assumed here. A close comes once for every
-// accepted trigger, and may find its entry already released.
+// Formal harness of nd_trigger_table: tag allocation, occupancy and the L1IDs
+// of rejections. The builder side (hand-overs, releases and marker takes)
+// follows the table's own input rules, which are assumed here. A close comes
+// once for every accepted trigger, and may find its entry already released.
 
 `include "nd_assert.svh"
 
@@ -193,5 +193,91 @@ module formal_trigger_table
   assert property (@(posedge clk_i) !rst_ni || (occupancy == held_sum[Levels][0]));
   occupancy_a :
   assert property (@(posedge clk_i) !rst_ni || (occupancy == valid_sum[Levels][0]));
+
+  // L1IDs of rejections
+  // Every trigger, accepted or rejected, takes the next L1ID, and an ECR makes
+  // it 0, also for a trigger in the same cycle. A rejection joins the last
+  // accepted entry while that entry is held and not handed over, not even in
+  // this cycle, and otherwise the pending marker, where a take in the same
+  // cycle starts a new run.
+  logic [L1idWidth-1:0] l1id_q;
+  logic [L1idWidth-1:0] l1id_now;
+  logic [ TagWidth-1:0] last_tag_q;
+  logic                 last_valid_q;
+  logic                 rejected;
+  logic                 joins_entry;
+  logic [  NumTags-1:0] counted_q;
+  logic [L1idWidth-1:0] first_reject_q[NumTags];
+  logic                 run_q;
+  logic [L1idWidth-1:0] run_first_q;
+
+  assign l1id_now = ecr_i ? '0 : l1id_q;
+  assign rejected = cand_valid_i && !accept;
+  assign joins_entry = last_valid_q && held_q[last_tag_q] && !emitted_q[last_tag_q]
+      && !(emit_i && (emit_tag_i == last_tag_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l1id_q <= '0;
+      last_tag_q <= '0;
+      last_valid_q <= 1'b0;
+      run_q <= 1'b0;
+      run_first_q <= '0;
+    end else begin
+      if (cand_valid_i) begin
+        l1id_q <= l1id_now + 1'b1;
+      end else if (ecr_i) begin
+        l1id_q <= '0;
+      end
+      if (accept) begin
+        last_tag_q   <= next_tag_q;
+        last_valid_q <= 1'b1;
+      end
+      if (rejected && !joins_entry) begin
+        if (!run_q || marker_take_i) begin
+          run_first_q <= l1id_now;
+        end
+        run_q <= 1'b1;
+      end else if (marker_take_i) begin
+        run_q <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar tag = 0; tag < NumTags; tag++) begin : gen_reject
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        counted_q[tag] <= 1'b0;
+        first_reject_q[tag] <= '0;
+      end else if (accept && (next_tag_q == TagWidth'(tag))) begin
+        counted_q[tag] <= 1'b0;
+        first_reject_q[tag] <= '0;
+      end else if (rejected && joins_entry && (last_tag_q == TagWidth'(tag))
+                   && !counted_q[tag]) begin
+        counted_q[tag] <= 1'b1;
+        first_reject_q[tag] <= l1id_now;
+      end
+    end
+
+    reject_counted_a :
+    assert property (@(posedge clk_i) !rst_ni
+        || (counted_q[tag] == (entries[tag].reject_count != '0)));
+    reject_l1id_a :
+    assert property (@(posedge clk_i) !rst_ni || (entries[tag].reject_l1id == first_reject_q[tag]));
+  end
+
+  marker_pending_a :
+  assert property (@(posedge clk_i) !rst_ni || (marker_pending == run_q));
+  marker_first_l1id_a :
+  assert property (@(posedge clk_i) !rst_ni || !run_q || (marker.first_l1id == run_first_q));
+
+  // Strengthening for induction
+  l1id_a :
+  assert property (@(posedge clk_i) !rst_ni || (dut.l1id_q == l1id_q));
+  last_tag_a :
+  assert property (@(posedge clk_i) !rst_ni || ((dut.last_valid_q == last_valid_q)
+      && (!last_valid_q || (dut.last_tag_q == last_tag_q))));
+  emitted_a :
+  assert property (@(posedge clk_i) !rst_ni || ((dut.emitted_q & held_q) == (emitted_q & held_q)));
 
 endmodule

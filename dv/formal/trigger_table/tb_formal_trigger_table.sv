@@ -49,6 +49,10 @@ module tb_formal_trigger_table;
   int unsigned releases;
   int unsigned late_closes;
   int unsigned open_rejects;
+  int unsigned first_after_ecr;
+  int unsigned first_at_ecr;
+  int unsigned run_at_ecr;
+  logic        ecr_since_accept;
 
   initial begin
     accepts = 0;
@@ -56,6 +60,10 @@ module tb_formal_trigger_table;
     releases = 0;
     late_closes = 0;
     open_rejects = 0;
+    first_after_ecr = 0;
+    first_at_ecr = 0;
+    run_at_ecr = 0;
+    ecr_since_accept = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -65,6 +73,17 @@ module tb_formal_trigger_table;
       releases += release_valid;
       late_closes += close_set && !harness.entry_valid[close_set_tag];
       open_rejects += harness.rejected_full && !harness.entry_valid[harness.next_tag_q];
+      if (harness.rejected && harness.joins_entry && !harness.counted_q[harness.last_tag_q]) begin
+        first_after_ecr += ecr_since_accept || ecr;
+        first_at_ecr += ecr;
+      end
+      if (harness.accept) begin
+        ecr_since_accept = 1'b0;
+      end else if (ecr) begin
+        ecr_since_accept = 1'b1;
+      end
+      run_at_ecr += harness.rejected && !harness.joins_entry && ecr
+          && (!harness.run_q || marker_take);
     end
   end
 
@@ -109,7 +128,7 @@ module tb_formal_trigger_table;
       cand_self = $urandom_range(1);
       cand_ext_tag = ExtTagWidth'($urandom);
       settling = ($urandom_range(49) == 0);
-      ecr = ($urandom_range(499) == 0);
+      ecr = ($urandom_range(49) == 0);
       close_set = pick(harness.open_q, close_set_tag) && ($urandom_range(slow ? 1 : 5) == 0);
       emit = pick(harness.entry_valid & ~harness.emitted_q, emit_tag) &&
           ($urandom_range(slow ? 9 : 1) == 0);
@@ -121,9 +140,13 @@ module tb_formal_trigger_table;
     $display("accepts %0d, full rejects %0d (%0d by an open tag), releases %0d", accepts,
              full_rejects, open_rejects, releases);
     $display("closes after the release %0d", late_closes);
+    $display("first rejections of an entry after an ECR %0d (%0d in its cycle)", first_after_ecr,
+             first_at_ecr);
+    $display("marker runs started in the cycle of an ECR %0d", run_at_ecr);
     if ((accepts == 0) || (full_rejects == 0) || (releases == 0) || (late_closes == 0) ||
-        (open_rejects == 0)) begin
-      $error("stimulus did not fill and drain the table");
+        (open_rejects == 0) || (first_after_ecr == 0) || (first_at_ecr == 0) ||
+        (run_at_ecr == 0)) begin
+      $error("stimulus did not fill and drain the table or missed an ECR case");
     end else begin
       $display("TEST PASSED");
     end
