@@ -22,6 +22,7 @@ module formal_event_builder
     input logic [  NUM_COLUMNS-1:0][    RegionPixels-1:0] item_hits_i,
     input logic                                           accept_i,
     input logic                                           accept_reject_i,
+    input logic [    L1idWidth-1:0]                       accept_reject_l1id_i,
     input logic                                           close_i,
     input logic                                           marker_i,
     input logic                                           out_ready_i,
@@ -113,15 +114,26 @@ module formal_event_builder
 
   // Trigger table
   // Tags are accepted and closed in order, and an entry stays held until the
-  // builder releases it.
-  logic [TagWidth-1:0] next_tag_q;
-  logic [TagWidth-1:0] close_tag_q;
-  logic [ NumTags-1:0] rejects_q;
-  logic                accept;
-  logic                close;
+  // builder releases it. An entry's rejection carries a free L1ID.
+  logic [ TagWidth-1:0] next_tag_q;
+  logic [ TagWidth-1:0] close_tag_q;
+  logic [  NumTags-1:0] rejects_q;
+  logic [L1idWidth-1:0] reject_l1id_q[NumTags];
+  logic                 accept;
+  logic                 close;
 
   assign accept = accept_i && !held_q[next_tag_q];
   assign close  = close_i && held_q[close_tag_q] && !closed_q[close_tag_q];
+
+  for (genvar tag = 0; tag < NumTags; tag++) begin : gen_reject_l1id
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        reject_l1id_q[tag] <= '0;
+      end else if (accept && (next_tag_q == TagWidth'(tag))) begin
+        reject_l1id_q[tag] <= accept_reject_l1id_i;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -158,6 +170,7 @@ module formal_event_builder
       entries[tag] = '0;
       entries[tag].ext_tag = ExtTagWidth'(tag);
       entries[tag].reject_count = RejectCountWidth'(rejects_q[tag]);
+      entries[tag].reject_l1id = reject_l1id_q[tag];
     end
   end
 
@@ -226,6 +239,9 @@ module formal_event_builder
   logic                              last_timeout_q;
   logic                              stalled_q;
   nd_build_item_t                    stalled_item_q;
+  // Marker owed after the last end item, with its entry's rejections
+  logic                              owed_q;
+  nd_marker_t                        owed_marker_q;
 
   assign handed = out_valid && out_ready;
   assign handed_header = handed && (out_item.kind == BuildHeader);
@@ -243,6 +259,8 @@ module formal_event_builder
       last_timeout_q <= 1'b0;
       stalled_q <= 1'b0;
       stalled_item_q <= '0;
+      owed_q <= 1'b0;
+      owed_marker_q <= '0;
     end else begin
       if (emit) begin
         emit_next_q <= emit_tag + 1'b1;
@@ -258,6 +276,11 @@ module formal_event_builder
         in_event_q <= 1'b0;
         event_tag_q <= event_tag_q + 1'b1;
         ended_q[event_tag_q] <= 1'b1;
+        owed_q <= (entries[event_tag_q].reject_count != '0);
+        owed_marker_q.first_l1id <= entries[event_tag_q].reject_l1id;
+        owed_marker_q.count <= entries[event_tag_q].reject_count;
+      end else if (handed) begin
+        owed_q <= 1'b0;
       end
       if (handed_column) begin
         have_column_q  <= 1'b1;
@@ -308,6 +331,9 @@ module formal_event_builder
   marker_between_events_a :
   assert property (@(posedge clk_i) !rst_ni || !handed
       || (out_item.kind != BuildMarker) || !in_event_q);
+  reject_marker_a :
+  assert property (@(posedge clk_i) !rst_ni || !handed || !owed_q
+      || ((out_item.kind == BuildMarker) && (out_item.marker == owed_marker_q)));
   kind_known_a :
   assert property (@(posedge clk_i) !rst_ni || !out_valid
       || (out_item.kind inside {BuildHeader, BuildRecord, BuildTimeout, BuildEnd, BuildMarker}));
@@ -368,6 +394,8 @@ module formal_event_builder
   logic [2:0] timeout_before;
   logic [1:0] item_ok;
   logic [FlightWidth-1:0] queued_records;
+  logic [2:0] owed_before;
+  nd_marker_t [2:0] owed_marker_before;
 
   assign state = 2'(dut.state_q);
   assign input_in_event = (state == StateColumns) || (state == StateEnd);
@@ -383,6 +411,8 @@ module formal_event_builder
     have_before[0] = have_column_q;
     last_before[0] = last_column_q;
     timeout_before[0] = last_timeout_q;
+    owed_before[0] = owed_q;
+    owed_marker_before[0] = owed_marker_q;
     queued_records = '0;
     for (int index = 0; index < 2; index++) begin
       in_before[index+1] = in_before[index];
@@ -390,8 +420,11 @@ module formal_event_builder
       have_before[index+1] = have_before[index];
       last_before[index+1] = last_before[index];
       timeout_before[index+1] = timeout_before[index];
+      owed_before[index+1] = owed_before[index];
+      owed_marker_before[index+1] = owed_marker_before[index];
       item_ok[index] = 1'b1;
       if (queue_valid[index]) begin
+        owed_before[index+1] = 1'b0;
         case (queue_item[index].kind)
           BuildHeader: begin
             item_ok[index] = !in_before[index]
@@ -407,6 +440,9 @@ module formal_event_builder
             item_ok[index] = in_before[index];
             in_before[index+1] = 1'b0;
             tag_before[index+1] = tag_before[index] + 1'b1;
+            owed_before[index+1] = (entries[tag_before[index]].reject_count != '0);
+            owed_marker_before[index+1].first_l1id = entries[tag_before[index]].reject_l1id;
+            owed_marker_before[index+1].count = entries[tag_before[index]].reject_count;
           end
           BuildMarker: begin
             item_ok[index] = !in_before[index];
@@ -432,8 +468,25 @@ module formal_event_builder
     end
   end
 
+  // Only the owed marker may follow an end item that owes one
+  logic [1:0] owed_ok;
+
+  for (genvar index = 0; index < 2; index++) begin : gen_owed
+    assign owed_ok[index] = !queue_valid[index] || !owed_before[index]
+        || ((queue_item[index].kind == BuildMarker)
+            && (queue_item[index].marker == owed_marker_before[index]));
+  end
+
   queue_items_a :
   assert property (@(posedge clk_i) !rst_ni || (item_ok == '1));
+  queue_owed_a :
+  assert property (@(posedge clk_i) !rst_ni || (owed_ok == '1));
+  queue_owed_state_a :
+  assert property (@(posedge clk_i) !rst_ni || ((owed_before[2] == (state == StateReject))
+      && ((state != StateReject) || (dut.reject_q == owed_marker_before[2]))));
+  entry_reject_l1id_a :
+  assert property (@(posedge clk_i) !rst_ni || !input_in_event
+      || (dut.entry_q.reject_l1id == entries[dut.tag_q].reject_l1id));
   queue_in_event_a :
   assert property (@(posedge clk_i) !rst_ni || (in_before[2] == input_in_event));
   queue_tag_a :

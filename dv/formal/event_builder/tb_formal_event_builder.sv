@@ -15,6 +15,7 @@ module tb_formal_event_builder;
   logic [NumColumns-1:0][    RegionPixels-1:0] item_hits;
   logic                                        accept;
   logic                                        accept_reject;
+  logic [ L1idWidth-1:0]                       accept_reject_l1id;
   logic                                        close;
   logic                                        marker;
   logic                                        out_ready;
@@ -23,18 +24,19 @@ module tb_formal_event_builder;
   formal_event_builder #(
       .NUM_COLUMNS(NumColumns)
   ) harness (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .item_valid_i   (item_valid),
-      .item_done_i    (item_done),
-      .item_region_i  (item_region),
-      .item_hits_i    (item_hits),
-      .accept_i       (accept),
-      .accept_reject_i(accept_reject),
-      .close_i        (close),
-      .marker_i       (marker),
-      .out_ready_i    (out_ready),
-      .timeout_i      (timeout)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .item_valid_i        (item_valid),
+      .item_done_i         (item_done),
+      .item_region_i       (item_region),
+      .item_hits_i         (item_hits),
+      .accept_i            (accept),
+      .accept_reject_i     (accept_reject),
+      .accept_reject_l1id_i(accept_reject_l1id),
+      .close_i             (close),
+      .marker_i            (marker),
+      .out_ready_i         (out_ready),
+      .timeout_i           (timeout)
   );
 
   initial begin
@@ -48,6 +50,7 @@ module tb_formal_event_builder;
   int unsigned timeouts;
   int unsigned ends;
   int unsigned releases;
+  int unsigned reject_markers;
   logic        reached;
 
   initial begin
@@ -56,6 +59,7 @@ module tb_formal_event_builder;
     timeouts = 0;
     ends = 0;
     releases = 0;
+    reject_markers = 0;
   end
 
   always @(posedge clk) begin
@@ -64,6 +68,7 @@ module tb_formal_event_builder;
       records += (harness.out_item.kind == BuildRecord);
       timeouts += (harness.out_item.kind == BuildTimeout);
       ends += (harness.out_item.kind == BuildEnd);
+      reject_markers += harness.owed_q && (harness.out_item.kind == BuildMarker);
     end
     if (rst_n) begin
       releases += harness.release_valid;
@@ -79,6 +84,7 @@ module tb_formal_event_builder;
     item_hits = '0;
     accept = 1'b0;
     accept_reject = 1'b0;
+    accept_reject_l1id = '0;
     close = 1'b0;
     marker = 1'b0;
     out_ready = 1'b0;
@@ -97,6 +103,7 @@ module tb_formal_event_builder;
       end
       accept = ($urandom_range(7) == 0);
       accept_reject = ($urandom_range(7) == 0);
+      accept_reject_l1id = L1idWidth'($urandom);
       close = ($urandom_range(5) == 0);
       marker = ($urandom_range(99) == 0);
       out_ready = ($urandom_range(3) != 0);
@@ -104,8 +111,9 @@ module tb_formal_event_builder;
 
     $display("headers %0d, records %0d, timeouts %0d, ends %0d, releases %0d", headers, records,
              timeouts, ends, releases);
+    $display("markers after an end item %0d", reject_markers);
     // With empty columns no late done marker arrives, so nothing is released
-    reached = (headers != 0) && (ends != 0) && (timeouts != 0);
+    reached = (headers != 0) && (ends != 0) && (timeouts != 0) && (reject_markers != 0);
 `ifndef LIVENESS
     reached = reached && (records != 0) && (releases != 0);
 `endif
