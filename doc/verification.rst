@@ -428,6 +428,22 @@ three tags, and once with the column disabled over the resync's edge. They
 check that no record for C ever comes out, that the later tags are gathered
 or passed, and that each core's dropped count at that edge is exact.
 
+A rejection that joins an event still waiting for the encoder goes into the
+marker written after that event. An ECR can come between the event and the
+rejection, so the marker cannot start at the event's L1ID plus one. The
+``trigger_unit`` unit test sends ECRs between a full table's last event and
+its rejections, between an event and the settling rejections after a
+latency write, and in the cycle of a rejection, both the first one of an
+entry and a later one. The decoder gives an ECR as a symbol of its own, and
+a symbol's triggers are offered in the four cycles after it, so an ECR from
+the decoder never meets an external trigger. The testbench therefore drives
+the same-cycle ECR off the symbol grid. Its model gives a trigger its L1ID
+when the table takes it, checks every entry's ``reject_l1id``, and checks
+that the marker after each event starts at the first rejected trigger that
+followed it. The ``event_builder`` unit test clears its table model's L1ID
+counter at random and checks every header and marker against the triggers in
+order.
+
 Register upsets
 ~~~~~~~~~~~~~~~
 
@@ -609,6 +625,10 @@ in ``dv/formal/``.
      - ``event_builder``, 2 columns
      - smtbmc yices, k-induction
      - proved
+   * - the marker after an event carries its entry's rejection count and ``reject_l1id``
+     - ``event_builder``, 2 columns, free ``reject_l1id``
+     - smtbmc yices, k-induction
+     - proved
    * - a column's timeout item comes exactly after ``BUILD_TIMEOUT`` counted cycles (the first counted cycle with room after them), never earlier
      - ``event_builder``, any 16-bit ``BUILD_TIMEOUT``
      - smtbmc yices, k-induction
@@ -626,6 +646,10 @@ in ``dv/formal/``.
      - smtbmc bitwuzla, k-induction
      - proved
    * - a tag shows closed exactly while its entry is held and its last trigger has closed, also when the close comes after the release, and a tag is taken again only after that close
+     - ``trigger_table``, 32 tags
+     - smtbmc bitwuzla, k-induction
+     - proved
+   * - an entry's ``reject_l1id`` is the L1ID of its first counted rejection, and the pending marker starts at the L1ID of the first trigger of its run, also with an ECR in the cycle of that trigger
      - ``trigger_table``, 32 tags
      - smtbmc bitwuzla, k-induction
      - proved
@@ -734,6 +758,15 @@ invariants read the builder's two-entry output queue item by item. Copies of
 the builder that put the wrong entry into a header, step the tag by two or
 pop a record into a full queue fail the induction.
 
+Every entry takes a free ``reject_l1id`` when it is accepted, and
+``reject_marker_a`` checks that the item after an end item whose entry
+counted a rejection is the marker with that entry's count and
+``reject_l1id``. The invariants follow the owed marker through the output
+queue and into the builder's own marker register. A copy of the builder that
+writes the event's L1ID plus one into the marker fails the induction, and a
+bounded run of that copy without the invariants fails ``reject_marker_a`` at
+step 7.
+
 The timeout and wait tasks count, per column, the cycles in which the builder
 waits on it with nothing for it, the tag has closed and the output is not
 stalled. ``timeout_not_early_a`` and ``timeout_on_time_a`` pin the timeout
@@ -759,6 +792,15 @@ proved equal to the sum of its two children and the root to the table's
 count. For example, node 3 of the second level counts tags 12 to 15 and must
 equal nodes 6 and 7 of the first level. A copy of the table that drops a
 release in the cycle of an accept fails both root properties.
+
+The harness also counts L1IDs on its own. An ECR clears its counter, also for
+a trigger in the same cycle, and it records the L1ID of the first rejection
+counted in each entry and of the first trigger of each run of the pending
+marker. ``reject_l1id_a`` compares every entry's ``reject_l1id`` with the
+first, and ``marker_first_l1id_a`` the pending marker with the second. Copies
+of the table that store the event's L1ID plus one, or that miss an ECR in the
+cycle of the first rejection or of the first trigger of a run, fail the
+induction, and bounded runs of them fail at step 4.
 
 Checks bound into the design
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
