@@ -3,9 +3,10 @@
 // to the last accepted entry while its event is still waiting for the encoder,
 // and otherwise to the pending marker, so rejections always follow the event
 // they came after. The entry keeps the L1ID of its first rejection, because an
-// ECR can come between the event and that rejection. With every column disabled an event leaves before its tag
-// closes, so a tag is taken again only once its entry is free and its last
-// trigger has closed, and a close marks only an entry still held.
+// ECR can come between the event and that rejection. With every column
+// disabled an event leaves before its tag closes, so a tag is taken again only
+// once its entry is free and its last trigger has closed, and a close marks
+// only an entry still held.
 
 `include "nd_assert.svh"
 
