@@ -221,3 +221,7 @@ $(eval $(call top_test,ecr_settling_waiting,32x32,1,300))
 $(eval $(call top_test,ecr_table_full_waiting,32x32,1,300))
 $(eval $(call top_test,self_trigger_ecr_full,16x16,1,300))
 $(eval $(call top_test,self_trigger_ecr_steady,16x16,1,300))
+
+# Column 49 enabled again behind the resyncs of every lower column, with its
+# link full of records and more than 32 tags closing while it waits
+$(eval $(call top_test,columns_enabled_resync_wait,16x400,1,600))
