@@ -60,7 +60,7 @@ event, readback and monitor frame.
 | Gather by tag, token-ordered column chains, a done marker for every tag, empty events | every chip test, `top_adjacent_cores`, `top_core_backlog`, `top_calibration_commands` |
 | Credited column links, floorplan pipelines padded to full-size depth | every chip test, `top_full_matrix`, `top_full_height`, `top_far_column_resync` |
 | Event builder in column and row order, column timeout, late discards, column resync | `top_build_timeout`, `top_stuck_column`, `top_token_upset`, `top_timeout_during_resync`, `top_resync_full_table`, `top_far_column_resync` |
-| Column enable and disable, with their resync and dropped hits, every column disabled, an enable before a tag closes, hits decided for passed tags dropped, hits decided by a resync's word for the tag it closes dropped | `top_column_toggle`, `top_column_disable`, `top_column_enable_timing`, `top_far_column_resync`, `top_all_columns_disabled`, `top_columns_enabled_before_close`, `top_columns_enabled_passed_slots`, `top_columns_enabled_at_close`, `top_columns_enabled_open_tags` |
+| Column enable and disable, with their resync and dropped hits, every column disabled, an enable before a tag closes, hits decided for passed tags dropped, hits decided by a resync's word for the tag it closes dropped | `top_column_toggle`, `top_column_disable`, `top_column_enable_timing`, `top_far_column_resync`, `top_all_columns_disabled`, `top_columns_enabled_before_close`, `top_columns_enabled_passed_slots`, `top_columns_enabled_at_close`, `top_columns_enabled_open_tags`, `top_columns_enabled_resync_wait` |
 | Per-core stored, lost and dropped counters, hits in equal to hits out plus counted losses | `top_hit_counters`, `top_high_occupancy`, `top_table_full_counters`, `top_full_height_counters`, the resync tests |
 | Tree maps under every prefix table, raw maps, ToT off, compressed addresses | `top_output_modes`, `top_raw_tot_off`, `top_tree_tot_off`, `top_mode_change` |
 | Streams of 1 to 255 events that decode on their own, modes changed only between streams | `top_mode_change`, `top_mode_sweep`, `top_isolated_trigger` |
@@ -185,6 +185,5 @@ doc/implementation.rst (synthesis and layout). A user should know these:
 - The 16 x 16 chip with the core as a hard block misses setup by 323.5 ps at WC on the core pins (`make pnr/nd_top_16x16_blocks`), so `make pnr` lays out the 16 x 16 chip flat.
 - No layout holds the full-width periphery or a full-height column. The clear of a column's first reset release register, 2 mm above the foot, must arrive within one cycle, and only synthesis times it, without that wire.
 - `make ci` took 92 minutes on two cores, over the project's aim of 80, on the tree before the last mend of the core. It was not run on two cores since; the eight-core run of this tree took 34 minutes.
-- A column enabled again far behind the resyncs of many other columns can hold more than 32 closed tags while it waits for its own, and the core's assertion `outstanding_in_range_a` then fails. A probe at 16 x 400 reached it, every event was right, and no registered test reaches it (doc/verification.rst).
-- The model takes a column's resync to come within a bound of its own enable write, so it can report hits as missing when enables of many columns are written close together and a late resync drops hits decided before it, as the specification allows. No registered test writes enables that way.
+- The model takes a column's resync to come within a bound of its own enable write, so it can report hits as missing when enables of many columns are written close together and a late resync drops hits decided before it, as the specification allows. `top_columns_enabled_resync_wait` writes enables that way and keeps its hits out of the crossings where the bound is wrong.
 - Mutant m25 is waived on a ten-piece equivalence proof, and cover point `token_held_c` is excluded on a reading of the core's timing.
