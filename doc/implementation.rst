@@ -90,8 +90,7 @@ corner (BC), and uses no wire parasitics, while synthesis's own estimate adds
 wires by fan-out. The column's model is written with its cores left out, so
 above the column the pixel ports are timed only by the core's and the
 column's own budgets. Every row is of the tree as it stands, from one run of ``make
-synth`` that took 15 minutes beside a layout and simulations, in which no step
-passed 5.5 GB.
+synth`` beside four layouts and simulations, in which no step passed 5.5 GB.
 
 .. list-table::
    :header-rows: 1
@@ -109,65 +108,65 @@ passed 5.5 GB.
      - Measured by
    * - core
      - 2,400
-     - 54,802
+     - 54,206
      - 9,385
-     - 7,399.6
-     - +118.6
-     - +20
+     - 7,381.8
+     - +158.0
+     - +67
      - -58.6
-     - 15 s, 0.28 GB
-     - 44 s, 0.69 GB
+     - 29 s, 0.28 GB
+     - 207 s, 0.68 GB
      - ``make synth``
    * - column, own logic
      - 50
-     - 15,410
+     - 15,439
      - 5,145
-     - 2,912.9
-     - +282.2
-     - +141
+     - 2,912.3
+     - +302.5
+     - +166
      - -57.6
-     - 7 s, 0.26 GB
-     - 2 s, 0.37 GB
+     - 8 s, 0.26 GB
+     - 5 s, 0.37 GB
      - ``make synth``
    * - matrix, own logic
      - 1
      - 2
      - 0
      - 0.1
-     - +799.9
+     - +776.4
      - no logic on a timed path
      - -57.6
-     - 51 s, 3.55 GB
-     - 22 s, 3.44 GB
+     - 70 s, 3.42 GB
+     - 76 s, 3.44 GB
      - ``make synth``
    * - periphery
      - 1
-     - 542,156
-     - 134,168
-     - 83,331.0
-     - +309.0
-     - +58
+     - 567,770
+     - 134,424
+     - 85,195.7
+     - +242.2
+     - +21
      - -58.6
-     - 128 s, 1.49 GB
-     - 242 s, 2.56 GB
+     - 174 s, 1.56 GB
+     - 295 s, 2.59 GB
      - ``make synth``
    * - top, own logic
      - 1
      - 8
      - 2
-     - 1.1
-     - +309.0
+     - 1.2
+     - +242.2
      - +252
      - -26.5
-     - 73 s, 4.33 GB
-     - 56 s, 5.42 GB
+     - 103 s, 4.34 GB
+     - 71 s, 5.43 GB
      - ``make synth``
    * - whole chip, assembled
      - 1
-     - 132.8 M
+     - 131.4 M
      - 22.9 M
-     - 17.99 mm2
-     - +309.0
+     - 17.95 mm2
+     - +242.2
      -
      - -26.5
      -
@@ -179,8 +178,8 @@ its dropped hits as four partial counts of four regions each, which the
 column adds, because a sum of all sixteen regions on the way to the output
 missed the estimate by 3 ps, and one of eight regions by 2.1 ps, where the
 last adder drove the port. The periphery's timer is closest on a lane ready
-input into an input's forward queue (+309.0 ps), and its estimate on the
-event builder's tag into its skip counts (+58 ps). The chip's row is the top's timing, which
+input into lane 3's frame register (+242.2 ps), and its estimate on the
+event builder's tag into its output register (+21 ps). The chip's row is the top's timing, which
 holds the top, the matrix and the periphery as netlists and the columns as
 models.
 Hold is negative everywhere before layout (ideal clocks, 50 ps uncertainty)
@@ -192,7 +191,7 @@ Block      Worst path
 =========  ===========================================================================
 core       the ready input from the core below into the drop count (``drop_pending_q``)
 column     a core's dropped-hit output into the group sum (``stage_hits_dropped_q``)
-periphery  a lane ready input into the forward buffer of an input (``carried_q``)
+periphery  a lane ready input into a lane's frame register (``frame_q``)         
 top        the same path as the periphery's
 =========  ===========================================================================
 
@@ -204,21 +203,21 @@ unknown fan-out and loaded with about 3 pF.
 The twelve-cycle broadcast exception starts only at the core's word-copy
 registers, which load once per crossing, and ends only at its region
 registers (``multicycle.rpt`` of the core's timing lists both). Of the 79
-copy registers (78 bits of the word and the column enable), 69 start relaxed
+copy registers (78 bits of the word and the column enable), 70 start relaxed
 paths, and all 7,504 region registers end one, the latest arriving at
-1,140.5 ps (``make synth``). The other ten bits (the inject width and the close fields) start
-none. The arriving word, the slot advances and the pixel inputs reach the
+1,370.5 ps against 1,995.4 ps required (``make synth``). The other nine bits
+start none. The arriving word, the slot advances and the pixel inputs reach the
 region state and the analog pulse registers in one cycle, and the paths from
-the slot advances have at most 2,019.1 ps required. The core's three clock
+the slot advances have at most 2,019.3 ps required. The core's three clock
 gates are enabled by the crossing strobe, by the core's pending work and
 chain state, and by the fine time enables of its pixels.
 
-The column's reset port keeps the budget of the other ports. The clear of
-the first hop release register meets the clock with +1,098.2 ps at WC by the
-timer (``make synth``), where the reset arrives at 958.9 ps (the port's
-833.2 ps and two buffers) against 2,057.1 ps required. The timer has no wires, so the 2 mm from the foot to that register
-are not in the figure. The clears of the three other registers that must
-leave reset within one cycle, all at the foot, meet with +1,097.0 ps or more.
+The column's reset port keeps the budget of the other ports. The clears of
+the release registers that must leave reset within one cycle meet the clock
+with +1,076.9 ps or more at WC by the timer (``make synth``), where the reset
+arrives at 980.5 ps at most (the port's 833.2 ps and its buffers) against
+2,057.5 ps required. The timer has no wires, so the 2 mm from the foot to the
+first hop release register are not in the figure.
 The column's model carries the check at its reset pin, which the matrix's
 timing met with +973.3 ps (``make synth`` before the last mend of the core,
 not read again), and the chip's timing holds it
@@ -360,33 +359,33 @@ the sum of the flow's step times on three threads.
      - Measured by
    * - ``nd_core``
      - one core, whole, 400 x 400 um
-     - 82,984
-     - 9,822
+     - 83,055
+     - 9,819
      - 6.3 %
-     - +73.9
-     - +91.0
-     - +640.2
-     - +19.9
-     - 225.0 / 123.1
-     - 9.08 / 14.60
+     - +44.7
+     - +113.5
+     - +620.8
+     - +35.8
+     - 231.9 / 125.9
+     - 9.33 / 15.10
      - 0
-     - 0 of 84,224
-     - 4 min
+     - 0 of 84,287
+     - 9 min
      - ``make pnr/nd_core``
    * - ``nd_periphery_10``
      - 10 columns, every unit, 16 macros, 4,000 x 200 um
-     - 325,521
-     - 42,608
-     - 5.5 %
-     - +62.3
-     - +71.2
-     - +634.7
-     - +19.1
-     - 64.7 / 46.4
-     - 103.00 / 141.00
+     - 382,434
+     - 47,032
+     - 6.0 %
+     - -15.6
+     - +65.2
+     - +609.3
+     - +9.7
+     - 72.2 / 46.7
+     - 106.00 / 145.00
      - 0
-     - 0 of 328,504
-     - 18 min
+     - 0 of 385,421
+     - 15 min
      - ``make pnr/nd_periphery_10``
    * - ``nd_hop``
      - one 2 mm hop, 131 bits, 2,000 x 40 um
@@ -405,51 +404,54 @@ the sum of the flow's step times on three threads.
      - ``make pnr/nd_hop``
    * - ``nd_top_16x16``
      - 16 x 16 pixels, flat, 800 x 900 um
-     - 471,005
-     - 61,168
+     - 471,081
+     - 61,224
      - 8.6 %
-     - +171.1
-     - +29.7
-     - +731.7
-     - +5.9
-     - 250.8 / 134.2
-     - 78.60 / 99.70
+     - +199.9
+     - +33.5
+     - +750.5
+     - +10.0
+     - 261.6 / 143.8
+     - 80.30 / 103.00
      - 0
-     - 0 of 476,534
-     - 17 min
+     - 0 of 476,591
+     - 35 min
      - ``make pnr/nd_top_16x16``
    * - ``nd_top_16x16_blocks``
      - 16 x 16 pixels, four core blocks, 866 x 976 um
-     - 150,242 and 20 macros
-     - 663,614
-     - 79.3 %
-     - -323.5
-     - +33.0
-     - +439.0
-     - +5.9
-     - 402.2 / 219.4
-     - 67.40 / 82.40
+     - 144,323 and 20 macros
+     - 663,158
+     - 79.2 %
+     - -188.7
+     - +26.6
+     - +465.9
+     - +5.3
+     - 329.8 / 178.7
+     - 66.90 / 81.50
      - 0
-     - 0 of 153,535
-     - 13 min with the core block
+     - 0 of 147,650
+     - 22 min with the core block
      - ``make pnr/nd_top_16x16_blocks``
 
-Every layout is of the tree as it stands, from one run each of its ``make
-pnr/NAME`` target, two or three at a time beside synthesis. The periphery and
-the hop hold no core, and their RTL has not changed since they were laid
-out. The core and both 16 x 16 chips were laid out again after the last mend
-of the core. The area and utilization of the chip with
-blocks count the core blocks and macros. The core, the periphery, the hop and
-the flat 16 x 16 chip meet every target. Hold in the core, the periphery and
-the flat chip is repaired to a margin of 50 ps, because with a margin of 0
+Every layout but the hop's is of the tree as it stands, from one run each of
+its ``make pnr/NAME`` target, four at a time beside synthesis and
+simulations. The hop's RTL has not changed since it was laid out. The area
+and utilization of the chip with blocks count the core blocks and macros.
+The core, the hop and the flat 16 x 16 chip meet every target. The periphery
+was laid out twice on this RTL. With hold repaired to a margin of 50 ps it met
+setup (+45.5 ps at WC) and missed hold by 14.8 ps at BC on a link pipe input
+(``gen_link[6]``, item pipe stage 9). With a margin of 70 ps, the setting
+kept, it meets hold and misses setup by 15.6 ps at WC (-25.3 ps in all) on
+lane 3's state register (known issues). Hold in the core and the flat chip is
+repaired to a margin of 50 ps, because with a margin of 0
 the routed core missed hold by 7.0 ps at BC on the broadcast word's input,
 and the flat chip by 3.7 ps on one end point, from a broadcast pad register
 at the foot of column 1 through one inverter into ``word_q[9]`` of the
 column's core 1, with 16 ps of clock skew between the two registers. That
 margin took the core from 61,125 cells to about 82,000 and the chip from
-357,364 to about 470,000. The worst setup paths end in a region's label (``label_q``) in the core, in
-lane 3's frame register in the periphery, and in the trigger unit's broadcast
-word (``bcast_q``) in the flat chip. The hop carries the column link's valid and item with its fine fields
+357,364 to about 470,000. The worst setup paths end in the core's dropped count (``queue_dropped_q``)
+in the core, in lane 3's state register in the periphery, and in a core's
+drop count (``drop_pending_q``) in the flat chip. The hop carries the column link's valid and item with its fine fields
 (52 bits) beside the broadcast strobe and word (79 bits). Its 2 mm
 register-to-register paths have at least +607.5 ps at WC, and the table's
 +289.4 ps is a reset path from the port. Every port of every layout has its
@@ -458,24 +460,21 @@ synthesis, because at 8 fF the repair cut long wires into stages of about
 10 um, which cost about 130 ps per 100 um.
 
 The flow's hold repair stops at a budget of buffers, 20 % of the instances.
-At 10 columns the periphery reached that budget both after the clock tree
-(51,786 buffers) and after global routing (62,228 buffers), and the link
-pipe inputs it had not reached missed hold by 12.3 ps at BC after routing
-(``gen_link[3]``, item pipe stage 36). The layout therefore repeats the
-repair on the global routes with a budget of 40 %
-(``syn/layout/nd_periphery_hold.tcl``), which found 7,629 end points still
-short of the margin and reached all of them with 13,370 more buffers.
+At 10 columns the periphery reaches that budget both after the clock tree
+(52,243 buffers in the last run) and after global routing (62,793 buffers),
+and an earlier layout left link pipe inputs that it had not reached short of
+hold after routing. The layout therefore repeats the repair on the global
+routes with a budget of 40 % (``syn/layout/nd_periphery_hold.tcl``).
 
 The release crosses the 1.8 mm hops to the outer feet as data, because as a
 clear it was buffered with chains of small slew buffers that the timing
 repair does not rebuffer, and missed setup by 395.1 ps.
 
-The chip with the core as a block misses setup at WC by 323.5 ps (-23.7 ns in
+The chip with the core as a block misses setup at WC by 188.7 ps (-9.4 ns in
 all) at the core block pins, and the flat chip meets the same paths because
 its placer can move the core's registers. The worst are the pixel inputs
-into the far core (column 1, core 1), whose ports sit at the die edge, here
-from ``disc_i[252]`` to that core's ``disc_i[60]`` pin. In the run before the
-last mend of the core, the worst such path took 20 buffers (560 ps) over the
+into a core of the far column, whose ports sit at the die edge, here into
+``disc_i[33]`` of column 1, core 0. In an earlier run, the worst such path took 20 buffers (560 ps) over the
 die after the port's 833 ps, and the core's model asked for it 548 ps before
 the clock reached the core pin. The next class was the top cores'
 dropped-hit outputs into the column's group sum, where ``dropped_o[14]`` of
@@ -517,22 +516,22 @@ runs any layout that is not built.
      - Result
      - Measured by
    * - ``make synth`` netlists of the core, column, matrix, periphery and top
-     - all equivalent, 47, 14, 47, 250 and 26 s, the column and the periphery with the checker's control rule off
+     - all equivalent, 38, 10, 33, 168 and 27 s, the column and the periphery with the checker's control rule off
      - ``make equiv/nd_core``, ``make equiv/nd_column``, ``make equiv/nd_matrix``, ``make equiv/nd_periphery``, ``make equiv/nd_top``
    * - configuration block and full-width periphery, each from a synthesis run of its own
-     - equivalent, 3 and 170 s, the periphery with the control rule off
+     - equivalent, 4 and 269 s, the periphery with the control rule off
      - ``make equiv/nd_config``, ``make equiv/nd_periphery_own``
    * - whole 16 x 16 chip netlist
-     - equivalent with the control rule off, 179 s, within a 10 GB budget
+     - equivalent with the control rule off, 208 s, within a 10 GB budget
      - ``make equiv/nd_top_16x16``
    * - 16 x 16 chip unit by unit (core, column, matrix, periphery, top, the units below as boxes)
-     - all equivalent, 18, 1, 1, 32 and 1 s, the column and the periphery with the control rule off
+     - all equivalent, 35, 2, 1, 41 and 1 s, the column and the periphery with the control rule off
      - ``make equiv/split_16x16``
    * - routed netlists of the core, the periphery at 10 columns and the hop
-     - equivalent, 43, 69 and 0 s, the periphery with the control rule off (the periphery and the hop before the last mend of the core, which they do not hold)
+     - equivalent, 50, 99 and 0 s, the periphery with the control rule off (the hop of its unchanged RTL, not rerun)
      - ``make equiv/routed/nd_core``, ``make equiv/routed/nd_periphery_10``, ``make equiv/routed/nd_hop``
    * - routed netlist of the flat 16 x 16 chip
-     - equivalent with the control rule off, 180 s, within a 10 GB budget
+     - equivalent with the control rule off, 284 s, within a 10 GB budget
      - ``make equiv/routed/nd_top_16x16``
 
 The routed 16 x 16 chip also runs as a netlist (``make netlist-routed-reset``
@@ -555,7 +554,8 @@ Known issues
 Missed targets
 ~~~~~~~~~~~~~~
 
-- The chip layout with the core as a hard block (``make pnr/nd_top_16x16_blocks``) passes the supply check with a grid of its own and routes with no DRC violation, but misses setup at WC by 323.5 ps at the core pins (-23.7 ns in all), so ``make pnr`` lays out the 16 x 16 chip flat. The worst path runs from the pixel input ``disc_i[252]`` at the die edge to ``disc_i[60]`` of the far core (column 1, core 1). The paths of the last run were not read past the worst one (see Layout).
+- The chip layout with the core as a hard block (``make pnr/nd_top_16x16_blocks``) passes the supply check with a grid of its own and routes with no DRC violation, but misses setup at WC by 188.7 ps at the core pins (-9.4 ns in all), so ``make pnr`` lays out the 16 x 16 chip flat. The worst path runs from a pixel input at the die edge to ``disc_i[33]`` of column 1, core 0. The paths of the last run were not read past the worst one (see Layout).
+- The periphery layout at 10 columns (``make pnr/nd_periphery_10``) misses setup by 15.6 ps at WC (-25.3 ps in all) on lane 3's state register, with hold met (+9.7 ps at BC) at a hold margin of 70 ps. At a margin of 50 ps it met setup (+45.5 ps) and missed hold by 14.8 ps at BC on a link pipe input. These are its two attempts on this RTL.
 - No layout of the full-width periphery is made; its long wires are covered by the 2 mm hop layout and the synthesis of the assembled chip.
 
 Other limits
