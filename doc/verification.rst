@@ -342,9 +342,7 @@ leaves column 49 about 135 crossings behind. The hits it stored just before
 the disable are decided in the wait, so its cores have records to fill the
 link, and the open tags and the self triggers of column 0 close more than 32
 tags before its resync. Each core then holds its count of closed tags not yet
-gathered at 32 (``close_held_c``). Before the count was held,
-``outstanding_in_range_a`` failed there in both cores of column 49. In
-``nd_core_ctrl``, ``close_held_only_in_resync_wait_a`` checks that a close is
+gathered at 32 (``close_held_c``). In ``nd_core_ctrl``, ``close_held_only_in_resync_wait_a`` checks that a close is
 held back only between a column's disable and the resync it gets once enabled
 again, and ``outstanding_in_range_a`` that the count never passes 32. A slot
 of such a column can still owe a tag that a new trigger has taken, which the
@@ -1384,6 +1382,10 @@ Not proved or not tested
 - Whether a core whose token state was cleared by a timeout resync can keep a slot matched for a tag it has passed was not checked by a chip test. The ``core`` unit test does check a timeout resync (K = 3) whose word closes a tag and decides a slot for it. A chip scenario with a trigger and a stored hit in every crossing, ``BUILD_TIMEOUT`` at 2 and ``RESYNC_BOUND`` at 1 reached that case in each of its ten resyncs, but it passed on the RTL before the mend too, because the model takes the hits of a timed-out column as optional and the drop balance held, so it was not registered.
 - The model takes a column's resync to come within 16 crossings of its enable write, plus three per column of the same write, and does not count resyncs still queued from earlier writes. A probe that enabled every column of the 16 x 400 chip by four writes close together had hits stored after a late column was enabled and decided before its resync, which drops them as the specification allows, and the model reported 42 of them missing. ``top_columns_enabled_resync_wait`` writes the enables that way, so it starts the hits of each column only where their decision comes after the latest edge its resync can take. The model also takes the drops of that test as settled before the flush of column 49, so the test disables and enables column 1 once every event has left, and ``HITS_DROPPED`` is compared exactly only after that.
 - The chip tests of a resync in the word of a close (``top_self_trigger_resync_close``, ``top_columns_enabled_at_close``, ``top_columns_enabled_open_tags``) line their crossings up with resyncs applied at ``s+2`` for the first column and ``s+5`` for the second, which this design does and the specification bounds only from above. If that timing moved, they would pass without reaching the case. A slot matched for a tag before the restart tag is dropped at that tag's close, which ``top_self_trigger_passed_slots``, ``top_columns_enabled_passed_slots`` and the ``core`` unit test drive after a column disable.
+- ``top_self_trigger_ecr_steady`` reaches a rejection after an ECR behind a waiting event only where its scripted ECRs happen to fall (two of its 26 markers). The other three marker tests reach it by construction.
+- The core's gather proof reads the RTL with ``SYNTHESIS`` defined, so the core's own assertions, ``close_held_only_in_resync_wait_a`` among them, are not in it, and its column is never disabled or resynced, so the held close count is checked only in simulation (the ``core`` unit test and ``top_columns_enabled_resync_wait``).
+- The checker state behind ``close_held_only_in_resync_wait_a`` clears only at a resync that finds the column enabled. A resync applied before the enable reached the cores would leave it set, and the check would then allow a held close in that column until its next resync. No test was seen to do this.
+- ``top_columns_enabled_resync_wait`` runs one enable round on one seed.
 - ``top_token_upset`` keeps the stimulus seed it was written on (``+stim_seed=928145094``), because on some other seeds the model refuses a ``HITS_LOST`` read as unpredictable.
 - The model reports a register read that meets a full readback queue after the last register readback as never answered, so the scenarios end with answered reads, and such a case could fail a test falsely.
 - The link credit count is checked through hierarchical names, so a block built on its own does not check it.
