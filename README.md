@@ -122,11 +122,11 @@ indications, not target results. The supporting figures are in
 | equivalence of the routed netlists | proved | core (50 s), periphery at 10 columns (99 s, the control rule off) and the routed flat chip (284 s, a 10 GB budget, the control rule off); hop (0 s) of its unchanged RTL, not rerun | core, hop, 10 columns, 16 x 16 | `make equiv/routed/nd_core`, `make equiv/routed/nd_periphery_10`, `make equiv/routed/nd_hop`, `make equiv/routed/nd_top_16x16` |
 | routed chip netlist from X | outputs known, one scenario passes | 1,315 checks over reset, `single_hit` passes (7,089 checks), on the layout with hold repaired to 50 ps | 16 x 16 | `make netlist-routed-reset`, `make netlist-routed-scenario` |
 | synthesized netlists from X | outputs known, scenarios pass | 190 TMR bits in three flops each, 570 of 570 upsets outvoted, reset known, four chip scenarios pass | configuration block, periphery, 16 x 16 | `make netlist-test` |
-| line and branch coverage | 90 % each | 99.7 % of lines, 99.5 % of branches, 103 of 104 cover points (`token_held_c` excluded), 158 of 158 bins, 219 runs, in the eight-core CI run of this tree | units, 16 x 16, 32 x 32, 16 x 400 | `make coverage` |
-| formal proofs | a bounded proof states its depth | 16 of 16 proved, all unbounded, in 159 s on one job in the eight-core CI run of this tree | two regions, two columns, 32 tags, forward FIFO and readback queue of 16 | `make formal` |
-| mutants | 30, at most two waived | 45 of 45 rows passed in the eight-core CI run of this tree: 42 killed, m31 and m34 equivalent with their proofs passing, and m25, the only waiver, with its ten pieces proved | unit and chip tests | `make mutants` |
+| line and branch coverage | 90 % each | 99.7 % of lines, 99.5 % of branches, 103 of 104 cover points (`token_held_c` excluded), 158 of 158 bins, 219 runs, in the eight-core CI run of the tree before the last two mends | units, 16 x 16, 32 x 32, 16 x 400 | `make coverage` |
+| formal proofs | a bounded proof states its depth | 16 of 16 proved, all unbounded, in 159 s on one job in the eight-core CI run of the tree before the last two mends | two regions, two columns, 32 tags, forward FIFO and readback queue of 16 | `make formal` |
+| mutants | 30, at most two waived | 45 of 45 rows passed in the eight-core CI run of the tree before the last two mends: 42 killed, m31 and m34 equivalent with their proofs passing, and m25, the only waiver, with its ten pieces proved | unit and chip tests | `make mutants` |
 | `make ci` on two cores | under 80 minutes | 92 minutes, 181 minutes of processor time, every stage passed but the mutants (m33, above), on the tree before the last mend of the core, not rerun since (missed, see known issues) | every CI stage | `make ci` |
-| `make ci` on eight cores | information | 34 minutes (2,036 s), every stage passed; lint 227 s, elab 103 s, formal 159 s, mutants 664 s (45 of 45 rows passed), coverage 1,793 s, test 2,030 s (235 runs passed), on this tree | every CI stage | `.ci/run` |
+| `make ci` on eight cores | information | 34 minutes (2,036 s), every stage passed; lint 227 s, elab 103 s, formal 159 s, mutants 664 s (45 of 45 rows passed), coverage 1,793 s, test 2,030 s (235 runs passed), on the tree before the last two mends (markers after an ECR and the held close count) | every CI stage | `.ci/run` |
 | `make ci` on eight cores, with the fine time | information | 36 minutes; lint 739 s, elab 377 s, formal 542 s, test 2,118 s (182 runs passed), coverage 2,086 s, mutants 311 s (two rows then failed to find their moved lines, fixed since) | every CI stage | `make ci` |
 | `make ci` on eight cores, with the merging inputs | information | 66 minutes, with a 16 x 16 layout and other jobs beside it; lint 674 s, elab 254 s, formal 500 s, mutants 1,322 s, coverage 3,022 s, test 3,970 s (203 runs passed, `top_full_matrix` 3,032 s after the simulator restarted its build under the load). Coverage failed on `token_held_c`, which is excluded again since, and its report then passed on the same runs. The run was of the tree before the overflow test, the chip layout's hold margin and the exclusion | every CI stage | `make ci` |
 | `make ci` in the CI of the previous landing | information | 44 minutes (2,656 s), every stage passing, on the tree before the cuts and before the monitor took the crossing sums a register later; the core count of the machine that ran it is not recorded, and no eight-core run of this tree was made, because this tree's machine had six cores | every CI stage | `.ci/run` |
@@ -186,6 +186,6 @@ doc/implementation.rst (synthesis and layout). A user should know these:
 - The periphery layout at 10 columns misses setup by 15.6 ps at WC on lane 3's state register with hold met, after two attempts on this RTL (`make pnr/nd_periphery_10`); at the former hold margin it met setup and missed hold by 14.8 ps at BC on a link pipe input.
 - The 16 x 16 chip with the core as a hard block misses setup by 188.7 ps at WC on the core pins (`make pnr/nd_top_16x16_blocks`), so `make pnr` lays out the 16 x 16 chip flat.
 - No layout holds the full-width periphery or a full-height column. The clear of a column's first reset release register, 2 mm above the foot, must arrive within one cycle, and only synthesis times it, without that wire.
-- `make ci` took 92 minutes on two cores, over the project's aim of 80, on the tree before the last mend of the core. It was not run on two cores since; the eight-core run of this tree took 34 minutes.
+- `make ci` took 92 minutes on two cores, over the project's aim of 80, on the tree before the last mend of the core. It was not run on two cores since; the eight-core run of the tree before the last two mends took 34 minutes.
 - The model takes a column's resync to come within a bound of its own enable write, so it can report hits as missing when enables of many columns are written close together and a late resync drops hits decided before it, as the specification allows. `top_columns_enabled_resync_wait` writes enables that way and keeps its hits out of the crossings where the bound is wrong.
 - Mutant m25 is waived on a ten-piece equivalence proof, and cover point `token_held_c` is excluded on a reading of the core's timing.
