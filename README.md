@@ -125,7 +125,7 @@ indications, not target results. The supporting figures are in
 | line and branch coverage | 90 % each | 99.7 % of lines, 99.5 % of branches, 103 of 104 cover points (`token_held_c` excluded), 158 of 158 bins, 219 runs, in the eight-core CI run of the tree before the last two mends | units, 16 x 16, 32 x 32, 16 x 400 | `make coverage` |
 | formal proofs | a bounded proof states its depth | 16 of 16 proved, all unbounded, in 159 s on one job in the eight-core CI run of the tree before the last two mends | two regions, two columns, 32 tags, forward FIFO and readback queue of 16 | `make formal` |
 | mutants | 30, at most two waived | 45 of 45 rows passed in the eight-core CI run of the tree before the last two mends: 42 killed, m31 and m34 equivalent with their proofs passing, and m25, the only waiver, with its ten pieces proved | unit and chip tests | `make mutants` |
-| `make ci` on two cores | under 80 minutes | 92 minutes, 181 minutes of processor time, every stage passed but the mutants (m33, above), on the tree before the last mend of the core, not rerun since (missed, see known issues) | every CI stage | `make ci` |
+| `make ci` on two cores | under 80 minutes | not finished after 111 minutes on this tree (`.ci/run` under `taskset -c 0,1` from a clean clone, beside layouts on the other cores for its first 40 minutes): lint, elab and formal passed in 432, 150 and 259 s, and 237 test runs, 202 coverage runs and the first mutant rows had passed with none failed when this was written; 92 minutes on the tree before the last three mends (missed, see known issues) | every CI stage | `make ci` |
 | `make ci` on eight cores | information | 34 minutes (2,036 s), every stage passed; lint 227 s, elab 103 s, formal 159 s, mutants 664 s (45 of 45 rows passed), coverage 1,793 s, test 2,030 s (235 runs passed), on the tree before the last two mends (markers after an ECR and the held close count) | every CI stage | `.ci/run` |
 | `make ci` on eight cores, with the fine time | information | 36 minutes; lint 739 s, elab 377 s, formal 542 s, test 2,118 s (182 runs passed), coverage 2,086 s, mutants 311 s (two rows then failed to find their moved lines, fixed since) | every CI stage | `make ci` |
 | `make ci` on eight cores, with the merging inputs | information | 66 minutes, with a 16 x 16 layout and other jobs beside it; lint 674 s, elab 254 s, formal 500 s, mutants 1,322 s, coverage 3,022 s, test 3,970 s (203 runs passed, `top_full_matrix` 3,032 s after the simulator restarted its build under the load). Coverage failed on `token_held_c`, which is excluded again since, and its report then passed on the same runs. The run was of the tree before the overflow test, the chip layout's hold margin and the exclusion | every CI stage | `make ci` |
@@ -165,8 +165,8 @@ and `ccache` first.
 | `make formal-runner-check` | a check that the formal runner fails an undecided or timed-out proof (outside CI) |
 | `make speed-cores` | the simulator's time for 288 idle cores, part by part (outside CI) |
 
-On two cores `make ci` took 92 minutes on the tree before the last mend of the core (`taskset -c 0,1`, from a clean
-clone), and its stage times are in doc/verification.rst, "Continuous
+On two cores `make ci` had not finished after 111 minutes on this tree (`taskset -c 0,1`, from a clean
+clone), and the stage times of the last complete two-core run are in doc/verification.rst, "Continuous
 integration".
 
 The tools behind each step, their versions and their notes are in
@@ -186,6 +186,6 @@ doc/implementation.rst (synthesis and layout). A user should know these:
 - The periphery layout at 10 columns misses setup by 15.6 ps at WC on lane 3's state register with hold met, after two attempts on this RTL (`make pnr/nd_periphery_10`); at the former hold margin it met setup and missed hold by 14.8 ps at BC on a link pipe input.
 - The 16 x 16 chip with the core as a hard block misses setup by 188.7 ps at WC on the core pins (`make pnr/nd_top_16x16_blocks`), so `make pnr` lays out the 16 x 16 chip flat.
 - No layout holds the full-width periphery or a full-height column. The clear of a column's first reset release register, 2 mm above the foot, must arrive within one cycle, and only synthesis times it, without that wire.
-- `make ci` took 92 minutes on two cores, over the project's aim of 80, on the tree before the last mend of the core. It was not run on two cores since; the eight-core run of the tree before the last two mends took 34 minutes.
+- `make ci` on two cores had not finished after 111 minutes on this tree, over the project's aim of 80 and near the 120 minutes that CI allows; it took 92 minutes before the last three mends. The new marker and resync wait tests and the formal and unit test growth add to it, and the first 40 minutes ran beside layouts on the other cores.
 - The model takes a column's resync to come within a bound of its own enable write, so it can report hits as missing when enables of many columns are written close together and a late resync drops hits decided before it, as the specification allows. `top_columns_enabled_resync_wait` writes enables that way and keeps its hits out of the crossings where the bound is wrong.
 - Mutant m25 is waived on a ten-piece equivalence proof, and cover point `token_held_c` is excluded on a reading of the core's timing.
