@@ -1277,8 +1277,9 @@ copies reuse the C libraries of ``make test``. The simulator's compile cache is
 not used, because it skips every design with DPI imports, and neither its
 thread count nor its compile workers per test saved processor time when
 measured. A two-core run of the tree as it stands had not finished after
-111 minutes (lint, elab and formal had passed, and no test, coverage run or
-mutant row had failed). The last complete two-core run, ``.ci/run`` under
+111 minutes (lint, elab and formal had passed, 237 test runs and 202
+coverage runs had passed with none failed, and the mutant rows were still
+running). The last complete two-core run, ``.ci/run`` under
 ``taskset -c 0,1`` from a clean clone of the tree before the last three mends
 with an empty home folder, took 92 minutes and 181
 minutes of processor time. Every stage passed but the mutants, where m33 had
